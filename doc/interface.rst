@@ -1,0 +1,1013 @@
+Agusan-D2D interface specification
+==================================
+
+Agusan-D2D is a die-to-die adapter. Two adapters, one per die, form a link of
+32 data lanes and 2 spare lanes in each direction. Each lane moves one 32-bit
+word per cycle of the 400 MHz PHY word clock. The adapter carries AXI4,
+AXI4-Stream and four coherence virtual channels (VCs) in 256-byte flits with a
+CRC-32, go-back-N replay, lane repair onto the spares and width degrade to 16
+or 8 lanes. This document states what is seen at the ports, on the lanes, on
+the sideband and in the registers. A rule given here is the rule the reference
+model and the tests check.
+
+Configuration and parameters
+----------------------------
+
+The top module is ``agd_adapter``. It takes one configuration struct and the
+port structs as type parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Cfg``
+     - ``AgdDefaultCfg``
+     - ``agd_cfg_t`` configuration struct, see below
+   * - ``axi_req_t``, ``axi_rsp_t``
+     - ``agd_axi_req_t``, ``agd_axi_rsp_t``
+     - AXI4 request and response structs (512-bit data, 4-bit ID, 64-bit address)
+   * - ``coh_req_t``, ``coh_rsp_t``
+     - ``agd_coh_req_t``, ``agd_coh_rsp_t``
+     - coherence valid and payload struct, ready struct
+   * - ``str_req_t``, ``str_rsp_t``
+     - ``agd_str_req_t``, ``agd_str_rsp_t``
+     - AXI4-Stream payload and valid struct, ready struct
+
+.. list-table:: ``agd_cfg_t`` fields
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Small (``AgdSmallCfg``)
+     - Meaning
+   * - ``NumLanes``
+     - 32
+     - 8
+     - data lanes per direction
+   * - ``NumSpares``
+     - 2
+     - 1
+     - spare lanes per direction
+   * - ``ReplayDepth``
+     - 128
+     - 128
+     - replay buffer, flits
+   * - ``RxBufDepth``
+     - 256
+     - 64
+     - receive buffer entries per VC
+   * - ``TxQueueDepth``
+     - 4
+     - 4
+     - transmit queue, messages per VC
+   * - ``DeskewDepth``
+     - 16
+     - 16
+     - deskew FIFO, words per lane
+   * - ``SkewMax``
+     - 8
+     - 8
+     - skew bound, words
+   * - ``MarkerRows``
+     - 4,096
+     - 4,096
+     - rows between marker rows in ACTIVE
+   * - ``AlignMarkerRows``
+     - 32
+     - 32
+     - rows between marker rows in ALIGN
+   * - ``SbBitClocks``
+     - 8
+     - 8
+     - sideband bit time, clocks
+   * - ``BRespDepth``
+     - 64
+     - 64
+     - AXI B response store entries
+   * - ``AxiTags``
+     - 64
+     - 64
+     - read tags and write tags, each
+
+The physical lane count is ``NumLanes + NumSpares`` (34 by default, 9 in the
+small configuration). A beat is ``NumLanes`` words (1,024 bits, 8 slots by
+default; 256 bits, 2 slots in the small configuration). The small
+configuration is the one ``make pnr`` builds. It has the x8 width only.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``, except ``rst_n`` and ``sb_rx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - PHY word clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, released synchronously inside
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 address, byte address, bits 1:0 ignored
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``pready``, ``prdata``, ``pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of the enabled interrupt status bits
+   * - ``axi_sub_req``, ``axi_sub_rsp``
+     - in, out
+     - struct
+     - local AXI4 subordinate: the local fabric issues here
+   * - ``axi_mgr_req``, ``axi_mgr_rsp``
+     - out, in
+     - struct
+     - remote AXI4 manager: transactions from the far die are issued here
+   * - ``coh_tx_req``, ``coh_tx_rsp``
+     - in, out
+     - struct
+     - coherence messages from the local stack (request, snoop, response, data)
+   * - ``coh_rx_req``, ``coh_rx_rsp``
+     - out, in
+     - struct
+     - coherence messages to the local stack
+   * - ``str_tx_req``, ``str_tx_rsp``
+     - in, out
+     - struct
+     - AXI4-Stream into the adapter (TDATA 512, TKEEP 64, TLAST, TUSER 32, TVALID; TREADY)
+   * - ``str_rx_req``, ``str_rx_rsp``
+     - out, in
+     - struct
+     - AXI4-Stream out of the adapter
+   * - ``quiesce_req``
+     - out
+     - 3
+     - per stack (0 AXI, 1 coherence, 2 stream): stop issuing
+   * - ``quiesce_ack``
+     - in
+     - 3
+     - per stack: the stack has stopped and holds nothing in flight
+   * - ``phy_tx_data``
+     - out
+     - 34 x 32
+     - transmit word per physical lane
+   * - ``phy_tx_valid``
+     - out
+     - 34
+     - transmit word valid per lane
+   * - ``phy_tx_lane_en``
+     - out
+     - 34
+     - lane enable per lane; a disabled lane may be powered down by the PHY
+   * - ``phy_loopback``
+     - out
+     - 1
+     - asks the PHY to loop its own transmit lanes back to its receive lanes
+   * - ``phy_rx_data``
+     - in
+     - 34 x 32
+     - receive word per physical lane
+   * - ``phy_rx_valid``
+     - in
+     - 34
+     - receive word valid per lane
+   * - ``sb_tx``
+     - out
+     - 1
+     - sideband transmit wire, idle high
+   * - ``sb_rx``
+     - in
+     - 1
+     - sideband receive wire, asynchronous, idle high
+   * - ``die_id``
+     - in
+     - 4
+     - die-ID strap, static; the two ends of a link must differ
+
+The coherence structs carry, per VC, a valid bit and its payload: request,
+snoop and response carry a 128-bit header, data carries a 128-bit header and a
+512-bit beat. ``coh_rsp_t`` carries one ready bit per VC. Each of the four VCs
+moves one message per cycle in each direction.
+
+Every ready output (``str_tx_rsp.tready``, the four coherence readies, the
+AXI4 readies) is low while the adapter is in reset, while its stack is
+disabled, while the link is not up and while the transmit queue behind it is
+full. Every valid output is low while the adapter is in reset. The first cycle
+after ``rst_n`` rises may carry a valid input, and the adapter must not lose
+it: it is either accepted (ready high) or left waiting.
+
+Flits
+-----
+
+A flit is 256 bytes in 16 slots of 16 bytes. Slot ``s`` is flit bits
+``[128s+127:128s]`` and flit byte ``k`` is bits ``[8k+7:8k]``. Slots 0 to 14
+carry messages, filled from slot 0. Slot 15 is the trailer. Message slots that
+are not used are zero.
+
+.. list-table:: Trailer (slot 15), bit 0 is flit bit 1,920
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``used_slots``
+     - message slots used, 0 to 15; 0 is an idle flit or a sequenced empty flit
+   * - 48:4
+     - ``slot_vc``
+     - VC of slot ``k`` at bits ``[4+3k+2:4+3k]``, ``k`` = 0 to 14; zero beyond ``used_slots``
+   * - 58:49
+     - ``seq``
+     - sequence number of a payload or sequenced empty flit; zero in an idle flit
+   * - 68:59
+     - ``ack_seq``
+     - newest seq accepted in order by this end's receiver
+   * - 69
+     - ``nak``
+     - an error episode is open at this end's receiver
+   * - 72:70
+     - ``credit_vc``
+     - VC whose credit count follows
+   * - 84:73
+     - ``credit_count``
+     - cumulative count of freed receive entries of that VC, modulo 4,096
+   * - 86:85
+     - ``cfg_epoch``
+     - configuration epoch under which the flit was packed
+   * - 87
+     - ``rx_ready``
+     - this end's receiver is aligned and accepts flits
+   * - 91:88
+     - ``rx_map_epoch``
+     - map epoch this end's receiver is aligned on
+   * - 92
+     - ``marker_req``
+     - asks the far transmitter for a marker row
+   * - 93
+     - ``seq_empty``
+     - a sequenced empty flit: no messages, takes a seq and a replay entry
+   * - 95:94
+     - reserved
+     - zero
+   * - 127:96
+     - ``crc``
+     - CRC-32 of flit bytes 0 to 251
+
+The seq, ``used_slots``, ``slot_vc``, ``cfg_epoch`` and ``seq_empty`` are fixed
+when the flit is packed. The ACK and NAK, the credit fields, ``rx_ready``,
+``rx_map_epoch``, ``marker_req`` and the CRC are stamped at every
+transmission, so a replayed flit carries fresh ones.
+
+There are three kinds of flit:
+
+- A payload flit has ``used_slots`` above 0. It takes a seq and a replay entry.
+- A sequenced empty flit has ``used_slots`` 0 and ``seq_empty`` 1. It takes a
+  seq and a replay entry. It is sent at a flit boundary when a configuration
+  switch is due and no payload flit is ready.
+- An idle flit has ``used_slots`` 0 and ``seq_empty`` 0. It takes no seq and
+  is not replayed. It carries ACK, NAK and a credit count, so it is the
+  explicit ACK flit. The transmitter sends one at every flit boundary where it
+  has nothing else to send.
+
+CRC-32
+~~~~~~
+
+The CRC is the IEEE 802.3 CRC-32 (polynomial 0x04C11DB7, reflected, initial
+value and final XOR 0xFFFFFFFF), computed over flit bytes 0 to 251 in byte
+order. It equals zlib's ``crc32(0, flit, 252)``. The 32-bit value is stored
+little-endian in bytes 252 to 255, so trailer bits ``[127:96]`` hold it
+unchanged.
+
+Messages
+~~~~~~~~
+
+Every message starts with a header slot. Its length in slots follows from its
+VC and, for VC 2, from header bit 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - VC
+     - Class
+     - Slots
+     - Header slot (bit 0 first)
+     - Further slots
+   * - 0
+     - AXI request (AW or AR)
+     - 1
+     - ``is_write`` 0, ``tag`` 6:1, ``id`` 10:7, ``addr`` 74:11, ``len`` 82:75,
+       ``size`` 85:83, ``burst`` 87:86, ``lock`` 88, ``cache`` 92:89,
+       ``prot`` 95:93, ``qos`` 99:96, ``region`` 103:100, ``user`` 127:104
+     - none
+   * - 1
+     - AXI write data
+     - 5
+     - ``tag`` 5:0, ``last`` 6, ``strb`` 70:7, zero above
+     - WDATA 127:0 to 511:384
+   * - 2
+     - AXI response, R
+     - 5
+     - ``is_b`` 0 = 0, ``tag`` 6:1, ``resp`` 8:7, ``last`` 9, zero above
+     - RDATA 127:0 to 511:384
+   * - 2
+     - AXI response, B
+     - 1
+     - ``is_b`` 0 = 1, ``tag`` 6:1, ``resp`` 8:7, zero above
+     - none
+   * - 3
+     - coherence request
+     - 1
+     - 128-bit header as presented at the port
+     - none
+   * - 4
+     - coherence snoop
+     - 1
+     - 128-bit header
+     - none
+   * - 5
+     - coherence response
+     - 1
+     - 128-bit header
+     - none
+   * - 6
+     - coherence data
+     - 5
+     - 128-bit header
+     - data 127:0 to 511:384
+   * - 7
+     - stream
+     - 5
+     - ``keep`` 63:0, ``user`` 95:64, ``last`` 96, zero above
+     - TDATA 127:0 to 511:384
+
+Slot rules
+~~~~~~~~~~
+
+The packer places messages into slots by these rules, and the receiver relies
+on them:
+
+- The slots of one message appear in order, and the messages of one VC appear
+  in order. Slots of different VCs may interleave.
+- A message may continue from one flit into the next. Its remaining slots are
+  then the first slots of that VC in the next payload flit.
+- In one beat (8 slots by default, 2 in the small configuration) at most five
+  VCs contribute slots.
+- In one beat at most one message of each VC ends. This lets every receive
+  buffer take one message write per cycle.
+- A message is started only while its VC holds a credit (see Credits).
+
+AXI B responses travel on VC 2 but are stored apart at the receiver, in a
+64-entry B store that the 64 write tags bound, and take no VC 2 credit. A
+stalled R stream therefore never blocks the write responses that free write
+tags.
+
+Lanes
+-----
+
+Rows and striping
+~~~~~~~~~~~~~~~~~
+
+A row is one cycle of one word on every lane of the map. At width W (32, 16 or
+8 logical lanes), flit word ``j`` (bits ``[32j+31:32j]``, ``j`` = 0 to 63)
+goes on logical lane ``j mod W`` in row ``j / W`` of the flit, so a flit takes
+2, 4 or 8 rows. Beat ``b`` of a flit is flit bits
+``[NumLanes*32*(b+1)-1 : NumLanes*32*b]``.
+
+Lane map
+~~~~~~~~
+
+A map is a usable-lane mask over the physical lanes, a width and a 4-bit
+epoch. Logical lane ``i`` is carried on the ``i``-th usable physical lane in
+ascending order. The width is the largest of x32, x16 and x8 that is at most
+the number of usable lanes and at most the requested maximum width. With fewer
+than 8 usable lanes the direction goes to LINK_DOWN. A physical lane outside
+the map (a spare, or a usable lane beyond the width) carries the PRBS pattern
+and is checked continuously at the receiver, so it stays a hot-redundant
+lane.
+
+Each direction has its own map, owned by its receiving end.
+
+Scrambler and PRBS
+~~~~~~~~~~~~~~~~~~
+
+Each logical lane has an additive scrambler on PRBS31, polynomial
+x^31 + x^28 + 1. The sequence is ``b[n] = b[n-31] XOR b[n-28]``. Each cycle
+advances it by 32 bits, ``b[n]`` to ``b[n+31]``, with ``b[n]`` in word bit 0.
+A data word is XORed with those 32 bits. The state is the last 31 bits, with
+state bit ``i`` holding ``b[n-31+i]``. On the row after every marker row the
+state of logical lane ``l`` is loaded with ``agd_prbs_seed(l)``:
+
+``seed(l) = 0x2B5C3A17 XOR ((l * 0x01357B9D) mod 2^31)``, or 1 where that is
+zero.
+
+Data rows are scrambled and advance the sequence. Marker words are not
+scrambled and do not advance it.
+
+The PRBS pattern is the same generator on zero data. On a lane outside the map
+it is seeded with ``agd_prbs_seed(p)`` of the physical lane ``p`` at reset and
+link reset, and runs freely except in marker rows, when the lane sends a spare
+marker word instead and the generator holds. In TRAIN every enabled lane
+carries the PRBS pattern. The receiver checks it with a self-synchronizing
+checker that predicts each word from the 31 bits received before it.
+
+Marker word
+~~~~~~~~~~~
+
+.. list-table:: Marker word, bit 0 first
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``sync``
+     - 0xB4
+   * - 13:8
+     - ``lane``
+     - logical lane number, or physical lane number when ``spare`` is 1
+   * - 14
+     - ``spare``
+     - the word is sent on a lane outside the map
+   * - 18:15
+     - ``tx_map_epoch``
+     - epoch of the map these lanes are striped under
+   * - 22:19
+     - ``rx_map_epoch``
+     - epoch the sending end's own receiver is aligned on
+   * - 23
+     - ``rx_ready``
+     - the sending end's own receiver is aligned and accepts flits
+   * - 31:24
+     - ``crc``
+     - CRC-8 of bits 23:0
+
+The CRC-8 has polynomial x^8 + x^2 + x + 1 (0x07), initial value 0, no
+reflection and no final XOR, and takes bit 23 first. A marker word is valid
+when ``sync`` and ``crc`` match.
+
+The marker carries two epochs because the two directions have independent
+maps. ``tx_map_epoch`` describes the lanes the word travels on, and
+``rx_map_epoch`` with ``rx_ready`` reports the reverse direction. Without the
+second field, two directions changing their maps at once could each wait for a
+ready status that the other end can only send for its own epoch.
+
+Marker rows
+~~~~~~~~~~~
+
+A marker row is one cycle in which every lane of the map sends its marker word
+and every enabled lane outside the map sends a spare marker word. Marker rows
+always sit between flits. The transmitter sends one:
+
+- in ALIGN, every 32 rows, with scrambled zeros in the rows between;
+- in ACTIVE, at the first flit boundary after 4,096 rows since the last one;
+- in ACTIVE, at the next flit boundary after a flit from the far end arrives
+  with ``marker_req`` set.
+
+Payload bandwidth is therefore at most 15/16 x 4,096/4,097 = 93.7% of the raw
+lane capacity.
+
+The ALIGN spacing of 32 rows is more than twice the skew bound. A lane 6 words
+late must not be mistaken for one 2 words early.
+
+Deskew and alignment
+~~~~~~~~~~~~~~~~~~~~
+
+The receiver has a 16-word FIFO per physical lane and absorbs up to 8 words of
+skew between any two lanes of the map.
+
+- In ALIGN the receiver hunts, per lane of its new map, for a valid marker
+  with the new epoch and the lane's logical number. It holds each lane at its
+  marker and releases every lane together once each lane of the map has shown
+  one. A lane that has held its marker for more than 8 words while another
+  lane has shown none means skew beyond the bound: every FIFO is flushed and
+  the hunt restarts. A lane that causes overflow repeatedly is reported as
+  unusable, so the next map leaves it out.
+- In ACTIVE a flit starts on the row after a marker row. At a flit boundary a
+  marker row is recognized when a majority of the map's lanes show a valid
+  marker with their own lane number. A lane of the map whose marker is missing
+  or invalid in a recognized row counts a marker error. A lane that shows its
+  marker in a different row than the majority has slipped. This is the
+  Misaligned condition: every FIFO is flushed and the direction realigns.
+
+Link states
+-----------
+
+Each direction has its own state at each end. The transmitting end and the
+receiving end of a direction move through the same sequence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Lanes carry
+     - Ports
+   * - RESET
+     - nothing (valid low)
+     - ready low
+   * - PARAM
+     - nothing; HELLO and PARAM are exchanged on the sideband
+     - ready low
+   * - TRAIN
+     - PRBS on every enabled lane for the PRBS test time (512 clocks by default)
+     - ready low
+   * - ALIGN
+     - marker rows every 32 rows under the new map, scrambled zeros between, no flits
+     - ready low at bring-up; during a retrain the ports stay open and the queues fill
+   * - ACTIVE
+     - flits back to back, marker rows between them
+     - ready as queues allow
+   * - RETRAIN
+     - as TRAIN, then ALIGN, for one direction
+     - as in ALIGN
+   * - LINK_DOWN
+     - nothing
+     - coherence and stream ready low; AXI completes with SLVERR
+
+The ports of a stack open (``link up``) once both directions have reached
+ACTIVE for the first time after reset or after a link reset. A retrain of one
+direction does not close the ports: messages wait in the queues and the
+replay buffer until the direction is ACTIVE again.
+
+Bring-up
+~~~~~~~~
+
+1. After reset each end sends HELLO with ``just_reset`` set and its die ID,
+   then PARAM. The parameters must match (lane count, spare count, seq width,
+   replay depth, receive buffer depth). A mismatch puts both directions in
+   LINK_DOWN with cause ``param``.
+2. Both directions enter TRAIN. Every enabled lane carries PRBS for the PRBS
+   test time. The receiver counts errors per lane. A lane is usable when its
+   checker has locked, its error count is at most the threshold, it is not
+   disabled by software and it has not been marked failed.
+3. The receiving end computes its map (next epoch) and sends MAP. It keeps
+   ``rx_ready`` low and enters ALIGN on the new map.
+4. The transmitting end, on MAP, finishes the flit in progress and enters
+   ALIGN under the new map.
+5. When every lane of the new map shows the new epoch, the receiver releases
+   the lanes and raises ``rx_ready`` with the new epoch in its markers and
+   trailers.
+6. The transmitter leaves ALIGN only on ``rx_ready`` naming the epoch it
+   switched to, never on a stale one. It then replays every unacknowledged
+   flit from the oldest and resumes new flits.
+
+No flit is ever striped under maps that disagree between the two ends, because
+the transmitter sends flits only after the receiver has reported the same
+epoch.
+
+Map change, repair and retrain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A retrain of a direction is started by 8 consecutive CRC failures at its
+receiver, replay escalation at its transmitter, the Misaligned condition, a
+lane error counter over its threshold, a far-end request or software. The
+receiving end owns the map, so a trigger at the transmitting end is sent as a
+retrain request (``SbRetrain``) to the receiving end. The direction reruns
+TRAIN, so a cut or stuck lane fails the PRBS test and a spare replaces it, or
+the width degrades. A lane whose error counter has crossed its threshold is
+marked failed before the map is computed and stays out of every map, whatever
+its PRBS result, until software clears the mark or the adapter is reset.
+Steps 3 to 6 of bring-up then follow.
+
+Flit-layer state survives a retrain: seqs, the replay buffer, the expected
+seq and the credit counts. MAP carries no seq. On resuming, the transmitter
+replays every unacknowledged flit from the oldest, and the receiver drops the
+duplicates silently. A seq carried in MAP would be stale on arrival, because
+the frame takes about 600 cycles while flits keep flowing.
+
+When both ends request a repair in the same cycle, each direction retrains on
+its own. The two map changes are independent because the marker carries both
+epochs. When both directions retrain at once, each completes on its own.
+
+Link reset
+~~~~~~~~~~
+
+A HELLO with ``just_reset`` set, received while the local end is past PARAM,
+means the far adapter was reset. The local end then performs a link reset:
+
+- the distributor, the deskew FIFOs and the replay buffer are flushed and the
+  seqs restart at 0;
+- unacknowledged flits are dropped and counted as possibly lost
+  (``LOST_FLITS``); their messages may be lost, never duplicated;
+- messages already accepted into a receive buffer are still delivered;
+- each receiver restarts each VC's freed count at the number of entries free
+  at that moment, and each transmitter holds no credit until the first count
+  of the new session arrives;
+- a message partly packed into a dropped flit restarts from its first slot;
+- bring-up follows from PARAM.
+
+A reset of one adapter alone is seen by the far end only through the sideband
+HELLO. While the reset adapter is in reset, its outputs are at their reset
+values, its lanes carry nothing and its ports accept nothing. When both
+adapters are reset at once, both send HELLO with ``just_reset`` and bring-up
+proceeds as after a reset of either.
+
+Go-back-N
+---------
+
+Transmitter
+~~~~~~~~~~~
+
+- Seqs are 10 bits. Payload flits and sequenced empty flits take the next seq
+  and a replay buffer entry. At most 128 flits are unacknowledged. When the
+  buffer is full, new flits stop and idle flits go out.
+- ACK ``n`` frees every entry up to and including ``n``. NAK ``n`` frees up to
+  ``n`` and replays from ``n+1``, starting after the flit in progress. An ACK
+  or NAK is ignored and counted unless ``n`` lies between the oldest
+  unacknowledged seq minus one and the newest seq sent, modulo 1,024.
+- While replaying, new flits stop. A replay sends the entries from the first
+  one to replay up to the newest, then new flits resume.
+- The replay timer runs while entries are unacknowledged and restarts on ACK
+  progress. On expiry all unacknowledged flits are replayed. After a
+  programmable number of replays without ACK progress (4 by default) the
+  transmitter requests a retrain.
+- The timer is held, and the escalation count cleared, while either direction
+  is not ACTIVE, because no flit or no ACK can get through then.
+- At each flit boundary the transmitter sends, in order of preference, a
+  replayed flit, a new payload flit, a sequenced empty flit if a configuration
+  switch is due, or an idle flit.
+
+Receiver
+~~~~~~~~
+
+- A flit whose CRC fails is dropped. If no episode is open, an error episode
+  opens with one NAK.
+- A CRC-good flit with the expected seq is accepted. The expected seq
+  advances and an open episode closes.
+- A CRC-good flit whose seq is ahead of the expected one (up to 512 ahead,
+  modulo 1,024) is dropped and opens an episode if none is open.
+- A CRC-good flit whose seq is behind the expected one (up to 128 behind) is a
+  duplicate. It is dropped silently: no NAK, no episode.
+- The ACK, NAK, credit and status fields of every CRC-good flit, idle or
+  duplicate included, are passed to the local transmitter.
+- Eight consecutive CRC failures request a retrain. Any CRC-good flit clears
+  the count.
+- While an episode is open, every trailer the local transmitter sends carries
+  ``nak`` 1 with ``ack_seq`` = expected seq minus one. Each episode counts one
+  NAK.
+
+Poison
+~~~~~~
+
+Error injection inverts the CRC of one transmission of one sequenced flit.
+The replay copy is clean, so the far receiver counts exactly one CRC error and
+no message is lost or duplicated.
+
+Credits
+-------
+
+Credits are per VC and count receive buffer entries, one message each. Each
+receiver keeps a 12-bit cumulative count of freed entries per VC. It starts at
+the buffer depth (every entry free) and grows by one for every message that
+leaves the buffer at a port. One VC's count goes into every trailer, in
+round-robin order, with priority to counts that changed since they were last
+sent.
+
+Each transmitter keeps a cumulative consumed count per VC, one per message
+started, and the last advertised count. It starts a message only while
+consumed + 1 does not pass the advertised count, modulo 4,096. An advertised
+count is taken only if it moves forward and is at most consumed plus the
+buffer depth. Lost, replayed or delayed trailers therefore cannot over-grant,
+and the counts resume by themselves after any retrain or reconfiguration.
+
+A VC's credits are all returned when the advertised count equals consumed
+plus the buffer depth, which means the far buffer holds none of that VC's
+messages.
+
+A message that arrives at a full receive buffer is a credit overrun: it is
+dropped, logged and raises an interrupt. The receiver never backpressures the
+link.
+
+Configuration epochs
+--------------------
+
+Software writes the shadow registers and commits. The committing end sends
+CFG propose with the next epoch (2 bits), and the far end stages the values
+and sends CFG accept. Each transmitter then switches at its next sequenced
+flit, which carries the new epoch in ``cfg_epoch``. If no payload flit is
+ready at that boundary, a sequenced empty flit carries the switch, so a quiet
+link switches too. Each receiver applies the staged values on accepting the
+first flit of the new epoch. Both ends record that seq. One reconfiguration is
+in flight at a time, and the next commit waits until both ends have switched,
+so the 2-bit epoch never wraps onto a live one. When both ends commit at once,
+the proposal of the lower die ID wins. The other end withdraws its own
+proposal, accepts, and commits again after the switch.
+
+A stack is the AXI bridge (VCs 0 to 2), the coherence port (VCs 3 to 6) or the
+stream port (VC 7). Disabling a stack with drain waits, in both directions,
+for the quiesce handshake at both ends (AXI also waits for every outstanding
+transaction), for its transmit queues to empty, for every flit holding its
+messages to be acknowledged, and for every credit of its VCs to be returned,
+and only then switches the epoch. A stack whose far end holds its credits
+therefore drains later. A drain timeout raises an interrupt and leaves the
+disable pending. Enabling a stack is the epoch switch. Its credit counts
+resume from where they stood. A port opens only after its own transmitter has
+switched. A message for a disabled stack is dropped and logged.
+
+Sideband
+--------
+
+The sideband is one wire in each direction, idle high, with one bit every 8
+clocks. The receiver synchronizes the wire, detects the falling edge of the
+start bit and samples each bit in its middle, so the two ends need not share a
+clock phase.
+
+A frame is a start bit (0), the 64-bit message with bit 0 first, the CRC-8 of
+the message with bit 0 first, and a stop bit (1): 74 bit times, 592 clocks. At
+least one idle bit time separates frames. The CRC-8 is the marker's
+(polynomial 0x07, initial 0), taken over message bits 63 down to 0. A frame
+with a bad CRC or a bad stop bit is dropped.
+
+.. list-table:: Message, bit 0 first
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - type
+   * - 7:4
+     - tag
+   * - 63:8
+     - payload, by type (payload bit 0 is message bit 8)
+
+.. list-table:: Message types
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Payload, bit 0 first
+   * - 1
+     - HELLO
+     - ``just_reset`` 0, zero 7:1, ``die_id`` 11:8, ``version`` 15:12, zero above
+   * - 2
+     - PARAM
+     - ``num_lanes`` 7:0, ``num_spares`` 15:8, ``seq_bits`` 23:16,
+       ``replay_depth_log2`` 31:24, ``rx_buf_log2`` 39:32, zero above
+   * - 3
+     - RETRAIN
+     - ``cause`` 3:0 (0 CRC, 1 replay, 2 alignment, 3 lane errors, 4 software, 5 far end)
+   * - 4
+     - MAP
+     - ``mask`` 39:0 (physical lanes), ``width`` 41:40 (0 x8, 1 x16, 2 x32), ``epoch`` 45:42
+   * - 5
+     - CFG propose
+     - ``epoch`` 1:0, ``value`` 33:2
+   * - 6
+     - CFG accept
+     - ``epoch`` 1:0, ``value`` 33:2 as staged
+   * - 7
+     - register read
+     - ``addr`` 15:0
+   * - 8
+     - register write
+     - ``addr`` 15:0, ``data`` 47:16
+   * - 9
+     - register response
+     - ``data`` 31:0, ``error`` 32
+   * - 10
+     - ACK
+     - ``acked_tag`` 3:0
+
+Reliability
+~~~~~~~~~~~
+
+- Every message but ACK carries a 4-bit tag. The sender increments its tag for
+  each new message and keeps one message in flight.
+- The receiver answers every good frame but an ACK with ACK of its tag. A
+  message whose tag equals the last tag accepted from that sender is a
+  duplicate: it is acknowledged again and not acted on.
+- HELLO is never a duplicate. It always acts and resets the receiver's tag
+  state, because the sender's tags restart after its reset.
+- The sender retransmits after the sideband timeout (1,600 clocks by default)
+  without ACK, up to the retry limit (8 by default). Past the limit the
+  sideband has failed and both directions go to LINK_DOWN.
+- An ACK owed is sent at the next frame boundary, ahead of any queued message
+  and never behind the sender's own unacknowledged message, so both ends
+  sending in the same cycle cannot deadlock.
+- Queued messages go out link manager first, then configuration, then
+  register access.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - flit CRC error, seq ahead of expected
+     - drop, one NAK per episode, count
+   * - seq behind expected
+     - drop silently, count duplicates
+   * - ACK or NAK outside the window
+     - ignore, count
+   * - 8 consecutive CRC failures, replay escalation, Misaligned, lane error
+       counter over threshold, far-end request, software
+     - retrain of that direction
+   * - deskew overflow
+     - flush every FIFO, realign
+   * - fewer than 8 usable lanes, sideband failure, parameter mismatch
+     - LINK_DOWN and interrupt; AXI subordinate completes outstanding and new
+       transactions with SLVERR; coherence and stream ready low
+   * - far-end reset
+     - link reset
+   * - sideband CRC error
+     - frame dropped, the sender retransmits
+   * - message for a disabled stack, credit overrun
+     - drop, error log entry, interrupt
+
+LINK_DOWN is left only by a software retrain or by reset. After LINK_DOWN and
+a software retrain, new AXI requests are held until every request sent before
+has had its response returned and discarded, and a cut write burst is closed
+with WSTRB 0 beats, so an old response never completes a new transaction. The
+flit state of the other stacks is kept.
+
+Registers
+---------
+
+The register file sits on APB4. Registers are 32 bits, at word addresses. An
+access to an unmapped address completes with PSLVERR. The map below is the
+planned one; the register file is not built yet, and the adapter answers every
+APB access with PSLVERR until it is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4144_0001
+     - version
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x0000_0027
+     - ``stack_enable`` 2:0, ``max_width`` 5:4, ``loopback`` 8
+   * - 0x008
+     - CMD
+     - WO
+     - 0
+     - ``retrain`` 0, ``poison`` 1, ``clear_failed`` 2 (each a pulse)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - ``tx_state`` 2:0, ``rx_state`` 6:4, ``link_up`` 8, ``down_cause`` 15:12,
+       ``tx_width`` 17:16, ``rx_width`` 19:18, ``tx_epoch`` 23:20, ``rx_epoch`` 27:24,
+       ``cfg_epoch`` 29:28
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - ``link_down`` 0, ``retrain`` 1, ``overrun`` 2, ``disabled_drop`` 3,
+       ``lost_flits`` 4, ``drain_timeout`` 5, ``lane_failed`` 6, ``remote_timeout`` 7
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - as IRQ_STATUS
+   * - 0x018
+     - REPLAY_CFG
+     - RW
+     - 0x0084_0400
+     - ``timeout`` 15:0, ``escalate`` 19:16, ``crc_fail_retrain`` 23:20
+   * - 0x01C
+     - TRAIN_CFG
+     - RW
+     - 0x0040_0200
+     - ``prbs_clocks`` 15:0, ``lane_threshold`` 31:16
+   * - 0x020
+     - WRR
+     - RW
+     - 0x5555_5555
+     - ``weight`` of VC ``v`` at bits ``4v+3:4v``
+   * - 0x024
+     - FAST_CAP
+     - RW
+     - 0x4
+     - ``fast_cap`` 3:0
+   * - 0x028
+     - SB_CFG
+     - RW
+     - 0x0008_0640
+     - ``timeout`` 15:0, ``retry_max`` 19:16
+   * - 0x02C, 0x030
+     - LANE_DISABLE
+     - RW
+     - 0
+     - physical lanes 31:0, then 39:32
+   * - 0x034, 0x038
+     - LANE_FAILED
+     - RO
+     - 0
+     - lanes marked failed, cleared by ``clear_failed``
+   * - 0x040, 0x044
+     - TX_MAP
+     - RO
+     - 0
+     - mask 31:0; mask 39:32, ``width`` 17:16, ``epoch`` 23:20
+   * - 0x048, 0x04C
+     - RX_MAP
+     - RO
+     - 0
+     - as TX_MAP
+   * - 0x060 to 0x07C
+     - counters
+     - RC
+     - 0
+     - CRC_ERRORS, NAKS, REPLAYS, DUPLICATES, RETRAINS, LOST_FLITS,
+       ACK_OUT_OF_WINDOW, OVERRUNS (saturating, clear on read)
+   * - 0x080 + 4v
+     - CREDIT[v]
+     - RO
+     - 0
+     - ``advertised`` 11:0 (this end's freed count), ``limit`` 27:16 (far end's)
+   * - 0x100 + 4p
+     - LANE_ERR[p]
+     - RC
+     - 0
+     - per physical lane ``p``: PRBS, marker and valid-drop errors, saturating 16 bits
+   * - 0x200 + 8i
+     - ERRLOG[i]
+     - RO
+     - 0
+     - 16 entries of two words: ``code`` 7:0, ``vc`` 10:8, ``lane`` 21:16; timestamp
+   * - 0x280
+     - ERRLOG_PTR
+     - RO
+     - 0
+     - next entry 3:0, ``wrapped`` 8
+   * - 0x300
+     - SHADOW_CTRL
+     - RW
+     - 0x0000_0007
+     - staged ``stack_enable`` 2:0
+   * - 0x304
+     - COMMIT
+     - WO
+     - 0
+     - ``commit`` 0
+   * - 0x308
+     - CFG_STATUS
+     - RO
+     - 0
+     - ``pending`` 0, ``epoch`` 5:4, ``switch_seq`` 25:16
+   * - 0x800 to 0xFFC
+     - REMOTE
+     - RW
+     - none
+     - the far adapter's register at offset ``addr - 0x800``; PREADY is held until
+       the sideband response, PSLVERR on timeout or on a far error
+
+Who meets whom
+--------------
+
+Where two requests can meet on one resource, the outcome is:
+
+- Both ends commit a configuration at once: the lower die ID wins.
+- Both ends request a repair in the same cycle: each direction retrains on its
+  own, with its own map and epoch.
+- Both directions retrain at once: independent, the marker carries both
+  epochs.
+- Both ends send a sideband frame in the same cycle: both frames go through,
+  and each ACK goes out at the next frame boundary.
+- Both ends send HELLO at once after a reset of both: each acts on the other's
+  HELLO once; bring-up follows.
+- Two stacks' messages in one beat: the packer's arbitration decides, within
+  the slot rules; the order between VCs is free.
+- An ACK and a NAK for the same flit: the later trailer wins.
+- A register write from APB and a remote write from the far end in the same
+  cycle: the APB write goes first, the order is otherwise free.
