@@ -1,0 +1,87 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := test
+
+NPROC := $(shell nproc)
+BUILD := build
+export TMPDIR ?= /tmp
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+# DESIGN FILES
+RTL_LIST := rtl/agd.f
+RTL_FILES := $(shell sed -e 's://.*::' -e '/^[[:space:]]*$$/d' $(RTL_LIST))
+LINT_WAIVERS := rtl/lint_waivers.vlt
+TOP := $(if $(filter rtl/agd_adapter.sv,$(RTL_FILES)),agd_adapter)
+MODULES := $(patsubst rtl/%.sv,%,$(filter-out %_pkg.sv,$(RTL_FILES)))
+DESIGN_TOPS := $(or $(TOP),$(MODULES))
+
+# A width cast that does nothing at one parameter set is needed at another.
+SLANG_FLAGS := -Werror -q -Wextra -Wno-useless-cast
+
+# RAM wrappers at every macro shape, read with SYNTHESIS defined
+MACRO_CHECK_FILES := syn/fakeram_stubs.sv syn/agd_ram_macro_check.sv
+MACRO_CHECK_TOP := agd_ram_macro_check
+
+# SIMULATION FLAGS
+VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique \
+  --timescale 1ns/1ps --build-jobs $(NPROC) -CFLAGS -O2 \
+  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2 \
+  $(LINT_WAIVERS)
+
+# TESTBENCHES
+# Each dv/<bench>/bench.mk adds its name to BENCHES, sets BIN_<bench> to its binary
+# build/<bench>/V<top>, gives the rule for it and adds <bench>:<test>:<seed> to TESTS.
+BENCHES :=
+TESTS :=
+-include dv/*/bench.mk
+
+# ONLY=<bench> limits make test to some benches
+RUN_BENCHES := $(if $(ONLY),$(filter $(ONLY),$(BENCHES)),$(BENCHES))
+RUN_TESTS := $(filter $(addsuffix :%,$(RUN_BENCHES)),$(TESTS))
+
+.PHONY: lint elab test benches model clean
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	@for top in $(DESIGN_TOPS); do \
+	  echo "verilator lint $$top"; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(LINT_WAIVERS) -f $(RTL_LIST) --top-module $$top -Mdir $(BUILD)/lint; \
+	done
+	@echo "slang lint"
+	@$(SLANG) $(SLANG_FLAGS) -f $(RTL_LIST) $(if $(TOP),--top $(TOP))
+	@echo "slang lint with SYNTHESIS"
+	@$(SLANG) $(SLANG_FLAGS) -DSYNTHESIS -f $(RTL_LIST) $(MACRO_CHECK_FILES) \
+	  $(if $(TOP),--top $(TOP)) --top $(MACRO_CHECK_TOP)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for top in $(DESIGN_TOPS); do \
+	  echo "yosys elab $$top"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log \
+	    -p "read_slang -f $(RTL_LIST) --top $$top --ignore-assertions --ignore-timing; script syn/elab.ys" \
+	    > /dev/null; \
+	done
+	@echo "yosys elab $(MACRO_CHECK_TOP) with SYNTHESIS"
+	@$(YOSYS) -q -l $(BUILD)/elab/$(MACRO_CHECK_TOP).log \
+	  -p "read_slang -DSYNTHESIS -f $(RTL_LIST) $(MACRO_CHECK_FILES) --top $(MACRO_CHECK_TOP) --ignore-assertions --ignore-timing; script syn/elab.ys" \
+	  > /dev/null
+
+# A bench that fails to build loses its binary, so its tests fail in the run.
+test:
+	@mkdir -p $(BUILD)
+	@$(foreach bench,$(RUN_BENCHES),$(MAKE) --no-print-directory $(BIN_$(bench)) || rm -f $(BIN_$(bench));)
+	@dv/run_tests.sh $(BUILD) $(foreach bench,$(RUN_BENCHES),$(bench)=$(BIN_$(bench))) -- $(RUN_TESTS)
+
+benches: $(foreach bench,$(RUN_BENCHES),$(BIN_$(bench)))
+
+-include dv/model/model.mk
+ifeq ($(wildcard dv/model/model.mk),)
+model:
+	@echo "dv/model/model.mk is missing"; exit 1
+endif
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,205 @@
+Agusan-D2D microarchitecture
+============================
+
+The adapter is one clock domain at 400 MHz. Every unit moves one beat per
+cycle, where a beat is one word per data lane (1,024 bits at 32 lanes). A flit
+is 2 beats at 32 lanes and 8 beats in the 8-lane build. Units talk through
+valid and ready handshakes of structs from ``agd_pkg``, and every width
+derives from the one ``agd_cfg_t`` struct.
+
+Block diagram
+-------------
+
+::
+
+        stream     coherence    AXI4 (later)         APB4 (later)
+          |            |            |                     |
+    +-----v------------v------------v------+      +-------v--------+
+    | agd_str_port  agd_coh_port  agd_axi_* |      | agd_regs       |
+    +-----+------------+------------+-------+      | agd_reconfig   |
+          |  per-VC messages        ^              +-------+--------+
+    +-----v---------------------+   |                      |
+    | agd_packer                |   |              +-------v--------+
+    |  queues, credit check,    |<--+--------------| agd_credit     |
+    |  allocation, crossbar     |   |              +-------^--------+
+    +-----+---------------------+   |                      |
+          | beats + flit header      |              +-------+--------+
+    +-----v---------------------+   +--------------| agd_unpacker   |
+    | agd_replay (transmit)     |                  |  receive bufs  |
+    |  seq, replay RAM, stamp   |<-- ACK/NAK ---+  +-------^--------+
+    +-----+---------------------+               |          |
+    +-----v------+                      +-------+----------+--+
+    | agd_crc_gen|                      | agd_replay (receive) |
+    +-----+------+                      +-------^--------------+
+    +-----v---------------------+       +-------+------+
+    | agd_lane_dist             |       | agd_crc_chk  |
+    |  rows, scramble, markers, |       +-------^------+
+    |  PRBS, lane map           |       +-------+--------------------+
+    +-----+---------------------+       | agd_deskew                 |
+          | 34 lanes                    |  FIFOs, align, descramble  |
+          v                             +-------^--------------------+
+         PHY transmit                         PHY receive
+
+    agd_link_mgr: states, training, maps, retrain, link reset
+    agd_sideband: one wire each way, 64-bit messages with CRC-8
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Job
+   * - stream port
+     - ``agd_str_port``
+     - AXI4-Stream beats to and from VC 7 messages, quiesce handshake
+   * - coherence port
+     - ``agd_coh_port``
+     - four coherence VCs to and from messages, quiesce handshake
+   * - AXI4 bridge
+     - ``agd_axi_sub``, ``agd_axi_mgr``
+     - not built yet
+   * - packer
+     - ``agd_packer`` and submodules
+     - per-VC transmit queues, credit check, allocation of a flit at a time,
+       slot crossbar
+   * - replay engine
+     - ``agd_replay``, ``agd_replay_tx``, ``agd_replay_rx``
+     - seqs, replay buffer, ACK and NAK, timer, escalation, trailer stamping,
+       receive seq check
+   * - CRC
+     - ``agd_crc_gen``, ``agd_crc_chk``
+     - CRC-32 of every flit, two stages each
+   * - lane distributor
+     - ``agd_lane_dist``
+     - beats to rows to lanes, scramblers, marker rows, PRBS, lane map
+   * - deskew and concentrator
+     - ``agd_deskew`` and submodules
+     - per-lane FIFOs, marker alignment, slip detection, descrambling, beats
+   * - unpacker
+     - ``agd_unpacker``
+     - slot routing, message assembly, receive buffers, egress
+   * - credit manager
+     - ``agd_credit``
+     - freed counts and their rotation, consumed and limit counts
+   * - link manager
+     - ``agd_link_mgr`` and submodules
+     - bring-up, training, maps, retrain, link reset, lane error counters
+   * - sideband
+     - ``agd_sideband``
+     - serial frames, tags, acknowledge and retransmit
+   * - registers and reconfiguration
+     - ``agd_regs``, ``agd_reconfig``
+     - not built yet; the top drives the default controls
+
+Shared primitives sit behind wrappers: ``agd_ram_1p`` and ``agd_ram_1r1w``
+(behavioural in simulation, ASAP7 macros in synthesis for arrays over 4,096
+bits), ``agd_sync``, ``agd_rst_sync``, ``agd_fifo`` and ``agd_skid``.
+
+Transmit path
+-------------
+
+A message enters its port and waits in its VC's transmit queue. The packer
+allocates a whole flit from registered state: the heads of the queues, the
+slots left of a message already started, the credits and the arbitration
+state. Snoops and responses go first up to the fast-path cap, then the other
+VCs by weighted round-robin. At 32 lanes the packer has two cycles per flit,
+so the allocation of the next flit overlaps the crossbar of the current one.
+
+The replay engine decides at each flit boundary between a replayed flit, a new
+flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is
+written into the replay buffer as it passes. Every flit gets a fresh trailer
+stamp. The CRC generator inserts the CRC into the last beat two cycles later.
+The distributor cuts beats into rows, scrambles each logical lane, inserts
+marker rows between flits and drives the physical lanes through the lane
+map. At x16 and x8 it takes a beat every 2 or 4 cycles and backpressures the
+replay engine, which backpressures the packer.
+
+Receive path
+------------
+
+Each physical lane enters a 16-word FIFO. The deskew unit aligns the lanes on
+marker rows, maps physical to logical lanes, descrambles and assembles beats.
+The CRC checker marks the last beat good or bad. The replay engine's receive
+side checks the seq and passes ACK, NAK, credit and status fields to the local
+transmitter. The unpacker holds the beats of a flit until its verdict, then
+routes slots by VC into message assembly registers and writes finished
+messages into the receive buffers. The ports read the buffers.
+
+Latency budget
+--------------
+
+The budget below is for a zero-delay, zero-skew channel, from a stream beat at
+``str_tx_req`` of one adapter to ``str_rx_req`` of the other. The link
+testbench measures it at x32, x16 and x8 against the 40-cycle target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - x32
+     - x8
+   * - stream port in to packer output
+     - 4
+     - 4
+   * - replay engine and CRC to distributor input
+     - 3
+     - 3
+   * - distributor to PHY pins
+     - 2
+     - 2
+   * - PHY pins to the first beat of the flit framed
+     - 4
+     - 4
+   * - waiting for the last beat of the flit
+     - 1
+     - 7
+   * - CRC check and seq check
+     - 3
+     - 3
+   * - unpacker, buffer write and read, port out
+     - 5
+     - 5
+   * - waiting for the next flit boundary, worst
+     - 2
+     - 8
+   * - total
+     - 24
+     - 36
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Kind
+     - Size at 32 lanes
+   * - replay buffer
+     - one port
+     - 256 entries of 1,024 bits (128 flits of 2 beats)
+   * - receive buffers, VCs 1, 2, 6, 7
+     - one read, one write
+     - 256 entries of 640 bits each
+   * - receive buffers, VCs 0, 3, 4, 5
+     - one read, one write
+     - 256 entries of 128 bits each
+   * - deskew FIFOs
+     - flops
+     - 34 lanes of 16 words
+
+The replay buffer needs one port because new flits stop while a replay reads
+it. 256 receive entries per VC cover a 225-cycle credit loop at the port's
+full rate (the 200-cycle round trip plus the credit rotation).
+
+Clocking and reset
+------------------
+
+There is one clock. ``rst_n`` is asserted asynchronously and released through
+``agd_rst_sync``. The sideband receive wire is the only asynchronous input and
+passes through ``agd_sync``. A reset of one adapter while the far one keeps
+running is seen by the far end as a HELLO with ``just_reset`` set, and the far
+end performs a link reset.

@@ -1,0 +1,142 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked from the requirements and the plan alone. Each finding below was
+shown with a failing case and the plan was fixed. A second reading of the plan
+later added findings 11 to 16. The last column names the test or run that
+covers each finding and its state in the current tree. A test marked planned
+does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - After a retrain the transmitter resumes behind the receiver. Every
+       accepted flit that comes again is NAKed as out of order, the
+       transmitter rewinds again, and goodput halves for good. Counting these
+       drops as bad flits also retrains on every bit error.
+     - high
+     - A CRC-good flit behind the expected seq is dropped silently. Only CRC
+       failures count toward the retrain trigger.
+     - replay bench ``resume_duplicates``; link bench payload at 1e-7
+   * - 2
+     - With ALIGN markers 8 rows apart, a lane 6 words late cannot be told
+       from one 2 words early, and lanes lock a marker period apart.
+     - high
+     - ALIGN markers every 32 rows. A lane holding its marker more than 8
+       words while another has none is an overflow that flushes and realigns.
+     - alignment bench ``skew_sweep`` and ``skew_overflow``
+   * - 3
+     - ``rx_ready`` without an epoch lets the transmitter leave ALIGN on a
+       stale ready after one marker of the new map is hit by a bit error, so
+       flits go out under a map the receiver does not hold.
+     - high
+     - ``rx_ready`` travels with the receiver's map epoch in markers and
+       trailers. The transmitter leaves ALIGN only on its own new epoch.
+     - link bench marker bit error during a width change (planned, needs the
+       register file); PHY monitor check of map agreement on every flit
+   * - 4
+     - A stack enable on an otherwise idle link never switches, because the
+       switch needs a payload flit. Four commits can wrap the 2-bit epoch.
+     - high
+     - A sequenced empty flit carries the switch. One reconfiguration is in
+       flight at a time.
+     - planned with the reconfiguration controller
+   * - 5
+     - The replay timer runs while the forward direction retrains, escalates
+       four times, and each new retrain outlasts the timer.
+     - high
+     - The timer is held and the escalation count cleared while either
+       direction is not ACTIVE.
+     - replay bench ``timer_hold``; link bench lane cut under traffic
+   * - 6
+     - After a far-end reset the surviving AXI manager takes the next burst's
+       data as the rest of a cut burst, and an old B response completes a new
+       write.
+     - high
+     - The manager closes partial bursts with WSTRB 0 and WLAST, drains the
+       responses of older transactions and reports drained before new
+       requests flow.
+     - planned with the AXI bridge
+   * - 7
+     - Link reset restarts the credit counts at the full buffer size while the
+       far buffer still holds 200 messages, so 200 are dropped.
+     - high
+     - Each receiver restarts its counts at the entries free at that moment.
+       Each transmitter has no credit until the first count of the new
+       session.
+     - unpacker bench ``credit_flush``; link bench reset of one adapter with
+       the far sink stalled
+   * - 8
+     - A HELLO after a reset carries the tag of the sender's last message
+       before it and is filtered as a duplicate, so no link reset happens.
+     - high
+     - HELLO always acts and resets the receiver's tag state.
+     - sideband bench ``hello_every_tag``; link bench reset of one adapter
+   * - 9
+     - At x8 the waits for the flit boundary and for the last beat add 12
+       cycles, and latency reaches 44 cycles.
+     - medium
+     - Fixed stages are budgeted at 21 cycles, so x8 totals 36.
+     - link bench latency at x32, x16 and x8
+   * - 10
+     - The packer's per-beat allocation is about 31 gate levels, 3.7 ns
+       against 2.5 ns.
+     - medium
+     - The packer allocates a flit at a time with two cycles per flit and
+       per-VC takes precomputed from registered state.
+     - ``make synth`` (not run yet)
+   * - 11
+     - After LINK_DOWN and a software retrain, an old AXI read response
+       completes a new read that reused its tag, and a cut write burst takes
+       the next burst's data.
+     - high
+     - After LINK_DOWN new AXI requests wait until every older response has
+       returned and been discarded. Cut bursts are closed with WSTRB 0 beats.
+     - planned with the AXI bridge
+   * - 12
+     - MAP carried the receiver's expected seq. It is about 300 flits stale on
+       arrival, or wrapped after a resend, and frees live replay entries.
+     - high
+     - MAP carries no seq. On resuming the transmitter replays every
+       unacknowledged flit and the receiver drops duplicates silently.
+     - replay bench ``resume_duplicates``; Murphi replay model
+   * - 13
+     - Disable with drain completes while the far receive buffer still holds
+       messages of the stack, and they are dropped as messages of a disabled
+       stack.
+     - high
+     - Drain also waits, in both directions, until every credit of the
+       stack's VCs has been returned.
+     - planned with the reconfiguration controller; unpacker bench checks the
+       ``returned`` flag
+   * - 14
+     - The marker had one epoch field. With the two directions on different
+       epochs and both changing maps at once, neither end can report ready for
+       the other's epoch, and both hang in ALIGN.
+     - high
+     - The marker carries the transmit map epoch and, separately, the
+       receiver's map epoch with ``rx_ready``. The width field was dropped.
+     - planned: link bench repair in both directions at once
+   * - 15
+     - R and B responses share VC 2. Stalled read data fills the VC 2 buffer,
+       B responses wait behind it, no write tag is freed, and AXI deadlocks.
+     - high
+     - B responses have their own transmit queue and a 64-entry receive
+       store, bounded by the write tags, and take no VC 2 credit.
+     - planned with the AXI bridge
+   * - 16
+     - A lane with a bit-error rate of 1e-5 crosses its marker error threshold
+       but passes the 512-clock PRBS test about 85% of the time, so the
+       retrain keeps it and the spare stays unused.
+     - medium
+     - A lane over its threshold is marked failed before the map is computed
+       and stays out of every map until software or reset clears it.
+     - planned: link bench marginal lane

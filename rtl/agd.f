@@ -1,0 +1,12 @@
+rtl/agd_pkg.sv
+rtl/agd_sync.sv
+rtl/agd_rst_sync.sv
+rtl/agd_ram_1p.sv
+rtl/agd_ram_1r1w.sv
+rtl/agd_fifo.sv
+rtl/agd_skid.sv
+rtl/agd_crc_core.sv
+rtl/agd_crc_gen.sv
+rtl/agd_crc_chk.sv
+rtl/agd_scrambler.sv
+rtl/agd_prbs_chk.sv
