@@ -640,20 +640,33 @@ Transmitter
   and a replay buffer entry. At most 128 flits are unacknowledged. When the
   buffer is full, new flits stop and idle flits go out.
 - ACK ``n`` frees every entry up to and including ``n``. NAK ``n`` frees up to
-  ``n`` and replays from ``n+1``, starting after the flit in progress. An ACK
-  or NAK is ignored and counted unless ``n`` lies between the oldest
-  unacknowledged seq minus one and the newest seq sent, modulo 1,024.
+  ``n`` and replays from ``n+1``, starting after the flit in progress.
+- An ACK or NAK of ``n`` is taken when ``(n - oldest + 1) mod 1,024`` is at
+  most the number of unacknowledged flits, where ``oldest`` is the oldest
+  unacknowledged seq. ``oldest - 1`` is therefore accepted and changes
+  nothing, the newest seq sent is accepted, and anything else is ignored and
+  counted (``ACK_OUT_OF_WINDOW``).
+- The receiver repeats its NAK in every trailer while its episode is open. The
+  transmitter acts on a NAK only when the previous trailer it took was not a
+  NAK of the same ``n``, so one episode causes one replay.
 - While replaying, new flits stop. A replay sends the entries from the first
-  one to replay up to the newest, then new flits resume.
-- The replay timer runs while entries are unacknowledged and restarts on ACK
-  progress. On expiry all unacknowledged flits are replayed. After a
-  programmable number of replays without ACK progress (4 by default) the
-  transmitter requests a retrain.
-- The timer is held, and the escalation count cleared, while either direction
-  is not ACTIVE, because no flit or no ACK can get through then.
+  one to replay up to the newest, then new flits resume. A replay that becomes
+  due one cycle after a flit boundary waits for the next boundary, and an idle
+  flit fills the gap.
+- The replay timer counts while entries are unacknowledged and both
+  directions are ACTIVE. It is cleared on ACK progress, when nothing is
+  unacknowledged, at the start of every replay and while either direction is
+  not ACTIVE. It expires when it reaches the replay timeout (1,024 clocks by
+  default), and every expiry replays all unacknowledged flits.
+- Expiries are counted from the last ACK progress. An expiry that finds the
+  escalation limit (4 by default) already counted requests a retrain, so with
+  the default the request comes at the fifth expiry. The count is cleared on
+  progress, at link reset and while either direction is not ACTIVE.
 - At each flit boundary the transmitter sends, in order of preference, a
   replayed flit, a new payload flit, a sequenced empty flit if a configuration
   switch is due, or an idle flit.
+- After a map change or retrain the transmitter replays every unacknowledged
+  flit from the oldest, at the first boundary in ACTIVE.
 
 Receiver
 ~~~~~~~~
@@ -662,23 +675,25 @@ Receiver
   opens with one NAK.
 - A CRC-good flit with the expected seq is accepted. The expected seq
   advances and an open episode closes.
-- A CRC-good flit whose seq is ahead of the expected one (up to 512 ahead,
-  modulo 1,024) is dropped and opens an episode if none is open.
-- A CRC-good flit whose seq is behind the expected one (up to 128 behind) is a
-  duplicate. It is dropped silently: no NAK, no episode.
+- A CRC-good flit whose seq is 1 to 511 ahead of the expected one, modulo
+  1,024, is dropped and opens an episode if none is open.
+- A CRC-good flit whose seq is 1 to 512 behind the expected one is a
+  duplicate. It is dropped silently: no NAK, no episode. The protocol never
+  lets a duplicate fall more than 128 behind.
 - The ACK, NAK, credit and status fields of every CRC-good flit, idle or
   duplicate included, are passed to the local transmitter.
-- Eight consecutive CRC failures request a retrain. Any CRC-good flit clears
-  the count.
+- Consecutive CRC failures are counted. When the count reaches the retrain
+  limit (8 by default) a retrain is requested and the count restarts. Any
+  CRC-good flit clears the count.
 - While an episode is open, every trailer the local transmitter sends carries
   ``nak`` 1 with ``ack_seq`` = expected seq minus one. Each episode counts one
-  NAK.
+  NAK (``NAKS``).
 
 Poison
 ~~~~~~
 
-Error injection inverts the CRC of one transmission of one sequenced flit.
-The replay copy is clean, so the far receiver counts exactly one CRC error and
+Error injection inverts the CRC of one transmission of the next sequenced
+flit to be sent, new or replayed. The replay copy is clean, so the far receiver counts exactly one CRC error and
 no message is lost or duplicated.
 
 Credits

@@ -5,6 +5,7 @@ module agd_crc_chk #(
 ) (
     input  logic                clk,
     input  logic                rst_n,
+    input  logic                flush,      // closes a partial flit as bad
     input  logic                in_valid,
     input  logic [BeatBits-1:0] in_data,
     input  logic                in_last,
@@ -15,15 +16,48 @@ module agd_crc_chk #(
 );
 
   localparam int unsigned CrcBits = 32;
+  localparam int unsigned FlitBeats = agd_pkg::agd_flit_beats(Cfg);
+  localparam int unsigned IndexBits = (FlitBeats > 1) ? $clog2(FlitBeats) : 1;
+  localparam logic [IndexBits-1:0] LastIndex = IndexBits'(FlitBeats - 1);
 
-  logic                beat_valid;
-  logic                beat_last;
-  logic [ CrcBits-1:0] crc;
-  logic [BeatBits-1:0] data_q;
-  logic                out_valid_q;
-  logic                out_last_q;
-  logic                out_crc_ok_q;
-  logic [BeatBits-1:0] out_data_q;
+  logic                 core_valid;
+  logic [ BeatBits-1:0] core_data;
+  logic                 core_last;
+  logic [IndexBits-1:0] index_q;
+  logic                 padding_q;
+  logic                 beat_bad_q;
+  logic                 beat_valid;
+  logic                 beat_last;
+  logic [  CrcBits-1:0] crc;
+  logic [ BeatBits-1:0] data_q;
+  logic                 out_valid_q;
+  logic                 out_last_q;
+  logic                 out_crc_ok_q;
+  logic [ BeatBits-1:0] out_data_q;
+
+  // PADDING OF A FLUSHED FLIT
+  // A flush in the middle of a flit fills the flit up with zero beats and marks it bad, so
+  // every flit downstream still ends with a last beat. The deskew unit sends nothing for
+  // many rows after a flush, so the padding never meets new beats.
+  assign core_valid = padding_q || in_valid;
+  assign core_data  = padding_q ? '0 : in_data;
+  assign core_last  = padding_q ? (index_q == LastIndex) : in_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_q   <= '0;
+      padding_q <= 1'b0;
+    end else begin
+      if (core_valid) begin
+        index_q <= core_last ? '0 : index_q + 1'b1;
+      end
+      if (core_valid && core_last) begin
+        padding_q <= 1'b0;
+      end else if (flush && (index_q != '0 || core_valid)) begin
+        padding_q <= 1'b1;
+      end
+    end
+  end
 
   agd_crc_core #(
       .Cfg(Cfg)
@@ -31,9 +65,10 @@ module agd_crc_chk #(
       .clk       (clk),
       .rst_n     (rst_n),
       .enable    (1'b1),
-      .in_valid  (in_valid),
-      .in_data   (in_data),
-      .in_last   (in_last),
+      .flush     (1'b0),
+      .in_valid  (core_valid),
+      .in_data   (core_data),
+      .in_last   (core_last),
       .beat_valid(beat_valid),
       .beat_last (beat_last),
       .crc       (crc)
@@ -41,8 +76,16 @@ module agd_crc_chk #(
 
   // STAGE 1
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      data_q <= in_data;
+    if (core_valid) begin
+      data_q <= core_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_bad_q <= 1'b0;
+    end else if (core_valid) begin
+      beat_bad_q <= padding_q;
     end
   end
 
@@ -55,7 +98,7 @@ module agd_crc_chk #(
     end else begin
       out_valid_q  <= beat_valid;
       out_last_q   <= beat_last;
-      out_crc_ok_q <= beat_last && crc == data_q[BeatBits-1-:CrcBits];
+      out_crc_ok_q <= beat_last && !beat_bad_q && crc == data_q[BeatBits-1-:CrcBits];
     end
   end
 
@@ -76,7 +119,8 @@ module agd_crc_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  assert property (!$isunknown(in_valid));
+  assert property (!$isunknown({in_valid, flush}));
+  assert property (padding_q |-> !in_valid);
   assert property (out_crc_ok |-> out_valid && out_last);
 `endif
 

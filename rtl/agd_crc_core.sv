@@ -6,6 +6,7 @@ module agd_crc_core #(
     input  logic                clk,
     input  logic                rst_n,
     input  logic                enable,      // both stages advance
+    input  logic                flush,       // drops a partial flit
     input  logic                in_valid,
     input  logic [BeatBits-1:0] in_data,
     input  logic                in_last,
@@ -83,6 +84,9 @@ module agd_crc_core #(
     if (!rst_n) begin
       valid_q <= 1'b0;
       last_q  <= 1'b0;
+    end else if (flush) begin
+      valid_q <= 1'b0;
+      last_q  <= 1'b0;
     end else if (enable) begin
       valid_q <= in_valid;
       last_q  <= in_valid && in_last;
@@ -115,6 +119,8 @@ module agd_crc_core #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= '1;
+    end else if (flush) begin
+      running_q <= '1;
     end else if (enable && valid_q) begin
       running_q <= last_q ? '1 : next_running;
     end
@@ -133,6 +139,8 @@ module agd_crc_core #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_index_q <= '0;
+    end else if (flush) begin
+      beat_index_q <= '0;
     end else if (enable && in_valid) begin
       beat_index_q <= in_last ? '0 : beat_index_q + 1'b1;
     end
@@ -147,7 +155,7 @@ module agd_crc_core #(
   endclocking
   default disable iff (!rst_n);
 
-  assert property (!$isunknown({enable, in_valid}));
+  assert property (!$isunknown({enable, flush, in_valid}));
   assert property (enable && in_valid |-> !$isunknown(in_last));
   assert property (enable && in_valid |-> in_last == (32'(beat_index_q) == FlitBeats - 1));
 `endif

@@ -5,6 +5,7 @@ module agd_crc_gen #(
 ) (
     input  logic                clk,
     input  logic                rst_n,
+    input  logic                flush,      // link reset, drops a partial flit
     input  logic                in_valid,
     output logic                in_ready,
     input  logic [BeatBits-1:0] in_data,
@@ -39,6 +40,7 @@ module agd_crc_gen #(
       .clk       (clk),
       .rst_n     (rst_n),
       .enable    (enable),
+      .flush     (flush),
       .in_valid  (in_valid),
       .in_data   (in_data),
       .in_last   (in_last),
@@ -58,6 +60,9 @@ module agd_crc_gen #(
   // STAGE 2: CRC INSERTION
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_last_q  <= 1'b0;
+    end else if (flush) begin
       out_valid_q <= 1'b0;
       out_last_q  <= 1'b0;
     end else if (enable) begin

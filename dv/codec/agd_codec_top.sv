@@ -69,6 +69,7 @@ module agd_codec_top #(
   ) u_gen_wide (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (gen_wide_in_valid),
       .in_ready (gen_wide_in_ready),
       .in_data  (gen_wide_in_data),
@@ -85,6 +86,7 @@ module agd_codec_top #(
   ) u_chk_wide (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .in_valid  (chk_wide_in_valid),
       .in_data   (chk_wide_in_data),
       .in_last   (chk_wide_in_last),
@@ -99,6 +101,7 @@ module agd_codec_top #(
   ) u_gen_narrow (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (gen_narrow_in_valid),
       .in_ready (gen_narrow_in_ready),
       .in_data  (gen_narrow_in_data),
@@ -115,6 +118,7 @@ module agd_codec_top #(
   ) u_chk_narrow (
       .clk       (clk),
       .rst_n     (rst_n),
+      .flush     (1'b0),
       .in_valid  (chk_narrow_in_valid),
       .in_data   (chk_narrow_in_data),
       .in_last   (chk_narrow_in_last),

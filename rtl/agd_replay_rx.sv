@@ -1,0 +1,188 @@
+// Receive side of the replay engine: seq check, error episodes and the far trailer.
+module agd_replay_rx
+  import agd_pkg::*;
+#(
+    parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    localparam int unsigned FailBits = 4
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [FailBits-1:0] crc_fail_retrain,
+    input logic                flush,
+
+    // CRC CHECKER
+    input logic                rx_valid,
+    input logic [SlotBits-1:0] rx_trailer,  // slot 15 of the beat
+    input logic                rx_last,
+    input logic                rx_crc_ok,
+
+    // VERDICT
+    output logic                          rx_flit_done,
+    output logic                          rx_accept,
+    output logic                          far_valid,
+    output agd_stamp_t                    far_stamp,
+    output logic       [CfgEpochBits-1:0] far_cfg_epoch,
+    output logic                          far_seq_empty,
+
+    // LOCAL TRANSMITTER
+    output logic [SeqBits-1:0] local_ack_seq,
+    output logic               local_nak,
+
+    // STATUS
+    output logic retrain_req,
+    output logic crc_error,
+    output logic nak_sent,
+    output logic duplicate
+);
+
+  agd_trailer_t                    trailer;
+  logic                            flit_end;
+  logic                            sequenced;
+  logic         [     SeqBits-1:0] distance;
+  logic                            in_order;
+  logic                            ahead;
+  logic                            behind;
+  logic                            bad;
+  logic                            episode_open;
+  logic                            fail_limit;
+
+  logic         [     SeqBits-1:0] expected_q;
+  logic         [     SeqBits-1:0] last_accepted_q;
+  logic                            episode_q;
+  logic         [    FailBits-1:0] fail_count_q;
+
+  logic                            flit_done_q;
+  logic                            accept_q;
+  logic                            far_valid_q;
+  agd_stamp_t                      far_stamp_q;
+  logic         [CfgEpochBits-1:0] far_cfg_epoch_q;
+  logic                            far_seq_empty_q;
+  logic                            retrain_q;
+  logic                            crc_error_q;
+  logic                            nak_sent_q;
+  logic                            duplicate_q;
+
+  // CLASSIFY
+  // The sign of the 10-bit distance splits ahead from behind. Legal flits are at most
+  // ReplayDepth-1 ahead or ReplayDepth behind, so the split point itself is never reached.
+  assign trailer = agd_trailer_t'(rx_trailer);
+  assign flit_end = rx_valid && rx_last && !flush;
+  assign sequenced = trailer.used_slots != '0 || trailer.seq_empty;
+  assign distance = trailer.seq - expected_q;
+  assign bad = !rx_crc_ok;
+  assign in_order = rx_crc_ok && sequenced && distance == '0;
+  assign ahead = rx_crc_ok && sequenced && distance != '0 && !distance[SeqBits-1];
+  assign behind = rx_crc_ok && sequenced && distance[SeqBits-1];
+  assign episode_open = flit_end && (bad || ahead) && !episode_q;
+  assign fail_limit = fail_count_q + FailBits'(1) >= crc_fail_retrain;
+
+  // SEQ STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_q <= '0;
+      last_accepted_q <= '1;
+      episode_q <= 1'b0;
+      fail_count_q <= '0;
+    end else if (flush) begin
+      expected_q <= '0;
+      last_accepted_q <= '1;
+      episode_q <= 1'b0;
+      fail_count_q <= '0;
+    end else if (flit_end) begin
+      if (in_order) begin
+        expected_q <= expected_q + SeqBits'(1);
+        last_accepted_q <= expected_q;
+        episode_q <= 1'b0;
+      end else if (episode_open) begin
+        episode_q <= 1'b1;
+      end
+
+      if (!bad || fail_limit) begin
+        fail_count_q <= '0;
+      end else begin
+        fail_count_q <= fail_count_q + FailBits'(1);
+      end
+    end
+  end
+
+  // VERDICT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flit_done_q <= 1'b0;
+      accept_q <= 1'b0;
+      far_valid_q <= 1'b0;
+      retrain_q <= 1'b0;
+      crc_error_q <= 1'b0;
+      nak_sent_q <= 1'b0;
+      duplicate_q <= 1'b0;
+    end else begin
+      flit_done_q <= flit_end;
+      accept_q <= flit_end && in_order;
+      far_valid_q <= flit_end && rx_crc_ok;
+      retrain_q <= flit_end && bad && fail_limit;
+      crc_error_q <= flit_end && bad;
+      nak_sent_q <= episode_open;
+      duplicate_q <= flit_end && behind;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_stamp_q <= '0;
+      far_cfg_epoch_q <= '0;
+      far_seq_empty_q <= 1'b0;
+    end else if (flit_end && rx_crc_ok) begin
+      far_stamp_q.ack_seq <= trailer.ack_seq;
+      far_stamp_q.nak <= trailer.nak;
+      far_stamp_q.credit_vc <= trailer.credit_vc;
+      far_stamp_q.credit_count <= trailer.credit_count;
+      far_stamp_q.rx_ready <= trailer.rx_ready;
+      far_stamp_q.rx_map_epoch <= trailer.rx_map_epoch;
+      far_stamp_q.marker_req <= trailer.marker_req;
+      far_cfg_epoch_q <= trailer.cfg_epoch;
+      far_seq_empty_q <= trailer.seq_empty;
+    end
+  end
+
+  assign rx_flit_done = flit_done_q;
+  assign rx_accept = accept_q;
+  assign far_valid = far_valid_q;
+  assign far_stamp = far_stamp_q;
+  assign far_cfg_epoch = far_cfg_epoch_q;
+  assign far_seq_empty = far_seq_empty_q;
+  assign local_ack_seq = last_accepted_q;
+  assign local_nak = episode_q;
+  assign retrain_req = retrain_q;
+  assign crc_error = crc_error_q;
+  assign nak_sent = nak_sent_q;
+  assign duplicate = duplicate_q;
+
+  logic unused_trailer;
+  assign unused_trailer = ^{trailer.crc, trailer.reserved, trailer.slot_vc};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  initial assert (Cfg.ReplayDepth <= 2 ** (SeqBits - 1));
+
+  assert property (!$isunknown({rx_valid, flush}));
+  assert property (rx_valid && rx_last |-> !$isunknown(rx_crc_ok));
+  assert property (last_accepted_q + SeqBits'(1) == expected_q);
+
+  // One NAK per episode
+  assert property (!flush && !episode_q ##1 episode_q |-> nak_sent);
+  assert property (nak_sent |-> episode_q && $past(!episode_q));
+  assert property (episode_q && !flush |=> episode_q || $past(flit_end && in_order));
+
+  // Verdict
+  assert property (rx_accept |-> rx_flit_done && far_valid);
+  assert property (far_valid |-> rx_flit_done);
+  assert property (crc_error |-> rx_flit_done && !far_valid);
+  assert property (duplicate |-> far_valid && !rx_accept && !nak_sent);
+  assert property (!flush && !(flit_end && in_order) |=> $stable(expected_q));
+`endif
+
+endmodule

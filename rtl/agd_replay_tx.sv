@@ -1,0 +1,570 @@
+// Transmit side of the replay engine: sequence numbers, replay buffer, ACK handling and stamping.
+module agd_replay_tx
+  import agd_pkg::*;
+#(
+    parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    localparam int unsigned BeatBits = agd_beat_bits(Cfg),
+    localparam int unsigned TimerBits = 16,
+    localparam int unsigned EscalateBits = 4
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [   TimerBits-1:0] replay_timeout,
+    input logic [EscalateBits-1:0] replay_escalate,
+    input logic                    poison,
+
+    // LINK CONTROL
+    input  logic                    tx_enable,
+    input  logic                    link_active,
+    input  logic                    flush,
+    input  logic                    resume,
+    input  logic [CfgEpochBits-1:0] cfg_epoch,
+    input  logic                    seq_empty_req,
+    output logic                    seq_empty_ack,
+
+    // PACKER
+    input  logic                         pk_valid,
+    output logic                         pk_ready,
+    input  logic          [BeatBits-1:0] pk_data,
+    input  logic                         pk_last,
+    input  agd_flit_hdr_t                pk_hdr,
+
+    // CRC GENERATOR
+    output logic                tx_valid,
+    input  logic                tx_ready,
+    output logic [BeatBits-1:0] tx_data,
+    output logic                tx_last,
+    output logic                tx_poison,
+
+    // STAMP INPUTS
+    input  logic [      VcBits-1:0] credit_vc,
+    input  logic [  CreditBits-1:0] credit_count,
+    output logic                    credit_stamped,
+    input  logic                    rx_ready,
+    input  logic [MapEpochBits-1:0] rx_map_epoch,
+    input  logic                    marker_req,
+
+    // LOCAL RECEIVER
+    input logic [SeqBits-1:0] local_ack_seq,
+    input logic               local_nak,
+    input logic               far_valid,
+    input logic [SeqBits-1:0] far_ack_seq,
+    input logic               far_nak,
+
+    // STATUS
+    output logic retrain_req,
+    output logic all_acked,
+    output logic lost_flits,
+    output logic replay_started,
+    output logic ack_out_of_window
+);
+
+  localparam int unsigned FlitBeats = agd_flit_beats(Cfg);
+  localparam int unsigned BeatIndexBits = $clog2(FlitBeats);
+  localparam int unsigned EntryBits = $clog2(Cfg.ReplayDepth);
+  localparam int unsigned BankDepth = Cfg.ReplayDepth * FlitBeats / 2;
+  localparam int unsigned BankAddrBits = $clog2(BankDepth);
+  localparam int unsigned TrailerLsb = BeatBits - SlotBits;
+  localparam logic [BeatIndexBits-1:0] LastBeat = BeatIndexBits'(FlitBeats - 1);
+  localparam logic [SeqBits-1:0] Depth = SeqBits'(Cfg.ReplayDepth);
+
+  typedef enum logic [1:0] {
+    SrcIdle,
+    SrcNew,
+    SrcEmpty,
+    SrcReplay
+  } source_e;
+
+  // FLIT IN PROGRESS
+  logic flit_active_q;
+  source_e flit_source_q;
+  logic [BeatIndexBits-1:0] flit_beat_q;
+  logic [SeqBits-1:0] flit_seq_q;
+  logic [CfgEpochBits-1:0] flit_epoch_q;
+
+  // WINDOW AND REPLAY POINTER
+  logic [SeqBits-1:0] next_seq_q;
+  logic [SeqBits-1:0] next_seq_d;
+  logic [SeqBits-1:0] oldest_q;
+  logic [SeqBits-1:0] oldest_d;
+  logic [SeqBits-1:0] replay_seq_q;
+  logic replaying_q;
+  logic [SeqBits-1:0] unacked;
+  logic full;
+
+  // FAR ACK STAGE
+  logic ack_valid_q;
+  logic [SeqBits-1:0] ack_seq_q;
+  logic ack_nak_q;
+  logic nak_seen_q;  // last in-window trailer was a NAK
+  logic [SeqBits-1:0] nak_seen_seq_q;
+  logic [SeqBits-1:0] ack_freed;
+  logic ack_in_window;
+  logic ack_apply;
+  logic ack_progress;
+  logic nak_act;
+  logic [SeqBits-1:0] replay_offset;
+  logic replay_skip;
+  logic replay_restart;
+  logic resume_replay;
+  logic [SeqBits-1:0] replay_head;
+  logic [SeqBits-1:0] resume_next;
+
+  // TIMER AND ESCALATION
+  logic [TimerBits-1:0] timer_q;
+  logic [EscalateBits-1:0] escalate_q;
+  logic timer_expired;
+
+  // BEAT PIPELINE
+  logic ram_valid_q;  // a replayed beat waits on the RAM output
+  logic ram_last_q;
+  logic ram_bank_q;
+  logic out_valid_q;
+  logic [BeatBits-1:0] out_data_q;
+  logic out_last_q;
+  logic out_poison_q;
+  logic out_free;
+  logic ram_to_out;
+  logic ram_free;
+
+  // BOUNDARY CHOICE
+  source_e choice;
+  logic direct_continue;
+  logic replay_continue;
+  logic decide;
+  logic refill_gap;
+  source_e start_source;
+  logic start;
+  logic start_direct;
+  logic start_replay;
+  logic start_sequenced;
+
+  // DIRECT BEAT
+  logic direct_go;
+  source_e direct_source;
+  logic [BeatIndexBits-1:0] direct_beat;
+  logic direct_last;
+  logic [SeqBits-1:0] direct_seq;
+  logic [CfgEpochBits-1:0] direct_epoch;
+  logic [BeatBits-1:0] direct_data;
+  agd_trailer_t direct_trailer;
+  logic direct_write;
+
+  // REPLAY READ
+  logic replay_go;
+  logic [BeatIndexBits-1:0] replay_beat;
+  logic [EntryBits-1:0] replay_entry;
+
+  // RAM BANKS
+  logic [1:0] bank_en;
+  logic [1:0] bank_we;
+  logic [1:0][BankAddrBits-1:0] bank_addr;
+  logic [1:0][BeatBits-1:0] bank_rdata;
+  logic [BankAddrBits-1:0] write_addr;
+  logic [BankAddrBits-1:0] read_addr;
+  logic [BeatBits-1:0] write_data;
+  logic [BeatBits-1:0] ram_data;
+
+  // STAMPING
+  logic stamp_now;
+  logic stamp_sequenced;
+  logic marker_pending_q;
+  logic poison_pending_q;
+  logic poison_apply;
+  logic credit_stamped_q;
+
+  // STATUS
+  logic retrain_q;
+  logic lost_q;
+  logic replay_started_q;
+  logic out_of_window_q;
+
+  // WINDOW
+  assign unacked = next_seq_q - oldest_q;
+  assign full = unacked == Depth;
+  assign all_acked = unacked == '0;
+
+  // FAR ACK AND NAK
+  // An ACK of n frees every entry up to n, so n may lie from oldest-1 to the newest seq sent.
+  assign ack_freed = ack_seq_q - oldest_q + SeqBits'(1);
+  assign ack_in_window = ack_freed <= unacked;
+  assign ack_apply = ack_valid_q && ack_in_window;
+  assign ack_progress = ack_apply && ack_freed != '0;
+
+  // The far receiver stamps its NAK on every trailer of an open episode, so only the first
+  // trailer of a run with the same ack_seq starts a replay.
+  assign nak_act = ack_apply && ack_nak_q && !(nak_seen_q && nak_seen_seq_q == ack_seq_q);
+
+  assign oldest_d = flush ? '0 : ack_apply ? ack_seq_q + SeqBits'(1) : oldest_q;
+
+  assign timer_expired = link_active && !all_acked && timer_q >= replay_timeout && !ack_progress;
+  assign resume_replay = resume && !all_acked;
+  assign replay_restart = nak_act || timer_expired || resume_replay;
+
+  // A resume replays from the oldest entry at once, so no new flit can start in its cycle.
+  assign replay_head = resume_replay ? oldest_q : replay_seq_q;
+  assign resume_next = (oldest_d == oldest_q) ? oldest_q + SeqBits'(1) : oldest_d;
+
+  // A replay pointer overtaken by an ACK moves on to the oldest entry left.
+  assign replay_offset = replay_seq_q - oldest_q;
+  assign replay_skip = ack_apply && replaying_q && replay_offset < ack_freed;
+
+  // BEAT PIPELINE
+  assign out_free = !out_valid_q || tx_ready;
+  assign ram_to_out = ram_valid_q && out_free;
+  assign ram_free = !ram_valid_q || ram_to_out;
+
+  // BOUNDARY CHOICE
+  always_comb begin
+    if (replaying_q || resume_replay) begin
+      choice = SrcReplay;
+    end else if (pk_valid && !full) begin
+      choice = SrcNew;
+    end else if (seq_empty_req && !full) begin
+      choice = SrcEmpty;
+    end else begin
+      choice = SrcIdle;
+    end
+  end
+
+  // Direct beats (new, empty, idle) go straight to the output register. They wait until the
+  // RAM stage has drained so that beats stay in order.
+  assign direct_continue = flit_active_q && flit_source_q != SrcReplay && out_free &&
+      !ram_valid_q && (flit_source_q != SrcNew || pk_valid);
+  assign replay_continue = flit_active_q && flit_source_q == SrcReplay && ram_free;
+
+  // A replay starts in the cycle the last direct beat goes out, because its first read takes
+  // a cycle. That beat is written to the odd bank while the even bank is read. A replay asked
+  // for one cycle later would leave the output empty for a cycle, so an idle flit goes first.
+  assign decide = tx_enable && !flush &&
+      (!flit_active_q || (direct_continue && flit_beat_q == LastBeat));
+  assign refill_gap = out_valid_q && tx_ready && !ram_to_out;
+  assign start_replay = decide && choice == SrcReplay && ram_free && (flit_active_q || !refill_gap);
+  assign start_direct = decide && !flit_active_q && out_free && !ram_valid_q &&
+      (choice != SrcReplay || refill_gap);
+  assign start_source = (choice == SrcReplay) ? SrcIdle : choice;
+  assign start = start_replay || start_direct;
+  assign start_sequenced = start_direct && (start_source == SrcNew || start_source == SrcEmpty);
+
+  assign seq_empty_ack = start_sequenced && seq_empty_req;
+
+  // DIRECT BEAT
+  assign direct_go = !flush && (start_direct || direct_continue);
+  assign direct_source = start_direct ? start_source : flit_source_q;
+  assign direct_beat = start_direct ? '0 : flit_beat_q;
+  assign direct_last = direct_beat == LastBeat;
+  assign direct_seq = start_direct ? next_seq_q : flit_seq_q;
+  assign direct_epoch = start_direct ? cfg_epoch : flit_epoch_q;
+  assign direct_data = (direct_source == SrcNew) ? pk_data : '0;
+  assign direct_write = direct_go && (direct_source == SrcNew || direct_source == SrcEmpty);
+
+  assign pk_ready = !flush && ((start_direct && start_source == SrcNew) ||
+      (flit_active_q && flit_source_q == SrcNew && out_free && !ram_valid_q));
+
+  always_comb begin
+    direct_trailer = '0;
+    if (direct_source == SrcNew) begin
+      direct_trailer.used_slots = pk_hdr.used_slots;
+      direct_trailer.slot_vc = pk_hdr.slot_vc;
+    end
+    if (direct_source != SrcIdle) begin
+      direct_trailer.seq = direct_seq;
+    end
+    direct_trailer.cfg_epoch = direct_epoch;
+    direct_trailer.seq_empty = direct_source == SrcEmpty;
+  end
+
+  assign write_data = direct_last ? {direct_trailer, direct_data[TrailerLsb-1:0]} : direct_data;
+
+  // REPLAY READ
+  assign replay_go = !flush && (start_replay || replay_continue);
+  assign replay_beat = start_replay ? '0 : flit_beat_q;
+  assign replay_entry = start_replay ? replay_head[EntryBits-1:0] : flit_seq_q[EntryBits-1:0];
+
+  // RAM BANKS
+  // Even beats sit in bank 0 and odd beats in bank 1, entry by entry.
+  assign write_addr = BankAddrBits'({direct_seq[EntryBits-1:0], direct_beat} >> 1);
+  assign read_addr = BankAddrBits'({replay_entry, replay_beat} >> 1);
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_en[bank]   = 1'b0;
+      bank_we[bank]   = 1'b0;
+      bank_addr[bank] = read_addr;
+      if (direct_write && direct_beat[0] == bank[0]) begin
+        bank_en[bank]   = 1'b1;
+        bank_we[bank]   = 1'b1;
+        bank_addr[bank] = write_addr;
+      end else if (replay_go && replay_beat[0] == bank[0]) begin
+        bank_en[bank] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    agd_ram_1p #(
+        .Width(BeatBits),
+        .Depth(BankDepth)
+    ) u_ram (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (bank_en[bank]),
+        .we   (bank_we[bank]),
+        .addr (bank_addr[bank]),
+        .wdata(write_data),
+        .rdata(bank_rdata[bank])
+    );
+  end
+
+  assign ram_data = bank_rdata[ram_bank_q];
+
+  // STAMPING
+  function automatic logic [SlotBits-1:0] stamp(logic [SlotBits-1:0] slot);
+    agd_trailer_t trailer;
+    trailer = agd_trailer_t'(slot);
+    trailer.ack_seq = local_ack_seq;
+    trailer.nak = local_nak;
+    trailer.credit_vc = credit_vc;
+    trailer.credit_count = credit_count;
+    trailer.rx_ready = rx_ready;
+    trailer.rx_map_epoch = rx_map_epoch;
+    trailer.marker_req = marker_pending_q || marker_req;
+    trailer.reserved = '0;
+    trailer.crc = '0;
+    return trailer;
+  endfunction
+
+  assign stamp_now = !flush && ((ram_to_out && ram_last_q) || (direct_go && direct_last));
+  assign stamp_sequenced = ram_to_out || direct_source != SrcIdle;
+  assign poison_apply = stamp_now && stamp_sequenced && poison_pending_q;
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      out_last_q   <= 1'b0;
+      out_poison_q <= 1'b0;
+    end else if (flush) begin
+      out_valid_q  <= 1'b0;
+      out_last_q   <= 1'b0;
+      out_poison_q <= 1'b0;
+    end else if (ram_to_out) begin
+      out_valid_q  <= 1'b1;
+      out_last_q   <= ram_last_q;
+      out_poison_q <= poison_apply;
+    end else if (direct_go) begin
+      out_valid_q  <= 1'b1;
+      out_last_q   <= direct_last;
+      out_poison_q <= poison_apply;
+    end else if (tx_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_to_out) begin
+      out_data_q <= ram_data;
+      if (ram_last_q) begin
+        out_data_q[BeatBits-1-:SlotBits] <= stamp(ram_data[BeatBits-1-:SlotBits]);
+      end
+    end else if (direct_go) begin
+      out_data_q <= write_data;
+      if (direct_last) begin
+        out_data_q[BeatBits-1-:SlotBits] <= stamp(write_data[BeatBits-1-:SlotBits]);
+      end
+    end
+  end
+
+  assign tx_valid  = out_valid_q;
+  assign tx_data   = out_data_q;
+  assign tx_last   = out_last_q;
+  assign tx_poison = out_poison_q;
+
+  // RAM OUTPUT STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_valid_q <= 1'b0;
+      ram_last_q  <= 1'b0;
+      ram_bank_q  <= 1'b0;
+    end else if (flush) begin
+      ram_valid_q <= 1'b0;
+      ram_last_q  <= 1'b0;
+    end else if (replay_go) begin
+      ram_valid_q <= 1'b1;
+      ram_last_q  <= replay_beat == LastBeat;
+      ram_bank_q  <= replay_beat[0];
+    end else if (ram_to_out) begin
+      ram_valid_q <= 1'b0;
+    end
+  end
+
+  // FLIT SEQUENCER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flit_active_q <= 1'b0;
+      flit_source_q <= SrcIdle;
+      flit_beat_q <= '0;
+      flit_seq_q <= '0;
+      flit_epoch_q <= '0;
+    end else if (flush) begin
+      flit_active_q <= 1'b0;
+      flit_source_q <= SrcIdle;
+      flit_beat_q   <= '0;
+    end else if (start) begin
+      flit_active_q <= 1'b1;
+      flit_source_q <= start_replay ? SrcReplay : start_source;
+      flit_beat_q <= BeatIndexBits'(1);
+      flit_seq_q <= start_replay ? replay_head : next_seq_q;
+      flit_epoch_q <= cfg_epoch;
+    end else if (direct_continue || replay_continue) begin
+      flit_beat_q <= flit_beat_q + BeatIndexBits'(1);
+      if (flit_beat_q == LastBeat) begin
+        flit_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // WINDOW AND REPLAY POINTER
+  assign next_seq_d = flush ? '0 : start_sequenced ? next_seq_q + SeqBits'(1) : next_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_seq_q <= '0;
+      oldest_q <= '0;
+      replay_seq_q <= '0;
+      replaying_q <= 1'b0;
+    end else begin
+      next_seq_q <= next_seq_d;
+      oldest_q   <= oldest_d;
+      if (flush) begin
+        replay_seq_q <= '0;
+        replaying_q  <= 1'b0;
+      end else if (start_replay && resume_replay) begin
+        replay_seq_q <= resume_next;
+        replaying_q  <= resume_next != next_seq_d;
+      end else if (replay_restart || replay_skip) begin
+        replay_seq_q <= oldest_d;
+        replaying_q  <= oldest_d != next_seq_d;
+      end else if (start_replay) begin
+        replay_seq_q <= replay_seq_q + SeqBits'(1);
+        replaying_q  <= replay_seq_q + SeqBits'(1) != next_seq_q;
+      end
+    end
+  end
+
+  // FAR ACK STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_valid_q <= 1'b0;
+      ack_seq_q <= '0;
+      ack_nak_q <= 1'b0;
+      nak_seen_q <= 1'b0;
+      nak_seen_seq_q <= '0;
+    end else begin
+      ack_valid_q <= far_valid && !flush;
+      ack_seq_q   <= far_ack_seq;
+      ack_nak_q   <= far_nak;
+      if (flush) begin
+        nak_seen_q <= 1'b0;
+      end else if (ack_apply) begin
+        nak_seen_q <= ack_nak_q;
+        nak_seen_seq_q <= ack_seq_q;
+      end
+    end
+  end
+
+  // TIMER AND ESCALATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_q <= '0;
+      escalate_q <= '0;
+    end else begin
+      if (flush || !link_active || all_acked || ack_progress || replay_restart) begin
+        timer_q <= '0;
+      end else begin
+        timer_q <= timer_q + TimerBits'(1);
+      end
+
+      if (flush || !link_active || ack_progress) begin
+        escalate_q <= '0;
+      end else if (timer_expired && escalate_q != '1) begin
+        escalate_q <= escalate_q + EscalateBits'(1);
+      end
+    end
+  end
+
+  // PENDING STAMP REQUESTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_pending_q <= 1'b0;
+      poison_pending_q <= 1'b0;
+    end else begin
+      marker_pending_q <= !flush && (marker_pending_q || marker_req) && !stamp_now;
+      poison_pending_q <= !flush && ((poison_pending_q && !poison_apply) || poison);
+    end
+  end
+
+  // STATUS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_stamped_q <= 1'b0;
+      retrain_q <= 1'b0;
+      lost_q <= 1'b0;
+      replay_started_q <= 1'b0;
+      out_of_window_q <= 1'b0;
+    end else begin
+      credit_stamped_q <= stamp_now;
+      retrain_q <= !flush && timer_expired && escalate_q >= replay_escalate;
+      lost_q <= flush && !all_acked;
+      replay_started_q <= !flush && replay_restart && oldest_d != next_seq_d;
+      out_of_window_q <= !flush && ack_valid_q && !ack_in_window;
+    end
+  end
+
+  assign credit_stamped = credit_stamped_q;
+  assign retrain_req = retrain_q;
+  assign lost_flits = lost_q;
+  assign replay_started = replay_started_q;
+  assign ack_out_of_window = out_of_window_q;
+
+  logic unused_pk_hdr;
+  assign unused_pk_hdr = ^{pk_hdr.seq_empty, pk_hdr.cfg_epoch};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  initial begin
+    assert (FlitBeats >= 2 && FlitBeats % 2 == 0);
+    assert (Cfg.ReplayDepth == 2 ** EntryBits && Cfg.ReplayDepth <= 2 ** (SeqBits - 1));
+  end
+
+  // Freeing
+  assert property (!flush && oldest_d != oldest_q |-> ack_apply);
+  assert property (ack_apply |-> oldest_d == ack_seq_q + SeqBits'(1) || flush);
+  assert property (unacked <= Depth);
+  assert property (replaying_q |-> replay_seq_q - oldest_q < unacked);
+  assert property (start_replay |-> replay_head - oldest_q < unacked);
+
+  // Sequencing
+  assert property (start_sequenced |-> !replaying_q && !full);
+  assert property (start_sequenced && !flush |=> next_seq_q == $past(next_seq_q) + SeqBits'(1));
+  assert property (!start_sequenced && !flush |=> next_seq_q == $past(next_seq_q));
+  assert property (direct_go && direct_last && direct_source != SrcIdle |->
+      direct_seq == flit_seq_q && flit_seq_q - oldest_q < unacked);
+  assert property (!(direct_write && replay_go && direct_beat[0] == replay_beat[0]));
+
+  // Handshakes
+  assert property (tx_valid && !tx_ready && !flush |=> tx_valid);
+  assert property (tx_valid && !tx_ready && !flush |=> $stable({tx_data, tx_last, tx_poison}));
+  assert property (tx_valid && tx_ready && !tx_last && !flush |=> tx_valid);
+  assert property (pk_valid && !pk_ready && !flush |=> pk_valid);
+  assert property (pk_valid && !pk_ready && !flush |=> $stable({pk_data, pk_last, pk_hdr}));
+  assert property (pk_valid && pk_ready |-> pk_last == direct_last);
+  assert property (flit_active_q && flit_source_q == SrcNew && !flush |-> pk_valid);
+  assert property (!$isunknown({tx_ready, pk_valid, tx_enable, flush, resume, far_valid}));
+`endif
+
+endmodule
