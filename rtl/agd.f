@@ -13,3 +13,8 @@ rtl/agd_prbs_chk.sv
 rtl/agd_replay_tx.sv
 rtl/agd_replay_rx.sv
 rtl/agd_replay.sv
+rtl/agd_sideband.sv
+rtl/agd_link_mgr_lanes.sv
+rtl/agd_link_mgr_tx.sv
+rtl/agd_link_mgr_rx.sv
+rtl/agd_link_mgr.sv

@@ -1,0 +1,955 @@
+#include <verilated.h>
+
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vagd_link_mgr_tb.h"
+
+namespace {
+
+// CONFIGURATION
+#ifdef AGD_SMALL
+constexpr int kNumLanes = 8;
+constexpr int kPhysLanes = 9;
+#else
+constexpr int kNumLanes = 32;
+constexpr int kPhysLanes = 34;
+#endif
+constexpr int kMaxLanes = 40;
+constexpr int kMapBits = 46;
+constexpr int kChannelDelay = 40;  // distributor to deskew, cycles
+constexpr int kSbDelay = 30;       // sideband wire, cycles
+constexpr int kLockWords = 8;
+constexpr int kAlignDelay = 48;
+constexpr int kMarkerPeriod = 32;
+constexpr int kBringUpLimit = 30000;
+
+enum LinkState { kReset = 0, kParam, kTrain, kAlign, kActive, kRetrain, kDown };
+enum TxMode { kTxOff = 0, kTxPrbs, kTxAlign, kTxActive };
+enum RxMode { kRxOff = 0, kRxTrain, kRxAlign, kRxActive };
+enum Cause { kCauseCrc = 0, kCauseReplay = 1 };
+enum Width { kWidth8 = 0, kWidth16 = 1, kWidth32 = 2 };
+
+const char* StateName(int s) {
+  static const char* names[] = {"RESET", "PARAM", "TRAIN", "ALIGN", "ACTIVE", "RETRAIN", "DOWN", "?"};
+  return names[s & 7];
+}
+
+// PORT ACCESS
+uint64_t Mask(int width) { return width >= 64 ? ~0ULL : ((1ULL << width) - 1); }
+
+template <std::size_t N>
+uint64_t Get(const VlWide<N>& w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; ++i) {
+    int b = lsb + i;
+    if ((w[b / 32] >> (b % 32)) & 1) v |= 1ULL << i;
+  }
+  return v;
+}
+
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+uint64_t Get(T v, int lsb, int width) {
+  return (static_cast<uint64_t>(v) >> lsb) & Mask(width);
+}
+
+template <std::size_t N>
+void Set(VlWide<N>& w, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; ++i) {
+    int b = lsb + i;
+    uint32_t bit = 1U << (b % 32);
+    if ((v >> i) & 1) w[b / 32] |= bit;
+    else w[b / 32] &= ~bit;
+  }
+}
+
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+void Set(T& port, int lsb, int width, uint64_t v) {
+  uint64_t cur = static_cast<uint64_t>(port);
+  cur = (cur & ~(Mask(width) << lsb)) | ((v & Mask(width)) << lsb);
+  port = static_cast<T>(cur);
+}
+
+struct Map {
+  uint64_t mask = 0;
+  int width = 0;
+  int epoch = 0;
+  bool operator==(const Map& o) const { return mask == o.mask && width == o.width && epoch == o.epoch; }
+  bool operator!=(const Map& o) const { return !(*this == o); }
+};
+
+Map DecodeMap(uint64_t bits) {
+  Map m;
+  m.epoch = static_cast<int>(bits & 0xF);
+  m.width = static_cast<int>((bits >> 4) & 3);
+  m.mask = (bits >> 6) & Mask(kMaxLanes);
+  return m;
+}
+
+int WidthLanes(int width) { return width == kWidth32 ? 32 : width == kWidth16 ? 16 : 8; }
+
+// CHECK REPORTING
+std::string g_test;
+uint64_t g_cycle = 0;
+int g_failures = 0;
+int g_test_failures = 0;
+bool g_trace = false;
+
+void Fail(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
+void Fail(const char* fmt, ...) {
+  ++g_failures;
+  ++g_test_failures;
+  if (g_test_failures <= 10) {
+    std::printf("  FAIL [%s] cycle %llu: ", g_test.c_str(), static_cast<unsigned long long>(g_cycle));
+    va_list args;
+    va_start(args, fmt);
+    std::vprintf(fmt, args);
+    va_end(args);
+    std::printf("\n");
+  }
+}
+
+#define CHECK(cond, ...)            \
+  do {                              \
+    if (!(cond)) Fail(__VA_ARGS__); \
+  } while (0)
+
+// MODEL STATE
+struct EndOut {
+  int tx_state = 0;
+  int tx_mode = 0;
+  int rx_state = 0;
+  int rx_mode = 0;
+  Map tx_map;
+  Map rx_map;
+  bool deskew_flush = false;
+  bool rx_ready = false;
+  int rx_epoch = 0;
+  uint64_t lane_en = 0;
+  bool link_flush = false;
+  bool replay_resume = false;
+  bool tx_active = false;
+  bool link_active = false;
+  bool link_up = false;
+  bool marker_req = false;
+  bool link_down = false;
+  int down_cause = 0;
+  int retrain_count = 0;
+  bool sb_failed = false;
+  int sb_tx = 1;
+};
+
+struct Snapshot {
+  int mode = kTxOff;
+  Map map;
+  bool rx_ready = false;
+  int rx_epoch = 0;
+  bool tx_active = false;
+  uint64_t lane_en = 0;
+};
+
+// One direction: the distributor of end `from`, the lanes, and the deskew of the other end.
+struct Channel {
+  int applied_mode = kTxOff;
+  Map applied_map;
+  int pending = 0;
+  std::deque<Snapshot> line;
+  int lock_count[kMaxLanes] = {};
+  bool valid_prev[kMaxLanes] = {};
+  int align_count = 0;
+  uint64_t cut = 0;
+  double noise[kMaxLanes] = {};
+  std::deque<int> sb_line;
+  bool sb_cut = false;
+};
+
+struct Inject {
+  bool overflow = false;
+  bool misaligned = false;
+  bool retrain = false;
+  int cause = 0;
+  uint64_t marker_err = 0;
+  bool stale_status = false;
+  int stale_epoch = 0;
+};
+
+struct Counters {
+  int link_flush = 0;
+  int replay_resume = 0;
+  int marker_req = 0;
+  int tx_left_active = 0;
+  int rx_left_active = 0;
+};
+
+Vagd_link_mgr_tb* g_top = nullptr;
+std::mt19937_64 g_rng;
+EndOut g_out[2];
+EndOut g_prev[2];
+Channel g_ch[2];  // index = transmitting end
+Inject g_inject[2];
+Counters g_count[2];
+bool g_in_reset[2] = {true, true};
+uint64_t g_release_cycle[2] = {};
+uint64_t g_disable[2] = {};
+int g_max_width[2] = {kWidth32, kWidth32};
+uint64_t g_failed_expected[2] = {};  // receive lanes the test expects marked failed
+
+uint64_t Rand(uint64_t n) { return n ? g_rng() % n : 0; }
+double RandUnit() { return static_cast<double>(g_rng() >> 11) / static_cast<double>(1ULL << 53); }
+
+void ReadOutputs() {
+  for (int e = 0; e < 2; ++e) {
+    EndOut& o = g_out[e];
+    o.tx_state = static_cast<int>(Get(g_top->tx_state, 3 * e, 3));
+    o.rx_state = static_cast<int>(Get(g_top->rx_state, 3 * e, 3));
+    o.tx_mode = static_cast<int>(Get(g_top->tx_mode, 2 * e, 2));
+    o.rx_mode = static_cast<int>(Get(g_top->rx_mode, 2 * e, 2));
+    o.tx_map = DecodeMap(Get(g_top->tx_map, kMapBits * e, kMapBits));
+    o.rx_map = DecodeMap(Get(g_top->rx_map, kMapBits * e, kMapBits));
+    o.deskew_flush = Get(g_top->deskew_flush, e, 1);
+    o.rx_ready = Get(g_top->rx_ready, e, 1);
+    o.rx_epoch = static_cast<int>(Get(g_top->rx_map_epoch, 4 * e, 4));
+    o.lane_en = Get(g_top->lane_en, kMaxLanes * e, kMaxLanes);
+    o.link_flush = Get(g_top->link_flush, e, 1);
+    o.replay_resume = Get(g_top->replay_resume, e, 1);
+    o.tx_active = Get(g_top->tx_active, e, 1);
+    o.link_active = Get(g_top->link_active, e, 1);
+    o.link_up = Get(g_top->link_up, e, 1);
+    o.marker_req = Get(g_top->marker_req, e, 1);
+    o.link_down = Get(g_top->link_down, e, 1);
+    o.down_cause = static_cast<int>(Get(g_top->down_cause, 4 * e, 4));
+    o.retrain_count = static_cast<int>(Get(g_top->retrain_count, 16 * e, 16));
+    o.sb_failed = Get(g_top->sb_failed, e, 1);
+    o.sb_tx = static_cast<int>(Get(g_top->sb_tx, e, 1));
+  }
+}
+
+// Every end's view of the far receiver, and the invariants that join the two ends.
+void CheckEnds() {
+  for (int e = 0; e < 2; ++e) {
+    const EndOut& o = g_out[e];
+    const EndOut& p = g_prev[e];
+    const EndOut& far = g_out[1 - e];
+    if (g_in_reset[e]) continue;
+    if (g_trace && (o.tx_state != p.tx_state || o.rx_state != p.rx_state))
+      std::printf("    %llu end %d tx %s rx %s\n", static_cast<unsigned long long>(g_cycle), e,
+                  StateName(o.tx_state), StateName(o.rx_state));
+    if (o.tx_state == kActive && p.tx_state != kActive) {
+      CHECK(far.rx_ready && far.rx_epoch == o.tx_map.epoch && far.rx_map == o.tx_map,
+            "end %d transmitter went ACTIVE on epoch %d, far receiver ready %d on epoch %d", e,
+            o.tx_map.epoch, far.rx_ready, far.rx_epoch);
+    }
+    if (p.tx_state == kActive && o.tx_state != kActive) ++g_count[e].tx_left_active;
+    if (p.rx_state == kActive && o.rx_state != kActive) ++g_count[e].rx_left_active;
+    if (o.link_flush) ++g_count[e].link_flush;
+    if (o.replay_resume) ++g_count[e].replay_resume;
+    if (o.marker_req) ++g_count[e].marker_req;
+    CHECK(!(o.link_up && o.link_down), "end %d link up and down at once", e);
+    CHECK(!o.tx_active || o.tx_state == kActive, "end %d sends flits outside ACTIVE", e);
+    if (g_cycle > g_release_cycle[e] + 1)
+      CHECK(o.lane_en == (~g_disable[e] & Mask(kPhysLanes)), "end %d lane enables %llx", e,
+            static_cast<unsigned long long>(o.lane_en));
+  }
+}
+
+// Distributor, lanes and deskew of one direction for one cycle.
+void StepChannel(int from) {
+  int to = 1 - from;
+  Channel& ch = g_ch[from];
+  const EndOut& tx = g_out[from];
+  const EndOut& rx = g_out[to];
+
+  // Distributor applies a new mode or map a few cycles later, at a flit boundary
+  if (g_in_reset[from]) {
+    ch.applied_mode = kTxOff;
+    ch.applied_map = Map();
+    ch.pending = 0;
+  } else if (tx.tx_mode != ch.applied_mode || tx.tx_map != ch.applied_map) {
+    if (ch.pending == 0) {
+      ch.pending = 1 + static_cast<int>(Rand(6));
+    } else if (--ch.pending == 0) {
+      ch.applied_mode = tx.tx_mode;
+      ch.applied_map = tx.tx_map;
+    }
+  } else {
+    ch.pending = 0;
+  }
+
+  Snapshot seen;
+  if (static_cast<int>(ch.line.size()) >= kChannelDelay) {
+    seen = ch.line.front();
+    ch.line.pop_front();
+  }
+
+  // No flit may arrive under a map the receiver does not hold
+  if (seen.tx_active && !g_in_reset[to] && rx.rx_mode == kRxActive)
+    CHECK(rx.rx_map == seen.map, "flit from end %d under epoch %d reached a receiver on epoch %d",
+          from, seen.map.epoch, rx.rx_map.epoch);
+
+  uint64_t locked = 0;
+  uint64_t prbs_err = 0;
+  uint64_t valid_drop = 0;
+  bool rx_live = !g_in_reset[to];
+  bool map_lanes_ok = true;
+  for (int p = 0; p < kPhysLanes; ++p) {
+    uint64_t bit = 1ULL << p;
+    bool valid = !(ch.cut & bit) && (seen.lane_en & bit) && seen.mode != kTxOff;
+    bool prbs = valid && (seen.mode == kTxPrbs ||
+                          ((seen.mode == kTxAlign || seen.mode == kTxActive) && !(seen.map.mask & bit)));
+    bool report = rx.rx_mode == kRxTrain ||
+                  ((rx.rx_mode == kRxAlign || rx.rx_mode == kRxActive) && !(rx.rx_map.mask & bit));
+    // Like the deskew checker: scrambled idle rows look like the pattern, and a lane without
+    // valid words keeps whatever lock it had
+    if (!rx_live) {
+      ch.lock_count[p] = 0;
+    } else if (valid && ch.lock_count[p] < kLockWords) {
+      ++ch.lock_count[p];
+    }
+    bool lane_locked = ch.lock_count[p] >= kLockWords;
+    if (lane_locked) locked |= bit;
+    if (rx_live && lane_locked && report && valid && (!prbs || RandUnit() < ch.noise[p]))
+      prbs_err |= bit;
+    if (rx_live && ch.valid_prev[p] && !valid) valid_drop |= bit;
+    ch.valid_prev[p] = valid;
+    if ((seen.map.mask & bit) && !valid) map_lanes_ok = false;
+  }
+
+  bool can_align = rx_live && (rx.rx_mode == kRxAlign || rx.rx_mode == kRxActive) &&
+                   (seen.mode == kTxAlign || seen.mode == kTxActive) && seen.map == rx.rx_map &&
+                   map_lanes_ok;
+  if (!can_align || rx.deskew_flush) ch.align_count = 0;
+  else if (ch.align_count < kAlignDelay) ++ch.align_count;
+  bool aligned = ch.align_count >= kAlignDelay;
+
+  bool marker = aligned && g_cycle % kMarkerPeriod == 0;
+  bool flit = aligned && seen.tx_active && rx.rx_mode == kRxActive && g_cycle % 2 == 0;
+
+  Inject& inj = g_inject[to];
+  Set(g_top->prbs_locked, kMaxLanes * to, kMaxLanes, locked);
+  Set(g_top->lane_prbs_err, kMaxLanes * to, kMaxLanes, prbs_err);
+  Set(g_top->lane_valid_drop, kMaxLanes * to, kMaxLanes, valid_drop);
+  Set(g_top->lane_marker_err, kMaxLanes * to, kMaxLanes, inj.marker_err);
+  Set(g_top->aligned, to, 1, aligned);
+  Set(g_top->overflow, to, 1, inj.overflow);
+  Set(g_top->misaligned, to, 1, inj.misaligned);
+  Set(g_top->replay_retrain_req, to, 1, inj.retrain);
+  Set(g_top->replay_retrain_cause, 4 * to, 4, static_cast<uint64_t>(inj.cause));
+  if (inj.stale_status) {
+    Set(g_top->marker_far_valid, to, 1, 1);
+    Set(g_top->marker_far_rx_ready, to, 1, 1);
+    Set(g_top->marker_far_rx_epoch, 4 * to, 4, static_cast<uint64_t>(inj.stale_epoch));
+  } else {
+    Set(g_top->marker_far_valid, to, 1, marker);
+    Set(g_top->marker_far_rx_ready, to, 1, seen.rx_ready);
+    Set(g_top->marker_far_rx_epoch, 4 * to, 4, static_cast<uint64_t>(seen.rx_epoch));
+  }
+  Set(g_top->flit_far_valid, to, 1, flit);
+  Set(g_top->flit_far_rx_ready, to, 1, seen.rx_ready);
+  Set(g_top->flit_far_rx_epoch, 4 * to, 4, static_cast<uint64_t>(seen.rx_epoch));
+  inj.overflow = false;
+  inj.misaligned = false;
+  inj.retrain = false;
+  inj.marker_err = 0;
+
+  // Distributor status back to the transmitting end
+  Set(g_top->tx_mode_applied, 2 * from, 2, static_cast<uint64_t>(ch.applied_mode));
+  Set(g_top->tx_map_epoch_applied, 4 * from, 4, static_cast<uint64_t>(ch.applied_map.epoch));
+
+  // Sideband wire
+  ch.sb_line.push_back(tx.sb_tx);
+  int sb_level = 1;
+  if (static_cast<int>(ch.sb_line.size()) > kSbDelay) {
+    sb_level = ch.sb_line.front();
+    ch.sb_line.pop_front();
+  }
+  Set(g_top->sb_rx, to, 1, ch.sb_cut ? 1 : static_cast<uint64_t>(sb_level));
+}
+
+// What the transmitting end puts on the lanes in this cycle
+void PushSnapshot(int from) {
+  Channel& ch = g_ch[from];
+  const EndOut& tx = g_out[from];
+  Snapshot now;
+  now.mode = ch.applied_mode;
+  now.map = ch.applied_map;
+  now.rx_ready = !g_in_reset[from] && tx.rx_ready;
+  now.rx_epoch = g_in_reset[from] ? 0 : tx.rx_epoch;
+  now.tx_active = !g_in_reset[from] && tx.tx_active;
+  now.lane_en = g_in_reset[from] ? 0 : tx.lane_en;
+  ch.line.push_back(now);
+}
+
+// Outputs are sampled just before the rising edge, where the next stage samples them.
+void Cycle() {
+  ReadOutputs();
+  for (int e = 0; e < 2; ++e) StepChannel(e);
+  for (int e = 0; e < 2; ++e) {
+    Set(g_top->lane_disable, kMaxLanes * e, kMaxLanes, g_disable[e]);
+    Set(g_top->max_width, 2 * e, 2, static_cast<uint64_t>(g_max_width[e]));
+    if (g_in_reset[e]) g_release_cycle[e] = g_cycle + 1;
+    Set(g_top->rst_n, e, 1, !g_in_reset[e]);
+  }
+  g_top->clk = 0;
+  g_top->eval();
+  ReadOutputs();
+  CheckEnds();
+  for (int e = 0; e < 2; ++e) PushSnapshot(e);
+  g_prev[0] = g_out[0];
+  g_prev[1] = g_out[1];
+  g_top->clk = 1;
+  g_top->eval();
+  Set(g_top->sw_retrain, 0, 2, 0);
+  ++g_cycle;
+}
+
+void Run(int cycles) {
+  for (int i = 0; i < cycles; ++i) Cycle();
+}
+
+bool RunUntil(const std::function<bool()>& done, int limit) {
+  for (int i = 0; i < limit; ++i) {
+    if (done()) return true;
+    Cycle();
+  }
+  return done();
+}
+
+bool BothUp() { return g_out[0].link_up && g_out[1].link_up; }
+
+// The map a receiver must choose: the lowest usable lanes at the widest width that fits.
+Map ExpectedMap(int from) {
+  int to = 1 - from;
+  uint64_t usable = 0;
+  int count = 0;
+  for (int p = 0; p < kPhysLanes; ++p) {
+    uint64_t bit = 1ULL << p;
+    bool ok = !(g_ch[from].cut & bit) && !(g_disable[from] & bit) && !(g_disable[to] & bit) &&
+              g_ch[from].noise[p] < 0.01 && !(g_failed_expected[to] & bit);
+    if (ok) {
+      usable |= bit;
+      ++count;
+    }
+  }
+  int limit = std::min(WidthLanes(g_max_width[to]), kNumLanes);
+  Map m;
+  int lanes = 0;
+  if (count >= 32 && limit >= 32) {
+    m.width = kWidth32;
+    lanes = 32;
+  } else if (count >= 16 && limit >= 16) {
+    m.width = kWidth16;
+    lanes = 16;
+  } else if (count >= 8) {
+    m.width = kWidth8;
+    lanes = 8;
+  } else {
+    m.width = -1;
+  }
+  for (int p = 0, taken = 0; p < kPhysLanes && taken < lanes; ++p) {
+    if (usable & (1ULL << p)) {
+      m.mask |= 1ULL << p;
+      ++taken;
+    }
+  }
+  return m;
+}
+
+void CheckMaps(const char* when) {
+  for (int from = 0; from < 2; ++from) {
+    int to = 1 - from;
+    Map want = ExpectedMap(from);
+    const Map& rx = g_out[to].rx_map;
+    const Map& tx = g_out[from].tx_map;
+    CHECK(rx.mask == want.mask && rx.width == want.width,
+          "%s: end %d receive map %llx x%d, expected %llx x%d", when, to,
+          static_cast<unsigned long long>(rx.mask), WidthLanes(rx.width),
+          static_cast<unsigned long long>(want.mask), WidthLanes(want.width));
+    CHECK(tx == rx, "%s: end %d transmit map epoch %d differs from end %d receive map epoch %d", when,
+          from, tx.epoch, to, rx.epoch);
+  }
+}
+
+void StartTest(const std::string& name, uint64_t seed) {
+  g_test = name;
+  g_test_failures = 0;
+  g_rng.seed(seed);
+  Verilated::randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+  delete g_top;
+  g_top = new Vagd_link_mgr_tb;
+  for (int e = 0; e < 2; ++e) {
+    g_ch[e] = Channel();
+    g_inject[e] = Inject();
+    g_count[e] = Counters();
+    g_out[e] = EndOut();
+    g_prev[e] = EndOut();
+    g_in_reset[e] = true;
+    g_disable[e] = 0;
+    g_max_width[e] = kNumLanes >= 32 ? kWidth32 : kWidth8;
+    g_failed_expected[e] = 0;
+    Set(g_top->lane_err_threshold, 16 * e, 16, 64);
+    Set(g_top->prbs_test_clocks, 16 * e, 16, 512);
+    Set(g_top->sb_timeout, 16 * e, 16, 1600);
+    Set(g_top->die_id, 4 * e, 4, static_cast<uint64_t>(e + 1));
+  }
+  g_top->corrupt_param = 0;
+  g_top->sb_rx = 3;
+  g_top->clk = 0;
+  g_top->eval();
+  Run(5);
+}
+
+void Release(int e) { g_in_reset[e] = false; }
+
+void ResetEnd(int e, int cycles) {
+  g_in_reset[e] = true;
+  Run(cycles);
+  g_in_reset[e] = false;
+}
+
+bool BringUp() {
+  bool up = RunUntil(BothUp, kBringUpLimit);
+  CHECK(up, "link not up: end 0 tx %s rx %s, end 1 tx %s rx %s", StateName(g_out[0].tx_state),
+        StateName(g_out[0].rx_state), StateName(g_out[1].tx_state), StateName(g_out[1].rx_state));
+  Run(500);
+  return up;
+}
+
+void EndTest() {
+  std::printf("%-24s %s  cycles %llu retrains %d/%d flush %d/%d\n", g_test.c_str(),
+              g_test_failures ? "FAIL" : "pass", static_cast<unsigned long long>(g_cycle),
+              g_out[0].retrain_count, g_out[1].retrain_count, g_count[0].link_flush,
+              g_count[1].link_flush);
+}
+
+// TESTS
+void TestBringUp(uint64_t seed) {
+  StartTest("bringup", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  CheckMaps("bring-up");
+  for (int e = 0; e < 2; ++e) {
+    CHECK(g_out[e].rx_map.epoch == 1, "end %d epoch %d after bring-up", e, g_out[e].rx_map.epoch);
+    CHECK(g_count[e].replay_resume == 1, "end %d resumed %d times", e, g_count[e].replay_resume);
+    CHECK(g_count[e].link_flush == 0, "end %d flushed at bring-up", e);
+    CHECK(g_out[e].retrain_count == 0 && !g_out[e].link_down, "end %d retrained or down", e);
+  }
+  EndTest();
+}
+
+// Reset releases a few cycles apart, in either order
+void TestBringUpSkewed(uint64_t seed) {
+  StartTest("bringup_skewed", seed);
+  int first = static_cast<int>(Rand(2));
+  Release(first);
+  Run(1 + static_cast<int>(Rand(3000)));
+  Release(1 - first);
+  BringUp();
+  CheckMaps("bring-up");
+  EndTest();
+}
+
+void TestSpare(uint64_t seed) {
+  StartTest("spare", seed);
+  g_ch[0].cut = (1ULL << 3) | (kPhysLanes > 17 ? (1ULL << 17) : 0);
+  g_ch[1].noise[kNumLanes > 8 ? 7 : 2] = 0.5;
+  Release(0);
+  Release(1);
+  BringUp();
+  CheckMaps("spare");
+  EndTest();
+}
+
+void TestDegrade(uint64_t seed, int cuts, int max_width) {
+  StartTest(cuts ? "degrade_cut" : "degrade_max_width", seed);
+  for (int k = 0; k < cuts; ++k) g_ch[0].cut |= 1ULL << (2 + 3 * k);
+  g_max_width[1] = max_width;
+  Release(0);
+  Release(1);
+  BringUp();
+  CheckMaps("degrade");
+  EndTest();
+}
+
+void TestLaneDisable(uint64_t seed) {
+  StartTest("lane_disable", seed);
+  g_disable[0] = 1ULL << 4;
+  Release(0);
+  Release(1);
+  BringUp();
+  CheckMaps("disable");
+  EndTest();
+}
+
+void TestTooFewLanes(uint64_t seed) {
+  StartTest("too_few_lanes", seed);
+  for (int p = 0; p < kPhysLanes - 7; ++p) g_ch[0].cut |= 1ULL << p;
+  Release(0);
+  Release(1);
+  bool down = RunUntil([] { return g_out[1].rx_state == kDown; }, 4 * kBringUpLimit);
+  Run(100);
+  CHECK(down && g_out[1].down_cause == 2 && g_out[1].link_down,
+        "end 1 receiver %s, cause %d", StateName(g_out[1].rx_state), g_out[1].down_cause);
+  CHECK(!g_out[0].link_up && !g_out[1].link_up, "link up with too few lanes");
+  CHECK(g_out[0].tx_state == kTrain, "end 0 transmitter in %s", StateName(g_out[0].tx_state));
+  EndTest();
+}
+
+void TestParamMismatch(uint64_t seed) {
+  StartTest("param_mismatch", seed);
+  g_top->corrupt_param = 3;
+  Release(0);
+  Release(1);
+  bool down = RunUntil([] { return g_out[0].link_down && g_out[1].link_down; }, kBringUpLimit);
+  Run(100);
+  for (int e = 0; e < 2; ++e)
+    CHECK(down && g_out[e].down_cause == 1 && g_out[e].tx_state == kDown && g_out[e].rx_state == kDown,
+          "end %d tx %s rx %s cause %d", e, StateName(g_out[e].tx_state),
+          StateName(g_out[e].rx_state), g_out[e].down_cause);
+  EndTest();
+}
+
+void TestSidebandFail(uint64_t seed) {
+  StartTest("sideband_fail", seed);
+  g_ch[1].sb_cut = true;  // end 0 never hears end 1, so its ACKs never arrive
+  Release(0);
+  Release(1);
+  bool down = RunUntil([] { return g_out[0].link_down; }, 4 * kBringUpLimit);
+  Run(100);
+  CHECK(down && g_out[0].down_cause == 3 && g_out[0].tx_state == kDown && g_out[0].rx_state == kDown,
+        "end 0 tx %s rx %s cause %d", StateName(g_out[0].tx_state), StateName(g_out[0].rx_state),
+        g_out[0].down_cause);
+  CHECK(!g_out[1].link_up, "end 1 link up without a far end");
+  EndTest();
+}
+
+void TestFarReset(uint64_t seed, int victim) {
+  StartTest(victim ? "far_reset_b" : "far_reset_a", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int survivor = 1 - victim;
+  int epoch = g_out[survivor].rx_map.epoch;
+  ResetEnd(victim, 20 + static_cast<int>(Rand(500)));
+  BringUp();
+  CheckMaps("after reset");
+  CHECK(g_count[survivor].link_flush == 1, "surviving end flushed %d times", g_count[survivor].link_flush);
+  CHECK(g_count[victim].link_flush == 0, "reset end flushed %d times", g_count[victim].link_flush);
+  CHECK(g_out[survivor].rx_map.epoch == ((epoch + 1) & 0xF), "surviving receiver epoch %d after %d",
+        g_out[survivor].rx_map.epoch, epoch);
+  CHECK(g_out[victim].rx_map.epoch == 1, "reset receiver epoch %d", g_out[victim].rx_map.epoch);
+  EndTest();
+}
+
+void TestResetBoth(uint64_t seed) {
+  StartTest("reset_both", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  g_in_reset[0] = g_in_reset[1] = true;
+  Run(10);
+  g_in_reset[0] = g_in_reset[1] = false;
+  BringUp();
+  CheckMaps("after both reset");
+  CHECK(g_count[0].link_flush == 0 && g_count[1].link_flush == 0, "flush after a reset of both");
+  for (int e = 0; e < 2; ++e)
+    CHECK(Get(g_top->hello_count, 8 * e, 8) == 1, "end %d acted on %d HELLOs", e,
+          static_cast<int>(Get(g_top->hello_count, 8 * e, 8)));
+  EndTest();
+}
+
+// Resets of either end at random points of the bring-up and of ACTIVE
+void TestResetRandom(uint64_t seed) {
+  StartTest("reset_random", seed);
+  Release(0);
+  Release(1);
+  for (int round = 0; round < 8; ++round) {
+    Run(static_cast<int>(Rand(12000)));
+    int which = static_cast<int>(Rand(3));
+    if (which == 2) {
+      g_in_reset[0] = g_in_reset[1] = true;
+      Run(5);
+      g_in_reset[0] = g_in_reset[1] = false;
+    } else {
+      ResetEnd(which, 1 + static_cast<int>(Rand(300)));
+    }
+  }
+  BringUp();
+  CheckMaps("after resets");
+  EndTest();
+}
+
+// A receiver-side trigger at one end retrains that end's receive direction only
+void TestRetrainCrc(uint64_t seed) {
+  StartTest("retrain_crc", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int epoch_rx0 = g_out[0].rx_map.epoch;
+  int epoch_rx1 = g_out[1].rx_map.epoch;
+  g_inject[0].retrain = true;
+  g_inject[0].cause = kCauseCrc;
+  Run(2);
+  CHECK(g_out[0].rx_state == kRetrain, "end 0 receiver in %s", StateName(g_out[0].rx_state));
+  BringUp();
+  RunUntil([] { return g_out[0].rx_state == kActive && g_out[1].tx_state == kActive; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after retrain");
+  CHECK(g_out[0].rx_map.epoch == ((epoch_rx0 + 1) & 0xF), "end 0 receive epoch %d", g_out[0].rx_map.epoch);
+  CHECK(g_out[1].rx_map.epoch == epoch_rx1, "end 1 receive direction retrained");
+  CHECK(g_count[0].tx_left_active == 0 && g_count[1].rx_left_active == 0,
+        "the other direction left ACTIVE");
+  CHECK(g_out[0].link_up && g_out[1].link_up, "ports closed by a retrain");
+  CHECK(g_out[0].retrain_count == 1 && g_out[1].retrain_count == 1, "retrain counts %d %d",
+        g_out[0].retrain_count, g_out[1].retrain_count);
+  CHECK(g_count[1].replay_resume == 2, "end 1 resumed %d times", g_count[1].replay_resume);
+  EndTest();
+}
+
+// Replay escalation at a transmitter asks the far receiver to retrain that direction
+void TestRetrainReplay(uint64_t seed) {
+  StartTest("retrain_replay", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int epoch_rx0 = g_out[0].rx_map.epoch;
+  int epoch_rx1 = g_out[1].rx_map.epoch;
+  g_inject[0].retrain = true;
+  g_inject[0].cause = kCauseReplay;
+  Run(2);
+  CHECK(g_out[0].tx_state == kRetrain, "end 0 transmitter in %s", StateName(g_out[0].tx_state));
+  RunUntil([] { return g_out[0].tx_state == kActive && g_out[1].rx_state == kActive; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after retrain");
+  CHECK(g_out[1].rx_map.epoch == ((epoch_rx1 + 1) & 0xF), "end 1 receive epoch %d", g_out[1].rx_map.epoch);
+  CHECK(g_out[0].rx_map.epoch == epoch_rx0, "end 0 receive direction retrained");
+  CHECK(g_count[0].rx_left_active == 0 && g_count[1].tx_left_active == 0,
+        "the other direction left ACTIVE");
+  EndTest();
+}
+
+// Both receivers trigger in the same cycle: each direction retrains once, on its own
+void TestRetrainBothEnds(uint64_t seed) {
+  StartTest("retrain_both_ends", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int epoch[2] = {g_out[0].rx_map.epoch, g_out[1].rx_map.epoch};
+  for (int e = 0; e < 2; ++e) {
+    g_inject[e].retrain = true;
+    g_inject[e].cause = kCauseCrc;
+  }
+  Run(5);
+  BringUp();
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after both retrain");
+  for (int e = 0; e < 2; ++e)
+    CHECK(g_out[e].rx_map.epoch == ((epoch[e] + 1) & 0xF), "end %d receive epoch %d after %d", e,
+          g_out[e].rx_map.epoch, epoch[e]);
+  EndTest();
+}
+
+// Receiver and transmitter of one direction trigger in the same cycle: one retrain
+void TestRetrainSameDirection(uint64_t seed) {
+  StartTest("retrain_same_direction", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int epoch[2] = {g_out[0].rx_map.epoch, g_out[1].rx_map.epoch};
+  g_inject[0].retrain = true;
+  g_inject[0].cause = kCauseCrc;
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseReplay;
+  Run(5);
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(3000);
+  CheckMaps("after retrain");
+  CHECK(g_out[0].rx_map.epoch == ((epoch[0] + 1) & 0xF), "end 0 receive epoch %d after %d",
+        g_out[0].rx_map.epoch, epoch[0]);
+  CHECK(g_out[1].rx_map.epoch == epoch[1], "end 1 receive direction retrained");
+  EndTest();
+}
+
+void TestSwRetrain(uint64_t seed) {
+  StartTest("sw_retrain", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int epoch[2] = {g_out[0].rx_map.epoch, g_out[1].rx_map.epoch};
+  Set(g_top->sw_retrain, 0, 1, 1);
+  Run(5);
+  CHECK(g_out[0].tx_state == kRetrain && g_out[0].rx_state == kRetrain, "software retrain ignored");
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(3000);
+  CheckMaps("after software retrain");
+  for (int e = 0; e < 2; ++e)
+    CHECK(g_out[e].rx_map.epoch == ((epoch[e] + 1) & 0xF), "end %d receive epoch %d after %d", e,
+          g_out[e].rx_map.epoch, epoch[e]);
+  EndTest();
+}
+
+// Marker errors on one lane of the map: marker requests, then the lane fails and a spare
+// takes its place
+void TestLaneFail(uint64_t seed) {
+  StartTest("lane_fail", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int lane = 5;
+  int epoch = g_out[1].rx_map.epoch;
+  for (int k = 0; k < 65; ++k) {
+    g_inject[1].marker_err = 1ULL << lane;
+    Run(3);
+  }
+  g_failed_expected[1] = 1ULL << lane;
+  CHECK(g_count[1].marker_req >= 60, "end 1 asked for %d marker rows", g_count[1].marker_req);
+  RunUntil([] { return g_out[1].rx_state != kActive; }, 100);
+  CHECK(g_out[1].rx_state == kRetrain, "end 1 receiver in %s after the lane failed",
+        StateName(g_out[1].rx_state));
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after lane failure");
+  CHECK(!(g_out[1].rx_map.mask & (1ULL << lane)), "failed lane still in the map");
+  CHECK(g_out[1].rx_map.epoch == ((epoch + 1) & 0xF), "end 1 receive epoch %d", g_out[1].rx_map.epoch);
+  // The lane stays out through a later retrain
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  Run(5);
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after a second retrain");
+  EndTest();
+}
+
+// A lane of the map and a spare are cut while ACTIVE; both still look locked to the checker
+void TestCutActive(uint64_t seed) {
+  StartTest("cut_active", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  g_ch[0].cut = (1ULL << 3) | (kNumLanes >= 32 ? 1ULL << (kPhysLanes - 1) : 0);
+  Run(100);
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  Run(5);
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after the cut");
+  EndTest();
+}
+
+void TestMisaligned(uint64_t seed) {
+  StartTest("misaligned", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int epoch = g_out[0].rx_map.epoch;
+  g_inject[0].misaligned = true;
+  Run(3);
+  CHECK(g_out[0].rx_state == kRetrain, "end 0 receiver in %s", StateName(g_out[0].rx_state));
+  // Overflow pulses in the following ALIGN retrain once more
+  RunUntil([] { return g_out[0].rx_state == kAlign; }, kBringUpLimit);
+  for (int k = 0; k < 4; ++k) {
+    g_inject[0].overflow = true;
+    Run(10);
+  }
+  CHECK(g_out[0].rx_state == kRetrain, "end 0 receiver in %s after overflows", StateName(g_out[0].rx_state));
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after realign");
+  CHECK(g_out[0].rx_map.epoch == ((epoch + 2) & 0xF), "end 0 receive epoch %d after %d",
+        g_out[0].rx_map.epoch, epoch);
+  EndTest();
+}
+
+// A transmitter in ALIGN sees rx_ready on the old epoch and must keep waiting
+void TestStaleStatus(uint64_t seed) {
+  StartTest("stale_status", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int old_epoch = g_out[0].rx_map.epoch;
+  g_inject[0].retrain = true;
+  g_inject[0].cause = kCauseCrc;
+  RunUntil([] { return g_out[1].tx_state == kAlign; }, kBringUpLimit);
+  for (int k = 0; k < 2000 && g_out[1].tx_state != kActive; ++k) {
+    g_inject[1].stale_status = true;
+    g_inject[1].stale_epoch = old_epoch;
+    Cycle();
+    CHECK(g_out[1].tx_state != kActive || g_out[0].rx_ready, "end 1 went ACTIVE on a stale rx_ready");
+  }
+  g_inject[1].stale_status = false;
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after stale status");
+  EndTest();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Verilated::randReset(2);
+  uint64_t seed = 1;
+  std::string only;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (!std::strncmp(argv[i], "+test=", 6)) only = argv[i] + 6;
+    if (!std::strcmp(argv[i], "+trace")) g_trace = true;
+  }
+  struct Entry {
+    const char* name;
+    std::function<void(uint64_t)> run;
+  };
+  std::vector<Entry> tests = {
+      {"bringup", TestBringUp},
+      {"bringup_skewed", TestBringUpSkewed},
+      {"spare", TestSpare},
+      {"degrade_cut", [](uint64_t s) { TestDegrade(s, kNumLanes >= 32 ? 3 : 1, kWidth32); }},
+      {"degrade_max_width", [](uint64_t s) { TestDegrade(s, 0, kWidth8); }},
+      {"lane_disable", TestLaneDisable},
+      {"too_few_lanes", TestTooFewLanes},
+      {"param_mismatch", TestParamMismatch},
+      {"sideband_fail", TestSidebandFail},
+      {"far_reset_a", [](uint64_t s) { TestFarReset(s, 0); }},
+      {"far_reset_b", [](uint64_t s) { TestFarReset(s, 1); }},
+      {"reset_both", TestResetBoth},
+      {"reset_random", TestResetRandom},
+      {"retrain_crc", TestRetrainCrc},
+      {"retrain_replay", TestRetrainReplay},
+      {"retrain_both_ends", TestRetrainBothEnds},
+      {"retrain_same_direction", TestRetrainSameDirection},
+      {"sw_retrain", TestSwRetrain},
+      {"lane_fail", TestLaneFail},
+      {"cut_active", TestCutActive},
+      {"misaligned", TestMisaligned},
+      {"stale_status", TestStaleStatus},
+  };
+  int run = 0;
+  for (const Entry& test : tests) {
+    if (!only.empty() && only != test.name) continue;
+    test.run(seed * 7919 + static_cast<uint64_t>(run));
+    ++run;
+  }
+  delete g_top;
+  if (run == 0) {
+    std::printf("no test named %s\n", only.c_str());
+    return 1;
+  }
+  if (g_failures) {
+    std::printf("TEST FAILED: %d failures\n", g_failures);
+    return 1;
+  }
+  std::printf("TEST PASSED\n");
+  return 0;
+}

@@ -1,0 +1,12 @@
+BENCHES += sideband
+BIN_sideband := build/sideband/Vagd_sideband_tb
+
+SIDEBAND_TESTS := basic same_cycle ack_first ack_before_resend crc_errors lost_frames duplicates retry_limit retry_limit_zero \
+  hello_after_reset first_cycle priority phase_shift random_mix
+TESTS += $(foreach test,$(SIDEBAND_TESTS),sideband:$(test):1 sideband:$(test):2 sideband:$(test):3)
+
+SIDEBAND_SOURCES := rtl/agd_pkg.sv rtl/agd_sync.sv rtl/agd_sideband.sv dv/sideband/agd_sideband_tb.sv
+
+$(BIN_sideband): $(SIDEBAND_SOURCES) dv/sideband/sideband_tb.cpp $(LINT_WAIVERS) dv/sideband/bench.mk
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_sideband_tb \
+	  -Mdir build/sideband -o Vagd_sideband_tb $(SIDEBAND_SOURCES) dv/sideband/sideband_tb.cpp

@@ -1,0 +1,1169 @@
+#include <verilated.h>
+
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vagd_sideband_tb.h"
+
+namespace {
+
+// FORMAT CONSTANTS
+constexpr int kStepsPerClock = 16;
+constexpr int kBitClocks = 8;
+constexpr int kFrameBits = 74;
+constexpr int kFrameClocks = kFrameBits * kBitClocks;
+constexpr int kSlotClocks = (kFrameBits + 1) * kBitClocks;
+constexpr int kClients = 3;
+constexpr int kLookahead = 10 * kBitClocks;  // the channel holds back type and tag before the start bit leaves
+
+enum MsgType {
+  kTypeNone = 0,
+  kTypeHello = 1,
+  kTypeParam = 2,
+  kTypeRetrain = 3,
+  kTypeMap = 4,
+  kTypeCfgPropose = 5,
+  kTypeCfgAccept = 6,
+  kTypeRegRead = 7,
+  kTypeRegWrite = 8,
+  kTypeRegResp = 9,
+  kTypeAck = 10
+};
+
+int TypeOf(uint64_t msg) { return static_cast<int>(msg & 0xF); }
+int TagOf(uint64_t msg) { return static_cast<int>((msg >> 4) & 0xF); }
+uint64_t WithTag(uint64_t msg, int tag) { return (msg & ~0xF0ULL) | (static_cast<uint64_t>(tag) << 4); }
+uint64_t IdOf(uint64_t msg) { return (msg >> 24) & 0xFFFFFF; }
+bool IsData(int type) { return type >= kTypeHello && type <= kTypeRegResp; }
+
+// CRC-8, polynomial 0x07, initial 0, message bit 63 first
+uint8_t Crc8(uint64_t msg) {
+  uint8_t crc = 0;
+  for (int i = 63; i >= 0; --i) {
+    int feedback = ((crc >> 7) & 1) ^ static_cast<int>((msg >> i) & 1);
+    crc = static_cast<uint8_t>(crc << 1);
+    if (feedback) crc ^= 0x07;
+  }
+  return crc;
+}
+
+// CHECK REPORTING
+std::string g_test;
+uint64_t g_step = 0;
+int g_failures = 0;
+int g_test_failures = 0;
+bool g_trace = false;
+
+void Fail(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
+void Fail(const char* fmt, ...) {
+  ++g_failures;
+  ++g_test_failures;
+  if (g_test_failures <= 10) {
+    std::printf("  FAIL [%s] cycle %llu: ", g_test.c_str(),
+                static_cast<unsigned long long>(g_step / kStepsPerClock));
+    va_list args;
+    va_start(args, fmt);
+    std::vprintf(fmt, args);
+    va_end(args);
+    std::printf("\n");
+  }
+}
+
+#define CHECK(cond, ...)        \
+  do {                          \
+    if (!(cond)) Fail(__VA_ARGS__); \
+  } while (0)
+
+// CHANNEL FATES
+struct Fate {
+  enum Kind { kPass, kDrop, kFlip } kind = kPass;
+  int bit = 0;
+};
+
+struct FrameInfo {
+  int type;
+  int tag;
+  int sender;
+  uint64_t index;  // frames of this sender so far
+};
+
+using Policy = std::function<Fate(const FrameInfo&)>;
+
+struct Event {
+  uint64_t step;
+  uint64_t value;
+};
+
+struct Stats {
+  uint64_t frames = 0;
+  uint64_t ack_frames = 0;
+  uint64_t retransmissions = 0;
+  uint64_t flips = 0;
+  uint64_t drops = 0;
+  uint64_t duplicates = 0;
+  uint64_t acts = 0;
+  uint64_t dones = 0;
+  uint64_t hellos = 0;
+};
+
+Stats g_stats;
+
+// PER-SIDE MODEL
+struct Side {
+  int index = 0;
+  int phase = 0;
+  uint64_t cycle = 0;
+  bool in_reset = true;
+  uint64_t release_step = 0;
+  uint64_t release_cycle = 0;
+  bool first_cycle = false;
+
+  // client drivers
+  std::deque<uint64_t> queue[kClients];
+  bool valid[kClients] = {};
+  uint64_t msg[kClients] = {};
+  uint64_t next_cycle[kClients] = {};
+  int gap_max = 40;
+  std::vector<int> accept_order;
+  uint8_t handshake = 0;
+
+  // transmit model
+  int tag = 0;
+  struct Inflight {
+    bool valid = false;
+    uint64_t msg = 0;
+    int client = 0;
+    int sends = 0;
+    uint64_t last_end_cycle = 0;
+    uint64_t cleared_step = 0;
+  } inflight, recent;
+  bool failed = false;
+
+  // receive model
+  bool tag_valid = false;
+  int last_tag = 0;
+  std::deque<Event> owed;  // delivered data frames still to be acknowledged, value = tag
+
+  std::deque<Event> expected_acts;
+  std::deque<Event> actual_acts;
+  std::deque<Event> expected_done;
+  std::deque<Event> actual_done;
+
+  std::vector<uint64_t> acted;  // every message acted on here
+};
+
+uint64_t CycleSteps(int cycles) { return static_cast<uint64_t>(cycles) * kStepsPerClock; }
+
+// ONE DIRECTION OF THE CHANNEL
+struct Direction {
+  Side* sender = nullptr;
+  Side* receiver = nullptr;
+  Policy policy;
+
+  // sender-side decoder
+  bool in_frame = false;
+  bool frame_aborted = false;
+  std::vector<int> samples;
+  uint64_t frame_start_cycle = 0;
+  uint64_t frame_start_step = 0;
+  uint64_t last_start_cycle = 0;
+  bool have_last_start = false;
+  uint64_t frame_count = 0;
+  int frame_id = -1;
+  int next_frame_id = 0;
+  bool frame_is_data = false;
+  bool prev_was_ack = false;
+  uint64_t prev_start_cycle = 0;
+  bool cur_was_ack = false;
+  uint64_t cur_start_cycle = 0;
+  Side::Inflight frame_owner;
+
+  // frames written by the test in place of the sender's wire
+  bool inject = false;
+  std::deque<std::pair<uint64_t, uint64_t>> inject_frames;  // start cycle, message
+  std::vector<int> inject_bits;
+  size_t inject_pos = 0;
+  std::map<int, Fate> fates;
+
+  struct Sample {
+    int level;
+    int frame;
+    int index;
+  };
+  std::deque<Sample> pipe;
+  struct Timed {
+    uint64_t step;
+    int level;
+  };
+  std::deque<Timed> line;
+  uint64_t delay_steps = 0;
+  uint64_t last_emit = 0;
+  int level_out = 1;
+
+  // receiver-side decoder (the receive model)
+  bool rx_enabled = false;
+  uint64_t rx_enable_step = 0;
+  int rx_prev = 1;
+  bool rx_busy = false;
+  int rx_count = 0;
+  std::vector<int> rx_bits;
+};
+
+Direction g_dir[2];  // 0: A to B, 1: B to A
+Side g_side[2];
+Vagd_sideband_tb* g_top = nullptr;
+std::mt19937_64 g_rng;
+int g_timeout = 1600;
+int g_retry_max = 8;
+
+uint64_t Rand(uint64_t n) { return n ? g_rng() % n : 0; }
+
+void DeliverToReceiver(Direction& d, uint64_t msg, uint64_t step) {
+  Side& r = *d.receiver;
+  Side& s = *d.sender;
+  int type = TypeOf(msg);
+  if (g_trace)
+    std::printf("    %llu deliver %d->%d %016llx\n", static_cast<unsigned long long>(step / kStepsPerClock),
+                s.index, r.index, static_cast<unsigned long long>(msg));
+  if (type == kTypeAck) {
+    int acked = static_cast<int>((msg >> 8) & 0xF);
+    if (r.inflight.valid && r.inflight.sends > 0 && acked == TagOf(r.inflight.msg)) {
+      r.expected_done.push_back({step, static_cast<uint64_t>(r.inflight.client)});
+      r.recent = r.inflight;
+      r.recent.cleared_step = step;
+      r.inflight.valid = false;
+    }
+    return;
+  }
+  if (!IsData(type)) return;
+  r.owed.push_back({step, static_cast<uint64_t>(TagOf(msg))});
+  bool duplicate = type != kTypeHello && r.tag_valid && TagOf(msg) == r.last_tag;
+  if (type == kTypeHello) {
+    r.tag_valid = false;
+  } else {
+    r.tag_valid = true;
+    r.last_tag = TagOf(msg);
+  }
+  if (duplicate) {
+    ++g_stats.duplicates;
+  } else {
+    r.expected_acts.push_back({step, msg});
+  }
+  (void)s;
+}
+
+// Receive model: falling edge while idle, every bit sampled in its middle.
+void ReceiveSample(Direction& d, const Direction::Timed& sample) {
+  if (!d.rx_enabled || sample.step < d.rx_enable_step) {
+    return;
+  }
+  int level = sample.level;
+  if (!d.rx_busy) {
+    if (d.rx_prev == 1 && level == 0) {
+      d.rx_busy = true;
+      d.rx_count = 0;
+      d.rx_bits.clear();
+    }
+  } else {
+    ++d.rx_count;
+    if (d.rx_count % kBitClocks == kBitClocks / 2) {
+      d.rx_bits.push_back(level);
+      int bit = static_cast<int>(d.rx_bits.size()) - 1;
+      if (bit == 0 && level == 1) d.rx_busy = false;
+      if (bit == kFrameBits - 1) {
+        d.rx_busy = false;
+        uint64_t msg = 0;
+        for (int i = 0; i < 64; ++i) msg |= static_cast<uint64_t>(d.rx_bits[1 + i]) << i;
+        int crc = 0;
+        for (int i = 0; i < 8; ++i) crc |= d.rx_bits[65 + i] << i;
+        if (level == 1 && crc == Crc8(msg)) DeliverToReceiver(d, msg, sample.step);
+      }
+    }
+  }
+  d.rx_prev = level;
+}
+
+void ReceiverReset(Direction& d) {
+  d.rx_enabled = false;
+  d.rx_busy = false;
+}
+
+void ReceiverRelease(Direction& d, uint64_t step) {
+  d.rx_enabled = true;
+  d.rx_enable_step = step + CycleSteps(2);
+  d.rx_prev = 1;
+  d.rx_busy = false;
+}
+
+int LineAt(Direction& d, uint64_t step) {
+  while (!d.line.empty() && d.line.front().step <= step) {
+    ReceiveSample(d, d.line.front());
+    d.level_out = d.line.front().level;
+    d.line.pop_front();
+  }
+  return d.level_out;
+}
+
+bool ChannelIdle(const Direction& d) {
+  for (const auto& s : d.pipe)
+    if (s.frame >= 0 || s.level == 0) return false;
+  for (const auto& t : d.line)
+    if (t.level == 0) return false;
+  return !d.in_frame && !d.rx_busy;
+}
+
+// A shorter delay squeezes the idle samples already queued, so it shrinks by at most what the
+// idle samples in the lookahead can absorb.
+void SetDelay(Direction& d, uint64_t steps) {
+  if (!ChannelIdle(d)) return;
+  uint64_t max_cut = static_cast<uint64_t>(kLookahead - 8) * (kStepsPerClock - 1);
+  if (steps + max_cut < d.delay_steps) steps = d.delay_steps - max_cut;
+  d.delay_steps = steps;
+}
+
+// Sender-side check of one complete frame, bit by bit.
+void CheckFrame(Direction& d) {
+  Side& s = *d.sender;
+  for (int bit = 0; bit < kFrameBits; ++bit) {
+    for (int k = 1; k < kBitClocks; ++k) {
+      if (d.samples[bit * kBitClocks + k] != d.samples[bit * kBitClocks]) {
+        Fail("side %d frame bit %d not held for %d clocks", s.index, bit, kBitClocks);
+        return;
+      }
+    }
+  }
+  auto bit_at = [&](int bit) { return d.samples[bit * kBitClocks]; };
+  CHECK(bit_at(0) == 0, "side %d start bit is 1", s.index);
+  CHECK(bit_at(kFrameBits - 1) == 1, "side %d stop bit is 0", s.index);
+  uint64_t msg = 0;
+  for (int i = 0; i < 64; ++i) msg |= static_cast<uint64_t>(bit_at(1 + i)) << i;
+  int crc = 0;
+  for (int i = 0; i < 8; ++i) crc |= bit_at(65 + i) << i;
+  CHECK(crc == Crc8(msg), "side %d frame CRC %02x, expected %02x", s.index, crc, Crc8(msg));
+  int type = TypeOf(msg);
+  if (type == kTypeAck) {
+    CHECK((msg >> 12) == 0 && TagOf(msg) == 0, "side %d ACK frame has stray bits %016llx",
+          s.index, static_cast<unsigned long long>(msg));
+    return;
+  }
+  CHECK(IsData(type), "side %d sent a frame of type %d", s.index, type);
+  if (!d.frame_owner.valid) {
+    Fail("side %d sent data frame %016llx with no message in flight", s.index,
+         static_cast<unsigned long long>(msg));
+  } else {
+    CHECK(msg == d.frame_owner.msg, "side %d sent %016llx, expected %016llx", s.index,
+          static_cast<unsigned long long>(msg), static_cast<unsigned long long>(d.frame_owner.msg));
+  }
+}
+
+// ACK content: the tag of a delivered data frame, and no newer one delivered well before.
+void CheckAckStart(Direction& d, int acked) {
+  Side& s = *d.sender;
+  uint64_t margin = CycleSteps(8);
+  uint64_t start = d.frame_start_step;
+  int match = -1;
+  for (size_t i = 0; i < s.owed.size(); ++i)
+    if (s.owed[i].step <= start && static_cast<int>(s.owed[i].value) == acked) match = static_cast<int>(i);
+  if (match < 0) {
+    Fail("side %d sent ACK(%d) for no delivered frame", s.index, acked);
+    return;
+  }
+  for (size_t i = static_cast<size_t>(match) + 1; i < s.owed.size(); ++i)
+    CHECK(!(s.owed[i].step + margin <= start && static_cast<int>(s.owed[i].value) != acked),
+          "side %d sent ACK(%d) although tag %llu arrived earlier", s.index, acked,
+          static_cast<unsigned long long>(s.owed[i].value));
+  s.owed.erase(s.owed.begin(), s.owed.begin() + match + 1);
+}
+
+void SenderCycle(Direction& d, int level, uint64_t step) {
+  Side& s = *d.sender;
+  if (!d.in_frame) {
+    if (level == 0 && !s.in_reset) {
+      CHECK(s.cycle >= s.release_cycle + kSlotClocks, "side %d started a frame %llu clocks after reset",
+            s.index, static_cast<unsigned long long>(s.cycle - s.release_cycle));
+      if (d.have_last_start)
+        CHECK(s.cycle - d.last_start_cycle >= static_cast<uint64_t>(kSlotClocks),
+              "side %d frames only %llu clocks apart", s.index,
+              static_cast<unsigned long long>(s.cycle - d.last_start_cycle));
+      d.in_frame = true;
+      d.frame_aborted = false;
+      d.samples.clear();
+      d.frame_start_cycle = s.cycle;
+      d.frame_start_step = step;
+      d.last_start_cycle = s.cycle;
+      d.have_last_start = true;
+      d.frame_id = d.next_frame_id++;
+      if (s.inflight.valid) {
+        d.frame_owner = s.inflight;
+      } else if (s.recent.valid && step <= s.recent.cleared_step + CycleSteps(10)) {
+        d.frame_owner = s.recent;
+      } else {
+        d.frame_owner = Side::Inflight();
+      }
+    }
+  }
+  int frame = -1;
+  int index = 0;
+  if (d.in_frame) {
+    d.samples.push_back(level);
+    frame = d.frame_id;
+    index = static_cast<int>(d.samples.size()) - 1;
+    if (static_cast<int>(d.samples.size()) == 9 * kBitClocks) {
+      int type = 0;
+      int tag = 0;
+      for (int i = 0; i < 4; ++i) type |= d.samples[(1 + i) * kBitClocks] << i;
+      for (int i = 0; i < 4; ++i) tag |= d.samples[(5 + i) * kBitClocks] << i;
+      FrameInfo info{type, tag, s.index, d.frame_count++};
+      Fate fate = d.policy ? d.policy(info) : Fate();
+      if (g_trace)
+        std::printf("    %llu frame from %d type %d tag %d fate %d\n",
+                    static_cast<unsigned long long>(step / kStepsPerClock), s.index, type, tag,
+                    static_cast<int>(fate.kind));
+      d.fates[d.frame_id] = fate;
+      ++g_stats.frames;
+      if (fate.kind == Fate::kDrop) ++g_stats.drops;
+      if (fate.kind == Fate::kFlip) ++g_stats.flips;
+      d.frame_is_data = type != kTypeAck;
+      d.prev_was_ack = d.cur_was_ack;
+      d.prev_start_cycle = d.cur_start_cycle;
+      d.cur_was_ack = type == kTypeAck;
+      d.cur_start_cycle = d.frame_start_cycle;
+      if (d.inject) {
+      } else if (type == kTypeAck) {
+        ++g_stats.ack_frames;
+      } else {
+        // An owed ACK goes out at the next frame boundary, ahead of any message
+        if (!s.owed.empty() && s.owed.front().step + CycleSteps(8) <= d.frame_start_step)
+          Fail("side %d sent a message while ACK(%llu) was owed", s.index,
+               static_cast<unsigned long long>(s.owed.front().value));
+      }
+      if (!d.inject && type != kTypeAck && d.frame_owner.valid && s.inflight.valid &&
+                 d.frame_owner.msg == s.inflight.msg) {
+        // A resend starts when the timeout expires, or straight after the ACK frames that
+        // hold the line at that moment
+        if (s.inflight.sends > 0) {
+          ++g_stats.retransmissions;
+          uint64_t expiry = s.inflight.last_end_cycle + static_cast<uint64_t>(g_timeout);
+          uint64_t start = d.frame_start_cycle;
+          bool on_time = start >= expiry && start <= expiry + 8;
+          bool behind_ack = d.prev_was_ack && start >= expiry &&
+                            start <= d.prev_start_cycle + kSlotClocks + 3 &&
+                            d.prev_start_cycle + kSlotClocks >= expiry;
+          CHECK(on_time || behind_ack,
+                "side %d resent %llu clocks after the previous frame, timeout %d", s.index,
+                static_cast<unsigned long long>(start - s.inflight.last_end_cycle), g_timeout);
+        }
+        ++s.inflight.sends;
+        s.inflight.last_end_cycle = d.frame_start_cycle + kSlotClocks;
+        CHECK(s.inflight.sends <= g_retry_max + 1, "side %d sent a message %d times", s.index,
+              s.inflight.sends);
+      }
+    }
+    if (static_cast<int>(d.samples.size()) == 13 * kBitClocks && !d.frame_is_data && !d.inject) {
+      int acked = 0;
+      for (int i = 0; i < 4; ++i) acked |= d.samples[(9 + i) * kBitClocks] << i;
+      CheckAckStart(d, acked);
+    }
+    if (static_cast<int>(d.samples.size()) == kFrameClocks) {
+      if (!d.frame_aborted && !d.inject) CheckFrame(d);
+      d.in_frame = false;
+    }
+  }
+
+  d.pipe.push_back({level, frame, index});
+  if (static_cast<int>(d.pipe.size()) > kLookahead) {
+    Direction::Sample out = d.pipe.front();
+    d.pipe.pop_front();
+    int emitted = out.level;
+    if (out.frame >= 0) {
+      auto it = d.fates.find(out.frame);
+      if (it != d.fates.end()) {
+        if (it->second.kind == Fate::kDrop) emitted = 1;
+        if (it->second.kind == Fate::kFlip && out.index / kBitClocks == it->second.bit)
+          emitted ^= 1;
+        if (out.index == kFrameClocks - 1) d.fates.erase(it);
+      }
+    }
+    uint64_t when = step + d.delay_steps;
+    if (when <= d.last_emit) when = d.last_emit + 1;
+    d.last_emit = when;
+    d.line.push_back({when, emitted});
+  }
+}
+
+// Frame bits written straight onto a wire, eight clocks per bit
+int InjectLevel(Direction& d, uint64_t cycle) {
+  if (d.inject_pos >= d.inject_bits.size()) {
+    d.inject_bits.clear();
+    d.inject_pos = 0;
+    if (d.inject_frames.empty() || d.inject_frames.front().first > cycle) return 1;
+    uint64_t msg = d.inject_frames.front().second;
+    d.inject_frames.pop_front();
+    std::vector<int> bits;
+    bits.push_back(0);
+    for (int i = 0; i < 64; ++i) bits.push_back(static_cast<int>((msg >> i) & 1));
+    uint8_t crc = Crc8(msg);
+    for (int i = 0; i < 8; ++i) bits.push_back((crc >> i) & 1);
+    bits.push_back(1);
+    for (int bit : bits)
+      for (int k = 0; k < kBitClocks; ++k) d.inject_bits.push_back(bit);
+  }
+  return d.inject_bits[d.inject_pos++];
+}
+
+// SIMULATION KERNEL
+void SetInputs(Side& s) {
+  uint8_t valid = 0;
+  for (int c = 0; c < kClients; ++c)
+    if (s.valid[c]) valid |= static_cast<uint8_t>(1 << c);
+  auto& msg_port = s.index == 0 ? g_top->a_req_msg : g_top->b_req_msg;
+  for (int c = 0; c < kClients; ++c) {
+    msg_port[2 * c] = static_cast<uint32_t>(s.msg[c]);
+    msg_port[2 * c + 1] = static_cast<uint32_t>(s.msg[c] >> 32);
+  }
+  if (s.index == 0) g_top->a_req_valid = valid;
+  else g_top->b_req_valid = valid;
+}
+
+void PreEdge(Side& s) {
+  if (!s.in_reset) {
+    for (int c = 0; c < kClients; ++c) {
+      if (!s.valid[c] && !s.queue[c].empty() && s.cycle + 1 >= s.next_cycle[c]) {
+        s.valid[c] = true;
+        s.msg[c] = s.queue[c].front();
+      }
+    }
+  }
+  SetInputs(s);
+  g_top->eval();
+  uint8_t ready = s.index == 0 ? g_top->a_req_ready : g_top->b_req_ready;
+  uint8_t valid = 0;
+  for (int c = 0; c < kClients; ++c)
+    if (s.valid[c]) valid |= static_cast<uint8_t>(1 << c);
+  uint8_t lowest = valid & static_cast<uint8_t>(-valid);
+  CHECK((ready & ~lowest) == 0, "side %d ready %x with valid %x", s.index, ready, valid);
+  if (s.first_cycle && valid && !s.failed)
+    CHECK(ready != 0, "side %d not ready in the first cycle after reset", s.index);
+  s.handshake = s.in_reset ? 0 : (valid & ready);
+}
+
+void PostEdge(Side& s) {
+  ++s.cycle;
+  s.first_cycle = false;
+  if (s.in_reset) return;
+  if (s.handshake) {
+    int c = __builtin_ctz(s.handshake);
+    CHECK(!s.inflight.valid, "side %d accepted a second message while one is in flight", s.index);
+    s.inflight = Side::Inflight();
+    s.inflight.valid = true;
+    s.inflight.msg = WithTag(s.msg[c], s.tag);
+    s.inflight.client = c;
+    s.tag = (s.tag + 1) & 0xF;
+    s.accept_order.push_back(c);
+    s.queue[c].pop_front();
+    s.valid[c] = false;
+    s.next_cycle[c] = s.cycle + Rand(static_cast<uint64_t>(s.gap_max) + 1);
+  }
+  uint8_t done = s.index == 0 ? g_top->a_req_done : g_top->b_req_done;
+  for (int c = 0; c < kClients; ++c)
+    if (done & (1 << c)) s.actual_done.push_back({g_step, static_cast<uint64_t>(c)});
+  bool rx_valid = s.index == 0 ? g_top->a_rx_valid : g_top->b_rx_valid;
+  uint64_t rx_msg = s.index == 0 ? g_top->a_rx_msg : g_top->b_rx_msg;
+  if (rx_valid) s.actual_acts.push_back({g_step, rx_msg});
+  if (g_trace && rx_valid)
+    std::printf("    %llu side %d acts %016llx\n", static_cast<unsigned long long>(g_step / kStepsPerClock),
+                s.index, static_cast<unsigned long long>(rx_msg));
+  bool failed = s.index == 0 ? g_top->a_failed : g_top->b_failed;
+  if (failed && !s.failed) {
+    s.failed = true;
+    CHECK(s.inflight.valid && s.inflight.sends == g_retry_max + 1,
+          "side %d failed after %d sends", s.index, s.inflight.sends);
+    uint64_t wait = s.cycle - s.inflight.last_end_cycle;
+    CHECK(wait >= static_cast<uint64_t>(g_timeout) && wait <= static_cast<uint64_t>(g_timeout) + 8,
+          "side %d failed %llu clocks after its last frame", s.index,
+          static_cast<unsigned long long>(wait));
+    s.inflight.valid = false;
+  }
+  CHECK(!(s.failed && !failed), "side %d failed dropped", s.index);
+}
+
+// Events at the two ends must pair up within a few clocks.
+void MatchEvents(Side& s, bool final_check) {
+  uint64_t window = CycleSteps(40);
+  while (!s.expected_acts.empty() && !s.actual_acts.empty()) {
+    Event e = s.expected_acts.front();
+    Event a = s.actual_acts.front();
+    CHECK(e.value == a.value, "side %d acted on %016llx, expected %016llx", s.index,
+          static_cast<unsigned long long>(a.value), static_cast<unsigned long long>(e.value));
+    s.acted.push_back(a.value);
+    ++g_stats.acts;
+    if (TypeOf(a.value) == kTypeHello) ++g_stats.hellos;
+    s.expected_acts.pop_front();
+    s.actual_acts.pop_front();
+  }
+  while (!s.expected_done.empty() && !s.actual_done.empty()) {
+    CHECK(s.expected_done.front().value == s.actual_done.front().value,
+          "side %d done for client %llu, expected %llu", s.index,
+          static_cast<unsigned long long>(s.actual_done.front().value),
+          static_cast<unsigned long long>(s.expected_done.front().value));
+    ++g_stats.dones;
+    s.expected_done.pop_front();
+    s.actual_done.pop_front();
+  }
+  auto stale = [&](const std::deque<Event>& q) {
+    return !q.empty() && (final_check || q.front().step + window < g_step);
+  };
+  if (stale(s.expected_acts)) {
+    Fail("side %d never acted on %016llx", s.index,
+         static_cast<unsigned long long>(s.expected_acts.front().value));
+    s.expected_acts.pop_front();
+  }
+  if (stale(s.actual_acts)) {
+    Fail("side %d acted on %016llx unexpectedly", s.index,
+         static_cast<unsigned long long>(s.actual_acts.front().value));
+    s.actual_acts.pop_front();
+  }
+  if (stale(s.expected_done)) {
+    Fail("side %d gave no done after its ACK arrived", s.index);
+    s.expected_done.pop_front();
+  }
+  if (stale(s.actual_done)) {
+    Fail("side %d gave a done without an ACK", s.index);
+    s.actual_done.pop_front();
+  }
+  // An owed ACK must start within one slot
+  if (!s.owed.empty() && !s.in_reset && !g_dir[s.index].inject &&
+      s.owed.front().step + CycleSteps(kSlotClocks + 13 * kBitClocks + 24) < g_step) {
+    Fail("side %d has owed ACK(%llu) for too long", s.index,
+         static_cast<unsigned long long>(s.owed.front().value));
+    s.owed.clear();
+  }
+  // A message whose last copy timed out must be resent or fail
+  if (s.inflight.valid && s.inflight.sends > 0 && !s.failed) {
+    uint64_t limit = s.inflight.sends == g_retry_max + 1
+                         ? static_cast<uint64_t>(g_timeout) + 16
+                         : static_cast<uint64_t>(g_timeout + 3 * kSlotClocks + 9 * kBitClocks);
+    if (s.cycle > s.inflight.last_end_cycle + limit) {
+      Fail("side %d neither resent nor failed %llu clocks after its frame", s.index,
+           static_cast<unsigned long long>(s.cycle - s.inflight.last_end_cycle));
+      s.inflight.valid = false;
+    }
+  }
+}
+
+void AssertReset(Side& s) {
+  s.in_reset = true;
+  if (s.index == 0) g_top->rst_a_n = 0;
+  else g_top->rst_b_n = 0;
+  for (int c = 0; c < kClients; ++c) s.valid[c] = false;
+  s.inflight = Side::Inflight();
+  s.recent = Side::Inflight();
+  s.failed = false;
+  s.tag = 0;
+  s.tag_valid = false;
+  s.owed.clear();
+  s.expected_acts.clear();
+  s.actual_acts.clear();
+  s.expected_done.clear();
+  s.actual_done.clear();
+  Direction& out = g_dir[s.index];
+  out.frame_aborted = true;
+  out.in_frame = false;
+  out.have_last_start = false;
+  ReceiverReset(g_dir[1 - s.index]);
+}
+
+void Step() {
+  ++g_step;
+  bool rise[2];
+  bool fall[2];
+  for (int i = 0; i < 2; ++i) {
+    rise[i] = static_cast<int>(g_step % kStepsPerClock) == g_side[i].phase;
+    fall[i] = static_cast<int>(g_step % kStepsPerClock) == (g_side[i].phase + kStepsPerClock / 2) % kStepsPerClock;
+  }
+  for (int i = 0; i < 2; ++i)
+    if (rise[i]) PreEdge(g_side[i]);
+  if (rise[0]) g_top->clk_a = 1;
+  if (fall[0]) g_top->clk_a = 0;
+  if (rise[1]) g_top->clk_b = 1;
+  if (fall[1]) g_top->clk_b = 0;
+  g_top->b_sb_rx = LineAt(g_dir[0], g_step);
+  g_top->a_sb_rx = LineAt(g_dir[1], g_step);
+  g_top->eval();
+  for (int i = 0; i < 2; ++i) {
+    if (!rise[i]) continue;
+    PostEdge(g_side[i]);
+    int level = i == 0 ? g_top->a_sb_tx : g_top->b_sb_tx;
+    if (g_dir[i].inject) level = InjectLevel(g_dir[i], g_side[i].cycle);
+    SenderCycle(g_dir[i], level, g_step);
+    MatchEvents(g_side[i], false);
+  }
+}
+
+// Reset is released just after a falling edge, so the next rising edge is the first cycle.
+void ReleaseReset(Side& s) {
+  while (static_cast<int>(g_step % kStepsPerClock) != (s.phase + kStepsPerClock / 2) % kStepsPerClock) Step();
+  Step();
+  s.in_reset = false;
+  s.first_cycle = true;
+  s.release_step = g_step;
+  s.release_cycle = s.cycle;
+  if (s.index == 0) g_top->rst_a_n = 1;
+  else g_top->rst_b_n = 1;
+  g_top->eval();
+  ReceiverRelease(g_dir[1 - s.index], g_step);
+}
+
+void RunCycles(uint64_t cycles) {
+  uint64_t end = g_step + CycleSteps(static_cast<int>(cycles));
+  while (g_step < end) Step();
+}
+
+bool Quiet() {
+  for (auto& s : g_side) {
+    for (int c = 0; c < kClients; ++c)
+      if (s.valid[c] || !s.queue[c].empty()) return false;
+    if (s.inflight.valid && !s.failed) return false;
+    if (!s.expected_acts.empty() || !s.expected_done.empty() || !s.owed.empty()) return false;
+  }
+  return ChannelIdle(g_dir[0]) && ChannelIdle(g_dir[1]);
+}
+
+bool RunUntilQuiet(uint64_t max_cycles) {
+  uint64_t end = g_step + CycleSteps(static_cast<int>(max_cycles));
+  while (g_step < end) {
+    RunCycles(64);
+    if (Quiet()) {
+      RunCycles(kSlotClocks * 2);
+      if (Quiet()) return true;
+    }
+  }
+  Fail("traffic did not drain in %llu clocks", static_cast<unsigned long long>(max_cycles));
+  return false;
+}
+
+uint64_t g_next_id = 1;
+
+uint64_t MakeMessage(int type) {
+  uint64_t msg = g_rng() & ~(0xFFFFFFULL << 24);
+  msg |= (g_next_id++ & 0xFFFFFF) << 24;
+  msg = (msg & ~0xFULL) | static_cast<uint64_t>(type);
+  msg = (msg & ~0xF0ULL) | (Rand(16) << 4);  // a client's tag is ignored
+  return msg;
+}
+
+uint64_t RandomData() { return MakeMessage(kTypeParam + static_cast<int>(Rand(8))); }
+
+void Queue(Side& s, int client, uint64_t msg) { s.queue[client].push_back(msg); }
+
+// Each message handed over and acknowledged was acted on exactly once by the far end.
+void CheckExactlyOnce() {
+  for (int i = 0; i < 2; ++i) {
+    std::map<uint64_t, int> count;
+    for (uint64_t m : g_side[1 - i].acted) ++count[IdOf(m)];
+    for (auto& kv : count) {
+      CHECK(kv.second == 1, "message id %llu acted on %d times by side %d",
+            static_cast<unsigned long long>(kv.first), kv.second, 1 - i);
+    }
+  }
+}
+
+void StartTest(const std::string& name, uint64_t seed, int timeout, int retry_max) {
+  g_test = name;
+  g_test_failures = 0;
+  g_stats = Stats();
+  g_rng.seed(seed);
+  g_timeout = timeout;
+  g_retry_max = retry_max;
+  Verilated::randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+  delete g_top;
+  g_top = new Vagd_sideband_tb;
+  g_top->sb_timeout = static_cast<uint16_t>(timeout);
+  g_top->sb_retry_max = static_cast<uint8_t>(retry_max);
+  g_top->clk_a = 0;
+  g_top->clk_b = 0;
+  g_top->rst_a_n = 0;
+  g_top->rst_b_n = 0;
+  g_top->a_sb_rx = 1;
+  g_top->b_sb_rx = 1;
+  g_top->eval();
+  for (int i = 0; i < 2; ++i) {
+    g_side[i] = Side();
+    g_side[i].index = i;
+    g_dir[i] = Direction();
+    g_dir[i].sender = &g_side[i];
+    g_dir[i].receiver = &g_side[1 - i];
+  }
+  g_side[0].phase = 0;
+  g_side[1].phase = static_cast<int>(Rand(kStepsPerClock));
+  g_dir[0].delay_steps = Rand(CycleSteps(120));
+  g_dir[1].delay_steps = Rand(CycleSteps(120));
+  for (int i = 0; i < 2; ++i) AssertReset(g_side[i]);
+  RunCycles(4);
+}
+
+void EndTest(bool exactly_once) {
+  for (int i = 0; i < 2; ++i) MatchEvents(g_side[i], true);
+  if (exactly_once) CheckExactlyOnce();
+  std::printf("%-20s %s  frames %llu (ack %llu) resent %llu flipped %llu dropped %llu dup %llu acts %llu done %llu\n",
+              g_test.c_str(), g_test_failures ? "FAIL" : "pass",
+              static_cast<unsigned long long>(g_stats.frames),
+              static_cast<unsigned long long>(g_stats.ack_frames),
+              static_cast<unsigned long long>(g_stats.retransmissions),
+              static_cast<unsigned long long>(g_stats.flips),
+              static_cast<unsigned long long>(g_stats.drops),
+              static_cast<unsigned long long>(g_stats.duplicates),
+              static_cast<unsigned long long>(g_stats.acts),
+              static_cast<unsigned long long>(g_stats.dones));
+}
+
+void ReleaseBoth() {
+  ReleaseReset(g_side[0]);
+  ReleaseReset(g_side[1]);
+}
+
+void RandomTraffic(int per_side, int gap_max) {
+  for (auto& s : g_side) {
+    s.gap_max = gap_max;
+    for (int n = 0; n < per_side; ++n) Queue(s, static_cast<int>(Rand(kClients)), RandomData());
+  }
+}
+
+// TESTS
+void TestBasic(uint64_t seed) {
+  StartTest("basic", seed, 1600, 8);
+  ReleaseBoth();
+  RandomTraffic(40, 200);
+  RunUntilQuiet(200000);
+  CHECK(g_stats.acts == 80, "acts %llu, expected 80", static_cast<unsigned long long>(g_stats.acts));
+  EndTest(true);
+}
+
+void TestSameCycle(uint64_t seed) {
+  StartTest("same_cycle", seed, 1600, 8);
+  g_side[1].phase = 0;
+  g_dir[0].delay_steps = g_dir[1].delay_steps = CycleSteps(50);
+  ReleaseBoth();
+  for (int n = 0; n < 30; ++n) {
+    for (auto& s : g_side) {
+      s.gap_max = 0;
+      Queue(s, 0, RandomData());
+    }
+  }
+  RunUntilQuiet(200000);
+  CHECK(g_stats.acts == 60, "acts %llu, expected 60", static_cast<unsigned long long>(g_stats.acts));
+  EndTest(true);
+}
+
+// Dense traffic both ways with a timeout below one round trip, so every message is resent and
+// owed ACKs keep meeting due messages at frame boundaries
+void TestAckFirst(uint64_t seed) {
+  StartTest("ack_first", seed, 700, 15);
+  ReleaseBoth();
+  RandomTraffic(60, 0);
+  RunUntilQuiet(400000);
+  CHECK(g_stats.acts == 120, "acts %llu, expected 120", static_cast<unsigned long long>(g_stats.acts));
+  EndTest(true);
+}
+
+// A resend falls due while an ACK frame is on the line and a resent far frame owes another ACK:
+// both ACKs go out before the resend
+void TestAckBeforeResend(uint64_t seed) {
+  StartTest("ack_before_resend", seed, 1600, 8);
+  g_side[1].phase = 0;
+  g_dir[0].delay_steps = 0;
+  g_dir[1].delay_steps = 0;
+  g_dir[1].inject = true;
+  ReleaseBoth();
+  Queue(g_side[0], 0, RandomData());
+  uint64_t guard = g_step + CycleSteps(5000);
+  while (!g_dir[0].in_frame && g_step < guard) Step();
+  uint64_t first = g_dir[0].frame_start_cycle;
+  uint64_t expiry = first + kSlotClocks + 1600;
+  uint64_t arrival = expiry - 300;
+  uint64_t far_msg = WithTag(RandomData(), 5);
+  uint64_t far_start = arrival - kFrameClocks - kLookahead;
+  g_dir[1].inject_frames.push_back({far_start, far_msg});
+  g_dir[1].inject_frames.push_back({far_start + kSlotClocks, far_msg});
+  std::vector<std::pair<uint64_t, bool>> frames;
+  uint64_t seen = first;
+  uint64_t end = g_step + CycleSteps(static_cast<int>(expiry - g_side[0].cycle) + 2000);
+  while (g_step < end) {
+    Step();
+    if (g_dir[0].cur_start_cycle != seen && g_dir[0].samples.size() == 9 * kBitClocks) {
+      seen = g_dir[0].cur_start_cycle;
+      frames.push_back({seen, g_dir[0].cur_was_ack});
+    }
+  }
+  CHECK(frames.size() >= 3 && frames[0].second && frames[1].second && !frames[2].second,
+        "A did not send ACK, ACK, resend after its timeout");
+  if (frames.size() >= 3)
+    CHECK(frames[2].first >= frames[1].first + kSlotClocks && frames[0].first < expiry &&
+              frames[1].first > expiry - kSlotClocks,
+          "frames at %llu, %llu, %llu around expiry %llu",
+          static_cast<unsigned long long>(frames[0].first), static_cast<unsigned long long>(frames[1].first),
+          static_cast<unsigned long long>(frames[2].first), static_cast<unsigned long long>(expiry));
+  g_side[0].inflight.valid = false;
+  g_side[1].expected_acts.clear();
+  g_side[1].actual_acts.clear();
+  EndTest(false);
+}
+
+void TestCrcErrors(uint64_t seed) {
+  StartTest("crc_errors", seed, 1600, 8);
+  for (auto& d : g_dir) {
+    d.policy = [](const FrameInfo&) {
+      Fate f;
+      if (Rand(100) < 15) {
+        f.kind = Fate::kFlip;
+        f.bit = 1 + static_cast<int>(Rand(kFrameBits - 2));
+      }
+      return f;
+    };
+  }
+  ReleaseBoth();
+  RandomTraffic(40, 100);
+  RunUntilQuiet(1000000);
+  CHECK(g_stats.flips > 10 && g_stats.retransmissions > 5, "too few errors injected");
+  CHECK(g_stats.acts == 80, "acts %llu, expected 80", static_cast<unsigned long long>(g_stats.acts));
+  EndTest(true);
+}
+
+void TestLostFrames(uint64_t seed) {
+  StartTest("lost_frames", seed, 1600, 8);
+  for (auto& d : g_dir) {
+    d.policy = [](const FrameInfo&) {
+      Fate f;
+      if (Rand(100) < 15) f.kind = Fate::kDrop;
+      return f;
+    };
+  }
+  ReleaseBoth();
+  RandomTraffic(40, 100);
+  RunUntilQuiet(1000000);
+  CHECK(g_stats.drops > 10, "too few frames dropped");
+  CHECK(g_stats.acts == 80, "acts %llu, expected 80", static_cast<unsigned long long>(g_stats.acts));
+  EndTest(true);
+}
+
+void TestDuplicates(uint64_t seed) {
+  StartTest("duplicates", seed, 1600, 8);
+  // Every other ACK from B is lost, so A resends and B sees the same tag again
+  g_dir[1].policy = [](const FrameInfo& info) {
+    Fate f;
+    if (info.type == kTypeAck && info.index % 2 == 0) f.kind = Fate::kDrop;
+    return f;
+  };
+  ReleaseBoth();
+  g_side[0].gap_max = 50;
+  for (int n = 0; n < 40; ++n) Queue(g_side[0], static_cast<int>(Rand(kClients)), RandomData());
+  RunUntilQuiet(1000000);
+  CHECK(g_stats.duplicates > 5, "only %llu duplicates", static_cast<unsigned long long>(g_stats.duplicates));
+  CHECK(g_stats.acts == 40, "acts %llu, expected 40", static_cast<unsigned long long>(g_stats.acts));
+  EndTest(true);
+}
+
+void TestRetryLimit(uint64_t seed, int retry_max) {
+  StartTest(retry_max ? "retry_limit" : "retry_limit_zero", seed, 1300, retry_max);
+  ReleaseBoth();
+  for (int n = 0; n < 3; ++n) Queue(g_side[0], 1, RandomData());
+  RunUntilQuiet(100000);
+  int sends_before = static_cast<int>(g_stats.frames);
+  g_dir[0].policy = [](const FrameInfo&) {
+    Fate f;
+    f.kind = Fate::kDrop;
+    return f;
+  };
+  Queue(g_side[0], 2, RandomData());
+  Queue(g_side[0], 0, RandomData());
+  RunCycles(static_cast<uint64_t>(retry_max + 2) * (1300 + kSlotClocks) + 2000);
+  CHECK(g_side[0].failed, "side 0 did not fail");
+  int data_frames = static_cast<int>(g_stats.frames) - sends_before;
+  CHECK(data_frames == retry_max + 1, "%d frames before failing, expected %d", data_frames,
+        retry_max + 1);
+  CHECK(g_side[0].valid[2] && g_side[0].handshake == 0, "failed side accepted a message");
+  CHECK(!g_side[1].failed, "far side failed");
+  EndTest(false);
+}
+
+// Reset A after B has last accepted tag v, for every v: HELLO acts and the next message is taken.
+void TestHelloAfterReset(uint64_t seed) {
+  StartTest("hello_after_reset", seed, 1600, 8);
+  ReleaseBoth();
+  g_side[1].gap_max = 300;
+  for (int v = 0; v < 16; ++v) {
+    int count = ((v - g_side[0].tag) & 0xF) + 1;
+    for (int n = 0; n < count; ++n) Queue(g_side[0], 2, RandomData());
+    // B keeps sending to A, so the reset often cuts a frame in either direction
+    for (int n = 0; n < 3; ++n) Queue(g_side[1], static_cast<int>(Rand(kClients)), RandomData());
+    uint64_t guard = g_step + CycleSteps(400000);
+    while ((!g_side[0].queue[2].empty() || g_side[0].valid[2] || g_side[0].inflight.valid) &&
+           g_step < guard)
+      Step();
+    CHECK(g_side[1].last_tag == v && g_side[1].tag_valid, "B's last tag %d, expected %d",
+          g_side[1].last_tag, v);
+    RunCycles(Rand(900));
+    AssertReset(g_side[0]);
+    RunCycles(1 + Rand(20));
+    uint64_t hello = MakeMessage(kTypeHello);
+    uint64_t next = RandomData();
+    Queue(g_side[0], 0, hello);
+    Queue(g_side[0], 1, next);
+    g_side[0].next_cycle[0] = 0;
+    size_t acted_before = g_side[1].acted.size();
+    ReleaseReset(g_side[0]);
+    RunUntilQuiet(200000);
+    bool hello_seen = false;
+    bool next_seen = false;
+    for (size_t k = acted_before; k < g_side[1].acted.size(); ++k) {
+      if (IdOf(g_side[1].acted[k]) == IdOf(hello)) hello_seen = true;
+      if (IdOf(g_side[1].acted[k]) == IdOf(next)) next_seen = true;
+    }
+    CHECK(hello_seen, "HELLO not acted on after B's last tag %d", v);
+    CHECK(next_seen, "message after HELLO dropped after B's last tag %d", v);
+  }
+  EndTest(false);
+}
+
+void TestFirstCycle(uint64_t seed) {
+  StartTest("first_cycle", seed, 1600, 8);
+  // Both ends come out of reset with a request waiting on every client
+  for (auto& s : g_side)
+    for (int c = 0; c < kClients; ++c) Queue(s, c, RandomData());
+  ReleaseBoth();
+  RunUntilQuiet(100000);
+  CHECK(g_stats.acts == 6, "acts %llu, expected 6", static_cast<unsigned long long>(g_stats.acts));
+  // Reset B alone in mid-traffic and request in its first cycle again
+  RandomTraffic(10, 100);
+  RunCycles(3000 + Rand(2000));
+  AssertReset(g_side[1]);
+  for (int c = 0; c < kClients; ++c) g_side[1].queue[c].clear();
+  RunCycles(3);
+  Queue(g_side[1], 1, RandomData());
+  g_side[1].next_cycle[1] = 0;
+  ReleaseReset(g_side[1]);
+  RunUntilQuiet(400000);
+  CHECK(!g_side[1].accept_order.empty(), "B accepted nothing");
+  EndTest(false);
+}
+
+void TestPriority(uint64_t seed) {
+  StartTest("priority", seed, 1600, 8);
+  for (int c = kClients - 1; c >= 0; --c)
+    for (int n = 0; n < 4; ++n) Queue(g_side[0], c, RandomData());
+  g_side[0].gap_max = 0;
+  ReleaseBoth();
+  RunUntilQuiet(200000);
+  std::vector<int> expected;
+  for (int c = 0; c < kClients; ++c)
+    for (int n = 0; n < 4; ++n) expected.push_back(c);
+  CHECK(g_side[0].accept_order == expected, "clients not served lowest index first");
+  EndTest(true);
+}
+
+void TestPhaseShift(uint64_t seed) {
+  StartTest("phase_shift", seed, 1600, 8);
+  ReleaseBoth();
+  RandomTraffic(40, 400);
+  for (int round = 0; round < 400 && !Quiet(); ++round) {
+    RunCycles(500);
+    for (auto& d : g_dir) SetDelay(d, Rand(CycleSteps(150)));
+  }
+  RunUntilQuiet(400000);
+  CHECK(g_stats.acts == 80, "acts %llu, expected 80", static_cast<unsigned long long>(g_stats.acts));
+  EndTest(true);
+}
+
+void TestRandomMix(uint64_t seed) {
+  StartTest("random_mix", seed, 1600, 8);
+  for (auto& d : g_dir) {
+    d.policy = [](const FrameInfo&) {
+      Fate f;
+      uint64_t r = Rand(100);
+      if (r < 6) {
+        f.kind = Fate::kFlip;
+        f.bit = static_cast<int>(Rand(kFrameBits));
+      } else if (r < 12) {
+        f.kind = Fate::kDrop;
+      }
+      return f;
+    };
+  }
+  ReleaseBoth();
+  for (int round = 0; round < 12; ++round) {
+    RandomTraffic(8, 300);
+    RunCycles(10000 + Rand(20000));
+    int victim = static_cast<int>(Rand(2));
+    if (Rand(3) == 0) {
+      AssertReset(g_side[victim]);
+      for (int c = 0; c < kClients; ++c) g_side[victim].queue[c].clear();
+      RunCycles(1 + Rand(50));
+      Queue(g_side[victim], 0, MakeMessage(kTypeHello));
+      g_side[victim].next_cycle[0] = 0;
+      ReleaseReset(g_side[victim]);
+    }
+    for (auto& d : g_dir) SetDelay(d, Rand(CycleSteps(150)));
+  }
+  RunUntilQuiet(2000000);
+  EndTest(false);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Verilated::randReset(2);
+  uint64_t seed = 1;
+  std::string only;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (!std::strncmp(argv[i], "+test=", 6)) only = argv[i] + 6;
+    if (!std::strcmp(argv[i], "+trace")) g_trace = true;
+  }
+  struct Entry {
+    const char* name;
+    std::function<void(uint64_t)> run;
+  };
+  std::vector<Entry> tests = {
+      {"basic", TestBasic},
+      {"same_cycle", TestSameCycle},
+      {"ack_first", TestAckFirst},
+      {"ack_before_resend", TestAckBeforeResend},
+      {"crc_errors", TestCrcErrors},
+      {"lost_frames", TestLostFrames},
+      {"duplicates", TestDuplicates},
+      {"retry_limit", [](uint64_t s) { TestRetryLimit(s, 3); }},
+      {"retry_limit_zero", [](uint64_t s) { TestRetryLimit(s, 0); }},
+      {"hello_after_reset", TestHelloAfterReset},
+      {"first_cycle", TestFirstCycle},
+      {"priority", TestPriority},
+      {"phase_shift", TestPhaseShift},
+      {"random_mix", TestRandomMix},
+  };
+  int run = 0;
+  for (const Entry& test : tests) {
+    if (!only.empty() && only != test.name) continue;
+    test.run(seed * 7919 + static_cast<uint64_t>(run));
+    ++run;
+  }
+  delete g_top;
+  if (run == 0) {
+    std::printf("no test named %s\n", only.c_str());
+    return 1;
+  }
+  if (g_failures) {
+    std::printf("TEST FAILED: %d failures\n", g_failures);
+    return 1;
+  }
+  std::printf("TEST PASSED\n");
+  return 0;
+}

@@ -1,0 +1,505 @@
+// Link manager: parameter exchange, bring-up, retrain and link reset of both directions.
+module agd_link_mgr
+  import agd_pkg::*;
+#(
+    parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    localparam int unsigned PhysLanes = agd_phys_lanes(Cfg)
+) (
+    input logic clk,
+    input logic rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // The flit-layer and arbitration controls belong to other units.
+    input agd_ctrl_t ctrl,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [DieIdBits-1:0] die_id,
+
+    // Sideband client
+    output logic        sb_tx_valid,
+    input  logic        sb_tx_ready,
+    output agd_sb_msg_t sb_tx_msg,
+    input  logic        sb_tx_done,
+    input  logic        sb_rx_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Received tags are the sideband's business.
+    input  agd_sb_msg_t sb_rx_msg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        sb_failed,
+
+    // Transmit direction
+    output agd_link_state_e                    tx_state,
+    output agd_tx_mode_e                       tx_mode,
+    output agd_lane_map_t                      tx_map,
+    input  agd_tx_mode_e                       tx_mode_applied,
+    input  logic            [MapEpochBits-1:0] tx_map_epoch_applied,
+    input  logic                               marker_far_valid,
+    input  logic                               marker_far_rx_ready,
+    input  logic            [MapEpochBits-1:0] marker_far_rx_epoch,
+    input  logic                               flit_far_valid,
+    input  logic                               flit_far_rx_ready,
+    input  logic            [MapEpochBits-1:0] flit_far_rx_epoch,
+
+    // Receive direction
+    output agd_link_state_e                    rx_state,
+    output agd_rx_mode_e                       rx_mode,
+    output agd_lane_map_t                      rx_map,
+    output logic                               deskew_flush,
+    output logic                               rx_ready,
+    output logic            [MapEpochBits-1:0] rx_map_epoch,
+    input  logic                               aligned,
+    input  logic                               overflow,
+    input  logic                               misaligned,
+    input  logic            [   PhysLanes-1:0] lane_marker_err,
+    input  logic            [   PhysLanes-1:0] lane_prbs_err,
+    input  logic            [   PhysLanes-1:0] lane_valid_drop,
+    input  logic            [   PhysLanes-1:0] prbs_locked,
+
+    // PHY controls
+    output logic [PhysLanes-1:0] lane_en,
+    output logic                 phy_loopback,
+
+    // Flit layer
+    input  logic               replay_retrain_req,
+    input  agd_retrain_cause_e replay_retrain_cause,
+    output logic               link_flush,
+    output logic               replay_resume,
+    output logic               tx_active,
+    output logic               link_active,
+    output logic               link_up,
+    output logic               marker_req,
+
+    // Status
+    output logic        link_down,
+    output logic [ 3:0] down_cause,
+    output logic [15:0] retrain_count
+);
+
+  localparam logic [3:0] HelloVersion = 4'd1;
+
+  // LINK_DOWN causes as reported in down_cause
+  localparam logic [3:0] DownNone = 4'd0;
+  localparam logic [3:0] DownParam = 4'd1;
+  localparam logic [3:0] DownLanes = 4'd2;
+  localparam logic [3:0] DownSideband = 4'd3;
+
+  typedef enum logic [2:0] {
+    ReqHello,
+    ReqParam,
+    ReqRetrainSw,
+    ReqRetrainRx,
+    ReqRetrainTx,
+    ReqMap
+  } req_kind_e;
+
+  // RECEIVED MESSAGES
+  // verilator lint_off UNUSEDSIGNAL
+  // Reserved payload fields are not checked, and the far die ID is not needed here.
+  agd_sb_hello_t far_hello;
+  agd_sb_retrain_t far_retrain_msg;
+  agd_sb_map_t far_map_msg;
+  // verilator lint_on UNUSEDSIGNAL
+  agd_sb_param_t far_param;
+  agd_sb_param_t own_param;
+  agd_lane_map_t far_map;
+  logic hello_in;
+  logic param_in;
+  logic retrain_in;
+  logic map_in;
+  logic far_retrain_tx;
+  logic far_retrain_rx;
+
+  assign far_hello = sb_rx_msg.payload;
+  assign far_param = sb_rx_msg.payload;
+  assign far_retrain_msg = sb_rx_msg.payload;
+  assign far_map_msg = sb_rx_msg.payload;
+  assign hello_in = sb_rx_valid && sb_rx_msg.msg_type == SbHello;
+  assign param_in = sb_rx_valid && sb_rx_msg.msg_type == SbParam;
+  assign retrain_in = sb_rx_valid && sb_rx_msg.msg_type == SbRetrain;
+  assign map_in = sb_rx_valid && sb_rx_msg.msg_type == SbMap;
+
+  always_comb begin
+    own_param = '0;
+    own_param.num_lanes = 8'(Cfg.NumLanes);
+    own_param.num_spares = 8'(Cfg.NumSpares);
+    own_param.seq_bits = 8'(SeqBits);
+    own_param.replay_depth_log2 = 8'($clog2(Cfg.ReplayDepth));
+    own_param.rx_buf_log2 = 8'($clog2(Cfg.RxBufDepth));
+
+    far_map = '0;
+    far_map.mask = far_map_msg.mask;
+    far_map.width = far_map_msg.width;
+    far_map.epoch = far_map_msg.epoch;
+  end
+
+  // A receiver-side cause asks us to retrain our transmit direction, replay escalation asks
+  // for the far receive direction, and anything else for both.
+  always_comb begin
+    far_retrain_tx = 1'b0;
+    far_retrain_rx = 1'b0;
+    if (retrain_in) begin
+      case (far_retrain_msg.cause)
+        RetrainCrc, RetrainAlign, RetrainLaneErr: far_retrain_tx = 1'b1;
+        RetrainReplay: far_retrain_rx = 1'b1;
+        default: begin
+          far_retrain_tx = 1'b1;
+          far_retrain_rx = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // PARAMETER EXCHANGE
+  logic far_hello_seen;
+  logic far_param_seen;
+  logic own_hello_done;
+  logic own_param_done;
+  logic just_reset;
+  logic param_done;
+  logic param_bad;
+  logic in_param;
+  logic past_param;
+  logic link_reset;
+  logic session_restart;
+  logic force_down;
+
+  logic owe_hello;
+  logic owe_param;
+  logic owe_retrain_sw;
+  logic owe_retrain_rx;
+  logic owe_retrain_tx;
+  logic owe_map;
+  logic req_wait;
+  logic req_stale;
+  req_kind_e req_kind;
+  logic req_done;
+
+  assign in_param = tx_state == LinkParam || rx_state == LinkParam;
+  assign past_param = tx_state inside {LinkTrain, LinkAlign, LinkActive, LinkRetrain} ||
+                      rx_state inside {LinkTrain, LinkAlign, LinkActive, LinkRetrain};
+  assign param_done = far_hello_seen && far_param_seen && own_hello_done && own_param_done;
+
+  // Any HELLO past PARAM means the far end has restarted its bring-up. In PARAM, a far reset
+  // after our HELLO was acknowledged means the old far session took it, so HELLO and PARAM are
+  // sent again. A HELLO still unacknowledged reaches the new session by retransmission.
+  assign link_reset = hello_in && past_param;
+  assign session_restart = link_reset ||
+                           (hello_in && in_param && far_hello.just_reset && own_hello_done);
+  assign force_down = param_bad || sb_failed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_hello_seen <= 1'b0;
+      far_param_seen <= 1'b0;
+      param_bad <= 1'b0;
+    end else begin
+      if (hello_in) begin
+        far_hello_seen <= 1'b1;
+        far_param_seen <= 1'b0;
+        if (far_hello.version != HelloVersion) param_bad <= 1'b1;
+      end
+      if (param_in && in_param) begin
+        far_param_seen <= 1'b1;
+        if (far_param != own_param) param_bad <= 1'b1;
+      end
+    end
+  end
+
+  // SIDEBAND REQUESTS
+  agd_sb_hello_t hello_payload;
+  agd_sb_retrain_t retrain_payload;
+  agd_sb_map_t map_payload;
+  agd_sb_msg_t next_msg;
+  req_kind_e next_kind;
+  logic issue;
+  agd_retrain_cause_e rx_retrain_cause;
+
+  always_comb begin
+    hello_payload = '0;
+    hello_payload.version = HelloVersion;
+    hello_payload.die_id = die_id;
+    hello_payload.just_reset = just_reset;
+
+    map_payload = '0;
+    map_payload.mask = rx_map.mask;
+    map_payload.width = rx_map.width;
+    map_payload.epoch = rx_map.epoch;
+
+    retrain_payload = '0;
+    next_msg = '0;
+    next_kind = ReqHello;
+    if (owe_hello) begin
+      next_msg.msg_type = SbHello;
+      next_msg.payload  = hello_payload;
+    end else if (owe_param) begin
+      next_kind = ReqParam;
+      next_msg.msg_type = SbParam;
+      next_msg.payload = own_param;
+    end else if (owe_retrain_sw) begin
+      next_kind = ReqRetrainSw;
+      retrain_payload.cause = RetrainSoftware;
+      next_msg.msg_type = SbRetrain;
+      next_msg.payload = retrain_payload;
+    end else if (owe_retrain_rx) begin
+      next_kind = ReqRetrainRx;
+      retrain_payload.cause = rx_retrain_cause;
+      next_msg.msg_type = SbRetrain;
+      next_msg.payload = retrain_payload;
+    end else if (owe_retrain_tx) begin
+      next_kind = ReqRetrainTx;
+      retrain_payload.cause = RetrainReplay;
+      next_msg.msg_type = SbRetrain;
+      next_msg.payload = retrain_payload;
+    end else begin
+      next_kind = ReqMap;
+      next_msg.msg_type = SbMap;
+      next_msg.payload = map_payload;
+    end
+  end
+
+  assign issue = !sb_tx_valid && !req_wait &&
+                 (owe_hello || owe_param || owe_retrain_sw || owe_retrain_rx || owe_retrain_tx ||
+                  owe_map);
+  assign req_done = sb_tx_done && req_wait && !req_stale;
+
+  logic tx_retrain_req;
+  logic tx_retrain_sw_req;
+  logic rx_retrain_req;
+  logic rx_retrain_sw_req;
+  logic rx_map_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_tx_valid <= 1'b0;
+      sb_tx_msg <= '0;
+      req_kind <= ReqHello;
+      req_wait <= 1'b0;
+      req_stale <= 1'b0;
+      owe_hello <= 1'b1;
+      owe_param <= 1'b1;
+      owe_retrain_sw <= 1'b0;
+      owe_retrain_rx <= 1'b0;
+      owe_retrain_tx <= 1'b0;
+      owe_map <= 1'b0;
+      own_hello_done <= 1'b0;
+      own_param_done <= 1'b0;
+      just_reset <= 1'b1;
+    end else begin
+      // Issue one message and wait for its ACK
+      if (issue) begin
+        sb_tx_valid <= 1'b1;
+        sb_tx_msg <= next_msg;
+        req_kind <= next_kind;
+        case (next_kind)
+          ReqHello: begin
+            owe_hello  <= 1'b0;
+            just_reset <= 1'b0;
+          end
+          ReqParam: owe_param <= 1'b0;
+          ReqRetrainSw: owe_retrain_sw <= 1'b0;
+          ReqRetrainRx: owe_retrain_rx <= 1'b0;
+          ReqRetrainTx: owe_retrain_tx <= 1'b0;
+          default: owe_map <= 1'b0;
+        endcase
+      end
+      if (sb_tx_valid && sb_tx_ready) begin
+        sb_tx_valid <= 1'b0;
+        req_wait <= 1'b1;
+      end
+      if (sb_tx_done && req_wait) begin
+        req_wait  <= 1'b0;
+        req_stale <= 1'b0;
+      end
+      if (req_done && req_kind == ReqHello) own_hello_done <= 1'b1;
+      if (req_done && req_kind == ReqParam) own_param_done <= 1'b1;
+
+      // New requests from the direction state machines
+      if (tx_retrain_sw_req || rx_retrain_sw_req) owe_retrain_sw <= 1'b1;
+      if (rx_retrain_req) owe_retrain_rx <= 1'b1;
+      if (tx_retrain_req) owe_retrain_tx <= 1'b1;
+      if (rx_map_req) owe_map <= 1'b1;
+
+      // A request already handed over still goes out, but its ACK no longer counts
+      if (session_restart) begin
+        owe_hello <= 1'b1;
+        owe_param <= 1'b1;
+        own_hello_done <= 1'b0;
+        own_param_done <= 1'b0;
+        if (sb_tx_valid || (req_wait && !sb_tx_done)) req_stale <= 1'b1;
+      end
+      if (link_reset) begin
+        owe_retrain_sw <= 1'b0;
+        owe_retrain_rx <= 1'b0;
+        owe_retrain_tx <= 1'b0;
+        owe_map <= 1'b0;
+      end
+    end
+  end
+
+  // DIRECTION STATE MACHINES
+  logic [PhysLanes-1:0] lane_over;
+  logic [PhysLanes-1:0] lane_failed;
+  logic [PhysLanes-1:0] lane_dead;
+  logic lane_fail_in_map;
+  logic count_clear;
+  logic count_train;
+  logic rx_align_flush;
+  logic rx_lanes_down;
+  logic tx_retrain_start;
+  logic rx_retrain_start;
+  logic crc_retrain;
+  logic replay_escalation;
+
+  assign crc_retrain = replay_retrain_req && replay_retrain_cause == RetrainCrc;
+  assign replay_escalation = replay_retrain_req && replay_retrain_cause != RetrainCrc;
+
+  agd_link_mgr_tx u_tx (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .param_done          (param_done),
+      .link_reset          (link_reset),
+      .force_down          (force_down),
+      .far_map_valid       (map_in),
+      .far_map             (far_map),
+      .far_retrain         (far_retrain_tx),
+      .local_retrain       (replay_escalation),
+      .sw_retrain          (ctrl.sw_retrain),
+      .retrain_done        (req_done && req_kind == ReqRetrainTx),
+      .retrain_sw_done     (req_done && req_kind == ReqRetrainSw),
+      .tx_mode_applied     (tx_mode_applied),
+      .tx_map_epoch_applied(tx_map_epoch_applied),
+      .marker_far_valid    (marker_far_valid),
+      .marker_far_rx_ready (marker_far_rx_ready),
+      .marker_far_rx_epoch (marker_far_rx_epoch),
+      .flit_far_valid      (flit_far_valid),
+      .flit_far_rx_ready   (flit_far_rx_ready),
+      .flit_far_rx_epoch   (flit_far_rx_epoch),
+      .tx_state            (tx_state),
+      .tx_mode             (tx_mode),
+      .tx_map              (tx_map),
+      .tx_active           (tx_active),
+      .replay_resume       (replay_resume),
+      .retrain_req         (tx_retrain_req),
+      .retrain_sw_req      (tx_retrain_sw_req),
+      .retrain_start       (tx_retrain_start)
+  );
+
+  agd_link_mgr_rx #(
+      .Cfg(Cfg)
+  ) u_rx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .prbs_test_clocks(ctrl.prbs_test_clocks),
+      .sb_timeout      (ctrl.sb_timeout),
+      .max_width       (ctrl.max_width),
+      .param_done      (param_done),
+      .link_reset      (link_reset),
+      .force_down      (force_down),
+      .far_retrain     (far_retrain_rx),
+      .sw_retrain      (ctrl.sw_retrain),
+      .crc_retrain     (crc_retrain),
+      .misaligned      (misaligned),
+      .overflow        (overflow),
+      .lane_fail       (lane_fail_in_map),
+      .retrain_done    (req_done && req_kind == ReqRetrainRx),
+      .retrain_sw_done (req_done && req_kind == ReqRetrainSw),
+      .map_done        (req_done && req_kind == ReqMap),
+      .aligned         (aligned),
+      .prbs_locked     (prbs_locked),
+      .candidates      (lane_en & ~lane_failed & ~lane_dead),
+      .over            (lane_over),
+      .rx_state        (rx_state),
+      .rx_mode         (rx_mode),
+      .rx_map          (rx_map),
+      .rx_ready        (rx_ready),
+      .rx_map_epoch    (rx_map_epoch),
+      .align_flush     (rx_align_flush),
+      .map_req         (rx_map_req),
+      .retrain_req     (rx_retrain_req),
+      .retrain_sw_req  (rx_retrain_sw_req),
+      .retrain_cause   (rx_retrain_cause),
+      .retrain_start   (rx_retrain_start),
+      .count_clear     (count_clear),
+      .count_train     (count_train),
+      .lanes_down      (rx_lanes_down)
+  );
+
+  agd_link_mgr_lanes #(
+      .Cfg(Cfg)
+  ) u_lanes (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .threshold      (ctrl.lane_err_threshold),
+      .lane_en        (lane_en),
+      .map_mask       (rx_map.mask[PhysLanes-1:0]),
+      .clear          (count_clear),
+      .bring_up       (rx_state == LinkParam && param_done),
+      .count_train    (count_train),
+      .count_active   (rx_state == LinkActive),
+      .lane_marker_err(lane_marker_err),
+      .lane_prbs_err  (lane_prbs_err),
+      .lane_valid_drop(lane_valid_drop),
+      .prbs_locked    (prbs_locked),
+      .over           (lane_over),
+      .dead           (lane_dead),
+      .failed         (lane_failed),
+      .fail_in_map    (lane_fail_in_map)
+  );
+
+  // OUTPUTS
+  logic [16:0] retrain_sum;
+  logic link_up_q;
+
+  assign retrain_sum = 17'(retrain_count) + 17'(tx_retrain_start) + 17'(rx_retrain_start);
+  assign deskew_flush = link_flush || rx_align_flush;
+  assign link_active = tx_state == LinkActive && rx_state == LinkActive;
+  assign link_down = tx_state == LinkDown || rx_state == LinkDown;
+  assign link_up = link_up_q && !link_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_en <= '0;
+      phy_loopback <= 1'b0;
+      link_flush <= 1'b0;
+      link_up_q <= 1'b0;
+      marker_req <= 1'b0;
+      down_cause <= DownNone;
+      retrain_count <= '0;
+    end else begin
+      lane_en <= ~ctrl.lane_disable[PhysLanes-1:0];
+      phy_loopback <= ctrl.loopback;
+      link_flush <= link_reset;
+
+      // Ports open once both directions are up and stay open through a retrain
+      if (link_reset || link_down) link_up_q <= 1'b0;
+      else if (link_active) link_up_q <= 1'b1;
+
+      marker_req <= rx_state == LinkActive && |(lane_marker_err & rx_map.mask[PhysLanes-1:0]);
+
+      if (down_cause == DownNone) begin
+        if (sb_failed) down_cause <= DownSideband;
+        else if (param_bad) down_cause <= DownParam;
+        else if (rx_lanes_down) down_cause <= DownLanes;
+      end
+
+      retrain_count <= retrain_sum[16] ? '1 : retrain_sum[15:0];
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // One sideband request at a time, held until taken
+  assert property (sb_tx_valid && !sb_tx_ready |=> sb_tx_valid && $stable(sb_tx_msg));
+  assert property (sb_tx_valid |-> !req_wait);
+  assert property (issue |-> !sb_tx_valid && !req_wait);
+
+  assert property (link_flush |-> tx_state inside {LinkParam, LinkDown} &&
+                   rx_state inside {LinkParam, LinkDown});
+  assert property (link_up |-> !link_down);
+  assert property (link_down |=> down_cause != DownNone);
+  assert property (replay_resume |-> tx_active);
+`endif
+
+endmodule

@@ -1,0 +1,403 @@
+// Sideband controller: one serial wire each way with CRC-8 frames, ACK and retransmit.
+module agd_sideband
+  import agd_pkg::*;
+#(
+    parameter agd_cfg_t Cfg = AgdDefaultCfg
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the sideband timeout and retry limit are read here.
+    input  agd_ctrl_t                   ctrl,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                        sb_tx,
+    input  logic                        sb_rx,
+    input  logic        [SbClients-1:0] req_valid,
+    output logic        [SbClients-1:0] req_ready,
+    input  agd_sb_msg_t [SbClients-1:0] req_msg,
+    output logic        [SbClients-1:0] req_done,
+    output logic                        rx_valid,
+    output agd_sb_msg_t                 rx_msg,
+    output logic                        failed
+);
+
+  localparam int unsigned FrameMsgBits = $bits(agd_sb_msg_t);
+  localparam int unsigned CrcBits = 8;
+  localparam int unsigned FrameBits = FrameMsgBits + CrcBits + 2;  // start, message, CRC, stop
+  localparam int unsigned FrameSlotBits = FrameBits + 1;  // one idle bit after the stop bit
+  localparam int unsigned BitClocks = Cfg.SbBitClocks;
+  localparam int unsigned HalfBit = BitClocks / 2;
+  localparam int unsigned QuietClocks = FrameSlotBits * BitClocks;
+  localparam int unsigned BitCountBits = $clog2(BitClocks);
+  localparam int unsigned SlotCountBits = $clog2(FrameSlotBits);
+  localparam int unsigned QuietBits = $clog2(QuietClocks + 1);
+  localparam int unsigned ClientBits = $clog2(SbClients);
+  localparam int unsigned TimerBits = $bits(ctrl.sb_timeout);
+  localparam int unsigned RetryBits = $bits(ctrl.sb_retry_max);
+
+  // Receive bit positions within a frame
+  localparam int unsigned RxFirstCrcBit = FrameMsgBits + 1;
+  localparam int unsigned RxStopBit = FrameBits - 1;
+
+  // CLIENT ARBITER
+  logic [SbClients-1:0] grant;
+  logic [ClientBits-1:0] grant_index;
+  logic accept;
+
+  logic own_valid;
+  logic [ClientBits-1:0] own_client;
+  agd_sb_msg_t own_msg;
+  logic own_send_pending;
+  logic own_sent;
+  logic own_waiting;
+  logic [TimerBits-1:0] own_timer;
+  logic [RetryBits-1:0] own_retries;
+  logic [SbTagBits-1:0] next_tag;
+  logic own_expired;
+  logic own_acked;
+
+  always_comb begin
+    grant = '0;
+    grant_index = '0;
+    for (int c = SbClients - 1; c >= 0; c--) begin
+      if (req_valid[c]) begin
+        grant = '0;
+        grant[c] = 1'b1;
+        grant_index = ClientBits'(c);
+      end
+    end
+  end
+
+  assign req_ready = (own_valid || failed) ? '0 : grant;
+  assign accept = |(req_valid & req_ready);
+
+  // FRAME CHOICE
+  logic ack_owed;
+  logic [SbTagBits-1:0] ack_tag;
+  logic quiet_done;
+  logic [QuietBits-1:0] quiet_count;
+
+  logic tx_busy;
+  logic [BitCountBits-1:0] tx_clock_count;
+  logic [SlotCountBits-1:0] tx_bits_left;
+  logic [FrameSlotBits-2:0] tx_shift;
+  logic tx_own_frame;
+  logic tx_bit_end;
+  logic tx_slot_end;
+  logic tx_free;
+  logic own_due;
+  logic send_ack;
+  logic send_own;
+  logic start_frame;
+  agd_sb_msg_t ack_msg;
+  agd_sb_ack_t ack_payload;
+  agd_sb_msg_t frame_msg;
+  logic [CrcBits-1:0] frame_crc;
+
+  assign tx_bit_end = tx_clock_count == BitCountBits'(BitClocks - 1);
+  assign tx_slot_end = tx_busy && tx_bit_end && tx_bits_left == '0;
+  assign tx_free = (!tx_busy || tx_slot_end) && quiet_done;
+
+  // An owed ACK takes the next slot ahead of any message. Two ends sending at once then
+  // cannot deadlock, each waiting for an ACK that sits behind its own frame.
+  assign own_due = own_valid && own_send_pending;
+  assign send_ack = tx_free && ack_owed;
+  assign send_own = tx_free && !ack_owed && own_due;
+  assign start_frame = send_ack || send_own;
+
+  always_comb begin
+    ack_payload = '0;
+    ack_payload.acked_tag = ack_tag;
+    ack_msg = '0;
+    ack_msg.msg_type = SbAck;
+    ack_msg.payload = ack_payload;
+  end
+
+  assign frame_msg = send_ack ? ack_msg : own_msg;
+  assign frame_crc = agd_crc8(frame_msg, FrameMsgBits);
+
+  // TRANSMIT SHIFTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_tx <= 1'b1;
+      tx_busy <= 1'b0;
+      tx_clock_count <= '0;
+      tx_bits_left <= '0;
+      tx_shift <= '1;
+      tx_own_frame <= 1'b0;
+    end else begin
+      if (start_frame) begin
+        sb_tx <= 1'b0;
+        tx_busy <= 1'b1;
+        tx_clock_count <= '0;
+        tx_bits_left <= SlotCountBits'(FrameSlotBits - 1);
+        tx_shift <= {2'b11, frame_crc, frame_msg};
+        tx_own_frame <= send_own;
+      end else if (tx_busy) begin
+        tx_clock_count <= tx_clock_count + 1'b1;
+        if (tx_bit_end) begin
+          tx_clock_count <= '0;
+          if (tx_bits_left == '0) begin
+            tx_busy <= 1'b0;
+          end else begin
+            sb_tx <= tx_shift[0];
+            tx_shift <= {1'b1, tx_shift[FrameSlotBits-2:1]};
+            tx_bits_left <= tx_bits_left - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The line stays idle for one slot after reset so that a far receiver caught in a frame we
+  // cut short has finished it before our first start bit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_count <= '0;
+      quiet_done  <= 1'b0;
+    end else if (!quiet_done) begin
+      quiet_count <= quiet_count + 1'b1;
+      quiet_done  <= quiet_count == QuietBits'(QuietClocks - 1);
+    end
+  end
+
+  // OWN MESSAGE
+  assign own_waiting = own_valid && own_sent && !own_send_pending && !(tx_busy && tx_own_frame);
+  assign own_expired = own_waiting && own_timer >= ctrl.sb_timeout;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_valid <= 1'b0;
+      own_client <= '0;
+      own_msg <= '0;
+      own_send_pending <= 1'b0;
+      own_sent <= 1'b0;
+      own_timer <= '0;
+      own_retries <= '0;
+      next_tag <= '0;
+      failed <= 1'b0;
+      req_done <= '0;
+    end else begin
+      req_done <= '0;
+
+      if (accept) begin
+        own_valid <= 1'b1;
+        own_client <= grant_index;
+        own_msg <= req_msg[grant_index];
+        own_msg.tag <= next_tag;
+        own_send_pending <= 1'b1;
+        own_sent <= 1'b0;
+        own_retries <= '0;
+        next_tag <= next_tag + 1'b1;
+      end
+
+      if (send_own) begin
+        own_send_pending <= 1'b0;
+        own_sent <= 1'b1;
+      end
+
+      if (!own_waiting) begin
+        own_timer <= '0;
+      end else begin
+        own_timer <= own_timer + 1'b1;
+      end
+
+      if (own_acked) begin
+        own_valid <= 1'b0;
+        own_send_pending <= 1'b0;
+        req_done[own_client] <= 1'b1;
+      end else if (own_expired) begin
+        if (own_retries == ctrl.sb_retry_max) begin
+          own_valid <= 1'b0;
+          failed <= 1'b1;
+        end else begin
+          own_retries <= own_retries + 1'b1;
+          own_send_pending <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // RECEIVE SAMPLER
+  logic rx_line;
+  logic rx_prev;
+  logic rx_busy;
+  logic [BitCountBits-1:0] rx_count;
+  logic [SlotCountBits-1:0] rx_index;
+  logic [FrameMsgBits-1:0] rx_shift;
+  logic [CrcBits-1:0] rx_crc;
+  logic [CrcBits-1:0] rx_crc_calc;
+  logic rx_sample;
+  logic frame_good;
+  agd_sb_msg_t frame_rx_msg;
+
+  agd_sync #(
+      .Width     (1),
+      .Stages    (2),
+      .ResetValue(1'b1)
+  ) u_rx_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (sb_rx),
+      .out_data(rx_line)
+  );
+
+  assign rx_sample = rx_busy && rx_count == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_prev <= 1'b0;
+      rx_busy <= 1'b0;
+      rx_count <= '0;
+      rx_index <= '0;
+      frame_good <= 1'b0;
+    end else begin
+      rx_prev <= rx_line;
+      frame_good <= 1'b0;
+
+      if (!rx_busy) begin
+        if (rx_prev && !rx_line) begin
+          rx_busy  <= 1'b1;
+          rx_count <= BitCountBits'(HalfBit - 1);
+          rx_index <= '0;
+        end
+      end else if (rx_count != '0) begin
+        rx_count <= rx_count - 1'b1;
+      end else begin
+        rx_count <= BitCountBits'(BitClocks - 1);
+        rx_index <= rx_index + 1'b1;
+        if (rx_index == '0 && rx_line) begin
+          rx_busy <= 1'b0;
+        end
+        if (rx_index == SlotCountBits'(RxStopBit)) begin
+          rx_busy <= 1'b0;
+          frame_good <= rx_line && rx_crc == rx_crc_calc;
+        end
+      end
+    end
+  end
+
+  // Message and CRC bits arrive bit 0 first.
+  always_ff @(posedge clk) begin
+    if (rx_sample && rx_index != '0 && rx_index < SlotCountBits'(RxFirstCrcBit)) begin
+      rx_shift <= {rx_line, rx_shift[FrameMsgBits-1:1]};
+    end
+    if (rx_sample && rx_index >= SlotCountBits'(RxFirstCrcBit) &&
+        rx_index < SlotCountBits'(RxStopBit)) begin
+      rx_crc <= {rx_line, rx_crc[CrcBits-1:1]};
+    end
+    rx_crc_calc <= agd_crc8(rx_shift, FrameMsgBits);
+  end
+
+  assign frame_rx_msg = rx_shift;
+
+  // RECEIVE DISPATCH
+  logic rx_tag_valid;
+  logic [SbTagBits-1:0] rx_last_tag;
+  logic frame_is_ack;
+  logic frame_known;
+  logic frame_hello;
+  logic frame_duplicate;
+  logic ack_in;
+  logic [SbTagBits-1:0] ack_in_tag;
+  // verilator lint_off UNUSEDSIGNAL
+  // An ACK payload holds nothing but the tag.
+  agd_sb_ack_t frame_ack;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign frame_is_ack = frame_rx_msg.msg_type == SbAck;
+  assign frame_known = frame_rx_msg.msg_type inside {SbHello, SbParam, SbRetrain, SbMap,
+                                                     SbCfgPropose, SbCfgAccept, SbRegRead,
+                                                     SbRegWrite, SbRegResp};
+  assign frame_hello = frame_rx_msg.msg_type == SbHello;
+  assign frame_duplicate = !frame_hello && rx_tag_valid && frame_rx_msg.tag == rx_last_tag;
+  assign frame_ack = frame_rx_msg.payload;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_valid <= 1'b0;
+      rx_msg <= '0;
+      rx_tag_valid <= 1'b0;
+      rx_last_tag <= '0;
+      ack_owed <= 1'b0;
+      ack_tag <= '0;
+      ack_in <= 1'b0;
+      ack_in_tag <= '0;
+    end else begin
+      rx_valid <= 1'b0;
+      ack_in   <= 1'b0;
+
+      if (send_ack) begin
+        ack_owed <= 1'b0;
+      end
+
+      if (frame_good && frame_is_ack) begin
+        ack_in <= 1'b1;
+        ack_in_tag <= frame_ack.acked_tag;
+      end
+
+      if (frame_good && frame_known) begin
+        ack_owed <= 1'b1;
+        ack_tag  <= frame_rx_msg.tag;
+        if (!frame_duplicate) begin
+          rx_valid <= 1'b1;
+          rx_msg   <= frame_rx_msg;
+        end
+        if (frame_hello) begin
+          rx_tag_valid <= 1'b0;
+        end else begin
+          rx_tag_valid <= 1'b1;
+          rx_last_tag  <= frame_rx_msg.tag;
+        end
+      end
+    end
+  end
+
+  assign own_acked = ack_in && own_valid && own_sent && ack_in_tag == own_msg.tag;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  initial begin
+    assert (BitClocks >= 4)
+    else $fatal(1, "agd_sideband needs at least 4 clocks per bit");
+  end
+
+  // Client handshakes
+  for (genvar c = 0; c < SbClients; c++) begin : g_client_assert
+    assert property (req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(req_msg[c]));
+    assert property (req_valid[c] |-> req_msg[c].msg_type inside {SbHello, SbParam, SbRetrain,
+                                                                   SbMap, SbCfgPropose,
+                                                                   SbCfgAccept, SbRegRead,
+                                                                   SbRegWrite, SbRegResp});
+  end
+  assert property ($onehot0(req_ready));
+  assert property ($onehot0(req_done));
+  assert property (accept |-> !own_valid && !failed);
+  assert property (|req_done |-> !own_valid);
+
+  // Frame timing
+  assert property (!start_frame && !(tx_busy && tx_bit_end) |=> $stable(sb_tx));
+  assert property (start_frame |=> !sb_tx && tx_busy);
+  assert property (!tx_busy |-> sb_tx);
+  assert property (tx_busy && tx_bits_left <= SlotCountBits'(1) |-> sb_tx);
+  assert property (start_frame |-> quiet_done);
+  assert property (rx_busy && rx_count != '0 |=> rx_busy);
+
+  // ACK never blocked: an owed ACK starts within one slot once the line may be used
+  int unsigned ack_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ack_wait <= 0;
+    else if (!ack_owed || send_ack || !quiet_done) ack_wait <= 0;
+    else ack_wait <= ack_wait + 1;
+  end
+  assert property (ack_wait <= QuietClocks);
+
+  assert property (failed |=> failed);
+  assert property (rx_valid |-> rx_msg.msg_type != SbAck);
+`endif
+
+endmodule
