@@ -485,38 +485,62 @@ Marker rows
 
 A marker row is one cycle in which every lane of the map sends its marker word
 and every enabled lane outside the map sends a spare marker word. Marker rows
-always sit between flits. The transmitter sends one:
+always sit between flits.
 
-- in ALIGN, every 32 rows, with scrambled zeros in the rows between;
-- in ACTIVE, at the first flit boundary after 4,096 rows since the last one;
-- in ACTIVE, at the next flit boundary after a flit from the far end arrives
-  with ``marker_req`` set.
+- In ALIGN the lanes carry one marker row and then 31 rows of scrambled zeros,
+  a period of 32 rows. The first row after entering ALIGN, after a map change
+  and after a link reset is a marker row.
+- In ACTIVE marker rows come in runs of at least two. A run is sent on
+  entering ACTIVE, after a link reset, at the first flit boundary after 4,096
+  rows since the last run, and at the next flit boundary after a flit from the
+  far end arrives with ``marker_req`` set. A flit boundary at which the
+  distributor is offered no flit is also filled with marker rows.
+- A receiver sets ``marker_req`` in the next trailer after a marker error on a
+  lane of its map while its direction is ACTIVE.
 
-Payload bandwidth is therefore at most 15/16 x 4,096/4,097 = 93.7% of the raw
+Payload bandwidth is therefore at most 15/16 x 4,096/4,098 = 93.7% of the raw
 lane capacity.
 
 The ALIGN spacing of 32 rows is more than twice the skew bound. A lane 6 words
-late must not be mistaken for one 2 words early.
+late must not be mistaken for one 2 words early. The runs in ACTIVE let the
+receiver tell a flit from ALIGN filler: a flit only ever follows two or more
+marker rows.
 
 Deskew and alignment
 ~~~~~~~~~~~~~~~~~~~~
 
 The receiver has a 16-word FIFO per physical lane and absorbs up to 8 words of
-skew between any two lanes of the map.
+skew between any two lanes of the map. A marker word is valid for a lane of
+the map when its ``sync`` and CRC-8 match, ``spare`` is 0 and ``lane`` is the
+lane's logical number.
 
-- In ALIGN the receiver hunts, per lane of its new map, for a valid marker
-  with the new epoch and the lane's logical number. It holds each lane at its
-  marker and releases every lane together once each lane of the map has shown
-  one. A lane that has held its marker for more than 8 words while another
-  lane has shown none means skew beyond the bound: every FIFO is flushed and
-  the hunt restarts. A lane that causes overflow repeatedly is reported as
-  unusable, so the next map leaves it out.
-- In ACTIVE a flit starts on the row after a marker row. At a flit boundary a
-  marker row is recognized when a majority of the map's lanes show a valid
-  marker with their own lane number. A lane of the map whose marker is missing
-  or invalid in a recognized row counts a marker error. A lane that shows its
-  marker in a different row than the majority has slipped. This is the
-  Misaligned condition: every FIFO is flushed and the direction realigns.
+- The hunt starts after 9 cycles in which no lane of the map shows a marker
+  word. Each lane then holds the first valid marker of the map's epoch, and
+  every lane is released together once each lane of the map holds one.
+- A lane holding more than 8 words behind its marker while another lane holds
+  none is an overflow. Overflow wins over release, so a skew of 9 words
+  always overflows. Every FIFO is flushed and the hunt restarts. The link
+  manager retrains the direction after 4 overflows.
+- A row is a marker row when more than half of the map's lanes show a valid
+  marker. Every row is checked. Each lane of the map without a valid marker
+  in a marker row counts a marker error. ``rx_ready`` and ``rx_map_epoch`` of
+  the far end are taken bit by bit by majority over the valid markers.
+- A flit starts on the row after a run of two or more marker rows whose last
+  row carries the map's epoch by majority. Flits then follow back to back,
+  64/W rows each, until the next marker row. Rows after a lone marker row are
+  filler and are never delivered. A marker row seen inside a flit ends that
+  flit.
+- A lane has slipped when it misses its marker in a row of a run and shows it
+  in the row just before or just after the run. An empty FIFO on a lane of the
+  map while aligned counts too. This is the Misaligned condition: every FIFO
+  is flushed and the direction realigns. A slip of three or more words shows
+  only as marker errors, which lead to a retrain through the lane error
+  threshold.
+- A flush in the middle of a flit completes the flit with zero beats marked
+  bad, so everything downstream sees whole flits and the flit fails its CRC.
+- PRBS errors on a lane count only while its checker was locked before the
+  word. A checker loses its lock while the lane's valid is low, and a word of
+  all zeros is an error, so a cut or stuck lane never passes the PRBS test.
 
 Link states
 -----------
@@ -552,6 +576,10 @@ receiving end of a direction move through the same sequence.
      - nothing
      - coherence and stream ready low; AXI completes with SLVERR
 
+LINK_DOWN causes are 1 (parameter mismatch, both directions), 2 (fewer than 8
+usable lanes, receive direction) and 3 (sideband failed, both directions). The
+first cause is kept.
+
 The ports of a stack open (``link up``) once both directions have reached
 ACTIVE for the first time after reset or after a link reset. A retrain of one
 direction does not close the ports: messages wait in the queues and the
@@ -560,28 +588,39 @@ replay buffer until the direction is ACTIVE again.
 Bring-up
 ~~~~~~~~
 
-1. After reset each end sends HELLO with ``just_reset`` set and its die ID,
-   then PARAM. The parameters must match (lane count, spare count, seq width,
-   replay depth, receive buffer depth). A mismatch puts both directions in
-   LINK_DOWN with cause ``param``.
-2. Both directions enter TRAIN. Every enabled lane carries PRBS for the PRBS
-   test time. The receiver counts errors per lane. A lane is usable when its
-   checker has locked, its error count is at most the threshold, it is not
-   disabled by software and it has not been marked failed.
-3. The receiving end computes its map (next epoch) and sends MAP. It keeps
-   ``rx_ready`` low and enters ALIGN on the new map.
+1. After reset each end sends HELLO with ``just_reset`` set, its die ID and
+   version 1, then PARAM. PARAM is complete when both own messages are
+   acknowledged and the far HELLO and PARAM have arrived. Every PARAM field
+   (lane count, spare count, seq width, replay depth, receive buffer depth)
+   and the HELLO version must match. A mismatch puts both directions in
+   LINK_DOWN with cause 1.
+2. Both directions enter TRAIN and every enabled lane carries PRBS. The
+   receiver waits until every candidate lane has locked (at least 16 clocks),
+   or for the PRBS test time (512 clocks by default, plus the sideband timeout
+   at bring-up), then counts PRBS errors per lane for the PRBS test time. A
+   lane is usable when its checker has locked, its error count is at most the
+   threshold, it is not disabled by software and it has not been marked
+   failed.
+3. The receiving end computes its map and sends MAP. The width is the largest
+   of x32, x16 and x8 that fits the usable lanes, the maximum width and the
+   lane count, and the mask holds exactly the lowest W usable lanes. The epoch
+   is the previous one plus 1. It is 0 after reset and is kept across a link
+   reset. The receiver keeps ``rx_ready`` low and enters ALIGN on the new
+   map.
 4. The transmitting end, on MAP, finishes the flit in progress and enters
    ALIGN under the new map.
 5. When every lane of the new map shows the new epoch, the receiver releases
    the lanes and raises ``rx_ready`` with the new epoch in its markers and
-   trailers.
-6. The transmitter leaves ALIGN only on ``rx_ready`` naming the epoch it
-   switched to, never on a stale one. It then replays every unacknowledged
-   flit from the oldest and resumes new flits.
+   trailers. If it is not aligned one sideband timeout after MAP was
+   acknowledged, or after 4 overflows, it retrains.
+6. The transmitter leaves ALIGN only on ``rx_ready`` naming the epoch its
+   distributor has applied, never on a stale one. It then replays every
+   unacknowledged flit from the oldest and resumes new flits.
 
 No flit is ever striped under maps that disagree between the two ends, because
 the transmitter sends flits only after the receiver has reported the same
-epoch.
+epoch. With fewer than 8 usable lanes after 4 TRAIN attempts the receive
+direction goes to LINK_DOWN with cause 2.
 
 Map change, repair and retrain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -592,8 +631,8 @@ lane error counter over its threshold, a far-end request or software. The
 receiving end owns the map, so a trigger at the transmitting end is sent as a
 retrain request (``SbRetrain``) to the receiving end. The direction reruns
 TRAIN, so a cut or stuck lane fails the PRBS test and a spare replaces it, or
-the width degrades. A lane whose error counter has crossed its threshold is
-marked failed before the map is computed and stays out of every map, whatever
+the width degrades. A lane whose error counter has passed its threshold (count above
+threshold, counted since the direction entered ACTIVE) is marked failed before the map is computed and stays out of every map, whatever
 its PRBS result, until software clears the mark or the adapter is reset.
 Steps 3 to 6 of bring-up then follow.
 
@@ -603,15 +642,16 @@ replays every unacknowledged flit from the oldest, and the receiver drops the
 duplicates silently. A seq carried in MAP would be stale on arrival, because
 the frame takes about 600 cycles while flits keep flowing.
 
-When both ends request a repair in the same cycle, each direction retrains on
-its own. The two map changes are independent because the marker carries both
+When both ends request a repair in the same cycle, each direction retrains
+once on its own and each epoch goes up by 1. When the receiver and the
+transmitter of one direction trigger together, the direction retrains once. The two map changes are independent because the marker carries both
 epochs. When both directions retrain at once, each completes on its own.
 
 Link reset
 ~~~~~~~~~~
 
-A HELLO with ``just_reset`` set, received while the local end is past PARAM,
-means the far adapter was reset. The local end then performs a link reset:
+A HELLO received while the local end is past PARAM means the far adapter was
+reset, whatever its ``just_reset`` flag. The local end then performs a link reset:
 
 - the distributor, the deskew FIFOs and the replay buffer are flushed and the
   seqs restart at 0;
@@ -627,8 +667,10 @@ means the far adapter was reset. The local end then performs a link reset:
 A reset of one adapter alone is seen by the far end only through the sideband
 HELLO. While the reset adapter is in reset, its outputs are at their reset
 values, its lanes carry nothing and its ports accept nothing. When both
-adapters are reset at once, both send HELLO with ``just_reset`` and bring-up
-proceeds as after a reset of either.
+adapters are reset at once, the HELLOs cross, each end acts on exactly one
+HELLO, no link reset happens and bring-up proceeds. In PARAM, a HELLO with
+``just_reset`` that arrives after the own HELLO was acknowledged makes the end
+send HELLO and PARAM again.
 
 Go-back-N
 ---------
@@ -811,22 +853,43 @@ with a bad CRC or a bad stop bit is dropped.
      - ACK
      - ``acked_tag`` 3:0
 
+Framing and timing
+~~~~~~~~~~~~~~~~~~
+
+- One idle bit time follows every frame, so frame starts are at least 600
+  clocks apart. We call these 600 clocks a slot.
+- The receiver samples 4 clocks after it sees the falling edge through its
+  two-flop synchronizer, then every 8 clocks. A start bit sampled as 1 is a
+  false start and is ignored.
+- After reset the wire stays idle for one slot before the first frame.
+  Requests are accepted from the first cycle after reset.
+
 Reliability
 ~~~~~~~~~~~
 
 - Every message but ACK carries a 4-bit tag. The sender increments its tag for
   each new message and keeps one message in flight.
-- The receiver answers every good frame but an ACK with ACK of its tag. A
-  message whose tag equals the last tag accepted from that sender is a
+- Every good frame of types 1 to 9 is answered with ACK. The ACK frame has
+  type 10, tag field 0 and the acknowledged tag in its payload. Frames of type
+  0 or 11 to 15 are dropped without ACK.
+- A message whose tag equals the last tag accepted from that sender is a
   duplicate: it is acknowledged again and not acted on.
 - HELLO is never a duplicate. It always acts and resets the receiver's tag
   state, because the sender's tags restart after its reset.
-- The sender retransmits after the sideband timeout (1,600 clocks by default)
-  without ACK, up to the retry limit (8 by default). Past the limit the
-  sideband has failed and both directions go to LINK_DOWN.
-- An ACK owed is sent at the next frame boundary, ahead of any queued message
-  and never behind the sender's own unacknowledged message, so both ends
-  sending in the same cycle cannot deadlock.
+- An ACK ends the message in flight only if its tag matches and the message
+  has been sent at least once. Other ACKs are ignored.
+- An owed ACK takes the next slot boundary, ahead of any message, so it never
+  waits behind the sender's own unacknowledged message and both ends sending
+  in the same cycle cannot deadlock. One ACK is held at a time, the newest
+  wins.
+- The retransmit timer starts at the end of each own frame. When it reaches
+  the sideband timeout (1,600 clocks by default) the message is sent again at
+  the next free slot boundary, after any owed ACK. The timeout must be at
+  least 1,200 clocks plus twice the wire delay.
+- The expiry that follows the last allowed retransmission (8 by default, so 9
+  transmissions in all) marks the sideband failed. The mark holds until reset.
+  Frames are still received and acknowledged, but no new message is sent, and
+  both directions go to LINK_DOWN.
 - Queued messages go out link manager first, then configuration, then
   register access.
 

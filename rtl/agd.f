@@ -18,3 +18,7 @@ rtl/agd_link_mgr_lanes.sv
 rtl/agd_link_mgr_tx.sv
 rtl/agd_link_mgr_rx.sv
 rtl/agd_link_mgr.sv
+rtl/agd_lane_map.sv
+rtl/agd_lane_dist.sv
+rtl/agd_deskew_lane.sv
+rtl/agd_deskew.sv

@@ -6,6 +6,7 @@ module agd_prbs_chk #(
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 hold,         // skip this word
+    input  logic                 unlock,       // drop the lock, e.g. on a valid gap
     input  logic [         31:0] data_in,
     output logic                 error,        // the last checked word had an error
     output logic [CountBits-1:0] error_count,  // bit errors while locked, saturating
@@ -43,7 +44,9 @@ module agd_prbs_chk #(
   logic               locked_q;
   logic               word_error;
 
-  assign word_error = mismatch != '0;
+  // A lane stuck at zero satisfies the recurrence, so a zero word counts as an error. PRBS31
+  // never has 32 zeros in a row.
+  assign word_error = mismatch != '0 || data_in == '0;
 
   always_ff @(posedge clk) begin
     if (!hold) begin
@@ -60,10 +63,14 @@ module agd_prbs_chk #(
       error_run_q <= '0;
       locked_q    <= 1'b0;
     end else begin
-      mismatch_q <= hold ? '0 : mismatch;
+      mismatch_q <= hold ? '0 : (data_in == '0 ? '1 : mismatch);
       error_q    <= !hold && word_error;
       counted_q  <= !hold && locked_q;
-      if (!hold) begin
+      if (unlock) begin
+        clean_run_q <= '0;
+        error_run_q <= '0;
+        locked_q    <= 1'b0;
+      end else if (!hold) begin
         if (word_error) begin
           clean_run_q <= '0;
           if (error_run_q != RunBits'(LockWords)) error_run_q <= error_run_q + 1'b1;
@@ -131,7 +138,8 @@ module agd_prbs_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  assert property (!$isunknown(hold));
+  assert property (!$isunknown({hold, unlock}));
+  assert property (unlock |=> !locked);
   assert property (error |-> $past(!hold));
   assert property (count_q == '1 && counted_2_q |=> count_q == '1);
 `endif

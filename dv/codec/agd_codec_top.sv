@@ -161,6 +161,7 @@ module agd_codec_top #(
       .clk        (clk),
       .rst_n      (rst_n),
       .hold       (prbs_hold),
+      .unlock     (1'b0),
       .data_in    (prbs_data),
       .error      (prbs_error),
       .error_count(prbs_error_count),

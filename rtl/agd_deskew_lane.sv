@@ -1,0 +1,170 @@
+// One receive lane: input register, marker hunt, deskew FIFO and PRBS check.
+module agd_deskew_lane
+  import agd_pkg::*;
+#(
+    parameter agd_cfg_t    Cfg  = AgdDefaultCfg,
+    parameter int unsigned Lane = 0
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic [            31:0] phy_data,
+    input  logic                    phy_valid,
+    input  logic                    in_map,
+    input  logic [  LaneIdBits-1:0] logical,
+    input  logic [MapEpochBits-1:0] epoch,
+    input  logic                    fifo_enable,    // write received words into the FIFO
+    input  logic                    restart,        // empty the FIFO
+    input  logic                    discard,        // pop words that are not held
+    input  logic                    hunt,           // hold a marker of the epoch at the head
+    input  logic                    pop_all,        // release or aligned
+    input  logic                    spare_hold,     // skip spare marker words in the PRBS check
+    input  logic                    prbs_report,
+    output logic                    holding,
+    output logic                    held_too_long,
+    output logic                    empty,
+    output logic [            31:0] head_word,
+    output logic                    head_marker,    // valid marker with this lane's logical number
+    output logic                    head_epoch_ok,  // marker of the map's epoch
+    output logic                    prbs_err,
+    output logic                    prbs_locked,
+    output logic                    valid_drop
+);
+
+  localparam int unsigned Depth = Cfg.DeskewDepth;
+  localparam int unsigned PtrBits = $clog2(Depth);
+  localparam int unsigned CountBits = $clog2(Depth + 1);
+  localparam logic [PtrBits-1:0] LastEntry = PtrBits'(Depth - 1);
+
+  typedef struct packed {
+    logic        epoch_ok;
+    logic        marker;
+    logic [31:0] word;
+  } entry_t;
+
+  // INPUT REGISTER
+  logic [31:0] data_q;
+  logic        valid_q;
+  logic        valid_drop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      valid_drop_q <= 1'b0;
+    end else begin
+      valid_q <= phy_valid;
+      valid_drop_q <= valid_q && !phy_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_q <= phy_data;
+  end
+
+  // MARKER CHECK
+  agd_marker_t marker;
+  logic        marker_ok;
+  logic        lane_marker;
+  logic        spare_marker;
+
+  assign marker = agd_marker_t'(data_q);
+  assign marker_ok = agd_marker_ok(marker);
+  assign lane_marker = marker_ok && !marker.spare && marker.lane == logical;
+  assign spare_marker = marker_ok && marker.spare && marker.lane == LaneIdBits'(Lane);
+
+  // FIFO
+  entry_t                 mem         [Depth];
+  entry_t                 head;
+  logic   [  PtrBits-1:0] write_ptr_q;
+  logic   [  PtrBits-1:0] read_ptr_q;
+  logic   [CountBits-1:0] count_q;
+  logic                   push;
+  logic                   pop;
+
+  assign head = mem[read_ptr_q];
+  assign empty = count_q == '0;
+  assign holding = hunt && in_map && !empty && head.marker && head.epoch_ok;
+  assign held_too_long = holding && count_q >= CountBits'(Cfg.SkewMax + 2);
+  assign push = fifo_enable && valid_q && !restart;
+  assign pop = !restart && !empty && (pop_all || (discard && !holding));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else if (restart) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= (write_ptr_q == LastEntry) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= (read_ptr_q == LastEntry) ? '0 : read_ptr_q + 1'b1;
+      end
+      count_q <= count_q + CountBits'(push) - CountBits'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      mem[write_ptr_q] <= '{
+          epoch_ok: marker.tx_map_epoch == epoch,
+          marker: lane_marker,
+          word: data_q
+      };
+    end
+  end
+
+  assign head_word = head.word;
+  assign head_marker = head.marker;
+  assign head_epoch_ok = head.epoch_ok;
+
+  // PRBS CHECK
+  logic        prbs_error;
+  // Error counting is left to the link manager.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0] prbs_error_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  agd_prbs_chk u_prbs_chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hold       (!valid_q || (spare_hold && spare_marker)),
+      .unlock     (!valid_q),
+      .data_in    (data_q),
+      .error      (prbs_error),
+      .error_count(prbs_error_count),
+      .locked     (prbs_locked)
+  );
+
+  // Errors count only while the checker was locked before the word, so a checker that is
+  // still synchronizing after reset or a valid gap reports nothing.
+  logic locked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q <= 1'b0;
+      prbs_err <= 1'b0;
+    end else begin
+      locked_q <= prbs_locked;
+      prbs_err <= prbs_error && locked_q && prbs_report;
+    end
+  end
+
+  assign valid_drop = valid_drop_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The hunt stops a holding lane at SkewMax + 2 words, far below the depth.
+  assert property (push && !pop |-> count_q < CountBits'(Depth));
+  assert property (count_q <= CountBits'(Depth));
+  assert property (!$isunknown({restart, pop_all, discard, hunt, fifo_enable}));
+`endif
+
+endmodule
