@@ -171,7 +171,7 @@ module agd_deskew
       align_q  <= AlignSettle;
       settle_q <= '0;
     end else begin
-      unique case (align_q)
+      case (align_q)
         AlignSettle: begin
           if (marker_in_flight) begin
             settle_q <= '0;
@@ -242,7 +242,7 @@ module agd_deskew
   logic         [          1:0] run;
 
   always_comb begin
-    unique case (width)
+    case (width)
       Width32: last_row_of_flit = 3'd1;
       Width16: last_row_of_flit = 3'd3;
       default: last_row_of_flit = 3'd7;
@@ -370,7 +370,7 @@ module agd_deskew
   assign deliver_row = flit_row && deliver && !restart;
 
   always_comb begin
-    unique case (width)
+    case (width)
       Width32: row_in_beat = '0;
       Width16: row_in_beat = (NumLanes >= 32) ? {1'b0, row_in_flit[0]} : 2'd0;
       default: row_in_beat = (NumLanes >= 32) ? row_in_flit[1:0] : 2'd0;
@@ -380,7 +380,7 @@ module agd_deskew
   // Beat word j comes from logical lane j mod W in row j / W of the beat.
   always_comb begin
     for (int j = 0; j < int'(NumLanes); j++) begin
-      unique case (width)
+      case (width)
         Width32: begin
           in_row[j] = 1'b1;
           beat_word[j] = descrambled[j];

@@ -132,7 +132,7 @@ module agd_lane_dist
     end else begin
       row_d = '0;
       beat_index_d = '0;
-      unique case (next_mode)
+      case (next_mode)
         TxOff:  kind_d = RowOff;
         TxPrbs: kind_d = RowPrbs;
         TxAlign: begin
@@ -224,7 +224,7 @@ module agd_lane_dist
   always_comb begin
     for (int i = 0; i < int'(NumLanes); i++) begin
       int unsigned index;
-      unique case (width_q)
+      case (width_q)
         Width32: index = i;
         Width16: index = (i < 16) ? 16 * int'(row_q) + i : NumLanes;
         default: index = (i < 8) ? 8 * int'(row_q) + i : NumLanes;
