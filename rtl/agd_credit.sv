@@ -1,0 +1,209 @@
+// Credit accounting for both directions of the link.
+module agd_credit
+  import agd_pkg::*;
+#(
+    parameter agd_cfg_t Cfg = AgdDefaultCfg
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        flush,
+    input  logic [    NumVcs-1:0]       freed,
+    input  logic [    NumVcs-1:0][15:0] free_entries,
+    output logic [    VcBits-1:0]       adv_vc,
+    output logic [CreditBits-1:0]       adv_count,
+    input  logic                        adv_taken,
+    input  logic                        far_valid,
+    input  logic [    VcBits-1:0]       far_vc,
+    input  logic [CreditBits-1:0]       far_count,
+    input  logic [    NumVcs-1:0][ 3:0] take,
+    output logic [    NumVcs-1:0][ 4:0] avail,
+    output logic [    NumVcs-1:0]       returned,
+    output logic                        tx_overgrant
+);
+
+  typedef logic [CreditBits-1:0] count_t;
+
+  localparam count_t DepthCount = CreditBits'(Cfg.RxBufDepth);
+  localparam int unsigned AvailMax = 16;
+
+  // Messages of flits accepted just before a flush still reach the buffers for a few cycles,
+  // so the restart keeps reloading from the free entries until they have all landed.
+  localparam int unsigned RestartCycles = agd_flit_beats(Cfg) + 8;
+  localparam int unsigned RestartBits = $clog2(RestartCycles + 1);
+
+  // RESTART WINDOW
+  logic [RestartBits-1:0] restart_q;
+  logic                   restarting;
+
+  assign restarting = flush || (restart_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_q <= '0;
+    end else if (flush) begin
+      restart_q <= RestartBits'(RestartCycles);
+    end else if (restart_q != '0) begin
+      restart_q <= restart_q - 1'b1;
+    end
+  end
+
+  // FREED COUNTS
+  count_t [NumVcs-1:0] count_q;
+  count_t [NumVcs-1:0] count_next;
+  logic   [NumVcs-1:0] changed_q;
+  logic   [NumVcs-1:0] changed_next;
+  logic   [VcBits-1:0] adv_vc_q;
+
+  always_comb begin
+    for (int vc = 0; vc < NumVcs; vc++) begin
+      count_next[vc] = count_t'(freed[vc]) +
+                       (restarting ? count_t'(free_entries[vc]) : count_q[vc]);
+      changed_next[vc] = restarting || freed[vc] ||
+                         (changed_q[vc] && !(adv_taken && adv_vc_q == VcBits'(vc)));
+    end
+  end
+
+  // ADVERTISEMENT ORDER
+  // The displayed VC stays until a trailer takes it, unless it has nothing new and another has.
+  logic              reselect;
+  logic [VcBits-1:0] adv_vc_next;
+
+  assign reselect = adv_taken || !changed_q[adv_vc_q];
+
+  always_comb begin
+    adv_vc_next = adv_vc_q;
+    if (reselect) begin
+      if (adv_taken) begin
+        adv_vc_next = adv_vc_q + 1'b1;
+      end
+      for (int step = NumVcs; step >= 1; step--) begin
+        if (changed_next[adv_vc_q+VcBits'(step)]) begin
+          adv_vc_next = adv_vc_q + VcBits'(step);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q   <= {NumVcs{DepthCount}};
+      changed_q <= '1;
+      adv_vc_q  <= '0;
+    end else begin
+      count_q   <= count_next;
+      changed_q <= changed_next;
+      adv_vc_q  <= adv_vc_next;
+    end
+  end
+
+  assign adv_vc    = adv_vc_q;
+  assign adv_count = count_q[adv_vc_q];
+
+  // FAR LIMITS AND CONSUMED COUNTS
+  count_t [NumVcs-1:0]      limit_q;
+  logic   [NumVcs-1:0]      limit_valid_q;
+  count_t [NumVcs-1:0]      consumed_q;
+  logic   [NumVcs-1:0][4:0] avail_q;
+  logic   [NumVcs-1:0]      returned_q;
+  logic   [NumVcs-1:0]      overgrant_vc;
+  logic                     tx_overgrant_q;
+
+  for (genvar vc = 0; vc < NumVcs; vc++) begin : g_tx
+    logic   far_hit;
+    count_t count_gap;
+    count_t advance;
+    logic   in_range;
+    logic   newer;
+    logic   load;
+    count_t consumed_next;
+    count_t limit_next;
+    logic   limit_valid_next;
+    count_t gap_next;
+
+    // Far counts during the restart window may come from flits of the old session. A count
+    // 1 to 2,047 ahead of the limit (modulo 4,096) is newer, and an older or equal one is
+    // dropped without a pulse because every trailer repeats some VC's count.
+    assign far_hit          = far_valid && (far_vc == VcBits'(vc)) && !restarting;
+    assign count_gap        = far_count - consumed_q[vc];
+    assign advance          = far_count - limit_q[vc];
+    assign in_range         = count_gap <= DepthCount;
+    assign newer            = !limit_valid_q[vc] || (advance != '0 && !advance[CreditBits-1]);
+    assign load             = far_hit && in_range && newer;
+    assign overgrant_vc[vc] = far_hit && newer && !in_range;
+
+    assign consumed_next    = flush ? '0 : consumed_q[vc] + count_t'(take[vc]);
+    assign limit_next       = load ? far_count : limit_q[vc];
+    assign limit_valid_next = !flush && (load || limit_valid_q[vc]);
+    assign gap_next         = limit_next - consumed_next;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        limit_q[vc]       <= '0;
+        limit_valid_q[vc] <= 1'b0;
+        consumed_q[vc]    <= '0;
+        avail_q[vc]       <= '0;
+        returned_q[vc]    <= 1'b0;
+      end else begin
+        limit_q[vc]       <= limit_next;
+        limit_valid_q[vc] <= limit_valid_next;
+        consumed_q[vc]    <= consumed_next;
+        if (!limit_valid_next) begin
+          avail_q[vc] <= '0;
+        end else if (gap_next >= count_t'(AvailMax)) begin
+          avail_q[vc] <= 5'(AvailMax);
+        end else begin
+          avail_q[vc] <= 5'(gap_next);
+        end
+        returned_q[vc] <= limit_valid_next && (gap_next == DepthCount);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_overgrant_q <= 1'b0;
+    end else begin
+      tx_overgrant_q <= overgrant_vc != '0;
+    end
+  end
+
+  assign avail        = avail_q;
+  assign returned     = returned_q;
+  assign tx_overgrant = tx_overgrant_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  initial begin
+    assert (Cfg.RxBufDepth >= AvailMax && Cfg.RxBufDepth < (1 << (CreditBits - 1)))
+    else $error("receive buffer depth must lie between 16 and 2,047 for 12-bit counts");
+  end
+
+  a_adv_known :
+  assert property (!$isunknown({adv_vc, adv_count}));
+
+  for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc_assert
+    a_take_within_avail :
+    assert property (5'(take[vc]) <= avail[vc]);
+
+    a_take_needs_limit :
+    assert property (take[vc] != '0 |-> limit_valid_q[vc]);
+
+    a_consumed_behind_limit :
+    assert property (limit_valid_q[vc] |-> count_t'(limit_q[vc] - consumed_q[vc]) <= DepthCount);
+
+    a_no_credit_without_limit :
+    assert property (!limit_valid_q[vc] |-> avail[vc] == '0);
+
+    a_free_entries_bound :
+    assert property (free_entries[vc] <= 16'(Cfg.RxBufDepth));
+  end
+
+  a_changed_shown_first :
+  assert property (changed_q != '0 |-> changed_q[adv_vc_q]);
+`endif
+
+endmodule
