@@ -744,24 +744,38 @@ Credits
 Credits are per VC and count receive buffer entries, one message each. Each
 receiver keeps a 12-bit cumulative count of freed entries per VC. It starts at
 the buffer depth (every entry free) and grows by one for every message that
-leaves the buffer at a port. One VC's count goes into every trailer, in
-round-robin order, with priority to counts that changed since they were last
-sent.
+leaves the buffer at a port.
+
+One VC's count goes into every trailer. After VC ``a`` has been sent, the next
+VC offered is the first one after ``a`` whose count changed since it was last
+sent. If none changed, ``a + 1`` is offered. At reset every VC counts as
+changed.
 
 Each transmitter keeps a cumulative consumed count per VC, one per message
-started, and the last advertised count. It starts a message only while
-consumed + 1 does not pass the advertised count, modulo 4,096. An advertised
-count is taken only if it moves forward and is at most consumed plus the
-buffer depth. Lost, replayed or delayed trailers therefore cannot over-grant,
-and the counts resume by themselves after any retrain or reconfiguration.
+started, and a limit, the last advertised count it took. It starts a message
+only while consumed + 1 does not pass the limit, modulo 4,096. A count from
+the far end is taken when it is 1 to 2,047 ahead of the limit (or no limit is
+held yet) and at most the buffer depth ahead of consumed. A newer count beyond
+that is an over-grant: it is ignored and counted. Stale, equal or older counts
+are dropped silently. Lost, replayed or delayed trailers therefore cannot
+over-grant, and the counts resume by themselves after any retrain or
+reconfiguration.
 
-A VC's credits are all returned when the advertised count equals consumed
-plus the buffer depth, which means the far buffer holds none of that VC's
+A VC's credits are all returned when a limit is held and the limit equals
+consumed plus the buffer depth. The far buffer then holds none of that VC's
 messages.
 
 A message that arrives at a full receive buffer is a credit overrun: it is
-dropped, logged and raises an interrupt. The receiver never backpressures the
-link.
+dropped, logged and raises an interrupt. A buffer counts as full when no entry
+is free at the write, even if a message leaves in the same cycle. The receiver
+never backpressures the link.
+
+At a link reset each receiver's counts reload from the free entries for
+``FlitBeats + 8`` cycles, so messages of flits accepted just before the reset
+land first, and far counts are ignored meanwhile. Each transmitter's consumed
+count restarts at 0 with no limit until the first count of the new session
+arrives. A partly assembled message at the receiver is dropped, and a flit cut
+by the reset is never delivered.
 
 Configuration epochs
 --------------------
