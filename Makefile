@@ -61,7 +61,7 @@ elab:
 	@for top in $(DESIGN_TOPS); do \
 	  echo "yosys elab $$top"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log \
-	    -p "read_slang -f $(RTL_LIST) --top $$top --ignore-assertions --ignore-timing; script syn/elab.ys" \
+	    -p "read_slang -f $(RTL_LIST) syn/fakeram_stubs.sv --top $$top --ignore-assertions --ignore-timing; script syn/elab.ys" \
 	    > /dev/null; \
 	done
 	@echo "yosys elab $(MACRO_CHECK_TOP) with SYNTHESIS"
@@ -71,7 +71,7 @@ elab:
 
 # A bench that fails to build loses its binary, so its tests fail in the run.
 test:
-	@mkdir -p $(BUILD)
+	@mkdir -p $(BUILD) $(addprefix $(BUILD)/,$(RUN_BENCHES))
 	@$(foreach bench,$(RUN_BENCHES),$(MAKE) --no-print-directory $(BIN_$(bench)) || rm -f $(BIN_$(bench));)
 	@dv/run_tests.sh $(BUILD) $(foreach bench,$(RUN_BENCHES),$(bench)=$(BIN_$(bench))) -- $(RUN_TESTS)
 
@@ -82,6 +82,8 @@ ifeq ($(wildcard dv/model/model.mk),)
 model:
 	@echo "dv/model/model.mk is missing"; exit 1
 endif
+
+-include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -26,3 +26,10 @@ rtl/agd_unpacker_asm.sv
 rtl/agd_unpacker_rxbuf.sv
 rtl/agd_unpacker.sv
 rtl/agd_credit.sv
+rtl/agd_packer_queue.sv
+rtl/agd_packer_alloc.sv
+rtl/agd_packer_xbar.sv
+rtl/agd_packer.sv
+rtl/agd_str_port.sv
+rtl/agd_coh_port.sv
+rtl/agd_adapter.sv

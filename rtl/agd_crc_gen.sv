@@ -87,9 +87,9 @@ module agd_crc_gen #(
   endclocking
   default disable iff (!rst_n);
 
-  assert property (!$isunknown({in_valid, out_ready}));
+  assert property (!$isunknown({flush, in_valid, out_ready}));
   assert property (in_valid && in_ready |-> !$isunknown(in_poison));
-  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data) && $stable(out_last));
+  assert property (out_valid && !out_ready && !flush |=> out_valid && $stable(out_data) && $stable(out_last));
 `endif
 
 endmodule

@@ -249,10 +249,28 @@ def quotas(weights, total):
     return share
 
 
+def repin():
+    """Follow rows whose line moved: the old text must sit on exactly one line of the file."""
+    rows = []
+    for row in TABLE.read_text().splitlines():
+        fields = row.split("\t")
+        if not row.startswith("#") and fields[0] != "id":
+            lines = [line.strip() for line in pathlib.Path(fields[2]).read_text().splitlines()]
+            found = [number for number, text in enumerate(lines, 1) if text == fields[6]]
+            if lines[int(fields[3]) - 1:int(fields[3])] != [fields[6]] and len(found) == 1:
+                print(f"{fields[0]}: line {fields[3]} moved to {found[0]}", file=sys.stderr)
+                fields[3] = str(found[0])
+        rows.append("\t".join(fields))
+    TABLE.write_text("\n".join(rows) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0, help="rows to add to the current table")
+    parser.add_argument("--repin", action="store_true", help="update the lines of moved rows")
     args = parser.parse_args()
+    if args.repin:
+        return repin()
 
     taken = set()
     next_id = 1

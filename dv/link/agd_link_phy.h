@@ -1,0 +1,84 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <vector>
+
+namespace agd {
+
+struct LaneWord {
+  uint32_t data = 0;
+  bool valid = false;
+};
+
+enum class LaneFault { kNone, kCutLow, kCutGarbage, kStuck };
+
+// One lane of one direction: a delay line with skew, slip, faults and bit errors
+class PhyLane {
+ public:
+  void reset(int delay, uint64_t seed);
+  LaneWord step(LaneWord in, uint32_t flip);
+
+  void set_delay(int delay);
+  int delay() const { return delay_; }
+  void slip_insert();
+  void slip_delete();
+  void set_fault(LaneFault fault, uint32_t stuck_value = 0);
+  LaneFault fault() const { return fault_; }
+  void set_ber(double ber);
+
+  uint64_t bit_errors = 0;
+  uint64_t words_hit = 0;
+
+ private:
+  void draw_gap();
+
+  std::deque<LaneWord> line_;
+  int delay_ = 0;
+  int pending_inserts_ = 0;
+  int pending_deletes_ = 0;
+  LaneFault fault_ = LaneFault::kNone;
+  uint32_t stuck_value_ = 0;
+  double ber_ = 0.0;
+  uint64_t bits_to_error_ = 0;  // bits left before the next error
+  std::mt19937_64 rng_;
+};
+
+// Every lane of one direction, from one end's transmit pins to the other end's receive pins
+class PhyChannel {
+ public:
+  PhyChannel(int lanes, int delay, uint64_t seed);
+
+  void step(const uint32_t* tx_data, const uint8_t* tx_valid, const uint8_t* tx_lane_en, uint32_t* rx_data,
+            uint8_t* rx_valid);
+
+  int lanes() const { return static_cast<int>(lane_.size()); }
+  PhyLane& lane(int index) { return lane_[index]; }
+  void set_delay(int delay);
+  void set_skew(int index, int words) { lane_[index].set_delay(delay_ + words); }
+  void set_ber(double ber);
+  uint64_t bit_errors() const;
+
+  // One-shot flips applied to the words entering the channel this cycle
+  std::vector<uint32_t> flip;
+
+ private:
+  std::vector<PhyLane> lane_;
+  int delay_;
+};
+
+// Sideband wire: delay line that idles high, with single-bit flips on request
+class SidebandWire {
+ public:
+  explicit SidebandWire(int delay) : line_(delay > 0 ? delay : 0, 1) {}
+  uint8_t step(uint8_t tx);
+  void flip_next() { flip_pending_ = true; }
+  uint64_t flips = 0;
+
+ private:
+  std::deque<uint8_t> line_;
+  bool flip_pending_ = false;
+};
+
+}  // namespace agd

@@ -1,0 +1,743 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "agd_link_bench.h"
+
+using namespace agd;
+
+namespace {
+
+constexpr int kStream = 4;
+constexpr uint64_t kBringUpCycles = 60000;
+constexpr int kExitNotRunnable = 2;
+
+// REGISTERS
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegCtrl = 0x004;
+constexpr uint32_t kRegCmd = 0x008;
+constexpr uint32_t kRegReplayCfg = 0x018;
+constexpr uint32_t kRegCrcErrors = 0x060;
+constexpr uint32_t kRegShadowCtrl = 0x300;
+constexpr uint32_t kRegCommit = 0x304;
+constexpr uint32_t kRegCfgStatus = 0x308;
+constexpr uint32_t kIdValue = 0x41440001;
+
+using Test = std::function<int(BenchOptions&)>;
+
+int result(Bench& bench, const char* name) { return bench.finish(name); }
+
+void cut_lanes(Bench& bench, int transmitter, const std::vector<int>& lanes, LaneFault fault) {
+  for (int lane : lanes) bench.channel(transmitter).lane(lane).set_fault(fault, 0);
+}
+
+bool bring_up(Bench& bench) {
+  bench.reset_both(20);
+  return bench.wait_link_up(kBringUpCycles);
+}
+
+void check_map(Bench& bench, int transmitter, int width, const std::vector<int>& excluded) {
+  const LaneMap& map = bench.monitor(transmitter).map();
+  if (map.width != width) {
+    bench.report().error(bench.time(), "end %d transmits at x%d, expected x%d", transmitter, map.width, width);
+  }
+  for (int lane : excluded) {
+    if (map.contains(lane)) bench.report().error(bench.time(), "end %d map still carries lane %d", transmitter, lane);
+  }
+  uint64_t expected = 0;
+  int taken = 0;
+  for (int p = 0; p < kPhysLanes && taken < width; p++) {
+    bool skip = false;
+    for (int lane : excluded) skip = skip || lane == p;
+    if (!skip) {
+      expected |= 1ull << p;
+      taken++;
+    }
+  }
+  if (map.mask != expected) {
+    bench.report().error(bench.time(), "end %d map mask %010llx, expected the lowest usable lanes %010llx", transmitter,
+                         static_cast<unsigned long long>(map.mask), static_cast<unsigned long long>(expected));
+  }
+}
+
+// Registers exist once ID reads back; until then a test that needs them cannot run
+bool registers_present(Bench& bench) {
+  uint32_t id = 0;
+  bool ok = bench.apb_read(0, kRegId, id);
+  if (!ok || id != kIdValue) {
+    std::printf("TEST NOT RUNNABLE: the register file does not answer (ID read %s, %08x)\n", ok ? "ok" : "PSLVERR", id);
+    return false;
+  }
+  return true;
+}
+
+// Cycles from a cut until the first sequenced flit striped without the cut lanes reaches the far end
+struct RepairWatch {
+  uint64_t cut_time = 0;
+  uint64_t resume_time = 0;
+  bool armed = false;
+  std::vector<int> lanes;
+};
+
+void watch_repair(Bench& bench, int transmitter, RepairWatch& watch) {
+  bench.checker().on_sequenced = [&bench, transmitter, &watch, previous = bench.checker().on_sequenced](
+                                     const FlitSeen& seen, bool first) {
+    if (previous) previous(seen, first);
+    if (seen.end != transmitter || !watch.armed || watch.resume_time) return;
+    for (int lane : watch.lanes) {
+      if (seen.map.contains(lane)) return;
+    }
+    watch.resume_time = seen.time + bench.options().delay[transmitter];
+  };
+}
+
+// TESTS
+int test_bringup(BenchOptions& options) {
+  options.delay = {37, 61};
+  options.max_skew = 8;
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).gap = 0.5;
+  }
+  if (bring_up(bench)) {
+    std::printf("bring-up took %llu cycles\n", static_cast<unsigned long long>(bench.time()));
+    check_map(bench, 0, 32, {});
+    check_map(bench, 1, 32, {});
+    bench.run(4000);
+  }
+  return result(bench, "bringup");
+}
+
+int test_traffic(BenchOptions& options) {
+  options.max_skew = 8;
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.7, 0.0005);
+  if (bring_up(bench)) bench.run(30000);
+  return result(bench, "traffic");
+}
+
+int test_bit_errors(BenchOptions& options) {
+  options.delay = {20, 30};
+  options.max_skew = 4;
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.85, 0.0002);
+
+  // Every 50th new flit of end 0 also gets its trailer hit
+  uint64_t trailer_hits = 0;
+  bench.checker().on_sequenced = [&bench, &trailer_hits](const FlitSeen& seen, bool first) {
+    if (seen.end != 0 || !first || seen.trailer.seq % 50 != 7) return;
+    int logical = (kFlitWords - 4) % seen.map.width;
+    bench.channel(0).flip[seen.map.phys[logical]] ^= 1u << 2;
+    trailer_hits++;
+  };
+
+  if (bring_up(bench)) {
+    bench.channel(0).set_ber(1e-5);
+    bench.channel(1).set_ber(1e-5);
+    bench.run(25000);
+    bench.channel(0).set_ber(0.0);
+    bench.channel(1).set_ber(0.0);
+    for (int end = 0; end < kEnds; end++) {
+      const DirectionStats& stats = bench.checker().stats(end);
+      if (stats.nak_episodes == 0 || stats.replayed_flits == 0) {
+        bench.report().error(bench.time(), "end %d saw no NAK or replay under bit errors", end);
+      }
+    }
+    std::printf("trailer hits %llu, bit errors %llu and %llu\n", static_cast<unsigned long long>(trailer_hits),
+                static_cast<unsigned long long>(bench.channel(0).bit_errors()),
+                static_cast<unsigned long long>(bench.channel(1).bit_errors()));
+  }
+  return result(bench, "bit_errors");
+}
+
+int test_nak_wrap(BenchOptions& options) {
+  options.delay = {50, 50};
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+
+  // New flit number n carries seq n mod 1024 in a session that starts at 0
+  struct Target {
+    int end;
+    uint64_t number;
+    int seq;
+    bool hit;
+    bool resent;
+  };
+  std::vector<Target> targets = {{0, 1022, 1022, false, false}, {1, 1023, 1023, false, false},
+                                 {0, 2048, 0, false, false}, {1, 2049, 1, false, false}};
+  bench.checker().on_sequenced = [&bench, &targets](const FlitSeen& seen, bool first) {
+    for (auto& target : targets) {
+      if (seen.end != target.end || seen.trailer.seq != target.seq) continue;
+      uint64_t number = bench.checker().stats(seen.end).new_flits - 1;
+      if (first && number == target.number && !target.hit) {
+        bench.channel(seen.end).flip[seen.map.phys[0]] ^= 1u << 7;
+        target.hit = true;
+      } else if (!first && target.hit) {
+        target.resent = true;
+      }
+    }
+  };
+
+  if (bring_up(bench)) {
+    bool done = bench.run_until([&bench] { return bench.checker().stats(0).new_flits > 2200 && bench.checker().stats(1).new_flits > 2200; },
+                                40000);
+    if (!done) bench.report().error(bench.time(), "sequence numbers did not wrap twice");
+    bench.run(2000);
+    for (const auto& target : targets) {
+      if (!target.hit || !target.resent) {
+        bench.report().error(bench.time(), "end %d seq %d (new flit %llu): corrupted %d, resent %d", target.end,
+                             target.seq, static_cast<unsigned long long>(target.number), target.hit, target.resent);
+      }
+    }
+  }
+  return result(bench, "nak_wrap");
+}
+
+int test_spare_bringup(BenchOptions& options) {
+  options.max_skew = 3;
+  Bench bench(options);
+  bench.channel(0).lane(5).set_fault(LaneFault::kCutLow);
+  bench.channel(0).lane(20).set_fault(LaneFault::kCutGarbage);
+  bench.channel(1).lane(0).set_fault(LaneFault::kStuck, 0xa5a5a5a5u);
+  bench.channel(1).lane(33).set_fault(LaneFault::kStuck, 0xffffffffu);
+  for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.8, 0.0003);
+  if (bring_up(bench)) {
+    check_map(bench, 0, 32, {5, 20});
+    check_map(bench, 1, 32, {0, 33});
+    bench.run(8000);
+  }
+  return result(bench, "spare_bringup");
+}
+
+// An all-zero word stream satisfies the PRBS31 recurrence, so only the markers can catch this lane
+int test_stuck_zero(BenchOptions& options) {
+  options.max_skew = 3;
+  Bench bench(options);
+  bench.channel(1).lane(9).set_fault(LaneFault::kStuck, 0);
+  if (bring_up(bench)) {
+    check_map(bench, 0, 32, {});
+    check_map(bench, 1, 32, {9});
+    bench.run(4000);
+  }
+  return result(bench, "stuck_zero");
+}
+
+int test_degrade(BenchOptions& options, const std::vector<int>& dead_forward, int width_forward,
+                 const std::vector<int>& dead_reverse, int width_reverse, const char* name) {
+  options.max_skew = 3;
+  Bench bench(options);
+  cut_lanes(bench, 0, dead_forward, LaneFault::kCutLow);
+  cut_lanes(bench, 1, dead_reverse, LaneFault::kCutGarbage);
+  for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.8, 0.0003);
+  if (bring_up(bench)) {
+    check_map(bench, 0, width_forward, dead_forward);
+    check_map(bench, 1, width_reverse, dead_reverse);
+    bench.run(8000);
+  }
+  return result(bench, name);
+}
+
+std::vector<int> lane_range(int first, int count) {
+  std::vector<int> lanes;
+  for (int i = 0; i < count; i++) lanes.push_back(first + i);
+  return lanes;
+}
+
+// One end reset while the far end's buffers are full and its sinks stalled
+int test_reset_one(BenchOptions& options, int reset_end, const char* name) {
+  options.max_skew = 4;
+  Bench bench(options);
+  int survivor = 1 - reset_end;
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).gap = 0.1;
+  }
+  bench.source(reset_end, kStream).gap = 0.0;
+
+  if (bring_up(bench)) {
+    bench.run(2000);
+    bench.hold_sinks(survivor, true);
+    bench.run(4000);
+    for (int port = 0; port < kPortVcs; port++) {
+      int vc = port_vc(port);
+      int left = bench.checker().credit_left(reset_end, vc);
+      if (left != 0) {
+        bench.report().error(bench.time(), "setup: %s from end %d still has %d credits with the far sinks stalled",
+                             vc_name(vc), reset_end, left);
+      }
+    }
+
+    bench.set_reset(reset_end, true);
+    bench.run(50);
+    bench.set_reset(reset_end, false);
+    if (!bench.source(reset_end, kStream).valid) {
+      bench.report().error(bench.time(), "setup: no valid beat presented in the first cycle after reset");
+    }
+    bench.run(3000);
+    bench.hold_sinks(survivor, false);
+    bench.backpressure(survivor, 0.8, 0.0);
+    if (bench.wait_link_up(kBringUpCycles)) bench.run(8000);
+  }
+  return result(bench, name);
+}
+
+int test_reset_both(BenchOptions& options) {
+  options.max_skew = 4;
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.8, 0.0003);
+  if (bring_up(bench)) {
+    bench.run(3000);
+    bench.reset_both(40);
+    if (bench.wait_link_up(kBringUpCycles)) bench.run(6000);
+  }
+  return result(bench, "reset_both");
+}
+
+int test_reset_repeat(BenchOptions& options) {
+  options.delay = {30, 30};
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.9, 0.0);
+  if (bring_up(bench)) {
+    for (int round = 0; round < 4; round++) {
+      bench.run(500 + bench.rng()() % 3000);
+      bench.set_reset(0, true);
+      bench.run(30);
+      bench.set_reset(0, false);
+      if (!bench.wait_link_up(kBringUpCycles)) break;
+    }
+    bench.run(3000);
+  }
+  return result(bench, "reset_repeat");
+}
+
+int run_cut(Bench& bench, const std::vector<std::vector<int>>& cuts, LaneFault fault, int expected_width[2],
+            const char* name) {
+  std::array<RepairWatch, kEnds> watch;
+  for (int end = 0; end < kEnds; end++) {
+    watch[end].lanes = cuts[end];
+    watch_repair(bench, end, watch[end]);
+  }
+  if (!bring_up(bench)) return result(bench, name);
+  bench.run(3000);
+
+  for (int end = 0; end < kEnds; end++) {
+    if (cuts[end].empty()) continue;
+    cut_lanes(bench, end, cuts[end], fault);
+    watch[end].cut_time = bench.time();
+    watch[end].armed = true;
+  }
+  bench.run_until(
+      [&watch] {
+        for (const auto& one : watch) {
+          if (one.armed && !one.resume_time) return false;
+        }
+        return true;
+      },
+      30000);
+
+  for (int end = 0; end < kEnds; end++) {
+    if (!watch[end].armed) continue;
+    std::string label = std::string(name) + (end ? "_repair_b_to_a" : "_repair_a_to_b");
+    if (!watch[end].resume_time) {
+      bench.report().error(bench.time(), "end %d: no flit striped without the cut lanes within 30000 cycles", end);
+      bench.report().measure(label.c_str(), 30000, "cycles", "<= 5000", false);
+      continue;
+    }
+    double cycles = static_cast<double>(watch[end].resume_time - watch[end].cut_time);
+    bench.report().measure(label.c_str(), cycles, "cycles", "<= 5000", cycles <= 5000);
+    check_map(bench, end, expected_width[end], cuts[end]);
+  }
+  bench.run(5000);
+  return result(bench, name);
+}
+
+int test_lane_cut(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  int width[2] = {32, 32};
+  return run_cut(bench, {{7}, {}}, LaneFault::kCutLow, width, "lane_cut");
+}
+
+int test_lane_cut_both(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  int width[2] = {32, 32};
+  return run_cut(bench, {{7}, {12}}, LaneFault::kCutGarbage, width, "lane_cut_both");
+}
+
+// Three lanes lost under traffic degrade to x16; the first marker of the new map takes a bit error
+int test_degrade_marker_error(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.9, 0.0);
+  bool hit = false;
+  bench.monitor(0).on_marker.push_back([&](const MarkerRow& row) {
+    if (row.consistent && row.map.width == 16 && !hit) {
+      bench.channel(0).flip[row.map.phys[5]] ^= 1u << 20;
+      hit = true;
+    }
+  });
+  int width[2] = {16, 32};
+  int code = run_cut(bench, {{3, 9, 27}, {}}, LaneFault::kCutLow, width, "degrade_marker_error");
+  if (!hit) std::printf("no marker row of an x16 map was seen, so none was hit\n");
+  return hit ? code : 1;
+}
+
+int test_cut_during_replay(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  RepairWatch watch;
+  watch.lanes = {4};
+  watch_repair(bench, 0, watch);
+  bool corrupt = false;
+  bool corrupted = false;
+  bench.checker().on_sequenced = [&, previous = bench.checker().on_sequenced](const FlitSeen& seen, bool first) {
+    if (previous) previous(seen, first);
+    if (seen.end != 0) return;
+    if (corrupt && first && !corrupted) {
+      bench.channel(0).flip[seen.map.phys[3]] ^= 1u;
+      corrupted = true;
+    } else if (corrupted && !first && !watch.armed) {
+      bench.channel(0).lane(4).set_fault(LaneFault::kCutGarbage);
+      watch.cut_time = seen.time;
+      watch.armed = true;
+    }
+  };
+  if (bring_up(bench)) {
+    bench.run(3000);
+    corrupt = true;
+    bench.run_until([&watch] { return watch.resume_time != 0; }, 30000);
+    if (!watch.armed) bench.report().error(bench.time(), "no replay started after the corrupted flit");
+    double cycles = watch.resume_time ? static_cast<double>(watch.resume_time - watch.cut_time) : 30000.0;
+    bench.report().measure("cut_during_replay_repair", cycles, "cycles", "<= 5000", watch.resume_time && cycles <= 5000);
+    bench.run(5000);
+  }
+  return result(bench, "cut_during_replay");
+}
+
+int test_slip(BenchOptions& options) {
+  options.delay = {40, 40};
+  options.max_skew = 3;
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).gap = 0.1;
+  }
+  if (bring_up(bench)) {
+    for (int end = 0; end < kEnds; end++) {
+      bench.run(2000);
+      uint64_t unmapped = bench.monitor(end).unmapped_events;
+      if (end == 0) {
+        bench.channel(0).lane(10).slip_insert();
+      } else {
+        bench.channel(1).lane(20).slip_delete();
+      }
+      bool back = bench.run_until(
+          [&bench, end, unmapped] {
+            return bench.monitor(end).unmapped_events > unmapped && bench.monitor(end).carrying_flits();
+          },
+          40000);
+      if (!back) {
+        bench.report().error(bench.time(), "end %d did not realign after a slip", end);
+        break;
+      }
+      bench.run(300);
+
+      // Duplicates resent after the realignment are dropped without a NAK
+      uint64_t naks = bench.checker().stats(end).nak_episodes;
+      bench.run(3000);
+      if (bench.checker().stats(end).nak_episodes != naks) {
+        bench.report().error(bench.time(), "end %d: %llu NAK episodes after realignment with no error injected", end,
+                             static_cast<unsigned long long>(bench.checker().stats(end).nak_episodes - naks));
+      }
+    }
+  }
+  return result(bench, "slip");
+}
+
+int test_skew_over_bound(BenchOptions& options) {
+  options.max_skew = 0;
+  Bench bench(options);
+  bench.channel(0).set_skew(13, 12);
+  if (bring_up(bench)) {
+    check_map(bench, 0, 32, {13});
+    check_map(bench, 1, 32, {});
+    bench.run(4000);
+  }
+  return result(bench, "skew_over_bound");
+}
+
+int test_sideband_errors(BenchOptions& options) {
+  options.max_skew = 4;
+  Bench bench(options);
+  const std::vector<std::pair<uint64_t, int>> flips = {{60, 0}, {340, 1}, {700, 0}, {1300, 1}, {1900, 0}, {2600, 0}};
+  bench.reset_both(20);
+  for (const auto& flip : flips) {
+    bench.run(flip.first - std::min<uint64_t>(flip.first, bench.time()));
+    bench.sideband(flip.second).flip_next();
+  }
+  if (bench.wait_link_up(kBringUpCycles)) bench.run(4000);
+  return result(bench, "sideband_errors");
+}
+
+// MEASUREMENTS
+int measure_payload(BenchOptions& options, double ber, uint64_t window, double target, const char* name) {
+  options.delay = {100, 100};
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  if (bring_up(bench)) {
+    if (ber > 0.0) {
+      bench.channel(0).set_ber(ber);
+      bench.channel(1).set_ber(ber);
+    }
+    bench.run(3000);
+    std::array<uint64_t, kEnds> start{};
+    for (int end = 0; end < kEnds; end++) start[end] = bench.model().delivered_slots[end];
+    bench.run(window);
+    char label[64];
+    for (int end = 0; end < kEnds; end++) {
+      if (bench.monitor(1 - end).map().width != 32) {
+        bench.report().error(bench.time(), "end %d left x32 during the measurement", 1 - end);
+      }
+      double fraction = bench.payload_fraction(bench.model().delivered_slots[end] - start[end], window);
+      std::snprintf(label, sizeof label, "%s_%s", name, end ? "a_to_b" : "b_to_a");
+      bench.report().measure(label, 100.0 * fraction, "percent", target >= 0.93 ? ">= 93" : ">= 88",
+                             fraction >= target);
+    }
+    std::printf("bit errors injected %llu and %llu\n", static_cast<unsigned long long>(bench.channel(0).bit_errors()),
+                static_cast<unsigned long long>(bench.channel(1).bit_errors()));
+    bench.channel(0).set_ber(0.0);
+    bench.channel(1).set_ber(0.0);
+  }
+  return result(bench, name);
+}
+
+int measure_latency(BenchOptions& options, const std::vector<int>& dead, int width, const char* name) {
+  options.delay = {0, 0};
+  options.max_skew = 0;
+  options.sideband_delay = 0;
+  Bench bench(options);
+  cut_lanes(bench, 0, dead, LaneFault::kCutLow);
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).enabled = false;
+    bench.sinks_open(end);
+  }
+  if (bring_up(bench)) {
+    check_map(bench, 0, width, dead);
+    bench.source(0, kStream).enabled = true;
+    bench.source(0, kStream).gap = 0.99;
+    bench.run(20000);
+    const LatencyStats& latency = bench.model().latency[1][kVcStream];
+    std::printf("stream beats %llu, latency min %llu mean %.1f max %llu cycles\n",
+                static_cast<unsigned long long>(latency.count), static_cast<unsigned long long>(latency.min),
+                latency.mean(), static_cast<unsigned long long>(latency.max));
+    if (latency.count < 50) bench.report().error(bench.time(), "only %llu beats measured", static_cast<unsigned long long>(latency.count));
+    bench.report().measure(name, static_cast<double>(latency.max), "cycles", "<= 40", latency.count && latency.max <= 40);
+  }
+  return result(bench, name);
+}
+
+// TESTS THAT NEED THE REGISTER FILE
+int test_poison(BenchOptions& options) {
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  if (!bring_up(bench)) return result(bench, "poison");
+  if (!registers_present(bench)) return kExitNotRunnable;
+
+  uint32_t before = 0;
+  bench.apb_read(1, kRegCrcErrors, before);
+  uint64_t replays = bench.checker().stats(0).replayed_flits;
+  bench.monitor(0).bad_crc_allowed = 1;
+  if (!bench.apb_write(0, kRegCmd, 0x2)) bench.report().error(bench.time(), "CMD poison write failed");
+  bench.run(3000);
+  uint32_t errors = 0;
+  bench.apb_read(1, kRegCrcErrors, errors);
+  if (bench.monitor(0).bad_crc_allowed != 0) bench.report().error(bench.time(), "no poisoned flit seen at the pins");
+  if (errors != 1) bench.report().error(bench.time(), "far end counted %u CRC errors after one poison, expected 1", errors);
+  if (bench.checker().stats(0).replayed_flits == replays) bench.report().error(bench.time(), "poisoned flit not replayed");
+  return result(bench, "poison");
+}
+
+bool switched(Bench& bench, uint64_t timeout) {
+  uint32_t status = 1;
+  return bench.run_until(
+      [&] {
+        bench.apb_read(0, kRegCfgStatus, status);
+        return (status & 1u) == 0;
+      },
+      timeout);
+}
+
+bool commit_stacks(Bench& bench, uint32_t enable, uint64_t timeout) {
+  bench.apb_write(0, kRegShadowCtrl, enable);
+  bench.apb_write(0, kRegCommit, 1);
+  return switched(bench, timeout);
+}
+
+int test_stack_toggle(BenchOptions& options) {
+  Bench bench(options);
+  if (!bring_up(bench)) return result(bench, "stack_toggle");
+  if (!registers_present(bench)) return kExitNotRunnable;
+
+  // Disable and enable the stream stack, first on an idle link, then under full load
+  for (int loaded = 0; loaded < 2; loaded++) {
+    bench.traffic(loaded != 0);
+    if (loaded) {
+      bench.saturate(0);
+      bench.saturate(1);
+    }
+    bench.run(2000);
+    for (uint32_t enable : {0x3u, 0x7u}) {
+      bench.source(0, kStream).enabled = enable == 0x7u;
+      bench.source(1, kStream).enabled = enable == 0x7u;
+      if (!commit_stacks(bench, enable, 20000)) {
+        bench.report().error(bench.time(), "stack enable %x never switched (loaded %d)", enable, loaded);
+      }
+      bench.run(2000);
+    }
+  }
+
+  // The far end holds stream credits: the disable waits until its sink lets them go
+  bench.hold_sinks(1, true);
+  bench.run(3000);
+  bench.source(0, kStream).enabled = false;
+  bench.source(1, kStream).enabled = false;
+  if (commit_stacks(bench, 0x3u, 5000)) {
+    bench.report().error(bench.time(), "stream disable switched while the far end held its credits");
+  }
+  bench.hold_sinks(1, false);
+  if (!switched(bench, 20000)) {
+    bench.report().error(bench.time(), "stream disable never switched after the far sink opened");
+  }
+  return result(bench, "stack_toggle");
+}
+
+int test_repair_min_timer(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  bench.reset_both(20);
+  if (!registers_present(bench)) return kExitNotRunnable;
+
+  // Smallest timeout above the 200-cycle round trip and the pipelines, escalation 4, CRC retrain 8
+  for (int end = 0; end < kEnds; end++) bench.apb_write(end, kRegReplayCfg, 0x00840000u | 320u);
+  int width[2] = {32, 32};
+  return run_cut(bench, {{7}, {}}, LaneFault::kCutLow, width, "repair_min_timer");
+}
+
+int test_width_change_marker_error(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  if (!bring_up(bench)) return result(bench, "width_change_marker_error");
+  if (!registers_present(bench)) return kExitNotRunnable;
+
+  bool hit = false;
+  int epoch = bench.monitor(0).map().epoch;
+  bench.monitor(0).on_marker.push_back([&](const MarkerRow& row) {
+    if (row.consistent && row.map.epoch != epoch && !hit) {
+      bench.channel(0).flip[row.map.phys[row.map.width - 1]] ^= 1u << 16;
+      hit = true;
+    }
+  });
+
+  // Receiver of end 0's lanes asks for x16, then retrains
+  uint32_t ctrl = 0;
+  bench.apb_read(1, kRegCtrl, ctrl);
+  bench.apb_write(1, kRegCtrl, (ctrl & ~0x30u) | (1u << 4));
+  bench.apb_write(1, kRegCmd, 0x1);
+  bench.run_until([&] { return hit && bench.monitor(0).carrying_flits() && bench.monitor(0).map().width == 16; }, 30000);
+  check_map(bench, 0, 16, {});
+  bench.run(5000);
+  return result(bench, "width_change_marker_error");
+}
+
+const std::map<std::string, Test>& tests() {
+  static const std::map<std::string, Test> table = {
+      {"bringup", test_bringup},
+      {"traffic", test_traffic},
+      {"bit_errors", test_bit_errors},
+      {"nak_wrap", test_nak_wrap},
+      {"spare_bringup", test_spare_bringup},
+      {"stuck_zero", test_stuck_zero},
+      {"degrade_x16", [](BenchOptions& o) { return test_degrade(o, {3, 9, 27}, 16, {}, 32, "degrade_x16"); }},
+      {"degrade_x8",
+       [](BenchOptions& o) { return test_degrade(o, lane_range(0, 20), 8, {1, 2, 30}, 16, "degrade_x8"); }},
+      {"reset_a", [](BenchOptions& o) { return test_reset_one(o, 0, "reset_a"); }},
+      {"reset_b", [](BenchOptions& o) { return test_reset_one(o, 1, "reset_b"); }},
+      {"reset_both", test_reset_both},
+      {"reset_repeat", test_reset_repeat},
+      {"lane_cut", test_lane_cut},
+      {"lane_cut_both", test_lane_cut_both},
+      {"degrade_marker_error", test_degrade_marker_error},
+      {"cut_during_replay", test_cut_during_replay},
+      {"slip", test_slip},
+      {"skew_over_bound", test_skew_over_bound},
+      {"sideband_errors", test_sideband_errors},
+      {"payload_x32", [](BenchOptions& o) { return measure_payload(o, 0.0, 50000, 0.93, "payload_x32"); }},
+      {"payload_ber", [](BenchOptions& o) { return measure_payload(o, 1e-7, 150000, 0.88, "payload_ber"); }},
+      {"latency_x32", [](BenchOptions& o) { return measure_latency(o, {}, 32, "latency_x32"); }},
+      {"latency_x16", [](BenchOptions& o) { return measure_latency(o, {0, 1, 2}, 16, "latency_x16"); }},
+      {"latency_x8", [](BenchOptions& o) { return measure_latency(o, lane_range(0, 20), 8, "latency_x8"); }},
+      {"poison", test_poison},
+      {"stack_toggle", test_stack_toggle},
+      {"repair_min_timer", test_repair_min_timer},
+      {"width_change_marker_error", test_width_change_marker_error},
+  };
+  return table;
+}
+
+const char* plus_arg(int argc, char** argv, const char* name) {
+  size_t length = std::strlen(name);
+  for (int i = 1; i < argc; i++) {
+    if (std::strncmp(argv[i], name, length) == 0) return argv[i] + length;
+  }
+  return nullptr;
+}
+
+}  // namespace
+
+int run_format_test(int argc, char** argv);
+
+int main(int argc, char** argv) {
+  const char* name = plus_arg(argc, argv, "+test=");
+  const char* seed = plus_arg(argc, argv, "+seed=");
+  if (!name) {
+    std::printf("usage: %s +test=NAME [+seed=N] [+verbose]; tests: format", argv[0]);
+    for (const auto& entry : tests()) std::printf(" %s", entry.first.c_str());
+    std::printf("\n");
+    return 1;
+  }
+
+  int code = 1;
+  if (std::strcmp(name, "format") == 0) {
+    code = run_format_test(argc, argv);
+  } else {
+    auto entry = tests().find(name);
+    if (entry == tests().end()) {
+      std::printf("unknown test %s\n", name);
+      return 1;
+    }
+    BenchOptions options;
+    options.seed = seed ? std::strtoull(seed, nullptr, 10) : 1;
+    options.verbose = plus_arg(argc, argv, "+verbose") != nullptr;
+    options.design_asserts_off = plus_arg(argc, argv, "+design_asserts_off") != nullptr;
+    options.argc = argc;
+    options.argv = argv;
+    code = entry->second(options);
+  }
+  std::printf("%s %s\n", code == 0 ? "TEST PASSED" : "TEST FAILED", name);
+  return code;
+}

@@ -1,0 +1,526 @@
+// Die-to-die adapter top level.
+module agd_adapter
+  import agd_pkg::*;
+#(
+    parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    parameter type axi_req_t = agd_axi_req_t,
+    parameter type axi_rsp_t = agd_axi_rsp_t,
+    parameter type coh_req_t = agd_coh_req_t,
+    parameter type coh_rsp_t = agd_coh_rsp_t,
+    parameter type str_req_t = agd_str_req_t,
+    parameter type str_rsp_t = agd_str_rsp_t,
+    localparam int unsigned PhysLanes = agd_phys_lanes(Cfg)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 subordinate
+    input  logic [15:0] paddr,
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    output logic        pready,
+    output logic [31:0] prdata,
+    output logic        pslverr,
+    output logic        irq,
+
+    // AXI4 local subordinate and remote manager
+    input  axi_req_t axi_sub_req,
+    output axi_rsp_t axi_sub_rsp,
+    output axi_req_t axi_mgr_req,
+    input  axi_rsp_t axi_mgr_rsp,
+
+    // Coherence
+    input  coh_req_t coh_tx_req,
+    output coh_rsp_t coh_tx_rsp,
+    output coh_req_t coh_rx_req,
+    input  coh_rsp_t coh_rx_rsp,
+
+    // AXI4-Stream
+    input  str_req_t str_tx_req,
+    output str_rsp_t str_tx_rsp,
+    output str_req_t str_rx_req,
+    input  str_rsp_t str_rx_rsp,
+
+    // Quiesce handshake per stack
+    output logic [NumStacks-1:0] quiesce_req,
+    input  logic [NumStacks-1:0] quiesce_ack,
+
+    // PHY
+    output logic [PhysLanes-1:0][WordBits-1:0] phy_tx_data,
+    output logic [PhysLanes-1:0]               phy_tx_valid,
+    output logic [PhysLanes-1:0]               phy_tx_lane_en,
+    output logic                               phy_loopback,
+    input  logic [PhysLanes-1:0][WordBits-1:0] phy_rx_data,
+    input  logic [PhysLanes-1:0]               phy_rx_valid,
+
+    // Sideband and strap
+    output logic                 sb_tx,
+    input  logic                 sb_rx,
+    input  logic [DieIdBits-1:0] die_id
+);
+
+  localparam int unsigned BeatBits = agd_beat_bits(Cfg);
+
+  // RESET AND CONTROL
+  logic      rst_sync_n;
+  agd_ctrl_t ctrl;
+
+  agd_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sync_rst_n(rst_sync_n)
+  );
+
+  assign ctrl = agd_ctrl_default(Cfg);
+
+  // LINK STATUS
+  logic link_up;
+  logic link_flush;
+  logic deskew_flush;
+  logic tx_active;
+  logic link_active;
+  logic replay_resume;
+  logic [NumStacks-1:0] stack_enable;
+  logic [NumStacks-1:0] stack_quiesced;
+
+  assign stack_enable = ctrl.stack_enable;
+
+  // PORT TO PACKER
+  logic     [NumVcs-1:0] tx_msg_valid;
+  logic     [NumVcs-1:0] tx_msg_ready;
+  agd_msg_t [NumVcs-1:0] tx_msg;
+  logic     [NumVcs-1:0] rx_msg_valid;
+  logic     [NumVcs-1:0] rx_msg_ready;
+  agd_msg_t [NumVcs-1:0] rx_msg;
+
+  // AXI VCs stay idle until the bridge is in place
+  assign tx_msg_valid[VcAxiRsp:VcAxiReq] = '0;
+  assign tx_msg[VcAxiRsp:VcAxiReq] = '0;
+  assign rx_msg_ready[VcAxiRsp:VcAxiReq] = '0;
+
+  agd_str_port #(
+      .Cfg      (Cfg),
+      .str_req_t(str_req_t),
+      .str_rsp_t(str_rsp_t)
+  ) u_str_port (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .enable           (link_up & stack_enable[StackStream]),
+      .str_tx_req       (str_tx_req),
+      .str_tx_rsp       (str_tx_rsp),
+      .str_rx_req       (str_rx_req),
+      .str_rx_rsp       (str_rx_rsp),
+      .tx_msg_valid     (tx_msg_valid[VcStream]),
+      .tx_msg_ready     (tx_msg_ready[VcStream]),
+      .tx_msg           (tx_msg[VcStream]),
+      .rx_msg_valid     (rx_msg_valid[VcStream]),
+      .rx_msg_ready     (rx_msg_ready[VcStream]),
+      .rx_msg           (rx_msg[VcStream]),
+      .quiesce_req      (1'b0),
+      .stack_quiesce_req(quiesce_req[StackStream]),
+      .stack_quiesce_ack(quiesce_ack[StackStream]),
+      .quiesced         (stack_quiesced[StackStream])
+  );
+
+  agd_coh_port #(
+      .Cfg      (Cfg),
+      .coh_req_t(coh_req_t),
+      .coh_rsp_t(coh_rsp_t)
+  ) u_coh_port (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .enable           (link_up & stack_enable[StackCoh]),
+      .coh_tx_req       (coh_tx_req),
+      .coh_tx_rsp       (coh_tx_rsp),
+      .coh_rx_req       (coh_rx_req),
+      .coh_rx_rsp       (coh_rx_rsp),
+      .tx_msg_valid     (tx_msg_valid[VcCohData:VcCohReq]),
+      .tx_msg_ready     (tx_msg_ready[VcCohData:VcCohReq]),
+      .tx_msg           (tx_msg[VcCohData:VcCohReq]),
+      .rx_msg_valid     (rx_msg_valid[VcCohData:VcCohReq]),
+      .rx_msg_ready     (rx_msg_ready[VcCohData:VcCohReq]),
+      .rx_msg           (rx_msg[VcCohData:VcCohReq]),
+      .quiesce_req      (1'b0),
+      .stack_quiesce_req(quiesce_req[StackCoh]),
+      .stack_quiesce_ack(quiesce_ack[StackCoh]),
+      .quiesced         (stack_quiesced[StackCoh])
+  );
+
+  // AXI bridge not yet built
+  assign axi_sub_rsp = '0;
+  assign axi_mgr_req = '0;
+  assign quiesce_req[StackAxi] = 1'b0;
+  assign stack_quiesced[StackAxi] = quiesce_ack[StackAxi];
+
+  // PACKER
+  logic [NumVcs-1:0][4:0] credit_avail;
+  logic [NumVcs-1:0][3:0] credit_take;
+  logic [NumVcs-1:0] queue_empty;
+  logic pk_valid;
+  logic pk_ready;
+  logic [BeatBits-1:0] pk_data;
+  logic pk_last;
+  agd_flit_hdr_t pk_hdr;
+
+  agd_packer #(
+      .Cfg(Cfg)
+  ) u_packer (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .ctrl        (ctrl),
+      .flush       (link_flush),
+      .msg_valid   (tx_msg_valid),
+      .msg_ready   (tx_msg_ready),
+      .msg         (tx_msg),
+      .credit_avail(credit_avail),
+      .credit_take (credit_take),
+      .out_valid   (pk_valid),
+      .out_ready   (pk_ready),
+      .out_data    (pk_data),
+      .out_last    (pk_last),
+      .out_hdr     (pk_hdr),
+      .queue_empty (queue_empty)
+  );
+
+  // REPLAY ENGINE
+  logic tx_valid;
+  logic tx_ready;
+  logic [BeatBits-1:0] tx_data;
+  logic tx_last;
+  logic tx_poison;
+  logic [VcBits-1:0] adv_vc;
+  logic [CreditBits-1:0] adv_count;
+  logic adv_taken;
+  logic rx_ready;
+  logic [MapEpochBits-1:0] rx_map_epoch;
+  logic marker_req;
+  logic crc_valid;
+  logic [BeatBits-1:0] crc_data;
+  logic crc_last;
+  logic crc_ok;
+  logic rx_flit_done;
+  logic rx_accept;
+  logic far_valid;
+  agd_stamp_t far_stamp;
+  logic [CfgEpochBits-1:0] far_cfg_epoch;
+  logic far_seq_empty;
+  logic replay_retrain_req;
+  agd_retrain_cause_e replay_retrain_cause;
+  logic all_acked;
+  logic lost_flits;
+  logic ev_crc_error;
+  logic ev_nak_sent;
+  logic ev_duplicate;
+  logic ev_replay_started;
+  logic ev_ack_out_of_window;
+  logic seq_empty_ack;
+
+  agd_replay #(
+      .Cfg(Cfg)
+  ) u_replay (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .ctrl             (ctrl),
+      .tx_enable        (tx_active),
+      .link_active      (link_active),
+      .flush            (link_flush),
+      .resume           (replay_resume),
+      .cfg_epoch        ('0),
+      .seq_empty_req    (1'b0),
+      .seq_empty_ack    (seq_empty_ack),
+      .pk_valid         (pk_valid),
+      .pk_ready         (pk_ready),
+      .pk_data          (pk_data),
+      .pk_last          (pk_last),
+      .pk_hdr           (pk_hdr),
+      .tx_valid         (tx_valid),
+      .tx_ready         (tx_ready),
+      .tx_data          (tx_data),
+      .tx_last          (tx_last),
+      .tx_poison        (tx_poison),
+      .credit_vc        (adv_vc),
+      .credit_count     (adv_count),
+      .credit_stamped   (adv_taken),
+      .rx_ready         (rx_ready),
+      .rx_map_epoch     (rx_map_epoch),
+      .marker_req       (marker_req),
+      .rx_valid         (crc_valid),
+      .rx_data          (crc_data),
+      .rx_last          (crc_last),
+      .rx_crc_ok        (crc_ok),
+      .rx_flit_done     (rx_flit_done),
+      .rx_accept        (rx_accept),
+      .far_valid        (far_valid),
+      .far_stamp        (far_stamp),
+      .far_cfg_epoch    (far_cfg_epoch),
+      .far_seq_empty    (far_seq_empty),
+      .retrain_req      (replay_retrain_req),
+      .retrain_cause    (replay_retrain_cause),
+      .all_acked        (all_acked),
+      .lost_flits       (lost_flits),
+      .crc_error        (ev_crc_error),
+      .nak_sent         (ev_nak_sent),
+      .duplicate        (ev_duplicate),
+      .replay_started   (ev_replay_started),
+      .ack_out_of_window(ev_ack_out_of_window)
+  );
+
+  // CRC
+  logic ld_valid;
+  logic ld_ready;
+  logic [BeatBits-1:0] ld_data;
+  logic ld_last;
+
+  agd_crc_gen #(
+      .Cfg(Cfg)
+  ) u_crc_gen (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .flush    (link_flush),
+      .in_valid (tx_valid),
+      .in_ready (tx_ready),
+      .in_data  (tx_data),
+      .in_last  (tx_last),
+      .in_poison(tx_poison),
+      .out_valid(ld_valid),
+      .out_ready(ld_ready),
+      .out_data (ld_data),
+      .out_last (ld_last)
+  );
+
+  logic dsk_valid;
+  logic [BeatBits-1:0] dsk_data;
+  logic dsk_last;
+
+  agd_crc_chk #(
+      .Cfg(Cfg)
+  ) u_crc_chk (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .flush     (deskew_flush | link_flush),
+      .in_valid  (dsk_valid),
+      .in_data   (dsk_data),
+      .in_last   (dsk_last),
+      .out_valid (crc_valid),
+      .out_data  (crc_data),
+      .out_last  (crc_last),
+      .out_crc_ok(crc_ok)
+  );
+
+  // LANE DISTRIBUTOR
+  agd_tx_mode_e tx_mode;
+  agd_tx_mode_e tx_mode_applied;
+  agd_lane_map_t tx_map;
+  logic [MapEpochBits-1:0] tx_map_epoch_applied;
+  logic [PhysLanes-1:0] lane_en;
+
+  agd_lane_dist #(
+      .Cfg(Cfg)
+  ) u_lane_dist (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .mode             (tx_mode),
+      .map              (tx_map),
+      .mode_applied     (tx_mode_applied),
+      .map_epoch_applied(tx_map_epoch_applied),
+      .lane_en          (lane_en),
+      .rx_ready         (rx_ready),
+      .rx_map_epoch     (rx_map_epoch),
+      .marker_req       (far_valid & far_stamp.marker_req),
+      .flush            (link_flush),
+      .in_valid         (ld_valid),
+      .in_ready         (ld_ready),
+      .in_data          (ld_data),
+      .in_last          (ld_last),
+      .phy_tx_data      (phy_tx_data),
+      .phy_tx_valid     (phy_tx_valid),
+      .phy_tx_lane_en   (phy_tx_lane_en)
+  );
+
+  // DESKEW AND CONCENTRATOR
+  agd_rx_mode_e rx_mode;
+  agd_lane_map_t rx_map;
+  logic aligned;
+  logic overflow;
+  logic misaligned;
+  logic marker_seen;
+  logic marker_far_rx_ready;
+  logic [MapEpochBits-1:0] marker_far_rx_epoch;
+  logic [PhysLanes-1:0] lane_marker_err;
+  logic [PhysLanes-1:0] lane_prbs_err;
+  logic [PhysLanes-1:0] lane_valid_drop;
+  logic [PhysLanes-1:0] prbs_locked;
+
+  agd_deskew #(
+      .Cfg(Cfg)
+  ) u_deskew (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .mode           (rx_mode),
+      .map            (rx_map),
+      .flush          (deskew_flush),
+      .phy_rx_data    (phy_rx_data),
+      .phy_rx_valid   (phy_rx_valid),
+      .out_valid      (dsk_valid),
+      .out_data       (dsk_data),
+      .out_last       (dsk_last),
+      .aligned        (aligned),
+      .overflow       (overflow),
+      .misaligned     (misaligned),
+      .marker_seen    (marker_seen),
+      .far_rx_ready   (marker_far_rx_ready),
+      .far_rx_epoch   (marker_far_rx_epoch),
+      .lane_marker_err(lane_marker_err),
+      .lane_prbs_err  (lane_prbs_err),
+      .lane_valid_drop(lane_valid_drop),
+      .prbs_locked    (prbs_locked)
+  );
+
+  // UNPACKER AND CREDITS
+  logic [NumVcs-1:0] freed;
+  logic [NumVcs-1:0][15:0] free_entries;
+  logic [NumVcs-1:0] overrun;
+  logic [NumVcs-1:0] disabled_drop;
+  logic [NumVcs-1:0] credit_returned;
+  logic tx_overgrant;
+
+  agd_unpacker #(
+      .Cfg(Cfg)
+  ) u_unpacker (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .stack_enable (stack_enable),
+      .flush        (link_flush),
+      .in_valid     (crc_valid),
+      .in_data      (crc_data),
+      .in_last      (crc_last),
+      .in_flit_done (rx_flit_done),
+      .in_accept    (rx_accept),
+      .msg_valid    (rx_msg_valid),
+      .msg_ready    (rx_msg_ready),
+      .msg          (rx_msg),
+      .freed        (freed),
+      .free_entries (free_entries),
+      .overrun      (overrun),
+      .disabled_drop(disabled_drop)
+  );
+
+  agd_credit #(
+      .Cfg(Cfg)
+  ) u_credit (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .flush       (link_flush),
+      .freed       (freed),
+      .free_entries(free_entries),
+      .adv_vc      (adv_vc),
+      .adv_count   (adv_count),
+      .adv_taken   (adv_taken),
+      .far_valid   (far_valid),
+      .far_vc      (far_stamp.credit_vc),
+      .far_count   (far_stamp.credit_count),
+      .take        (credit_take),
+      .avail       (credit_avail),
+      .returned    (credit_returned),
+      .tx_overgrant(tx_overgrant)
+  );
+
+  // LINK MANAGER AND SIDEBAND
+  logic [SbClients-1:0] sb_req_valid;
+  logic [SbClients-1:0] sb_req_ready;
+  agd_sb_msg_t [SbClients-1:0] sb_req_msg;
+  logic [SbClients-1:0] sb_req_done;
+  logic sb_rx_valid;
+  agd_sb_msg_t sb_rx_msg;
+  logic sb_failed;
+  agd_link_state_e tx_state;
+  agd_link_state_e rx_state;
+  logic link_down;
+  logic [3:0] down_cause;
+  logic [15:0] retrain_count;
+
+  // Configuration and register clients not yet built
+  assign sb_req_valid[SbClients-1:1] = '0;
+  assign sb_req_msg[SbClients-1:1]   = '0;
+
+  agd_link_mgr #(
+      .Cfg(Cfg)
+  ) u_link_mgr (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .ctrl                (ctrl),
+      .die_id              (die_id),
+      .sb_tx_valid         (sb_req_valid[SbClientLink]),
+      .sb_tx_ready         (sb_req_ready[SbClientLink]),
+      .sb_tx_msg           (sb_req_msg[SbClientLink]),
+      .sb_tx_done          (sb_req_done[SbClientLink]),
+      .sb_rx_valid         (sb_rx_valid),
+      .sb_rx_msg           (sb_rx_msg),
+      .sb_failed           (sb_failed),
+      .tx_state            (tx_state),
+      .tx_mode             (tx_mode),
+      .tx_map              (tx_map),
+      .tx_mode_applied     (tx_mode_applied),
+      .tx_map_epoch_applied(tx_map_epoch_applied),
+      .marker_far_valid    (marker_seen),
+      .marker_far_rx_ready (marker_far_rx_ready),
+      .marker_far_rx_epoch (marker_far_rx_epoch),
+      .flit_far_valid      (far_valid),
+      .flit_far_rx_ready   (far_stamp.rx_ready),
+      .flit_far_rx_epoch   (far_stamp.rx_map_epoch),
+      .rx_state            (rx_state),
+      .rx_mode             (rx_mode),
+      .rx_map              (rx_map),
+      .deskew_flush        (deskew_flush),
+      .rx_ready            (rx_ready),
+      .rx_map_epoch        (rx_map_epoch),
+      .aligned             (aligned),
+      .overflow            (overflow),
+      .misaligned          (misaligned),
+      .lane_marker_err     (lane_marker_err),
+      .lane_prbs_err       (lane_prbs_err),
+      .lane_valid_drop     (lane_valid_drop),
+      .prbs_locked         (prbs_locked),
+      .lane_en             (lane_en),
+      .phy_loopback        (phy_loopback),
+      .replay_retrain_req  (replay_retrain_req),
+      .replay_retrain_cause(replay_retrain_cause),
+      .link_flush          (link_flush),
+      .replay_resume       (replay_resume),
+      .tx_active           (tx_active),
+      .link_active         (link_active),
+      .link_up             (link_up),
+      .marker_req          (marker_req),
+      .link_down           (link_down),
+      .down_cause          (down_cause),
+      .retrain_count       (retrain_count)
+  );
+
+  agd_sideband #(
+      .Cfg(Cfg)
+  ) u_sideband (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .ctrl     (ctrl),
+      .sb_tx    (sb_tx),
+      .sb_rx    (sb_rx),
+      .req_valid(sb_req_valid),
+      .req_ready(sb_req_ready),
+      .req_msg  (sb_req_msg),
+      .req_done (sb_req_done),
+      .rx_valid (sb_rx_valid),
+      .rx_msg   (sb_rx_msg),
+      .failed   (sb_failed)
+  );
+
+  // REGISTER FILE NOT YET BUILT
+  assign pready  = 1'b1;
+  assign prdata  = '0;
+  assign pslverr = psel & penable;
+  assign irq     = 1'b0;
+
+endmodule

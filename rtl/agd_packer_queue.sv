@@ -1,0 +1,138 @@
+// Transmit queue of one virtual channel, read slot by slot by the packer crossbar.
+module agd_packer_queue
+  import agd_pkg::*;
+#(
+    parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    parameter int unsigned Vc = 0,
+    localparam int unsigned Depth = Cfg.TxQueueDepth,
+    localparam int unsigned EntryBits = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned PtrBits = EntryBits + 1,
+    localparam int unsigned BeatSlots = agd_beat_slots(Cfg)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Message in
+    input  logic           in_valid,
+    output logic           in_ready,
+    input  agd_msg_t       in_msg,
+    output logic           in_push,
+    output logic     [2:0] in_len,
+
+    // Pointers and lengths seen by the allocator
+    output logic [PtrBits-1:0]      wr_ptr,
+    output logic [PtrBits-1:0]      rd_ptr,
+    output logic [  Depth-1:0][2:0] entry_len,
+    input  logic                    release_msg,
+
+    // Crossbar reads, one per slot of a beat
+    input  logic [BeatSlots-1:0][EntryBits-1:0] rd_entry,
+    input  logic [BeatSlots-1:0][          2:0] rd_slot,
+    output logic [BeatSlots-1:0][ SlotBits-1:0] rd_data
+);
+
+  localparam int unsigned StoredSlots = int'(agd_msg_len(VcBits'(Vc), '0));
+  localparam bit VariableLength = Vc == int'(VcAxiRsp);
+
+  logic [SlotBits-1:0] store_q[Depth][StoredSlots];
+  logic [2:0] len_q[Depth];
+  logic [PtrBits-1:0] wr_ptr_q;
+  logic [PtrBits-1:0] rd_ptr_q;
+  logic [PtrBits-1:0] occupancy;
+  logic [PtrBits-1:0] occupancy_next;
+  logic ready_q;
+
+  assign in_len = agd_msg_len(VcBits'(Vc), in_msg[0]);
+  assign in_push = in_valid && ready_q;
+  assign in_ready = ready_q;
+
+  assign occupancy = wr_ptr_q - rd_ptr_q;
+  assign occupancy_next = occupancy + PtrBits'(in_push) - PtrBits'(release_msg);
+
+  // POINTERS
+  // The ready flag is a register so that it is low in reset and never depends on out_ready.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      ready_q  <= 1'b0;
+    end else begin
+      wr_ptr_q <= wr_ptr_q + PtrBits'(in_push);
+      rd_ptr_q <= rd_ptr_q + PtrBits'(release_msg);
+      ready_q  <= occupancy_next < PtrBits'(Depth);
+    end
+  end
+
+  assign wr_ptr = wr_ptr_q;
+  assign rd_ptr = rd_ptr_q;
+
+  // STORAGE
+  always_ff @(posedge clk) begin
+    if (in_push) begin
+      for (int slot = 0; slot < int'(StoredSlots); slot++) begin
+        store_q[wr_ptr_q[EntryBits-1:0]][slot] <= in_msg[slot];
+      end
+    end
+  end
+
+  if (VariableLength) begin : g_len
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int entry = 0; entry < int'(Depth); entry++) begin
+          len_q[entry] <= 3'd1;
+        end
+      end else if (in_push) begin
+        len_q[wr_ptr_q[EntryBits-1:0]] <= in_len;
+      end
+    end
+  end else begin : g_fixed_len
+    always_comb begin
+      for (int entry = 0; entry < int'(Depth); entry++) begin
+        len_q[entry] = 3'(StoredSlots);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < int'(Depth); entry++) begin
+      entry_len[entry] = len_q[entry];
+    end
+  end
+
+  // SLOT READS
+  always_comb begin
+    for (int pos = 0; pos < int'(BeatSlots); pos++) begin
+      rd_data[pos] = '0;
+      for (int slot = 0; slot < int'(StoredSlots); slot++) begin
+        if (rd_slot[pos] == 3'(slot)) begin
+          rd_data[pos] = store_q[rd_entry[pos]][slot];
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  initial begin
+    assert (Depth >= 2 && (Depth & (Depth - 1)) == 0)
+    else $fatal(1, "TxQueueDepth must be a power of two of at least 2");
+  end
+
+  a_in_stable :
+  assert property (in_valid && !in_ready |=> in_valid && $stable(in_msg));
+
+  a_no_overflow :
+  assert property (in_push |-> occupancy < PtrBits'(Depth));
+
+  a_occupancy_bound :
+  assert property (occupancy <= PtrBits'(Depth));
+
+  a_release_bound :
+  assert property (release_msg |-> occupancy != '0);
+`endif
+
+endmodule
