@@ -79,6 +79,12 @@ for entry in "${tests[@]}"; do
   printf '%-6s %s\n' "$status" "$entry" | tee -a "$results"
 done
 
+# Figures measured by the tests, against their targets
+for entry in "${tests[@]}"; do
+  IFS=: read -r bench test seed <<<"$entry"
+  grep -h '^MEASURE' "$build/$bench/logs/${test}_${seed}.log" 2>/dev/null
+done | tee -a "$results"
+
 for line in "${failures[@]}"; do
   echo "$line"
 done

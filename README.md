@@ -1,7 +1,50 @@
 # Agusan-D2D
 
-Agusan-D2D is a die-to-die adapter written in SystemVerilog, with testbenches in C++ and
-SystemVerilog under Verilator.
+Agusan-D2D is a die-to-die adapter in SystemVerilog. Two adapters, one per die, carry AXI4-Stream
+and four coherence virtual channels (AXI4 follows) in 256-byte flits over 32 data lanes and 2
+spare lanes per direction, one 32-bit word per lane per cycle at 400 MHz. Flits are protected by
+a CRC-32 and go-back-N replay, lanes by per-lane scrambling, marker alignment, repair onto the
+spares and width degrade to x16 and x8. The link comes up by itself after reset over a serial
+sideband.
+
+```
+  stream   coherence                          stream   coherence
+    |         |                                  ^         ^
+ +--v---------v--+   flits   +---------+       +-+---------+---+
+ | ports, packer |---------->| replay  |       | unpacker,     |
+ | credits       |           | CRC     |       | credits       |
+ +---------------+           +----+----+       +-------^-------+
+                                  |                    |
+                          +-------v-------+    +-------+-------+
+                          | lane          |    | deskew, CRC,  |
+                          | distributor   |    | replay check  |
+                          +-------+-------+    +-------^-------+
+                                  | 34 lanes           | 34 lanes
+                                  v                    |
+                                 PHY (to the far die, and back)
+        link manager and sideband: bring-up, training, maps, retrain, link reset
+```
+
+The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture
+[doc/architecture.rst](doc/architecture.rst), the design review
+[doc/design_review.rst](doc/design_review.rst), the test plan [doc/test_plan.rst](doc/test_plan.rst)
+and the protocol models [doc/models.rst](doc/models.rst).
+
+## Features
+
+- AXI4-Stream port (512-bit TDATA, TKEEP, TLAST, TUSER) and four coherence VCs (request, snoop,
+  response with 128-bit headers, data with a 512-bit beat), one message per VC per cycle.
+- Flit packer with per-VC queues and credits, at most five VCs per beat, a fast path for snoops
+  and responses, weighted round-robin for the rest, messages split across flits.
+- Go-back-N replay with 10-bit seqs and a 128-flit replay buffer, ACK and NAK in every trailer,
+  idle flits as explicit ACKs, replay timer and escalation to retrain, silent duplicates.
+- CRC-32 equal to zlib's `crc32` over bytes 0 to 251, two pipeline stages per direction.
+- Per-lane PRBS31 scrambling, marker rows carrying both map epochs, 16-word deskew FIFOs for 8
+  words of skew, overflow flush, slip detection, hot-redundant spares checked in ACTIVE.
+- Link manager: sideband parameter exchange, PRBS lane test, lane map from a usable mask, ALIGN
+  with epoch-checked ready, retrain on errors, repair onto spares, degrade to x16 and x8, link
+  reset after a far-end reset with credits restarted at the free entries.
+- Sideband at clk/8 with CRC-8, tags, acknowledge, retransmit, retry limit and HELLO handling.
 
 ## Running the checks
 
@@ -10,42 +53,60 @@ make lint elab test
 ```
 
 `make lint` runs Verilator (`-Wall`) and slang over `rtl/agd.f`, `make elab` elaborates the
-design in Yosys and rejects latches, combinational loops and conflicting or missing drivers,
-and `make test` builds every testbench and runs every test. `make test ONLY=prim` runs one
-bench. Build products go to `build/`, and the result of each test is written to
-`build/test_results.txt`. CI runs `bash .ci/run`, which installs the packages and then runs
-the same command.
-
-## Layout
+design in Yosys and rejects latches, combinational loops and conflicting or missing drivers, and
+`make test` builds every testbench, runs every test and prints the measured figures and a
+closing `N passed, N failed` line. `make test ONLY=link` runs one bench. `make model` runs the
+Murphi models (rumur), `make mutants` the mutant table, `make synth` and `make pnr` the OpenROAD
+flow; these four run outside CI. CI runs `bash .ci/run`, which installs its packages and runs
+`make lint elab test`.
 
 | path | contents |
 | --- | --- |
-| `rtl/` | design sources, `agd.f` file list in compile order, `lint_waivers.vlt` |
-| `syn/` | elaboration script, macro stubs and RAM shape check for synthesis |
-| `dv/<bench>/` | one testbench per folder with its `bench.mk` |
-| `dv/tests/cases/` | test data shared by benches |
-| `dv/run_tests.sh` | test runner used by `make test` |
-| `dv/known_issues.txt` | tests that are known to fail, with the reason |
-| `doc/` | design notes |
+| `rtl/` | design, `agd.f` file list, `lint_waivers.vlt` with a reason for each waiver |
+| `dv/<bench>/` | testbenches: `prim`, `codec`, `align`, `replay`, `packer`, `unpack`, `sideband`, `link_mgr`, `link` |
+| `dv/model/` | Murphi models of the replay protocol, the replay pipeline and the reconfiguration handshake |
+| `dv/mutants/` | mutant table (deliberate test bugs applied to copies) and its runner |
+| `dv/tests/cases/` | test inputs written by the project |
+| `dv/known_issues.txt` | failing tests, each with its reason |
+| `syn/` | elaboration script, OpenROAD configuration and constraints |
+| `doc/` | specification and design notes |
 
-## Adding a testbench
+## Measured results
 
-A bench lives in `dv/<bench>/` and has a `bench.mk` that the Makefile includes. It must:
+All figures come from the link testbench (two adapters through the PHY model), printed by
+`make test`.
 
-- add its name to `BENCHES` and set `BIN_<bench>` to `build/<bench>/V<top>`,
-- give the rule that builds that binary with `$(VERILATOR) $(VERILATOR_FLAGS)` and
-  `-Mdir build/<bench>`,
-- add its tests to `TESTS` as `<bench>:<test>:<seed>`.
+| figure | target | measured | condition |
+| --- | --- | --- | --- |
+| payload, x32, all stacks saturated, no errors | at least 93% | 93.71% each way | 200-cycle round trip |
+| payload, bit-error rate 1e-7 per lane | at least 88% | 91.8% and 91.5% | 200-cycle round trip |
+| stream latency, x32 | at most 40 cycles | 21 | zero delay, zero skew |
+| stream latency, x16 | at most 40 cycles | 29 | zero delay, zero skew |
+| stream latency, x8 | at most 40 cycles | 47 (missed) | zero delay, zero skew |
+| repair, one lane cut | at most 5,000 cycles | 2,704 | cut to resumed traffic |
+| repair, one lane cut each way at once | at most 5,000 cycles | 3,236 | |
+| stack reconfiguration stall | at most 64 cycles | not measured | needs the register file |
 
-Each test is run as `V<top> +test=<test> +seed=<seed>` with random initial state, and passes
-when the binary exits with status 0 and prints a line starting with `TEST PASSED`. A failing
-test listed in `dv/known_issues.txt` is reported as known and does not fail the run, but it
-is still counted as failed.
+## Not yet built
 
-## Results
+- AXI4 bridge (`agd_axi_sub`, `agd_axi_mgr`): the AXI ports are held inactive (ready and valid
+  low).
+- APB4 register file and reconfiguration controller (`agd_regs`, `agd_reconfig`): every APB
+  access completes with PSLVERR, `irq` is low, and the run-time controls take their defaults.
+  Stack enable and disable, shadow registers, error injection, the error log, the remote
+  window and the register header for software follow with it.
+- Coverage and formal targets, and a layout run (`make pnr`).
 
-| check | result |
-| --- | --- |
-| lint | |
-| elab | |
-| test | |
+## Known issues
+
+Each failing test is listed in `dv/known_issues.txt` with its reason and does not fail CI.
+
+- `link:latency_x8`: stream latency at x8 reaches 47 cycles against the 40-cycle target.
+- `link:lane_cut_both`: after both directions retrain at once, the first trailer each end
+  sends carries the receiver status stamped before the retrain.
+- `link:skew_over_bound`: a lane beyond the skew bound is never left out of the map, so the
+  direction realigns without end.
+- `link:poison`, `link:stack_toggle`, `link:repair_min_timer`,
+  `link:width_change_marker_error`: not runnable until the register file exists.
+- AXI recovery after a far-end reset or after LINK_DOWN (review findings 6, 11 and 15) is
+  specified but waits for the AXI bridge.
