@@ -385,6 +385,37 @@ on them:
   buffer take one message write per cycle.
 - A message is started only while its VC holds a credit (see Credits).
 
+Arbitration
+~~~~~~~~~~~
+
+The packer fills one beat of a flit per cycle, handing out slots in order from
+the first slot of the beat.
+
+- In one beat a VC may take the rest of its head message and, if its next
+  message is queued and a credit covers it, all but the last slot of that
+  message. So at most one message per VC ends in a beat, and starting a
+  message costs one credit.
+- VCs 4 and 5 (snoop and response) are served first, one slot each per beat,
+  while the flit's fast-path count is below the fast-path cap (4 by default,
+  counted over both). The one served alone in a beat goes first in the next.
+- VCs 0, 1, 2, 3, 6 and 7 follow by weighted round-robin in ring order from
+  the turn holder. The holder asks for the rest of its quota and every other
+  VC for its weight in slots (5 by default, a weight of 0 counts as 1), never
+  more than its legal take. Only the first five VCs with a request are served.
+  Room left in the beat goes to the first served VC that can legally take more.
+- The first VC that got less than it asked for holds the next turn with the
+  rest of its quota. Otherwise the turn passes to the VC after the last one
+  served.
+- A flit closes after its last beat or after a beat that is not full, and
+  messages continue in the next flit.
+- A message leaves its queue when the beat holding its last slot is accepted.
+  At a link reset, every flit not yet accepted is dropped and every message
+  still queued restarts from its first slot.
+
+With every VC saturated and credited, every flit carries 15 message slots.
+Note that a single 5-slot VC sending alone gets one message per flit at x32,
+because a beat that is not full closes the flit.
+
 AXI B responses travel on VC 2 but are stored apart at the receiver, in a
 64-entry B store that the 64 write tags bound, and take no VC 2 credit. A
 stalled R stream therefore never blocks the write responses that free write
