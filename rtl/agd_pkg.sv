@@ -381,7 +381,8 @@ package agd_pkg;
   } agd_sb_reg_resp_t;
 
   typedef struct packed {
-    logic [51:0]          reserved;
+    logic [50:0]          reserved;
+    logic                 acked_hello;  // answers a HELLO
     logic [SbTagBits-1:0] acked_tag;
   } agd_sb_ack_t;
 
