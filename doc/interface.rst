@@ -726,6 +726,12 @@ Transmitter
   one to replay up to the newest, then new flits resume. A replay that becomes
   due one cycle after a flit boundary waits for the next boundary, and an idle
   flit fills the gap.
+- A NAK or a timer expiry only raises a replay request. At the next flit
+  boundary the replay starts from the registered ACK state, so an ACK that
+  arrives in the same cycle as the request is never overtaken. An ACK or NAK
+  that frees the entry under the replay pointer moves the pointer to the
+  oldest remaining entry, and a running replay that the ACK has passed
+  continues from there.
 - The replay timer counts while entries are unacknowledged and both
   directions are ACTIVE. It is cleared on ACK progress, when nothing is
   unacknowledged, at the start of every replay and while either direction is

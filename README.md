@@ -56,7 +56,7 @@ make lint elab test
 design in Yosys and rejects latches, combinational loops and conflicting or missing drivers, and
 `make test` builds every testbench, runs every test and prints the measured figures and a
 closing `N passed, N failed` line. `make test ONLY=link` runs one bench. `make model` runs the
-Murphi models (rumur), `make mutants` the mutant table, `make synth` and `make pnr` the OpenROAD
+Murphi models (it needs Debian's `rumur` package), `make mutants` the mutant table, `make synth` and `make pnr` the OpenROAD
 flow; these four run outside CI. CI runs `bash .ci/run`, which installs its packages and runs
 `make lint elab test`.
 
