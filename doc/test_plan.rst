@@ -11,10 +11,17 @@ pins of each end decodes the lanes on its own and checks the flit layer. The
 tests are written from the interface specification and the top-level ports
 only, and no expected value is taken from the design.
 
+We build the bench twice from the same sources: at the default configuration
+(32 data lanes, 2 spares, 256-entry receive buffers) and at the small
+configuration ``AgdSmallCfg`` (8 data lanes, 1 spare, 64-entry receive
+buffers, 8 rows per flit), which is the one ``make pnr`` lays out.
+
 Bench
 -----
 
-The bench lives in ``dv/link`` and builds into ``build/link``.
+The bench lives in ``dv/link``. The default build goes to ``build/link`` and
+runs as bench ``link``, the small build goes to ``build/link_small`` and runs
+as bench ``link_small``.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +31,10 @@ The bench lives in ``dv/link`` and builds into ``build/link``.
      - Job
    * - Top
      - ``agd_link_tb.sv``
-     - two ``agd_adapter`` instances with flat ports; AXI inputs tied off
+     - two ``agd_adapter`` instances with flat ports; AXI inputs tied off, AXI readies and valids brought out for the reset checks
+   * - Configuration
+     - ``agd_link_config.h``
+     - lane count, spare count and receive buffer depth of the build
    * - PHY model
      - ``agd_link_phy.*``
      - per lane and direction: channel delay, skew, slip, cut, stuck-at, bit errors; sideband delay and bit flips
@@ -44,10 +54,20 @@ The bench lives in ``dv/link`` and builds into ``build/link``.
      - ``agd_link_tests.cpp``, ``agd_link_format_test.cpp``
      - one test per ``+test=`` name
 
-``make test ONLY=link`` builds the bench and runs every test. One test runs
-as ``build/link/Vagd_link_tb +test=NAME +seed=N``, and ``+verbose`` adds a
-trace of maps, receiver status, resets and sessions. ``+design_asserts_off``
-lets a run go past a failing design assertion, for diagnosis only.
+``make test ONLY=link`` builds the default bench and runs its tests, and
+``ONLY=link_small`` does the same for the small one. One test runs as
+``build/link/Vagd_link_tb +test=NAME +seed=N``, and ``+verbose`` adds a trace
+of maps, receiver status, resets and sessions. ``+design_asserts_off`` lets a
+run go past a failing design assertion, for diagnosis only.
+
+The small bench is verilated with ``Small`` set on ``agd_link_tb``, which
+selects ``AgdSmallCfg``, and its C++ is compiled with ``AGD_LINK_SMALL``. The
+PHY model, the monitors, the checker and the payload figure then take 9
+physical lanes, x8, 2 slots per beat and 64-entry buffers. The top also
+reports the configuration it was built with, and the bench stops at once if
+that differs from the one its C++ was compiled for. A test written around the
+lane numbers of the other configuration prints ``TEST NOT APPLICABLE`` and
+fails.
 
 PHY model
 ~~~~~~~~~
@@ -60,7 +80,9 @@ stuck lane carries a constant word with valid high. Bit errors are drawn per
 lane from a seeded generator with geometric gaps between errored bits, so a
 rate of 1e-7 costs nothing per word. A word whose lane enable is low arrives
 with valid low. The bench can also flip chosen bits of one row as it enters
-the channel, which is how tests hit a given flit or marker.
+the channel, which is how tests hit a given flit or marker. Each lane records
+the errors it put on the last word that left it, so a test can tell which
+marker words arrived hit.
 
 Traffic
 ~~~~~~~
@@ -71,7 +93,11 @@ random, or a prefix), TUSER and TLAST. Sources leave random gaps, or none in
 saturating mode, and hold valid and payload until taken. Sinks drop ready at
 random and stall for 200 to 2,000 cycles at a time, and a test can hold them.
 The bench checks at every receive port that valid and payload stay until
-taken, and during reset that no ready is high and no valid is presented.
+taken.
+
+Every enabled source presents a message in the first cycle after its end
+leaves reset. The bench records these messages and fails the test if any of
+them never reaches the far port, whether it was taken in that cycle or waited.
 
 Monitor
 ~~~~~~~
@@ -103,7 +129,7 @@ Checks
    * - Loss at reset
      - only messages in flight when an end is reset may be lost; a message the far end had acknowledged before the reset, and every message accepted after it, must arrive
    * - Credits
-     - messages started per VC in new flits never pass the last count the far end advertised; a count never goes back and never exceeds consumed plus 256
+     - messages started per VC in new flits never pass the last count the far end advertised; a count never goes back and never exceeds consumed plus the receive buffer depth
    * - Map agreement
      - a flit goes out only under the epoch the far receiver last reported ready on; a receiver never reports an older epoch after reporting ready on a newer one; marker rows carry one epoch on every map lane
    * - Replay
@@ -113,11 +139,21 @@ Checks
    * - Slots
      - unused slots and their VC fields are zero; at most five VCs per beat and one message end per VC per beat; an idle flit carries seq 0
    * - Port protocol
-     - valid and payload held until ready; nothing accepted or presented during reset
+     - valid and payload held until ready
+   * - Reset
+     - in every cycle of reset, no coherence, stream or AXI4 ready is high and no valid is presented; a message presented in the first cycle after reset is taken then or later, and arrives
 
 A new session starts in both directions when either end is reset. Flits an
 end sends count again only after its lanes have gone dark or back to PRBS,
 which the reset end does at once and the far end does at its link reset.
+
+The reset checks apply to every reset of every test, the bring-up reset
+included. The five AXI4 readies are AW, W and AR of the subordinate and B and
+R of the manager, and the valids are B and R of the subordinate and AW, W and
+AR of the manager. The first sampled cycle of a run is not checked, because
+an internal reset net can start at 0 from random initial state. The simulator
+then sees no falling edge on it, and its asynchronous-reset flops clear only
+at the first clock edge. Every later reset is checked from its first cycle.
 
 Tests
 -----
@@ -125,9 +161,12 @@ Tests
 Every test runs from random initial state with fixed seed 1, ends with a
 drain in which every expected message must arrive, and fails on any error of
 the checks above. The measured figures are printed as ``MEASURE`` lines. The
-status column and the figures below come from one run of the whole suite at
-seed 1 on the design as it stood when this plan was last updated, with the
-passing tests also run at seeds 2, 3 and 7.
+status columns and the figures below come from one run of both suites at
+seed 1 on the design as it stood when this plan was last updated, with every
+runnable test also run at seeds 2, 3 and 7.
+
+Default configuration
+~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -138,7 +177,7 @@ passing tests also run at seeds 2, 3 and 7.
      - Covers
      - Status
    * - ``format``
-     - CRC-8, seeds, marker and trailer layout against the package functions; PRBS31 against the recurrence; monitor on encoded lanes at x32, x16 and x8; every checker and scoreboard rule made to fire once
+     - CRC-8, seeds, marker and trailer layout against the package functions; PRBS31 against the recurrence; monitor on encoded lanes at x32, x16 and x8 over 34 lanes and at x8 over 9 lanes; every checker and scoreboard rule made to fire once, at the buffer depth and beat size of both configurations
      - monitor self-check
      - passes
    * - ``bringup``
@@ -174,9 +213,9 @@ passing tests also run at seeds 2, 3 and 7.
      - width degrade
      - passes
    * - ``reset_a``, ``reset_b``
-     - one adapter reset in mid-traffic after the far sinks stalled long enough to use every credit; a valid beat in the first cycle after reset; far sinks stalled 3,000 cycles more
+     - one adapter reset in mid-traffic while the far end holds every credit of it: the far sinks are held until no VC of the end to be reset has a credit left, so the far receive buffers are full; a valid beat in the first cycle after reset; far sinks stalled 3,000 cycles more
      - reset requirement, design review 7 and 8
-     - fails, listed
+     - passes
    * - ``reset_both``
      - both adapters reset at once in mid-traffic
      - reset requirement
@@ -184,7 +223,7 @@ passing tests also run at seeds 2, 3 and 7.
    * - ``reset_repeat``
      - A reset four times at random points under traffic, so the HELLO meets different sideband tags
      - design review 8
-     - fails, listed
+     - passes
    * - ``lane_cut``
      - one lane cut under saturated traffic both ways; repair onto a spare measured against 5,000 cycles
      - repair target, design review 5
@@ -192,7 +231,7 @@ passing tests also run at seeds 2, 3 and 7.
    * - ``lane_cut_both``
      - one lane cut in each direction in the same cycle
      - corner case repair at both ends, design review 14
-     - fails, listed
+     - passes
    * - ``degrade_marker_error``
      - three lanes cut under traffic give x16; the first marker row of the new map takes a bit error
      - corner case marker error during a width change, design review 3
@@ -208,10 +247,14 @@ passing tests also run at seeds 2, 3 and 7.
    * - ``skew_over_bound``
      - one lane 12 words late at bring-up; the map must leave it out
      - skew bound, design review 2
-     - fails, listed
+     - passes
    * - ``sideband_errors``
      - six single-bit flips on the sideband wires during bring-up
      - sideband retransmit
+     - passes
+   * - ``marginal_lane``
+     - lane 11 of A's lanes takes bit errors at 2e-3 in ACTIVE only, at the default lane threshold of 64 (see below); once more than 64 of its marker words have arrived hit, the direction must retrain with the lane out of the map and a spare in; two later retrains must keep it out
+     - design review 16
      - passes
    * - ``payload_x32``
      - all stacks saturated both ways, no errors, 200-cycle round trip, 50,000-cycle window
@@ -224,7 +267,7 @@ passing tests also run at seeds 2, 3 and 7.
    * - ``latency_x32``, ``latency_x16``, ``latency_x8``
      - single stream beats through a zero-delay, zero-skew channel; x16 and x8 from dead lanes at bring-up
      - latency target, design review 9
-     - x32 and x16 pass, x8 fails, listed
+     - passes
    * - ``poison``
      - CMD.poison under traffic: one bad CRC at the pins, its replay, one CRC error counted at the far end
      - poison
@@ -246,14 +289,114 @@ A test that is not runnable yet first reads the ID register and stops with
 ``TEST NOT RUNNABLE`` while the adapter answers PSLVERR. It runs as written
 once the register file exists.
 
+Small configuration
+~~~~~~~~~~~~~~~~~~~
+
+The small bench runs the tests below. They are the tests of the same name
+above, with the lane numbers moved into the 9 physical lanes and every map
+expected at x8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 18 18
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+     - Status
+   * - ``format``
+     - as in the default bench
+     - monitor self-check
+     - passes
+   * - ``bringup``
+     - both maps x8 on lanes 0 to 7, the spare outside the map
+     - bring-up, skew bound
+     - passes
+   * - ``traffic``
+     - as in the default bench
+     - invariants 1 and 2
+     - passes
+   * - ``bit_errors``
+     - as in the default bench
+     - replay, invariant 3
+     - passes
+   * - ``nak_wrap``
+     - as in the default bench, 8 rows per flit
+     - corner case NAK at sequence wrap
+     - passes
+   * - ``spare_bringup``
+     - lane 5 dead (valid low) one way, lane 2 stuck the other way; the one spare must replace each
+     - repair at bring-up
+     - passes
+   * - ``stuck_zero``
+     - lane 3 stuck at zero
+     - repair at bring-up
+     - passes
+   * - ``reset_a``, ``reset_b``
+     - as in the default bench, with 64-entry buffers full at the far end
+     - reset requirement, design review 7 and 8
+     - passes
+   * - ``reset_both``
+     - as in the default bench
+     - reset requirement
+     - passes
+   * - ``slip``
+     - lanes 2 and 5
+     - slip detection, design review 1
+     - passes
+   * - ``lane_cut``
+     - lane 7 cut; the spare must take its place
+     - repair target, design review 5
+     - passes
+   * - ``marginal_lane``
+     - lane 3 at 1e-3 in ACTIVE only, otherwise as in the default bench
+     - design review 16
+     - passes
+   * - ``payload_x8``
+     - as ``payload_x32``, at x8
+     - payload, no target
+     - passes
+   * - ``latency_x8``
+     - single stream beats through a zero-delay, zero-skew channel at x8
+     - latency target, design review 9
+     - fails, listed
+
+Marginal lane
+~~~~~~~~~~~~~
+
+A lane of the map sees errors in ACTIVE only in marker rows, so its error
+counter grows with the marker words it loses. At 1e-5 a marker word is lost
+about once in 3,000 marker rows, and with a marker run every 4,096 rows the
+counter would pass 64 after some 4 x 10^8 cycles. The test therefore raises
+the rate on the lane to 2e-3 (1e-3 at x8, where the lane carries a quarter of
+every flit), and holds the lane free of errors whenever its direction is not
+carrying flits. The lane passes every PRBS test for certain, which is the case
+the finding describes: a lane at 1e-5 passes the 512-clock test about 85% of
+the time. At these rates 12 to 23% of the flits fail their CRC, and marker
+rows reach the pins every 80 to 100 cycles. The 65th hit marker word then
+arrives between cycles 75,000 and 93,000 of the run at x32 and between
+182,000 and 418,000 at x8, so the default threshold is reached without the
+register file.
+
+The bench counts, for each ACTIVE period, the lane's marker words that arrive
+hit. A retrain that comes before the count passes 64 (a run of eight CRC
+failures, for instance) must keep the lane in the map, and the count starts
+again. Within 20,000 cycles of the 65th hit marker word the direction must
+retrain, and the new map must be x32 (x8) on the lowest usable lanes without
+the marginal lane. Two later retrains, each started by ten flits in a row
+failing their CRC while the lane trains cleanly, must leave it out again. In
+every run the retrain reached the pins 612 or 613 cycles (615 or 616 at x8)
+after the 65th hit marker word arrived, which shows the design counting the
+same words.
+
 Measurements
 ------------
 
 Payload is message slots delivered at the far ports over the raw capacity of
-32 lanes (8 slots a cycle). Latency is counted from the cycle a stream beat
-is taken at A to the cycle B's sink takes it. Repair time is counted from the
-cut to the arrival at the far pins of the first sequenced flit striped without
-the cut lane.
+the data lanes (8 slots a cycle at x32, 2 at x8). Latency is counted from the
+cycle a stream beat is taken at A to the cycle B's sink takes it. Repair time
+is counted from the cut to the arrival at the far pins of the first sequenced
+flit striped without the cut lane.
 
 .. list-table::
    :header-rows: 1
@@ -272,50 +415,65 @@ the cut lane.
      - ``payload_ber``
    * - stream latency at x32, x16 and x8, worst of about 200 beats
      - at most 40 cycles
-     - 21, 29 and 47
+     - 21, 25 and 35
      - ``latency_*``
    * - repair of a cut lane
      - at most 5,000 cycles
-     - 2,704
+     - 2,703
      - ``lane_cut``
    * - repair of a cut lane in each direction at once
      - at most 5,000 cycles
-     - 3,236 and 3,236
+     - 3,235 and 3,235
      - ``lane_cut_both``
    * - three lanes cut, degrade to x16 with a marker bit error
      - at most 5,000 cycles
-     - 2,738
+     - 2,737
      - ``degrade_marker_error``
    * - repair with a lane cut during a replay
      - at most 5,000 cycles
-     - 3,219
+     - 3,218
      - ``cut_during_replay``
+   * - small configuration: payload, no errors, A to B and B to A
+     - none
+     - 93.71% and 93.71%
+     - ``link_small`` ``payload_x8``
+   * - small configuration: stream latency at x8, worst of about 200 beats
+     - at most 40 cycles
+     - 98
+     - ``link_small`` ``latency_x8``
+   * - small configuration: repair of a cut lane
+     - at most 5,000 cycles
+     - 2,689
+     - ``link_small`` ``lane_cut``
 
-The payload run at 1e-7 sees 14 to 23 errored bits per direction in its
-window. Each costs a go-back-N replay of about 120 flits, and over seeds 1 to
-3 the figure lies between 90.8% and 91.8%.
+The payload target is stated for x32 at full size, so the small bench prints
+its payload figure with target ``none`` and fails only on the bench's own
+checks. At x8 the figure equals the marker bound of 93.7%, as it does at x32,
+at every seed run.
+
+The payload run at 1e-7 sees 11 to 23 errored bits per direction in its
+window. Each costs a go-back-N replay of about 120 flits, and over seeds 1,
+2, 3 and 7 the figure lies between 90.8% and 92.3%. Over the same seeds the
+worst latency at x8 in the default bench lies between 35 and 39 cycles.
 
 Known failures
 --------------
 
-- ``skew_over_bound``: a lane 12 words late is never left out of the map. The
-  direction retrains with the same mask under a new epoch about every 2,960
-  cycles, and neither direction carries a flit in 60,000 cycles.
-- ``reset_a``, ``reset_b``, ``reset_repeat``: the assertion at line 92 of
-  ``agd_crc_gen`` fires in the surviving adapter when its lanes leave ACTIVE
-  for the link reset, about 1,250 cycles after the far reset. With design
-  assertions switched off these tests pass.
-- ``lane_cut_both``: after both directions retrain at once, the first trailer
-  each end sends carries its receiver's old status (not ready, old epoch)
-  after its markers already reported ready on the new one.
-- ``latency_x8``: 47 cycles against 40 (minimum 34, mean 37.7).
+- ``link_small`` ``latency_x8``: 98 cycles against 40 at seed 1 (56 at seed
+  2, 39 at seeds 3 and 7). Every beat over 40 cycles is one of the first
+  beats after link up. They wait for B's first stream credit count, which
+  comes eighth in the credit rotation and leaves B's pins 56 cycles after
+  link up, because each x8 flit carries one VC's count. Every other beat
+  takes at most 40 cycles, and at seeds 3 and 7, where no beat comes that
+  early, the worst is 39 (minimum 28, mean 32). The default bench measures
+  the same way, and in its runs no beat came that early.
 
 Not covered yet
 ---------------
 
 - AXI traffic, far-end reset during AXI bursts and LINK_DOWN recovery
-  (design review 6, 11 and 15), until the AXI bridge exists.
-- A marginal lane whose error counter crosses its threshold (design review
-  16).
-- The small configuration. The bench is built at the default configuration
-  only.
+  (design review 6, 11 and 15), until the AXI bridge exists. Until then the
+  bench checks only that the AXI4 readies and valids stay low in reset.
+- Tests of the small configuration that need the register file, and the
+  width tests (``degrade_*``, ``latency_x16``, ``latency_x32``), which have
+  no counterpart at x8 with one spare.

@@ -1,6 +1,8 @@
 #include "agd_link_bench.h"
 
 #include <cstdio>
+#include <cstdlib>
+#include <type_traits>
 
 #include "Vagd_link_tb.h"
 #include "verilated.h"
@@ -64,6 +66,20 @@ Bench::Bench(const BenchOptions& options) : options_(options), rng_(options.seed
   dut_->eval();
   for (int end = 0; end < kEnds; end++) dut_->rst_n[end] = 0;
   dut_->eval();
+  check_config();
+}
+
+// Lane arrays are sized on the C++ side, so a binary built against RTL of another configuration stops here
+void Bench::check_config() {
+  if (dut_->cfg_num_lanes == kConfig.num_lanes && dut_->cfg_num_spares == kConfig.num_spares &&
+      dut_->cfg_rx_buf_depth == kConfig.rx_buf_depth) {
+    return;
+  }
+  std::printf("ERROR bench compiled for the %s configuration (%d lanes, %d spares, %d entries), RTL built with "
+              "%d lanes, %d spares, %d entries\n",
+              kConfig.name, kConfig.num_lanes, kConfig.num_spares, kConfig.rx_buf_depth, dut_->cfg_num_lanes,
+              dut_->cfg_num_spares, dut_->cfg_rx_buf_depth);
+  std::exit(1);
 }
 
 Bench::~Bench() { dut_->final(); }
@@ -93,6 +109,7 @@ void Bench::step() {
   }
   time_++;
   for (int end = 0; end < kEnds; end++) reset_cycles_[end]++;
+  for (auto& hook : on_cycle) hook();
 }
 
 void Bench::run(uint64_t cycles) {
@@ -154,7 +171,16 @@ void Bench::set_reset(int end, bool asserted) {
     model_->reset_event(time_, end, false);
     for (int vc = 0; vc < kNumVcs; vc++) model_->must_deliver(end, vc, checker_->acked_index(end, vc));
     checker_->reset_event(time_, end, false);
+
+    // From here the model decides what may be lost. A message still held by a source of the reset
+    // end is recorded again when the end leaves reset.
+    std::vector<FirstAccess> kept;
+    for (const auto& access : first_access_) {
+      if (access.delivered || (!access.accepted && access.end != end)) kept.push_back(access);
+    }
+    first_access_.swap(kept);
   }
+  if (!asserted && in_reset_[end]) release(end);
   in_reset_[end] = asserted;
   if (asserted) {
     reset_cycles_[end] = 0;
@@ -168,6 +194,11 @@ void Bench::reset_both(int cycles) {
     checker_->reset_event(time_, 0, true);
     model_->reset_event(time_, 0, true);
   }
+  std::vector<FirstAccess> kept;
+  for (const auto& access : first_access_) {
+    if (access.delivered) kept.push_back(access);
+  }
+  first_access_.swap(kept);
   for (int end = 0; end < kEnds; end++) {
     in_reset_[end] = true;
     reset_cycles_[end] = 0;
@@ -175,8 +206,15 @@ void Bench::reset_both(int cycles) {
     for (auto& sink : sink_[end]) sink.was_waiting = false;
   }
   run(cycles);
-  in_reset_[0] = false;
-  in_reset_[1] = false;
+  for (int end = 0; end < kEnds; end++) {
+    release(end);
+    in_reset_[end] = false;
+  }
+}
+
+void Bench::release(int end) {
+  released_[end] = true;
+  resets_released_++;
 }
 
 int Bench::finish(const char* test) {
@@ -186,6 +224,20 @@ int Bench::finish(const char* test) {
     report_.error(time_, "link down at the end of the test, nothing drained");
   }
   model_->final_check(time_);
+
+  uint64_t taken_at_once = 0;
+  for (const auto& access : first_access_) {
+    taken_at_once += access.taken_at_once;
+    if (!access.delivered) {
+      report_.error(time_, "end %d %s message %u, presented in the first cycle after reset, never arrived (%s)",
+                    access.end, vc_name(port_vc(access.port)), access.message.index(),
+                    access.accepted ? "accepted" : "never accepted");
+    }
+  }
+  std::printf("first cycle after reset: %llu releases, %zu messages presented, %llu taken at once\n",
+              static_cast<unsigned long long>(resets_released_), first_access_.size(),
+              static_cast<unsigned long long>(taken_at_once));
+
   for (int end = 0; end < kEnds; end++) {
     const DirectionStats& stats = checker_->stats(end);
     std::printf("end %d to %d: x%d, %llu new, %llu replayed, %llu idle flits, %llu NAK episodes, %llu bit errors "
@@ -321,7 +373,7 @@ void Bench::drive_ports() {
     uint32_t coh_ready = 0;
     for (int port = 0; port < kPortVcs; port++) {
       Source& source = source_[end][port];
-      if (!source.valid && traffic_on_ && source.enabled && pick(rng_) >= source.gap) {
+      if (!source.valid && traffic_on_ && source.enabled && (released_[end] || pick(rng_) >= source.gap)) {
         source.message = make_message(end, port);
         source.valid = true;
       }
@@ -364,18 +416,11 @@ void Bench::drive_ports() {
 
 void Bench::sample_ports() {
   for (int end = 0; end < kEnds; end++) {
-    // Nothing moves while the adapter is in reset
     if (in_reset_[end]) {
-      for (int port = 0; port < kPortVcs && reset_cycles_[end] >= 1; port++) {
-        if (tx_ready(end, port)) {
-          report_.error(time_, "end %d %s ready during reset", end, vc_name(port_vc(port)));
-        }
-        if (rx_valid(end, port)) {
-          report_.error(time_, "end %d %s valid during reset", end, vc_name(port_vc(port)));
-        }
-      }
+      check_in_reset(end);
       continue;
     }
+    if (released_[end]) first_cycle_after_reset(end);
     if (dut_->phy_loopback[end]) report_.error(time_, "end %d asks the PHY for loopback", end);
 
     for (int port = 0; port < kPortVcs; port++) {
@@ -384,6 +429,9 @@ void Bench::sample_ports() {
       if (ready) ready_seen_[end] = true;
       if (source.valid && ready) {
         model_->accept(time_, end, source.message);
+        for (auto& access : first_access_) {
+          if (access.end == end && access.port == port && !access.accepted) access.accepted = true;
+        }
         source.valid = false;
       }
 
@@ -401,7 +449,15 @@ void Bench::sample_ports() {
       }
       sink.was_waiting = valid && !sink.ready;
       if (sink.was_waiting) sink.waiting = message;
-      if (valid && sink.ready) model_->deliver(time_, end, message);
+      if (valid && sink.ready) {
+        model_->deliver(time_, end, message);
+        for (auto& access : first_access_) {
+          if (access.end != end && access.port == port && access.accepted && !access.delivered &&
+              access.message == message) {
+            access.delivered = true;
+          }
+        }
+      }
     }
 
     Apb& apb = apb_[end];
@@ -411,6 +467,42 @@ void Bench::sample_ports() {
       apb.read_data = dut_->prdata[end];
     }
   }
+}
+
+// Checked from the first sampled cycle of a reset, because the clock edge that would complete a
+// transfer already finds the adapter in reset. Cycle 0 of the run is skipped. An internal reset net
+// can start at 0 from random initial state, so the simulator sees no falling edge on it and its
+// asynchronous-reset flops clear only at the first clock edge.
+void Bench::check_in_reset(int end) {
+  if (time_ == 0) return;
+  for (int port = 0; port < kPortVcs; port++) {
+    if (tx_ready(end, port)) report_.error(time_, "end %d %s ready during reset", end, vc_name(port_vc(port)));
+    if (rx_valid(end, port)) report_.error(time_, "end %d %s valid during reset", end, vc_name(port_vc(port)));
+  }
+  if (dut_->axi_ready[end]) report_.error(time_, "end %d AXI readies %02x during reset", end, dut_->axi_ready[end]);
+  if (dut_->axi_valid[end]) report_.error(time_, "end %d AXI valids %02x during reset", end, dut_->axi_valid[end]);
+}
+
+void Bench::first_cycle_after_reset(int end) {
+  released_[end] = false;
+  int presented = 0;
+  bool any_enabled = false;
+  for (int port = 0; port < kPortVcs; port++) {
+    const Source& source = source_[end][port];
+    any_enabled = any_enabled || source.enabled;
+    if (!source.valid) continue;
+    FirstAccess access;
+    access.end = end;
+    access.port = port;
+    access.message = source.message;
+    access.taken_at_once = tx_ready(end, port);
+    first_access_.push_back(access);
+    presented++;
+  }
+  if (presented == 0 && any_enabled && traffic_on_) {
+    report_.error(time_, "setup: end %d presented nothing in the first cycle after reset", end);
+  }
+  report_.note(time_, "end %d first cycle after reset: %d messages presented", end, presented);
 }
 
 void Bench::drive_phy() {
@@ -436,7 +528,8 @@ void Bench::drive_phy() {
       dut_->phy_rx_data[receiver][l] = rx_data[l];
       rx_valid_mask |= static_cast<uint64_t>(rx_valid[l]) << l;
     }
-    dut_->phy_rx_valid[receiver] = rx_valid_mask;
+    using ValidWord = std::decay_t<decltype(dut_->phy_rx_valid[receiver])>;
+    dut_->phy_rx_valid[receiver] = static_cast<ValidWord>(rx_valid_mask);
   }
   uint8_t sideband_a = dut_->sb_tx[0];
   uint8_t sideband_b = dut_->sb_tx[1];

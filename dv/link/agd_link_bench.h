@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "agd_link_check.h"
+#include "agd_link_config.h"
 #include "agd_link_format.h"
 #include "agd_link_model.h"
 #include "agd_link_monitor.h"
@@ -21,10 +22,10 @@ namespace agd {
 
 constexpr int kEnds = 2;
 constexpr int kPortVcs = 5;  // coherence request, snoop, response, data, then stream
-constexpr int kPhysLanes = 34;
-constexpr int kNumLanes = 32;
-constexpr int kRxBufDepth = 256;
-constexpr int kBeatSlots = 8;
+constexpr int kPhysLanes = kConfig.phys_lanes();
+constexpr int kNumLanes = kConfig.num_lanes;
+constexpr int kRxBufDepth = kConfig.rx_buf_depth;
+constexpr int kBeatSlots = kConfig.beat_slots();
 constexpr int kReplayTimeout = 1024;
 
 inline int port_vc(int port) { return kVcCohReq + port; }
@@ -62,6 +63,17 @@ struct Sink {
   Message waiting;
 };
 
+// A message presented in the first cycle after an end leaves reset: it must be taken at once or
+// later, and then arrive
+struct FirstAccess {
+  int end = 0;
+  int port = 0;
+  Message message;
+  bool taken_at_once = false;
+  bool accepted = false;
+  bool delivered = false;
+};
+
 class Bench {
  public:
   explicit Bench(const BenchOptions& options);
@@ -89,6 +101,10 @@ class Bench {
   Sink& sink(int end, int port) { return sink_[end][port]; }
   bool link_up() const;
   bool ports_ready(int end) const { return ready_seen_[end]; }
+  const std::vector<FirstAccess>& first_accesses() const { return first_access_; }
+
+  // Called once a cycle, after the clock edge
+  std::vector<std::function<void()>> on_cycle;
 
   // APB
   bool apb_write(int end, uint32_t address, uint32_t data);
@@ -122,6 +138,10 @@ class Bench {
   void drive_ports();
   void sample_ports();
   void drive_phy();
+  void check_config();
+  void check_in_reset(int end);
+  void first_cycle_after_reset(int end);
+  void release(int end);
   Message make_message(int end, int port);
   Message read_rx(int end, int port) const;
   void write_tx(int end, int port);
@@ -142,6 +162,9 @@ class Bench {
   std::array<bool, kEnds> in_reset_{};
   std::array<int, kEnds> reset_cycles_{};
   std::array<bool, kEnds> ready_seen_{};
+  std::array<bool, kEnds> released_{};  // left reset, first cycle not yet sampled
+  std::vector<FirstAccess> first_access_;
+  uint64_t resets_released_ = 0;
   std::array<uint32_t, kEnds> quiesce_delay_{};
   std::array<Apb, kEnds> apb_{};
   bool traffic_on_ = true;

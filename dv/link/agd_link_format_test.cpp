@@ -6,6 +6,7 @@
 
 #include "Vagd_link_pkg_vectors.h"
 #include "agd_link_check.h"
+#include "agd_link_config.h"
 #include "agd_link_format.h"
 #include "agd_link_model.h"
 #include "agd_link_monitor.h"
@@ -39,10 +40,8 @@ uint8_t crc8_bytes(const uint8_t* data, size_t length) {
 // Builds the words a transmitter puts on its pins, from the formats alone.
 class Encoder {
  public:
-  static constexpr int kLanes = 34;
-
-  Encoder() {
-    for (int p = 0; p < kLanes; p++) pattern_[p].load(prbs_seed(p));
+  explicit Encoder(int lanes) : lanes_(lanes), pattern_(lanes) {
+    for (int p = 0; p < lanes_; p++) pattern_[p].load(prbs_seed(p));
   }
 
   void set_map(uint64_t mask, int width, int epoch) {
@@ -51,7 +50,7 @@ class Encoder {
     map_.width = width;
     map_.epoch = epoch;
     int logical = 0;
-    for (int p = 0; p < kLanes && logical < width; p++) {
+    for (int p = 0; p < lanes_ && logical < width; p++) {
       if ((mask >> p) & 1u) {
         map_.phys[logical++] = p;
         map_.mask |= 1ull << p;
@@ -61,15 +60,15 @@ class Encoder {
 
   void prbs_rows(int count) {
     for (int r = 0; r < count; r++) {
-      std::vector<uint32_t> row(kLanes);
-      for (int p = 0; p < kLanes; p++) row[p] = pattern_[p].next_word();
+      std::vector<uint32_t> row(lanes_);
+      for (int p = 0; p < lanes_; p++) row[p] = pattern_[p].next_word();
       rows.push_back(row);
     }
   }
 
   void marker_row(int rx_epoch, bool rx_ready, int bad_lane = -1, int bad_epoch = -1) {
-    std::vector<uint32_t> row(kLanes);
-    for (int p = 0; p < kLanes; p++) row[p] = Marker::encode(p, true, map_.epoch, rx_epoch, rx_ready);
+    std::vector<uint32_t> row(lanes_);
+    for (int p = 0; p < lanes_; p++) row[p] = Marker::encode(p, true, map_.epoch, rx_epoch, rx_ready);
     for (int l = 0; l < map_.width; l++) {
       int epoch = l == bad_lane ? bad_epoch : map_.epoch;
       row[map_.phys[l]] = Marker::encode(l, false, epoch, rx_epoch, rx_ready);
@@ -79,8 +78,8 @@ class Encoder {
   }
 
   void data_row(const uint32_t* words) {
-    std::vector<uint32_t> row(kLanes);
-    for (int p = 0; p < kLanes; p++) {
+    std::vector<uint32_t> row(lanes_);
+    for (int p = 0; p < lanes_; p++) {
       if (!map_.contains(p)) row[p] = pattern_[p].next_word();
     }
     for (int l = 0; l < map_.width; l++) row[map_.phys[l]] = words[l] ^ scrambler_[l].next_word();
@@ -99,9 +98,10 @@ class Encoder {
   std::vector<std::vector<uint32_t>> rows;
 
  private:
+  int lanes_;
   LaneMap map_;
   std::array<Prbs31, 32> scrambler_{};
-  std::array<Prbs31, kLanes> pattern_{};
+  std::vector<Prbs31> pattern_;
 };
 
 Flit random_flit(std::mt19937_64& rng, int seq, bool idle) {
@@ -259,17 +259,18 @@ void check_package(VerilatedContext& context) {
 }
 
 // Feeds encoded rows through a monitor and compares the flits it frames
-void check_monitor(int width, uint64_t mask, const char* what) {
+void check_monitor(const LinkConfig& config, int width, uint64_t mask, const char* what) {
+  const int lanes = config.phys_lanes();
   Report report;
   report.quiet = true;
-  LaneMonitor monitor(0, Encoder::kLanes, 32, report);
+  LaneMonitor monitor(0, lanes, config.num_lanes, report);
   std::vector<Flit> seen;
   int markers = 0;
   monitor.on_flit.push_back([&seen](const FlitSeen& flit) { seen.push_back(flit.flit); });
   monitor.on_marker.push_back([&markers](const MarkerRow&) { markers++; });
 
   std::mt19937_64 rng(width * 31 + 5);
-  Encoder encoder;
+  Encoder encoder(lanes);
   std::vector<Flit> sent;
   encoder.prbs_rows(300);
 
@@ -292,8 +293,8 @@ void check_monitor(int width, uint64_t mask, const char* what) {
     encoder.prbs_rows(200);
   }
 
-  uint8_t valid[Encoder::kLanes];
-  std::memset(valid, 1, sizeof valid);
+  std::vector<uint8_t> valid_lanes(lanes, 1);
+  const uint8_t* valid = valid_lanes.data();
   for (size_t r = 0; r < encoder.rows.size(); r++) monitor.step(r, encoder.rows[r].data(), valid, valid);
 
   bool same = seen.size() == sent.size();
@@ -307,8 +308,8 @@ void check_monitor(int width, uint64_t mask, const char* what) {
   // One flit with a bad CRC must be reported once
   Report bad_report;
   bad_report.silent = true;
-  LaneMonitor bad_monitor(0, Encoder::kLanes, 32, bad_report);
-  Encoder bad;
+  LaneMonitor bad_monitor(0, lanes, config.num_lanes, bad_report);
+  Encoder bad(lanes);
   bad.set_map(mask, width, 1);
   bad.marker_row(0, true);
   for (int f = 0; f < 10; f++) {
@@ -322,8 +323,8 @@ void check_monitor(int width, uint64_t mask, const char* what) {
   // A marker row that mixes epochs breaks the map
   Report mixed_report;
   mixed_report.silent = true;
-  LaneMonitor mixed_monitor(0, Encoder::kLanes, 32, mixed_report);
-  Encoder mixed;
+  LaneMonitor mixed_monitor(0, lanes, config.num_lanes, mixed_report);
+  Encoder mixed(lanes);
   mixed.set_map(mask, width, 1);
   mixed.marker_row(0, true, width - 1, 2);
   mixed.flit(random_flit(rng, 0, false));
@@ -334,12 +335,14 @@ void check_monitor(int width, uint64_t mask, const char* what) {
 
 // CHECKER AND MODEL
 // Flits and marker rows handed to the listeners directly, so every check is seen to fire once
-void check_checker() {
+void check_checker(const LinkConfig& config) {
+  const int depth = config.rx_buf_depth;
   Report report;
   report.silent = true;
-  LaneMonitor monitor_a(0, Encoder::kLanes, 32, report);
-  LaneMonitor monitor_b(1, Encoder::kLanes, 32, report);
-  LinkChecker checker(report, 256, 8, 1024);
+  report.quiet = true;
+  LaneMonitor monitor_a(0, config.phys_lanes(), config.num_lanes, report);
+  LaneMonitor monitor_b(1, config.phys_lanes(), config.num_lanes, report);
+  LinkChecker checker(report, depth, config.beat_slots(), 1024);
   checker.attach(monitor_a);
   checker.attach(monitor_b);
   std::array<LaneMonitor*, 2> monitor = {&monitor_a, &monitor_b};
@@ -388,30 +391,34 @@ void check_checker() {
 
   marker(1, 2, true, 1);
   marker(0, 1, true, 2);
-  send(1, 2, trailer(1, 0, 1023, kVcStream, 256), {});
+  send(1, 2, trailer(1, 0, 1023, kVcStream, depth), {});
   send(1, 2, trailer(1, 0, 1023, kVcCohReq, 1), {});
-  send(1, 2, trailer(1, 0, 1023, kVcCohSnp, 256), {});
-  send(0, 1, trailer(0, 0, 1023, kVcStream, 256), mixed);
-  send(1, 2, trailer(1, 0, 0, kVcStream, 256), {});
+  send(1, 2, trailer(1, 0, 1023, kVcCohSnp, depth), {});
+  send(0, 1, trailer(0, 0, 1023, kVcStream, depth), mixed);
+  send(1, 2, trailer(1, 0, 0, kVcStream, depth), {});
   expect(report.errors() == 0, "checker passes a clean exchange");
 
-  send(0, 3, trailer(0, 1, 1023, kVcStream, 256), {kVcCohSnp});
+  send(0, 3, trailer(0, 1, 1023, kVcStream, depth), {kVcCohSnp});
   expect(report.errors() == 1, "checker flags a flit under an epoch the far receiver does not hold");
-  send(1, 2, trailer(1, 0, 5, kVcStream, 256), {});
+  send(1, 2, trailer(1, 0, 5, kVcStream, depth), {});
   expect(report.errors() == 2, "checker flags an ACK beyond the newest seq sent");
-  send(0, 1, trailer(0, 2, 1023, kVcStream, 256), {kVcCohReq});
+  send(0, 1, trailer(0, 2, 1023, kVcStream, depth), {kVcCohReq});
   expect(report.errors() == 3, "checker flags messages past the advertised credit");
-  send(0, 1, trailer(0, 7, 1023, kVcStream, 256), {kVcCohSnp});
+  send(0, 1, trailer(0, 7, 1023, kVcStream, depth), {kVcCohSnp});
   expect(report.errors() == 4, "checker flags a seq out of order");
-  send(0, 1, trailer(0, 1, 1023, kVcStream, 256), {kVcCohRsp});
+  send(0, 1, trailer(0, 1, 1023, kVcStream, depth), {kVcCohRsp});
   expect(report.errors() == 5, "checker flags a replay that differs from the first transmission");
-  send(0, 1, trailer(0, 3, 1023, kVcStream, 256), {kVcCohSnp, kVcCohSnp});
+  send(0, 1, trailer(0, 3, 1023, kVcStream, depth), {kVcCohSnp, kVcCohSnp});
   expect(report.errors() == 6, "checker flags two messages of a VC ending in one beat");
-  for (int vc : {kVcAxiReq, kVcAxiWr, kVcAxiRsp, kVcCohRsp, kVcCohData}) send(1, 2, trailer(1, 0, 1, vc, 256), {});
-  send(0, 1, trailer(0, 4, 1023, kVcStream, 256), {kVcCohSnp, kVcCohRsp, kVcAxiReq, kVcAxiRsp, kVcAxiWr, kVcCohData});
-  expect(report.errors() == 7, "checker flags six VCs in one beat");
-  send(0, 1, trailer(0, 5, 1023, kVcStream, 256), {});
-  expect(report.errors() == 8, "checker flags an idle flit with a seq");
+  for (int vc : {kVcAxiReq, kVcAxiWr, kVcAxiRsp, kVcCohRsp, kVcCohData}) send(1, 2, trailer(1, 0, 1, vc, depth), {});
+  // A beat of two slots cannot hold six VCs, so the rule has nothing to catch at the small configuration
+  send(0, 1, trailer(0, 4, 1023, kVcStream, depth), {kVcCohSnp, kVcCohRsp, kVcAxiReq, kVcAxiRsp, kVcAxiWr, kVcCohData});
+  uint64_t expected = config.beat_slots() >= 6 ? 7 : 6;
+  expect(report.errors() == expected, "checker flags six VCs in one beat, where a beat holds six slots");
+  send(0, 1, trailer(0, 5, 1023, kVcStream, depth), {});
+  expect(report.errors() == expected + 1, "checker flags an idle flit with a seq");
+  send(1, 2, trailer(1, 0, 1, kVcCohRsp, 4 + depth), {});
+  expect(report.errors() == expected + 2, "checker flags a count past consumed plus the buffer depth");
 
   Report model_report;
   model_report.silent = true;
@@ -459,11 +466,15 @@ int run_format_test(int argc, char** argv) {
   check_crc();
   check_prbs();
   check_package(context);
-  check_monitor(32, 0x3ffffffffull, "monitor frames flits at x32");
-  check_monitor(32, 0x3ffffffffull & ~(1ull << 5) & ~(1ull << 17), "monitor frames flits at x32 on the spares");
-  check_monitor(16, 0x3ffffffffull & ~0x7ull, "monitor frames flits at x16");
-  check_monitor(8, 0x0f0f0ull | (1ull << 33), "monitor frames flits at x8");
-  check_checker();
+  check_monitor(kDefaultConfig, 32, 0x3ffffffffull, "monitor frames flits at x32");
+  check_monitor(kDefaultConfig, 32, 0x3ffffffffull & ~(1ull << 5) & ~(1ull << 17),
+                "monitor frames flits at x32 on the spares");
+  check_monitor(kDefaultConfig, 16, 0x3ffffffffull & ~0x7ull, "monitor frames flits at x16");
+  check_monitor(kDefaultConfig, 8, 0x0f0f0ull | (1ull << 33), "monitor frames flits at x8");
+  check_monitor(kSmallConfig, 8, 0x0ffull, "monitor frames flits on the 9 lanes of the small configuration");
+  check_monitor(kSmallConfig, 8, 0x1ffull & ~(1ull << 4), "monitor frames flits at x8 on the small spare");
+  check_checker(kDefaultConfig);
+  check_checker(kSmallConfig);
 
   std::printf("%s format (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;

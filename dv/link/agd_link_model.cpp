@@ -23,11 +23,15 @@ uint32_t Message::index() const { return vc == kVcStream ? words[4] : words[0]; 
 
 int Message::source() const { return ((vc == kVcStream ? words[5] : words[1]) >> 31) & 1; }
 
-void LatencyStats::add(uint64_t cycles) {
+void LatencyStats::add(uint64_t cycles, uint64_t time) {
   count++;
   total += cycles;
   if (cycles < min) min = cycles;
-  if (cycles > max) max = cycles;
+  if (cycles > max) {
+    max = cycles;
+    max_time = time;
+  }
+  if (cycles > 40) over_40++;
 }
 
 // MODEL
@@ -74,7 +78,7 @@ void RefModel::deliver(uint64_t time, int end, const Message& message) {
 
   lost[end] += match;
   for (size_t i = 0; i < match; i++) queue.pop_front();
-  latency[end][vc].add(time - queue.front().accept_time);
+  latency[end][vc].add(time - queue.front().accept_time, time);
   queue.pop_front();
   delivered[end][vc]++;
   delivered_slots[end] += message.slots();

@@ -26,7 +26,9 @@ struct LatencyStats {
   uint64_t total = 0;
   uint64_t min = ~0ull;
   uint64_t max = 0;
-  void add(uint64_t cycles);
+  uint64_t max_time = 0;  // delivery cycle of the slowest message
+  uint64_t over_40 = 0;   // messages slower than the 40-cycle latency target
+  void add(uint64_t cycles, uint64_t time);
   double mean() const { return count ? static_cast<double>(total) / count : 0.0; }
 };
 

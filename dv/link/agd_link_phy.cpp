@@ -78,6 +78,7 @@ LaneWord PhyLane::step(LaneWord in, uint32_t flip) {
       break;
   }
 
+  last_error = 0;
   if (ber_ > 0.0 && out.valid) {
     uint32_t mask = 0;
     uint64_t position = 0;
@@ -93,6 +94,7 @@ LaneWord PhyLane::step(LaneWord in, uint32_t flip) {
       out.data ^= mask;
       words_hit++;
     }
+    last_error = mask;
   }
   return out;
 }

@@ -30,6 +30,7 @@ class PhyLane {
 
   uint64_t bit_errors = 0;
   uint64_t words_hit = 0;
+  uint32_t last_error = 0;  // bit errors on the word that left the lane last
 
  private:
   void draw_gap();

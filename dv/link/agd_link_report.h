@@ -38,6 +38,11 @@ class Report {
     if (!met) errors_++;
   }
 
+  // A figure with no target at this configuration, printed in the same form and never failing
+  void figure(const char* name, double value, const char* unit) {
+    std::printf("MEASURE %-28s %12.3f %-8s target %-10s %s\n", name, value, unit, "none", "reported");
+  }
+
   uint64_t errors() const { return errors_; }
   bool quiet = false;   // notes off
   bool silent = false;  // errors counted only, for checks that expect them

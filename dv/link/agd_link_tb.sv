@@ -2,13 +2,19 @@
 module agd_link_tb
   import agd_pkg::*;
 #(
-    parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    parameter bit Small = 1'b0,  // AgdSmallCfg, the layout build
+    parameter agd_cfg_t Cfg = Small ? AgdSmallCfg : AgdDefaultCfg,
     localparam int unsigned PhysLanes = agd_phys_lanes(Cfg),
     localparam int unsigned Ends = 2,
     localparam int unsigned CohVcs = 4
 ) (
     input logic clk,
     input logic rst_n[Ends],
+
+    // Configuration as built, checked against the C++ side
+    output logic [ 7:0] cfg_num_lanes,
+    output logic [ 7:0] cfg_num_spares,
+    output logic [15:0] cfg_rx_buf_depth,
 
     // APB4
     input  logic [15:0] paddr  [Ends],
@@ -48,6 +54,10 @@ module agd_link_tb
     output logic [     CohVcs-1:0] coh_rx_valid[Ends],
     input  logic [     CohVcs-1:0] coh_rx_ready[Ends],
 
+    // AXI4 handshakes, watched during reset
+    output logic [4:0] axi_ready[Ends],  // sub AW, W, AR, then mgr B, R
+    output logic [4:0] axi_valid[Ends],  // sub B, R, then mgr AW, W, AR
+
     // Quiesce
     output logic [NumStacks-1:0] quiesce_req[Ends],
     input  logic [NumStacks-1:0] quiesce_ack[Ends],
@@ -64,6 +74,10 @@ module agd_link_tb
     output logic sb_tx[Ends],
     input  logic sb_rx[Ends]
 );
+
+  assign cfg_num_lanes = 8'(Cfg.NumLanes);
+  assign cfg_num_spares = 8'(Cfg.NumSpares);
+  assign cfg_rx_buf_depth = 16'(Cfg.RxBufDepth);
 
   for (genvar e = 0; e < Ends; e++) begin : g_end
     agd_axi_req_t axi_sub_req;
@@ -84,6 +98,20 @@ module agd_link_tb
     // PORT STRUCTS
     assign axi_sub_req = '0;
     assign axi_mgr_rsp = '0;
+    assign axi_ready[e] = {
+      axi_mgr_req.r_ready,
+      axi_mgr_req.b_ready,
+      axi_sub_rsp.ar_ready,
+      axi_sub_rsp.w_ready,
+      axi_sub_rsp.aw_ready
+    };
+    assign axi_valid[e] = {
+      axi_mgr_req.ar_valid,
+      axi_mgr_req.w_valid,
+      axi_mgr_req.aw_valid,
+      axi_sub_rsp.r_valid,
+      axi_sub_rsp.b_valid
+    };
 
     assign str_tx_req.tdata = str_tx_tdata[e];
     assign str_tx_req.tkeep = str_tx_tkeep[e];

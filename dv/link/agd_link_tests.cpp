@@ -1,6 +1,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <functional>
 #include <map>
 #include <string>
@@ -15,6 +16,8 @@ namespace {
 constexpr int kStream = 4;
 constexpr uint64_t kBringUpCycles = 60000;
 constexpr int kExitNotRunnable = 2;
+constexpr bool kSmall = kNumLanes == kSmallConfig.num_lanes;
+constexpr int kLaneThreshold = 64;  // TRAIN_CFG.lane_threshold at reset
 
 // REGISTERS
 constexpr uint32_t kRegId = 0x000;
@@ -64,6 +67,14 @@ void check_map(Bench& bench, int transmitter, int width, const std::vector<int>&
   }
 }
 
+// A test written around the lane numbers of one configuration fails on the other bench
+bool built_for(const LinkConfig& config, const char* name) {
+  if (kConfig.num_lanes == config.num_lanes) return true;
+  std::printf("TEST NOT APPLICABLE: %s is written for the %s configuration, this bench is built at %s\n", name,
+              config.name, kConfig.name);
+  return false;
+}
+
 // Registers exist once ID reads back; until then a test that needs them cannot run
 bool registers_present(Bench& bench) {
   uint32_t id = 0;
@@ -105,8 +116,8 @@ int test_bringup(BenchOptions& options) {
   }
   if (bring_up(bench)) {
     std::printf("bring-up took %llu cycles\n", static_cast<unsigned long long>(bench.time()));
-    check_map(bench, 0, 32, {});
-    check_map(bench, 1, 32, {});
+    check_map(bench, 0, kNumLanes, {});
+    check_map(bench, 1, kNumLanes, {});
     bench.run(4000);
   }
   return result(bench, "bringup");
@@ -198,17 +209,24 @@ int test_nak_wrap(BenchOptions& options) {
   return result(bench, "nak_wrap");
 }
 
+// At the small configuration the one spare stands in for one dead lane each way
 int test_spare_bringup(BenchOptions& options) {
   options.max_skew = 3;
   Bench bench(options);
+  std::vector<int> dead_forward = kSmall ? std::vector<int>{5} : std::vector<int>{5, 20};
+  std::vector<int> dead_reverse = kSmall ? std::vector<int>{2} : std::vector<int>{0, 33};
   bench.channel(0).lane(5).set_fault(LaneFault::kCutLow);
-  bench.channel(0).lane(20).set_fault(LaneFault::kCutGarbage);
-  bench.channel(1).lane(0).set_fault(LaneFault::kStuck, 0xa5a5a5a5u);
-  bench.channel(1).lane(33).set_fault(LaneFault::kStuck, 0xffffffffu);
+  if (kSmall) {
+    bench.channel(1).lane(2).set_fault(LaneFault::kStuck, 0xa5a5a5a5u);
+  } else {
+    bench.channel(0).lane(20).set_fault(LaneFault::kCutGarbage);
+    bench.channel(1).lane(0).set_fault(LaneFault::kStuck, 0xa5a5a5a5u);
+    bench.channel(1).lane(33).set_fault(LaneFault::kStuck, 0xffffffffu);
+  }
   for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.8, 0.0003);
   if (bring_up(bench)) {
-    check_map(bench, 0, 32, {5, 20});
-    check_map(bench, 1, 32, {0, 33});
+    check_map(bench, 0, kNumLanes, dead_forward);
+    check_map(bench, 1, kNumLanes, dead_reverse);
     bench.run(8000);
   }
   return result(bench, "spare_bringup");
@@ -218,10 +236,11 @@ int test_spare_bringup(BenchOptions& options) {
 int test_stuck_zero(BenchOptions& options) {
   options.max_skew = 3;
   Bench bench(options);
-  bench.channel(1).lane(9).set_fault(LaneFault::kStuck, 0);
+  int lane = kSmall ? 3 : 9;
+  bench.channel(1).lane(lane).set_fault(LaneFault::kStuck, 0);
   if (bring_up(bench)) {
-    check_map(bench, 0, 32, {});
-    check_map(bench, 1, 32, {9});
+    check_map(bench, 0, kNumLanes, {});
+    check_map(bench, 1, kNumLanes, {lane});
     bench.run(4000);
   }
   return result(bench, "stuck_zero");
@@ -229,6 +248,7 @@ int test_stuck_zero(BenchOptions& options) {
 
 int test_degrade(BenchOptions& options, const std::vector<int>& dead_forward, int width_forward,
                  const std::vector<int>& dead_reverse, int width_reverse, const char* name) {
+  if (!built_for(kDefaultConfig, name)) return 1;
   options.max_skew = 3;
   Bench bench(options);
   cut_lanes(bench, 0, dead_forward, LaneFault::kCutLow);
@@ -274,10 +294,11 @@ int test_reset_one(BenchOptions& options, int reset_end, const char* name) {
     bench.set_reset(reset_end, true);
     bench.run(50);
     bench.set_reset(reset_end, false);
-    if (!bench.source(reset_end, kStream).valid) {
-      bench.report().error(bench.time(), "setup: no valid beat presented in the first cycle after reset");
-    }
-    bench.run(3000);
+    bench.run(1);
+    bool beat = false;
+    for (const auto& access : bench.first_accesses()) beat = beat || (access.end == reset_end && access.port == kStream);
+    if (!beat) bench.report().error(bench.time(), "setup: no stream beat presented in the first cycle after reset");
+    bench.run(2999);
     bench.hold_sinks(survivor, false);
     bench.backpressure(survivor, 0.8, 0.0);
     if (bench.wait_link_up(kBringUpCycles)) bench.run(8000);
@@ -360,11 +381,12 @@ int test_lane_cut(BenchOptions& options) {
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
-  int width[2] = {32, 32};
+  int width[2] = {kNumLanes, kNumLanes};
   return run_cut(bench, {{7}, {}}, LaneFault::kCutLow, width, "lane_cut");
 }
 
 int test_lane_cut_both(BenchOptions& options) {
+  if (!built_for(kDefaultConfig, "lane_cut_both")) return 1;
   options.max_skew = 2;
   Bench bench(options);
   bench.saturate(0);
@@ -375,6 +397,7 @@ int test_lane_cut_both(BenchOptions& options) {
 
 // Three lanes lost under traffic degrade to x16; the first marker of the new map takes a bit error
 int test_degrade_marker_error(BenchOptions& options) {
+  if (!built_for(kDefaultConfig, "degrade_marker_error")) return 1;
   options.max_skew = 2;
   Bench bench(options);
   for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.9, 0.0);
@@ -437,9 +460,9 @@ int test_slip(BenchOptions& options) {
       bench.run(2000);
       uint64_t unmapped = bench.monitor(end).unmapped_events;
       if (end == 0) {
-        bench.channel(0).lane(10).slip_insert();
+        bench.channel(0).lane(kSmall ? 2 : 10).slip_insert();
       } else {
-        bench.channel(1).lane(20).slip_delete();
+        bench.channel(1).lane(kSmall ? 5 : 20).slip_delete();
       }
       bool back = bench.run_until(
           [&bench, end, unmapped] {
@@ -465,6 +488,7 @@ int test_slip(BenchOptions& options) {
 }
 
 int test_skew_over_bound(BenchOptions& options) {
+  if (!built_for(kDefaultConfig, "skew_over_bound")) return 1;
   options.max_skew = 0;
   Bench bench(options);
   bench.channel(0).set_skew(13, 12);
@@ -489,7 +513,184 @@ int test_sideband_errors(BenchOptions& options) {
   return result(bench, "sideband_errors");
 }
 
+// MARGINAL LANE
+// One lane takes random bit errors while its direction carries flits and none while it trains or
+// aligns, so it passes every PRBS test. The bench counts the lane's marker words that arrive hit in
+// ACTIVE, which is what the far receiver's lane error counter must count.
+class MarginalLane {
+ public:
+  MarginalLane(Bench& bench, int transmitter, int lane, double ber)
+      : bench_(bench), transmitter_(transmitter), lane_(lane), ber_(ber) {
+    bench.monitor(transmitter).on_marker.push_back([this](const MarkerRow& row) {
+      if (!row.consistent || !row.map.contains(lane_) || !bench_.monitor(transmitter_).carrying_flits()) return;
+      arrivals_.push_back(row.time + static_cast<uint64_t>(bench_.channel(transmitter_).lane(lane_).delay()));
+    });
+    bench.on_cycle.push_back([this] { update(); });
+  }
+
+  void stop() {
+    stopped_ = true;
+    bench_.channel(transmitter_).lane(lane_).set_ber(0.0);
+  }
+
+  int errors() const { return errors_; }  // since the direction last entered ACTIVE
+  int total_errors() const { return total_errors_; }
+  uint64_t crossed_at() const { return crossed_at_; }
+  int epoch() const { return epoch_; }
+
+ private:
+  void update() {
+    if (stopped_) return;
+    PhyLane& lane = bench_.channel(transmitter_).lane(lane_);
+    const LaneMonitor& monitor = bench_.monitor(transmitter_);
+    uint64_t now = bench_.time();
+    bool carrying = monitor.carrying_flits();
+
+    // A new map epoch carrying flits is a new ACTIVE period, and the count starts again
+    if (carrying && monitor.map().epoch != epoch_) {
+      epoch_ = monitor.map().epoch;
+      since_ = now;
+      errors_ = 0;
+      crossed_at_ = 0;
+    }
+
+    // Errors start only once the rows sent in ALIGN have crossed the channel
+    bool on = carrying && now >= since_ + static_cast<uint64_t>(lane.delay());
+    if (on != ber_on_) {
+      lane.set_ber(on ? ber_ : 0.0);
+      ber_on_ = on;
+    }
+
+    // The last step moved the word sent at now - 1 - delay out of the channel
+    while (!arrivals_.empty() && arrivals_.front() < now - 1) arrivals_.pop_front();
+    while (!arrivals_.empty() && arrivals_.front() == now - 1) {
+      arrivals_.pop_front();
+      if (!lane.last_error) continue;
+      errors_++;
+      total_errors_++;
+      if (errors_ == kLaneThreshold + 1) crossed_at_ = now - 1;
+    }
+  }
+
+  Bench& bench_;
+  int transmitter_;
+  int lane_;
+  double ber_;
+  bool stopped_ = false;
+  bool ber_on_ = false;
+  int epoch_ = -1;
+  uint64_t since_ = 0;
+  int errors_ = 0;
+  int total_errors_ = 0;
+  uint64_t crossed_at_ = 0;
+  std::deque<uint64_t> arrivals_;
+};
+
+// Waits for the transmitter to leave the given map epoch and carry flits under a new one
+bool next_epoch(Bench& bench, int transmitter, int epoch, uint64_t timeout) {
+  const LaneMonitor& monitor = bench.monitor(transmitter);
+  return bench.run_until([&] { return monitor.carrying_flits() && monitor.map().epoch != epoch; }, timeout);
+}
+
+bool left_epoch(Bench& bench, int transmitter, int epoch) {
+  const LaneMonitor& monitor = bench.monitor(transmitter);
+  return monitor.state() == LaneMonitor::State::kNoMap || monitor.map().epoch != epoch;
+}
+
+// At 2e-3, or 1e-3 at x8 where the lane carries a quarter of every flit, a marker word is hit 3 to
+// 6% of the time and a flit about 12 to 23%. Marker rows then reach the pins far more often than
+// once in 4,096 rows, so the counter passes 64 within about 250,000 cycles, and eight failed flits
+// in a row are rare enough that a CRC retrain seldom restarts the count.
+int test_marginal_lane(BenchOptions& options) {
+  constexpr double kBer = kSmall ? 1e-3 : 2e-3;
+  constexpr uint64_t kCountTimeout = 2000000;
+  options.delay = {30, 30};
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).gap = 0.7;
+    bench.backpressure(end, 0.9, 0.0);
+  }
+  const int lane = kSmall ? 3 : 11;
+
+  int corrupt_left = 0;
+  bench.monitor(0).on_flit.push_back([&](const FlitSeen& seen) {
+    if (corrupt_left <= 0) return;
+    bench.channel(0).flip[seen.map.phys[0]] ^= 1u << 9;
+    corrupt_left--;
+  });
+
+  if (!bring_up(bench)) return result(bench, "marginal_lane");
+  check_map(bench, 0, kNumLanes, {});
+  MarginalLane marginal(bench, 0, lane, kBer);
+  uint64_t start = bench.time();
+  uint64_t marker_rows = bench.monitor(0).marker_rows;
+
+  // A retrain before the count passes the threshold keeps the lane, and the count starts again
+  bool marked = false;
+  for (int period = 0; period < 8 && !marked; period++) {
+    int epoch = bench.monitor(0).map().epoch;
+    bench.run_until([&] { return marginal.crossed_at() != 0 || left_epoch(bench, 0, epoch); }, kCountTimeout);
+    if (marginal.crossed_at() == 0 && !left_epoch(bench, 0, epoch)) {
+      bench.report().error(bench.time(), "lane %d: %d marker errors in %llu cycles, threshold never passed", lane,
+                           marginal.errors(), static_cast<unsigned long long>(kCountTimeout));
+      break;
+    }
+    bool crossed = marginal.crossed_at() != 0;
+    uint64_t crossed_at = marginal.crossed_at();
+    int errors = marginal.errors();
+    if (crossed && !bench.run_until([&] { return left_epoch(bench, 0, epoch); }, 20000)) {
+      bench.report().error(bench.time(), "lane %d passed %d marker errors at cycle %llu, no retrain 20000 cycles later",
+                           lane, kLaneThreshold, static_cast<unsigned long long>(marginal.crossed_at()));
+      break;
+    }
+    uint64_t left = bench.time();
+    if (!next_epoch(bench, 0, epoch, 60000)) {
+      bench.report().error(bench.time(), "no flits under a new map 60000 cycles after the retrain at cycle %llu",
+                           static_cast<unsigned long long>(left));
+      break;
+    }
+    if (crossed) {
+      std::printf("lane %d: marker error %d at cycle %llu, retrain at %llu, new map x%d epoch %d at %llu\n", lane,
+                  kLaneThreshold + 1, static_cast<unsigned long long>(crossed_at),
+                  static_cast<unsigned long long>(left), bench.monitor(0).map().width, bench.monitor(0).map().epoch,
+                  static_cast<unsigned long long>(bench.time()));
+      check_map(bench, 0, kNumLanes, {lane});
+      marked = true;
+    } else {
+      std::printf("lane %d: retrain at cycle %llu after only %d marker errors, lane kept\n", lane,
+                  static_cast<unsigned long long>(left), errors);
+      check_map(bench, 0, kNumLanes, {});
+    }
+  }
+
+  if (!marked) bench.report().error(bench.time(), "lane %d never taken out of the map", lane);
+
+  // Two later retrains, each from ten flits in a row failing their CRC, with the lane clean in TRAIN
+  for (int round = 0; round < 2 && marked; round++) {
+    bench.run(3000);
+    int epoch = bench.monitor(0).map().epoch;
+    corrupt_left = 10;
+    if (!next_epoch(bench, 0, epoch, 60000)) {
+      bench.report().error(bench.time(), "ten CRC failures in a row gave no retrain within 60000 cycles");
+      break;
+    }
+    std::printf("later retrain %d: map x%d epoch %d mask %010llx at cycle %llu\n", round + 1,
+                bench.monitor(0).map().width, bench.monitor(0).map().epoch,
+                static_cast<unsigned long long>(bench.monitor(0).map().mask),
+                static_cast<unsigned long long>(bench.time()));
+    check_map(bench, 0, kNumLanes, {lane});
+  }
+  check_map(bench, 1, kNumLanes, {});
+
+  marginal.stop();
+  std::printf("marginal lane: %d marker words hit in %llu cycles at %.0e, %llu marker rows at the pins\n",
+              marginal.total_errors(), static_cast<unsigned long long>(bench.time() - start), kBer,
+              static_cast<unsigned long long>(bench.monitor(0).marker_rows - marker_rows));
+  return result(bench, "marginal_lane");
+}
+
 // MEASUREMENTS
+// A negative target prints the figure with no pass mark
 int measure_payload(BenchOptions& options, double ber, uint64_t window, double target, const char* name) {
   options.delay = {100, 100};
   options.max_skew = 2;
@@ -507,13 +708,17 @@ int measure_payload(BenchOptions& options, double ber, uint64_t window, double t
     bench.run(window);
     char label[64];
     for (int end = 0; end < kEnds; end++) {
-      if (bench.monitor(1 - end).map().width != 32) {
-        bench.report().error(bench.time(), "end %d left x32 during the measurement", 1 - end);
+      if (bench.monitor(1 - end).map().width != kNumLanes) {
+        bench.report().error(bench.time(), "end %d left x%d during the measurement", 1 - end, kNumLanes);
       }
       double fraction = bench.payload_fraction(bench.model().delivered_slots[end] - start[end], window);
       std::snprintf(label, sizeof label, "%s_%s", name, end ? "a_to_b" : "b_to_a");
-      bench.report().measure(label, 100.0 * fraction, "percent", target >= 0.93 ? ">= 93" : ">= 88",
-                             fraction >= target);
+      if (target < 0.0) {
+        bench.report().figure(label, 100.0 * fraction, "percent");
+      } else {
+        bench.report().measure(label, 100.0 * fraction, "percent", target >= 0.93 ? ">= 93" : ">= 88",
+                               fraction >= target);
+      }
     }
     std::printf("bit errors injected %llu and %llu\n", static_cast<unsigned long long>(bench.channel(0).bit_errors()),
                 static_cast<unsigned long long>(bench.channel(1).bit_errors()));
@@ -539,9 +744,11 @@ int measure_latency(BenchOptions& options, const std::vector<int>& dead, int wid
     bench.source(0, kStream).gap = 0.99;
     bench.run(20000);
     const LatencyStats& latency = bench.model().latency[1][kVcStream];
-    std::printf("stream beats %llu, latency min %llu mean %.1f max %llu cycles\n",
+    std::printf("stream beats %llu, latency min %llu mean %.1f max %llu cycles (delivered at cycle %llu), %llu "
+                "beats over 40\n",
                 static_cast<unsigned long long>(latency.count), static_cast<unsigned long long>(latency.min),
-                latency.mean(), static_cast<unsigned long long>(latency.max));
+                latency.mean(), static_cast<unsigned long long>(latency.max),
+                static_cast<unsigned long long>(latency.max_time), static_cast<unsigned long long>(latency.over_40));
     if (latency.count < 50) bench.report().error(bench.time(), "only %llu beats measured", static_cast<unsigned long long>(latency.count));
     bench.report().measure(name, static_cast<double>(latency.max), "cycles", "<= 40", latency.count && latency.max <= 40);
   }
@@ -686,11 +893,31 @@ const std::map<std::string, Test>& tests() {
       {"slip", test_slip},
       {"skew_over_bound", test_skew_over_bound},
       {"sideband_errors", test_sideband_errors},
-      {"payload_x32", [](BenchOptions& o) { return measure_payload(o, 0.0, 50000, 0.93, "payload_x32"); }},
-      {"payload_ber", [](BenchOptions& o) { return measure_payload(o, 1e-7, 150000, 0.88, "payload_ber"); }},
-      {"latency_x32", [](BenchOptions& o) { return measure_latency(o, {}, 32, "latency_x32"); }},
-      {"latency_x16", [](BenchOptions& o) { return measure_latency(o, {0, 1, 2}, 16, "latency_x16"); }},
-      {"latency_x8", [](BenchOptions& o) { return measure_latency(o, lane_range(0, 20), 8, "latency_x8"); }},
+      {"marginal_lane", test_marginal_lane},
+      {"payload_x32",
+       [](BenchOptions& o) {
+         return built_for(kDefaultConfig, "payload_x32") ? measure_payload(o, 0.0, 50000, 0.93, "payload_x32") : 1;
+       }},
+      {"payload_ber",
+       [](BenchOptions& o) {
+         return built_for(kDefaultConfig, "payload_ber") ? measure_payload(o, 1e-7, 150000, 0.88, "payload_ber") : 1;
+       }},
+      {"payload_x8",
+       [](BenchOptions& o) {
+         return built_for(kSmallConfig, "payload_x8") ? measure_payload(o, 0.0, 50000, -1.0, "payload_x8") : 1;
+       }},
+      {"latency_x32",
+       [](BenchOptions& o) {
+         return built_for(kDefaultConfig, "latency_x32") ? measure_latency(o, {}, 32, "latency_x32") : 1;
+       }},
+      {"latency_x16",
+       [](BenchOptions& o) {
+         return built_for(kDefaultConfig, "latency_x16") ? measure_latency(o, {0, 1, 2}, 16, "latency_x16") : 1;
+       }},
+      {"latency_x8",
+       [](BenchOptions& o) {
+         return measure_latency(o, kSmall ? std::vector<int>{} : lane_range(0, 20), 8, "latency_x8");
+       }},
       {"poison", test_poison},
       {"stack_toggle", test_stack_toggle},
       {"repair_min_timer", test_repair_min_timer},

@@ -1,26 +1,36 @@
-BENCHES += link
+BENCHES += link link_small
 BIN_link := build/link/Vagd_link_tb
+BIN_link_small := build/link_small/Vagd_link_tb
 
 LINK_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero degrade_x16 degrade_x8 \
   reset_a reset_b reset_both reset_repeat lane_cut lane_cut_both degrade_marker_error \
-  cut_during_replay slip skew_over_bound sideband_errors payload_x32 payload_ber \
+  cut_during_replay slip skew_over_bound sideband_errors marginal_lane payload_x32 payload_ber \
   latency_x32 latency_x16 latency_x8 poison stack_toggle repair_min_timer \
   width_change_marker_error
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
+
+# AgdSmallCfg, the configuration make pnr builds
+LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero reset_a reset_b \
+  reset_both slip lane_cut marginal_lane payload_x8 latency_x8
+TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 
 LINK_RTL ?= $(RTL_FILES)
 LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_format.cpp \
   agd_link_format_test.cpp agd_link_model.cpp agd_link_monitor.cpp agd_link_phy.cpp agd_link_tests.cpp)
 LINK_HEADERS := $(wildcard dv/link/*.h)
-LINK_PKG_LIB := build/link/pkg/Vagd_link_pkg_vectors__ALL.a
+LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
+LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
 
 # The package functions are verilated apart and linked in, for the format test
-$(LINK_PKG_LIB): rtl/agd_pkg.sv dv/link/agd_link_pkg_vectors.sv dv/link/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --build --top-module agd_link_pkg_vectors \
-	  -Mdir build/link/pkg rtl/agd_pkg.sv dv/link/agd_link_pkg_vectors.sv
-
-$(BIN_link): $(LINK_RTL) dv/link/agd_link_tb.sv $(LINK_CPP) $(LINK_HEADERS) $(LINK_PKG_LIB) $(LINT_WAIVERS) \
+$(LINK_PKG_LIBS): build/%/pkg/Vagd_link_pkg_vectors__ALL.a: rtl/agd_pkg.sv dv/link/agd_link_pkg_vectors.sv \
   dv/link/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_link_tb -Mdir build/link \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --build --top-module agd_link_pkg_vectors \
+	  -Mdir build/$*/pkg rtl/agd_pkg.sv dv/link/agd_link_pkg_vectors.sv
+
+# One C++ source for both benches; the small one is verilated and compiled at AgdSmallCfg
+$(BIN_link) $(BIN_link_small): build/%/Vagd_link_tb: $(LINK_RTL) dv/link/agd_link_tb.sv $(LINK_CPP) $(LINK_HEADERS) \
+  build/%/pkg/Vagd_link_pkg_vectors__ALL.a $(LINT_WAIVERS) dv/link/bench.mk
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_link_tb -Mdir build/$* \
+	  $(if $(filter link_small,$*),$(LINK_SMALL_FLAGS)) \
 	  -CFLAGS -Ipkg -LDFLAGS pkg/Vagd_link_pkg_vectors__ALL.a -LDFLAGS -lz \
 	  $(LINK_RTL) dv/link/agd_link_tb.sv $(LINK_CPP)
