@@ -527,7 +527,9 @@ always sit between flits.
   far end arrives with ``marker_req`` set. A flit boundary at which the
   distributor is offered no flit is also filled with marker rows.
 - A receiver sets ``marker_req`` in the next trailer after a marker error on a
-  lane of its map while its direction is ACTIVE.
+  lane of its map while its direction is ACTIVE, and once per streak of CRC
+  failures, after the second consecutive failure. A CRC-good flit ends the
+  streak.
 
 Payload bandwidth is therefore at most 15/16 x 4,096/4,098 = 93.7% of the raw
 lane capacity.
@@ -552,6 +554,14 @@ lane's logical number.
   none is an overflow. Overflow wins over release, so a skew of 9 words
   always overflows. Every FIFO is flushed and the hunt restarts. The link
   manager retrains the direction after 4 overflows.
+- At an overflow the receiver names the lanes it blames. A lane of the map
+  counts as holding when it held its marker in the cycle before the overflow,
+  so a marker that arrives in the overflow cycle counts as late. When fewer
+  than half of the map's lanes hold, the holding lanes are early and are
+  named. Otherwise the lanes that do not hold are late and are named. A
+  single late or early lane is therefore always the lane named.
+- A lane named by 2 overflows within one bring-up or retrain is marked failed
+  like a lane over its error threshold, and the direction retrains at once.
 - A row is a marker row when more than half of the map's lanes show a valid
   marker. Every row is checked. Each lane of the map without a valid marker
   in a marker row counts a marker error. ``rx_ready`` and ``rx_map_epoch`` of
@@ -658,7 +668,8 @@ Map change, repair and retrain
 
 A retrain of a direction is started by 8 consecutive CRC failures at its
 receiver, replay escalation at its transmitter, the Misaligned condition, a
-lane error counter over its threshold, a far-end request or software. The
+lane error counter over its threshold, a lane failed by overflows, a far-end
+request or software. The
 receiving end owns the map, so a trigger at the transmitting end is sent as a
 retrain request (``SbRetrain``) to the receiving end. The direction reruns
 TRAIN, so a cut or stuck lane fails the PRBS test and a spare replaces it, or
