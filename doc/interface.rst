@@ -913,7 +913,7 @@ with a bad CRC or a bad stop bit is dropped.
      - ``data`` 31:0, ``error`` 32
    * - 10
      - ACK
-     - ``acked_tag`` 3:0
+     - ``acked_tag`` 3:0, ``acked_hello`` 4
 
 Framing and timing
 ~~~~~~~~~~~~~~~~~~
@@ -938,8 +938,16 @@ Reliability
   duplicate: it is acknowledged again and not acted on.
 - HELLO is never a duplicate. It always acts and resets the receiver's tag
   state, because the sender's tags restart after its reset.
-- An ACK ends the message in flight only if its tag matches and the message
-  has been sent at least once. Other ACKs are ignored.
+- The ACK of a HELLO has ``acked_hello`` set, and every other ACK has it
+  clear. An ACK ends the message in flight only if its tag matches, its
+  ``acked_hello`` matches whether that message is a HELLO, and the message has
+  been sent at least once. Other ACKs are ignored. Tags restart at 0 after a
+  reset, so an ACK from before the reset must never complete the new HELLO.
+- After its own reset, an end drops every good frame except HELLO and the ACK
+  of its own HELLO until that ACK arrives, and acknowledges none of them. A
+  HELLO received meanwhile acts and is acknowledged as usual. The first
+  message a client hands over after reset must be HELLO. A frame sent before
+  the reset and still on the wire is therefore never acted on.
 - An owed ACK takes the next slot boundary, ahead of any message, so it never
   waits behind the sender's own unacknowledged message and both ends sending
   in the same cycle cannot deadlock. One ACK is held at a time, the newest
@@ -951,7 +959,8 @@ Reliability
 - The expiry that follows the last allowed retransmission (8 by default, so 9
   transmissions in all) marks the sideband failed. The mark holds until reset.
   Frames are still received and acknowledged, but no new message is sent, and
-  both directions go to LINK_DOWN.
+  both directions go to LINK_DOWN. If the sideband fails before its HELLO is
+  acknowledged, frames other than HELLO are still dropped without ACK.
 - Queued messages go out link manager first, then configuration, then
   register access.
 

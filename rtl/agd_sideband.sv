@@ -55,6 +55,8 @@ module agd_sideband
   logic [SbTagBits-1:0] next_tag;
   logic own_expired;
   logic own_acked;
+  logic own_hello;
+  logic hello_gate;  // closed from reset until our HELLO is acknowledged
 
   always_comb begin
     grant = '0;
@@ -74,6 +76,7 @@ module agd_sideband
   // FRAME CHOICE
   logic ack_owed;
   logic [SbTagBits-1:0] ack_tag;
+  logic ack_hello;
   logic quiet_done;
   logic [QuietBits-1:0] quiet_count;
 
@@ -108,6 +111,7 @@ module agd_sideband
   always_comb begin
     ack_payload = '0;
     ack_payload.acked_tag = ack_tag;
+    ack_payload.acked_hello = ack_hello;
     ack_msg = '0;
     ack_msg.msg_type = SbAck;
     ack_msg.payload = ack_payload;
@@ -298,10 +302,12 @@ module agd_sideband
   logic frame_known;
   logic frame_hello;
   logic frame_duplicate;
+  logic frame_taken;
   logic ack_in;
   logic [SbTagBits-1:0] ack_in_tag;
+  logic ack_in_hello;
   // verilator lint_off UNUSEDSIGNAL
-  // An ACK payload holds nothing but the tag.
+  // An ACK payload holds nothing but the tag and the HELLO flag.
   agd_sb_ack_t frame_ack;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -313,6 +319,10 @@ module agd_sideband
   assign frame_duplicate = !frame_hello && rx_tag_valid && frame_rx_msg.tag == rx_last_tag;
   assign frame_ack = frame_rx_msg.payload;
 
+  // Until our HELLO is acknowledged, any other frame may have been sent before our reset. It is
+  // dropped without an ACK so that the far end does not take it as delivered.
+  assign frame_taken = !hello_gate || (frame_is_ack ? frame_ack.acked_hello : frame_hello);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_valid <= 1'b0;
@@ -321,8 +331,10 @@ module agd_sideband
       rx_last_tag <= '0;
       ack_owed <= 1'b0;
       ack_tag <= '0;
+      ack_hello <= 1'b0;
       ack_in <= 1'b0;
       ack_in_tag <= '0;
+      ack_in_hello <= 1'b0;
     end else begin
       rx_valid <= 1'b0;
       ack_in   <= 1'b0;
@@ -331,14 +343,16 @@ module agd_sideband
         ack_owed <= 1'b0;
       end
 
-      if (frame_good && frame_is_ack) begin
+      if (frame_good && frame_taken && frame_is_ack) begin
         ack_in <= 1'b1;
         ack_in_tag <= frame_ack.acked_tag;
+        ack_in_hello <= frame_ack.acked_hello;
       end
 
-      if (frame_good && frame_known) begin
-        ack_owed <= 1'b1;
-        ack_tag  <= frame_rx_msg.tag;
+      if (frame_good && frame_taken && frame_known) begin
+        ack_owed  <= 1'b1;
+        ack_tag   <= frame_rx_msg.tag;
+        ack_hello <= frame_hello;
         if (!frame_duplicate) begin
           rx_valid <= 1'b1;
           rx_msg   <= frame_rx_msg;
@@ -353,7 +367,19 @@ module agd_sideband
     end
   end
 
-  assign own_acked = ack_in && own_valid && own_sent && ack_in_tag == own_msg.tag;
+  // Tags restart at 0 after a reset, so an old ACK can carry the tag of a new HELLO. The HELLO
+  // flag must match as well.
+  assign own_hello = own_msg.msg_type == SbHello;
+  assign own_acked = ack_in && own_valid && own_sent && ack_in_tag == own_msg.tag &&
+                     ack_in_hello == own_hello;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hello_gate <= 1'b1;
+    end else if (own_acked && own_hello) begin
+      hello_gate <= 1'b0;
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -398,6 +424,12 @@ module agd_sideband
 
   assert property (failed |=> failed);
   assert property (rx_valid |-> rx_msg.msg_type != SbAck);
+
+  // HELLO gate
+  assert property (accept && hello_gate |-> req_msg[grant_index].msg_type == SbHello);
+  assert property (hello_gate && frame_good && !frame_hello |=> !rx_valid);
+  assert property (send_ack && hello_gate |-> ack_hello);
+  assert property (!hello_gate |=> !hello_gate);
 `endif
 
 endmodule

@@ -8,6 +8,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <memory>
 #include <random>
 #include <string>
 #include <vector>
@@ -44,6 +45,9 @@ int TagOf(uint64_t msg) { return static_cast<int>((msg >> 4) & 0xF); }
 uint64_t WithTag(uint64_t msg, int tag) { return (msg & ~0xF0ULL) | (static_cast<uint64_t>(tag) << 4); }
 uint64_t IdOf(uint64_t msg) { return (msg >> 24) & 0xFFFFFF; }
 bool IsData(int type) { return type >= kTypeHello && type <= kTypeRegResp; }
+int AckedTagOf(uint64_t msg) { return static_cast<int>((msg >> 8) & 0xF); }
+bool AckedHelloOf(uint64_t msg) { return ((msg >> 12) & 1) != 0; }
+uint64_t AckKey(int tag, bool hello) { return static_cast<uint64_t>(tag) | (hello ? 0x10ULL : 0); }
 
 // CRC-8, polynomial 0x07, initial 0, message bit 63 first
 uint8_t Crc8(uint64_t msg) {
@@ -113,6 +117,8 @@ struct Stats {
   uint64_t acts = 0;
   uint64_t dones = 0;
   uint64_t hellos = 0;
+  uint64_t gated_drops = 0;
+  uint64_t stale_acks = 0;  // tag matched the message in flight, HELLO flag did not
 };
 
 Stats g_stats;
@@ -149,16 +155,21 @@ struct Side {
   bool failed = false;
 
   // receive model
+  bool gated = true;  // from reset until the ACK of this side's HELLO
   bool tag_valid = false;
   int last_tag = 0;
-  std::deque<Event> owed;  // delivered data frames still to be acknowledged, value = tag
+  std::deque<Event> owed;  // delivered data frames still to be acknowledged, value = AckKey
+  std::vector<uint64_t> gated_dropped;
+  int hello_acks_gated = 0;  // HELLO ACKs sent while gated
+  int hello_sends = 0;       // copies sent of the last HELLO completed
 
   std::deque<Event> expected_acts;
   std::deque<Event> actual_acts;
   std::deque<Event> expected_done;
   std::deque<Event> actual_done;
 
-  std::vector<uint64_t> acted;  // every message acted on here
+  std::vector<uint64_t> acted;     // every message acted on here, as matched with the model
+  std::vector<uint64_t> received;  // every rx_valid of the design, kept across resets
 };
 
 uint64_t CycleSteps(int cycles) { return static_cast<uint64_t>(cycles) * kStepsPerClock; }
@@ -235,17 +246,29 @@ void DeliverToReceiver(Direction& d, uint64_t msg, uint64_t step) {
     std::printf("    %llu deliver %d->%d %016llx\n", static_cast<unsigned long long>(step / kStepsPerClock),
                 s.index, r.index, static_cast<unsigned long long>(msg));
   if (type == kTypeAck) {
-    int acked = static_cast<int>((msg >> 8) & 0xF);
-    if (r.inflight.valid && r.inflight.sends > 0 && acked == TagOf(r.inflight.msg)) {
-      r.expected_done.push_back({step, static_cast<uint64_t>(r.inflight.client)});
-      r.recent = r.inflight;
-      r.recent.cleared_step = step;
-      r.inflight.valid = false;
+    bool hello_ack = AckedHelloOf(msg);
+    bool inflight_hello = TypeOf(r.inflight.msg) == kTypeHello;
+    bool tag_match = r.inflight.valid && r.inflight.sends > 0 && AckedTagOf(msg) == TagOf(r.inflight.msg);
+    // While gated, the gate stops such an ACK as well
+    if (tag_match && hello_ack != inflight_hello) ++g_stats.stale_acks;
+    if (!tag_match || hello_ack != inflight_hello || (r.gated && !hello_ack)) return;
+    if (inflight_hello) {
+      r.gated = false;
+      r.hello_sends = r.inflight.sends;
     }
+    r.expected_done.push_back({step, static_cast<uint64_t>(r.inflight.client)});
+    r.recent = r.inflight;
+    r.recent.cleared_step = step;
+    r.inflight.valid = false;
     return;
   }
   if (!IsData(type)) return;
-  r.owed.push_back({step, static_cast<uint64_t>(TagOf(msg))});
+  if (r.gated && type != kTypeHello) {
+    ++g_stats.gated_drops;
+    r.gated_dropped.push_back(msg);
+    return;
+  }
+  r.owed.push_back({step, AckKey(TagOf(msg), type == kTypeHello)});
   bool duplicate = type != kTypeHello && r.tag_valid && TagOf(msg) == r.last_tag;
   if (type == kTypeHello) {
     r.tag_valid = false;
@@ -351,7 +374,7 @@ void CheckFrame(Direction& d) {
   CHECK(crc == Crc8(msg), "side %d frame CRC %02x, expected %02x", s.index, crc, Crc8(msg));
   int type = TypeOf(msg);
   if (type == kTypeAck) {
-    CHECK((msg >> 12) == 0 && TagOf(msg) == 0, "side %d ACK frame has stray bits %016llx",
+    CHECK((msg >> 13) == 0 && TagOf(msg) == 0, "side %d ACK frame has stray bits %016llx",
           s.index, static_cast<unsigned long long>(msg));
     return;
   }
@@ -365,22 +388,23 @@ void CheckFrame(Direction& d) {
   }
 }
 
-// ACK content: the tag of a delivered data frame, and no newer one delivered well before.
-void CheckAckStart(Direction& d, int acked) {
+// ACK content: the tag and HELLO flag of a delivered data frame, and no newer one delivered well
+// before.
+void CheckAckStart(Direction& d, uint64_t acked) {
   Side& s = *d.sender;
   uint64_t margin = CycleSteps(8);
   uint64_t start = d.frame_start_step;
   int match = -1;
   for (size_t i = 0; i < s.owed.size(); ++i)
-    if (s.owed[i].step <= start && static_cast<int>(s.owed[i].value) == acked) match = static_cast<int>(i);
+    if (s.owed[i].step <= start && s.owed[i].value == acked) match = static_cast<int>(i);
   if (match < 0) {
-    Fail("side %d sent ACK(%d) for no delivered frame", s.index, acked);
+    Fail("side %d sent ACK(%llx) for no delivered frame", s.index, static_cast<unsigned long long>(acked));
     return;
   }
   for (size_t i = static_cast<size_t>(match) + 1; i < s.owed.size(); ++i)
-    CHECK(!(s.owed[i].step + margin <= start && static_cast<int>(s.owed[i].value) != acked),
-          "side %d sent ACK(%d) although tag %llu arrived earlier", s.index, acked,
-          static_cast<unsigned long long>(s.owed[i].value));
+    CHECK(!(s.owed[i].step + margin <= start && s.owed[i].value != acked),
+          "side %d sent ACK(%llx) although %llx arrived earlier", s.index,
+          static_cast<unsigned long long>(acked), static_cast<unsigned long long>(s.owed[i].value));
   s.owed.erase(s.owed.begin(), s.owed.begin() + match + 1);
 }
 
@@ -443,7 +467,7 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
       } else {
         // An owed ACK goes out at the next frame boundary, ahead of any message
         if (!s.owed.empty() && s.owed.front().step + CycleSteps(8) <= d.frame_start_step)
-          Fail("side %d sent a message while ACK(%llu) was owed", s.index,
+          Fail("side %d sent a message while ACK(%llx) was owed", s.index,
                static_cast<unsigned long long>(s.owed.front().value));
       }
       if (!d.inject && type != kTypeAck && d.frame_owner.valid && s.inflight.valid &&
@@ -468,10 +492,14 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
               s.inflight.sends);
       }
     }
-    if (static_cast<int>(d.samples.size()) == 13 * kBitClocks && !d.frame_is_data && !d.inject) {
+    if (static_cast<int>(d.samples.size()) == 14 * kBitClocks && !d.frame_is_data && !d.inject) {
       int acked = 0;
       for (int i = 0; i < 4; ++i) acked |= d.samples[(9 + i) * kBitClocks] << i;
-      CheckAckStart(d, acked);
+      bool hello = d.samples[13 * kBitClocks] != 0;
+      CHECK(hello || !s.gated,
+            "side %d acknowledged a frame other than HELLO before its HELLO was acknowledged", s.index);
+      if (hello && s.gated) ++s.hello_acks_gated;
+      CheckAckStart(d, AckKey(acked, hello));
     }
     if (static_cast<int>(d.samples.size()) == kFrameClocks) {
       if (!d.frame_aborted && !d.inject) CheckFrame(d);
@@ -578,7 +606,10 @@ void PostEdge(Side& s) {
     if (done & (1 << c)) s.actual_done.push_back({g_step, static_cast<uint64_t>(c)});
   bool rx_valid = s.index == 0 ? g_top->a_rx_valid : g_top->b_rx_valid;
   uint64_t rx_msg = s.index == 0 ? g_top->a_rx_msg : g_top->b_rx_msg;
-  if (rx_valid) s.actual_acts.push_back({g_step, rx_msg});
+  if (rx_valid) {
+    s.actual_acts.push_back({g_step, rx_msg});
+    s.received.push_back(rx_msg);
+  }
   if (g_trace && rx_valid)
     std::printf("    %llu side %d acts %016llx\n", static_cast<unsigned long long>(g_step / kStepsPerClock),
                 s.index, static_cast<unsigned long long>(rx_msg));
@@ -643,7 +674,7 @@ void MatchEvents(Side& s, bool final_check) {
   // An owed ACK must start within one slot
   if (!s.owed.empty() && !s.in_reset && !g_dir[s.index].inject &&
       s.owed.front().step + CycleSteps(kSlotClocks + 13 * kBitClocks + 24) < g_step) {
-    Fail("side %d has owed ACK(%llu) for too long", s.index,
+    Fail("side %d has owed ACK(%llx) for too long", s.index,
          static_cast<unsigned long long>(s.owed.front().value));
     s.owed.clear();
   }
@@ -669,6 +700,7 @@ void AssertReset(Side& s) {
   s.recent = Side::Inflight();
   s.failed = false;
   s.tag = 0;
+  s.gated = true;
   s.tag_valid = false;
   s.owed.clear();
   s.expected_acts.clear();
@@ -761,15 +793,39 @@ uint64_t MakeMessage(int type) {
   return msg;
 }
 
+uint64_t HelloAck(int tag) { return kTypeAck | (AckKey(tag, true) << 8); }
+
 uint64_t RandomData() { return MakeMessage(kTypeParam + static_cast<int>(Rand(8))); }
 
 void Queue(Side& s, int client, uint64_t msg) { s.queue[client].push_back(msg); }
 
-// Each message handed over and acknowledged was acted on exactly once by the far end.
+// HELLO goes first on client 0, as the link manager sends it after reset
+uint64_t QueueHello(Side& s) {
+  uint64_t hello = MakeMessage(kTypeHello);
+  s.queue[0].push_front(hello);
+  s.next_cycle[0] = 0;
+  return hello;
+}
+
+bool Acted(const Side& s, uint64_t msg) {
+  for (uint64_t m : s.acted)
+    if (IdOf(m) == IdOf(msg)) return true;
+  return false;
+}
+
+bool Received(const Side& s, uint64_t msg) {
+  for (uint64_t m : s.received)
+    if (IdOf(m) == IdOf(msg)) return true;
+  return false;
+}
+
+// Each message handed over and acknowledged was acted on exactly once by the far end. HELLO acts
+// again on every copy that arrives.
 void CheckExactlyOnce() {
   for (int i = 0; i < 2; ++i) {
     std::map<uint64_t, int> count;
-    for (uint64_t m : g_side[1 - i].acted) ++count[IdOf(m)];
+    for (uint64_t m : g_side[1 - i].acted)
+      if (TypeOf(m) != kTypeHello) ++count[IdOf(m)];
     for (auto& kv : count) {
       CHECK(kv.second == 1, "message id %llu acted on %d times by side %d",
             static_cast<unsigned long long>(kv.first), kv.second, 1 - i);
@@ -827,8 +883,17 @@ void EndTest(bool exactly_once) {
 }
 
 void ReleaseBoth() {
+  for (auto& s : g_side) QueueHello(s);
   ReleaseReset(g_side[0]);
   ReleaseReset(g_side[1]);
+}
+
+// A HELLO lost on the wire is sent again and acts again, so only its minimum is known.
+void CheckActs(uint64_t data) {
+  CHECK(g_stats.acts - g_stats.hellos == data && g_stats.hellos >= 2,
+        "acts %llu with %llu HELLOs, expected %llu and at least 2 HELLOs",
+        static_cast<unsigned long long>(g_stats.acts), static_cast<unsigned long long>(g_stats.hellos),
+        static_cast<unsigned long long>(data));
 }
 
 void RandomTraffic(int per_side, int gap_max) {
@@ -844,7 +909,7 @@ void TestBasic(uint64_t seed) {
   ReleaseBoth();
   RandomTraffic(40, 200);
   RunUntilQuiet(200000);
-  CHECK(g_stats.acts == 80, "acts %llu, expected 80", static_cast<unsigned long long>(g_stats.acts));
+  CheckActs(80);
   EndTest(true);
 }
 
@@ -860,7 +925,7 @@ void TestSameCycle(uint64_t seed) {
     }
   }
   RunUntilQuiet(200000);
-  CHECK(g_stats.acts == 60, "acts %llu, expected 60", static_cast<unsigned long long>(g_stats.acts));
+  CheckActs(60);
   EndTest(true);
 }
 
@@ -871,7 +936,7 @@ void TestAckFirst(uint64_t seed) {
   ReleaseBoth();
   RandomTraffic(60, 0);
   RunUntilQuiet(400000);
-  CHECK(g_stats.acts == 120, "acts %llu, expected 120", static_cast<unsigned long long>(g_stats.acts));
+  CheckActs(120);
   EndTest(true);
 }
 
@@ -883,9 +948,21 @@ void TestAckBeforeResend(uint64_t seed) {
   g_dir[0].delay_steps = 0;
   g_dir[1].delay_steps = 0;
   g_dir[1].inject = true;
-  ReleaseBoth();
-  Queue(g_side[0], 0, RandomData());
+  QueueHello(g_side[0]);
+  ReleaseReset(g_side[0]);
+  ReleaseReset(g_side[1]);
+
+  // bring A up with an ACK of its HELLO written onto B's wire
   uint64_t guard = g_step + CycleSteps(5000);
+  while (!g_dir[0].in_frame && g_step < guard) Step();
+  g_dir[1].inject_frames.push_back({g_dir[0].frame_start_cycle + kSlotClocks, HelloAck(0)});
+  guard = g_step + CycleSteps(5000);
+  while (g_side[0].gated && g_step < guard) Step();
+  CHECK(!g_side[0].gated, "A's HELLO was not acknowledged");
+  RunCycles(kSlotClocks);
+
+  Queue(g_side[0], 0, RandomData());
+  guard = g_step + CycleSteps(5000);
   while (!g_dir[0].in_frame && g_step < guard) Step();
   uint64_t first = g_dir[0].frame_start_cycle;
   uint64_t expiry = first + kSlotClocks + 1600;
@@ -934,7 +1011,7 @@ void TestCrcErrors(uint64_t seed) {
   RandomTraffic(40, 100);
   RunUntilQuiet(1000000);
   CHECK(g_stats.flips > 10 && g_stats.retransmissions > 5, "too few errors injected");
-  CHECK(g_stats.acts == 80, "acts %llu, expected 80", static_cast<unsigned long long>(g_stats.acts));
+  CheckActs(80);
   EndTest(true);
 }
 
@@ -951,7 +1028,7 @@ void TestLostFrames(uint64_t seed) {
   RandomTraffic(40, 100);
   RunUntilQuiet(1000000);
   CHECK(g_stats.drops > 10, "too few frames dropped");
-  CHECK(g_stats.acts == 80, "acts %llu, expected 80", static_cast<unsigned long long>(g_stats.acts));
+  CheckActs(80);
   EndTest(true);
 }
 
@@ -968,7 +1045,7 @@ void TestDuplicates(uint64_t seed) {
   for (int n = 0; n < 40; ++n) Queue(g_side[0], static_cast<int>(Rand(kClients)), RandomData());
   RunUntilQuiet(1000000);
   CHECK(g_stats.duplicates > 5, "only %llu duplicates", static_cast<unsigned long long>(g_stats.duplicates));
-  CHECK(g_stats.acts == 40, "acts %llu, expected 40", static_cast<unsigned long long>(g_stats.acts));
+  CheckActs(40);
   EndTest(true);
 }
 
@@ -999,6 +1076,7 @@ void TestRetryLimit(uint64_t seed, int retry_max) {
 void TestHelloAfterReset(uint64_t seed) {
   StartTest("hello_after_reset", seed, 1600, 8);
   ReleaseBoth();
+  RunUntilQuiet(100000);
   g_side[1].gap_max = 300;
   for (int v = 0; v < 16; ++v) {
     int count = ((v - g_side[0].tag) & 0xF) + 1;
@@ -1041,7 +1119,7 @@ void TestFirstCycle(uint64_t seed) {
     for (int c = 0; c < kClients; ++c) Queue(s, c, RandomData());
   ReleaseBoth();
   RunUntilQuiet(100000);
-  CHECK(g_stats.acts == 6, "acts %llu, expected 6", static_cast<unsigned long long>(g_stats.acts));
+  CheckActs(6);
   // Reset B alone in mid-traffic and request in its first cycle again
   RandomTraffic(10, 100);
   RunCycles(3000 + Rand(2000));
@@ -1050,6 +1128,7 @@ void TestFirstCycle(uint64_t seed) {
   RunCycles(3);
   Queue(g_side[1], 1, RandomData());
   g_side[1].next_cycle[1] = 0;
+  QueueHello(g_side[1]);
   ReleaseReset(g_side[1]);
   RunUntilQuiet(400000);
   CHECK(!g_side[1].accept_order.empty(), "B accepted nothing");
@@ -1063,7 +1142,7 @@ void TestPriority(uint64_t seed) {
   g_side[0].gap_max = 0;
   ReleaseBoth();
   RunUntilQuiet(200000);
-  std::vector<int> expected;
+  std::vector<int> expected = {0};  // HELLO
   for (int c = 0; c < kClients; ++c)
     for (int n = 0; n < 4; ++n) expected.push_back(c);
   CHECK(g_side[0].accept_order == expected, "clients not served lowest index first");
@@ -1079,7 +1158,7 @@ void TestPhaseShift(uint64_t seed) {
     for (auto& d : g_dir) SetDelay(d, Rand(CycleSteps(150)));
   }
   RunUntilQuiet(400000);
-  CHECK(g_stats.acts == 80, "acts %llu, expected 80", static_cast<unsigned long long>(g_stats.acts));
+  CheckActs(80);
   EndTest(true);
 }
 
@@ -1117,6 +1196,169 @@ void TestRandomMix(uint64_t seed) {
   EndTest(false);
 }
 
+// Start of B's next frame, seen on B's own wire
+bool WaitFarFrameStart(uint64_t max_cycles) {
+  uint64_t guard = g_step + CycleSteps(static_cast<int>(max_cycles));
+  while (g_step < guard) {
+    Step();
+    if (g_dir[1].in_frame && g_dir[1].samples.size() == 1) return true;
+  }
+  return false;
+}
+
+// Reset A for a few clocks while B's frame has only just left, so the whole frame reaches A after
+// its release. The wire delay and the channel lookahead keep the start bit away until then.
+void ResetAUnderFarFrame() {
+  RunCycles(Rand(8));
+  AssertReset(g_side[0]);
+  for (int c = 0; c < kClients; ++c) g_side[0].queue[c].clear();
+  RunCycles(2 + Rand(6));
+}
+
+// Drops the first frame of one type that a sender puts on its wire after the call
+Policy DropFirst(int type) {
+  auto armed = std::make_shared<bool>(true);
+  return [armed, type](const FrameInfo& info) {
+    Fate f;
+    if (*armed && info.type == type) {
+      *armed = false;
+      f.kind = Fate::kDrop;
+    }
+    return f;
+  };
+}
+
+// A CFG propose of B that reaches A after A's reset is dropped without an ACK until A's HELLO is
+// acknowledged.
+void TestPreResetFrame(uint64_t seed) {
+  StartTest("pre_reset_frame", seed, 1600, 8);
+  for (auto& d : g_dir) d.delay_steps = CycleSteps(100 + static_cast<int>(Rand(50)));
+  ReleaseBoth();
+  RunUntilQuiet(100000);
+  for (int round = 0; round < 4; ++round) {
+    uint64_t propose = MakeMessage(kTypeCfgPropose);
+    Queue(g_side[1], 1, propose);
+    CHECK(WaitFarFrameStart(5000), "B sent no frame");
+    CHECK(g_dir[1].frame_owner.valid && IdOf(g_dir[1].frame_owner.msg) == IdOf(propose),
+          "B's frame is not its CFG propose");
+    ResetAUnderFarFrame();
+    uint64_t hello = QueueHello(g_side[0]);
+    size_t dropped_before = g_side[0].gated_dropped.size();
+    ReleaseReset(g_side[0]);
+
+    uint64_t guard = g_step + CycleSteps(20000);
+    while (g_side[0].gated && g_step < guard) Step();
+    CHECK(!g_side[0].gated, "A's HELLO was not acknowledged in round %d", round);
+    bool dropped = false;
+    for (size_t k = dropped_before; k < g_side[0].gated_dropped.size(); ++k)
+      if (IdOf(g_side[0].gated_dropped[k]) == IdOf(propose)) dropped = true;
+    CHECK(dropped, "B's CFG propose did not reach A before A's HELLO was acknowledged, round %d",
+          round);
+    CHECK(!Received(g_side[0], propose), "A acted on the CFG propose sent before its reset, round %d",
+          round);
+
+    // B still holds its propose and sends it again once its timer runs out. That copy arrives
+    // after A's HELLO and is taken, since nothing at the sideband tells it from a new message.
+    RunUntilQuiet(100000);
+    CHECK(Acted(g_side[1], hello), "B did not act on A's HELLO, round %d", round);
+  }
+  CHECK(g_stats.gated_drops >= 4, "only %llu frames dropped at the gate",
+        static_cast<unsigned long long>(g_stats.gated_drops));
+  EndTest(false);
+}
+
+// A's message with tag 0 is acknowledged, and A resets while that ACK is on the wire. The ACK
+// reaches A after its new HELLO (also tag 0) has left, and must not complete it. The first HELLO
+// frame is lost, so only the resend can reach B, and A completes on B's ACK of it.
+void TestStaleAck(uint64_t seed) {
+  StartTest("stale_ack", seed, 1600, 8);
+  for (auto& d : g_dir) d.delay_steps = CycleSteps(120 + static_cast<int>(Rand(30)));
+  ReleaseBoth();
+  RunUntilQuiet(100000);
+  for (int round = 0; round < 4; ++round) {
+    g_side[0].gap_max = 50;
+    for (int n = (16 - g_side[0].tag) & 0xF; n > 0; --n) Queue(g_side[0], 1, RandomData());
+    RunUntilQuiet(400000);
+    CHECK(g_side[0].tag == 0, "A's next tag is %d", g_side[0].tag);
+
+    // tag 0, then B's ACK of it
+    uint64_t message = RandomData();
+    Queue(g_side[0], 2, message);
+    uint64_t guard = g_step + CycleSteps(5000);
+    while (!g_dir[0].in_frame && g_step < guard) Step();
+    CHECK(WaitFarFrameStart(3000), "B sent no ACK");
+
+    ResetAUnderFarFrame();
+    uint64_t hello = QueueHello(g_side[0]);
+    g_dir[0].policy = DropFirst(kTypeHello);
+    uint64_t stale_before = g_stats.stale_acks;
+    ReleaseReset(g_side[0]);
+    RunUntilQuiet(100000);
+
+    CHECK(Acted(g_side[1], message), "B did not act on A's tag 0 message, round %d", round);
+    CHECK(g_stats.stale_acks == stale_before + 1,
+          "%llu ACKs with tag 0 reached A's waiting HELLO, expected 1, round %d",
+          static_cast<unsigned long long>(g_stats.stale_acks - stale_before), round);
+    CHECK(!g_side[0].gated && g_side[0].hello_sends == 2,
+          "A's HELLO completed after %d copies, expected 2, round %d", g_side[0].hello_sends, round);
+    CHECK(Acted(g_side[1], hello), "B did not act on A's HELLO, round %d", round);
+    g_dir[0].policy = nullptr;
+  }
+  EndTest(false);
+}
+
+// Both ends reset in the same cycle. Each waits for the ACK of its HELLO and acknowledges the far
+// HELLO meanwhile. Some rounds lose the first HELLO of A or the first ACK of B.
+void TestBothReset(uint64_t seed) {
+  StartTest("both_reset", seed, 1600, 8);
+  ReleaseBoth();
+  RunUntilQuiet(100000);
+  for (int round = 0; round < 6; ++round) {
+    RandomTraffic(6, 200);
+    RunCycles(2000 + Rand(6000));
+    for (auto& s : g_side) {
+      AssertReset(s);
+      for (int c = 0; c < kClients; ++c) s.queue[c].clear();
+    }
+    RunCycles(1 + Rand(20));
+
+    int variant = round % 3;
+    if (variant == 1) g_dir[0].policy = DropFirst(kTypeHello);
+    if (variant == 2) g_dir[1].policy = DropFirst(kTypeAck);
+    uint64_t hello[2];
+    std::vector<uint64_t> data[2];
+    int gated_acks[2];
+    for (int i = 0; i < 2; ++i) {
+      for (int n = 0; n < 3; ++n) {
+        data[i].push_back(RandomData());
+        Queue(g_side[i], static_cast<int>(Rand(kClients)), data[i].back());
+      }
+      hello[i] = QueueHello(g_side[i]);
+      gated_acks[i] = g_side[i].hello_acks_gated;
+    }
+    ReleaseReset(g_side[0]);
+    ReleaseReset(g_side[1]);
+    RunUntilQuiet(400000);
+
+    for (int i = 0; i < 2; ++i) {
+      CHECK(!g_side[i].gated, "side %d HELLO not acknowledged, round %d", i, round);
+      CHECK(Acted(g_side[1 - i], hello[i]), "side %d did not act on the HELLO of side %d, round %d",
+            1 - i, i, round);
+      for (uint64_t m : data[i])
+        CHECK(Acted(g_side[1 - i], m), "side %d message %016llx lost after the reset, round %d", i,
+              static_cast<unsigned long long>(m), round);
+    }
+    // With A's HELLO lost, B is acknowledged first and takes A's resend with its gate open
+    for (int i = 0; i < 2; ++i)
+      if (variant != 1 || i == 0)
+        CHECK(g_side[i].hello_acks_gated > gated_acks[i],
+              "side %d did not acknowledge the far HELLO while waiting for its own, round %d", i,
+              round);
+    for (auto& d : g_dir) d.policy = nullptr;
+  }
+  EndTest(true);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1148,6 +1390,9 @@ int main(int argc, char** argv) {
       {"priority", TestPriority},
       {"phase_shift", TestPhaseShift},
       {"random_mix", TestRandomMix},
+      {"pre_reset_frame", TestPreResetFrame},
+      {"stale_ack", TestStaleAck},
+      {"both_reset", TestBothReset},
   };
   int run = 0;
   for (const Entry& test : tests) {
