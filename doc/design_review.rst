@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. Each finding below was
 shown with a failing case and the plan was fixed. A second reading of the plan
 later added findings 11 to 16. The last column names the test or run that
-covers each finding and its state in the current tree. A test marked planned
-does not exist yet.
+covers each finding. A test marked planned belongs to a unit that is not
+built yet, and the rule it checks is already in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -25,14 +25,14 @@ does not exist yet.
      - high
      - A CRC-good flit behind the expected seq is dropped silently. Only CRC
        failures count toward the retrain trigger.
-     - replay bench ``resume_duplicates``; link bench payload at 1e-7
+     - ``replay:resume_dup`` (passes); ``link:payload_ber`` (passes)
    * - 2
      - With ALIGN markers 8 rows apart, a lane 6 words late cannot be told
        from one 2 words early, and lanes lock a marker period apart.
      - high
      - ALIGN markers every 32 rows. A lane holding its marker more than 8
        words while another has none is an overflow that flushes and realigns.
-     - alignment bench ``skew_sweep`` and ``skew_overflow``
+     - ``align:skew_sweep``, ``align:skew_overflow`` (pass); ``link:skew_over_bound`` (passes)
    * - 3
      - ``rx_ready`` without an epoch lets the transmitter leave ALIGN on a
        stale ready after one marker of the new map is hit by a bit error, so
@@ -40,8 +40,9 @@ does not exist yet.
      - high
      - ``rx_ready`` travels with the receiver's map epoch in markers and
        trailers. The transmitter leaves ALIGN only on its own new epoch.
-     - link bench marker bit error during a width change (planned, needs the
-       register file); PHY monitor check of map agreement on every flit
+     - ``link:degrade_marker_error`` (passes); ``link:width_change_marker_error``
+       (not runnable until the register file exists); the PHY monitor checks
+       map agreement on every flit of every link test
    * - 4
      - A stack enable on an otherwise idle link never switches, because the
        switch needs a payload flit. Four commits can wrap the 2-bit epoch.
@@ -55,7 +56,8 @@ does not exist yet.
      - high
      - The timer is held and the escalation count cleared while either
        direction is not ACTIVE.
-     - replay bench ``timer_hold``; link bench lane cut under traffic
+     - ``replay:link_hold``, ``link:lane_cut`` (pass); ``link:repair_min_timer``
+       (not runnable until the register file exists)
    * - 6
      - After a far-end reset the surviving AXI manager takes the next burst's
        data as the rest of a cut burst, and an old B response completes a new
@@ -72,27 +74,30 @@ does not exist yet.
      - Each receiver restarts its counts at the entries free at that moment.
        Each transmitter has no credit until the first count of the new
        session.
-     - unpacker bench ``credit_flush``; link bench reset of one adapter with
-       the far sink stalled
+     - ``unpack:flush`` (passes); ``link:reset_a``, ``link:reset_b`` with the
+       far sink stalled (pass)
    * - 8
      - A HELLO after a reset carries the tag of the sender's last message
        before it and is filtered as a duplicate, so no link reset happens.
      - high
      - HELLO always acts and resets the receiver's tag state.
-     - sideband bench ``hello_every_tag``; link bench reset of one adapter
+     - ``sideband:hello_after_reset``, ``sideband:stale_ack`` (pass);
+       ``link:reset_repeat`` (passes)
    * - 9
      - At x8 the waits for the flit boundary and for the last beat add 12
        cycles, and latency reaches 44 cycles.
      - medium
      - Fixed stages are budgeted at 21 cycles, so x8 totals 36.
-     - link bench latency at x32, x16 and x8
+     - ``link:latency_x32``, ``link:latency_x16``, ``link:latency_x8``;
+       ``link_small:latency_x8`` (see the known issues in the README)
    * - 10
      - The packer's per-beat allocation is about 31 gate levels, 3.7 ns
        against 2.5 ns.
      - medium
      - The packer allocates a flit at a time with two cycles per flit and
        per-VC takes precomputed from registered state.
-     - ``make synth`` (not run yet)
+     - ``make synth-unit UNIT=agd_packer``: +492 ps at the slow corner before
+       placement, see the timing note
    * - 11
      - After LINK_DOWN and a software retrain, an old AXI read response
        completes a new read that reused its tag, and a cut write burst takes
@@ -107,7 +112,7 @@ does not exist yet.
      - high
      - MAP carries no seq. On resuming the transmitter replays every
        unacknowledged flit and the receiver drops duplicates silently.
-     - replay bench ``resume_duplicates``; Murphi replay model
+     - ``replay:resume_dup`` (passes); Murphi replay model (``make model``)
    * - 13
      - Disable with drain completes while the far receive buffer still holds
        messages of the stack, and they are dropped as messages of a disabled
@@ -124,7 +129,7 @@ does not exist yet.
      - high
      - The marker carries the transmit map epoch and, separately, the
        receiver's map epoch with ``rx_ready``. The width field was dropped.
-     - planned: link bench repair in both directions at once
+     - ``link:lane_cut_both``, ``link_mgr:retrain_both_ends``
    * - 15
      - R and B responses share VC 2. Stalled read data fills the VC 2 buffer,
        B responses wait behind it, no write tag is freed, and AXI deadlocks.
@@ -139,4 +144,5 @@ does not exist yet.
      - medium
      - A lane over its threshold is marked failed before the map is computed
        and stays out of every map until software or reset clears it.
-     - planned: link bench marginal lane
+     - ``link:marginal_lane``, ``link_small:marginal_lane``,
+       ``link_mgr:lane_fail`` (pass)

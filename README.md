@@ -108,5 +108,10 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
   direction realigns without end.
 - `link:poison`, `link:stack_toggle`, `link:repair_min_timer`,
   `link:width_change_marker_error`: not runnable until the register file exists.
+- After a far-end reset, the surviving end's sideband keeps its message in flight and resends
+  it once the reset end has opened its gate, where it is acted on. The Murphi model drops such
+  a message at the link reset; the RTL has no way yet to withdraw it from the sideband.
+- A single 5-slot VC sending alone gets one message per flit at x32 (half its port rate),
+  because a beat that is not full closes the flit.
 - AXI recovery after a far-end reset or after LINK_DOWN (review findings 6, 11 and 15) is
   specified but waits for the AXI bridge.
