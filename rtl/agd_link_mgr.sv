@@ -18,6 +18,7 @@ module agd_link_mgr
     input  logic        sb_tx_ready,
     output agd_sb_msg_t sb_tx_msg,
     input  logic        sb_tx_done,
+    output logic        sb_cancel,
     input  logic        sb_rx_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Received tags are the sideband's business.
@@ -47,6 +48,7 @@ module agd_link_mgr
     output logic            [MapEpochBits-1:0] rx_map_epoch,
     input  logic                               aligned,
     input  logic                               overflow,
+    input  logic            [   PhysLanes-1:0] overflow_lanes,
     input  logic                               misaligned,
     input  logic            [   PhysLanes-1:0] lane_marker_err,
     input  logic            [   PhysLanes-1:0] lane_prbs_err,
@@ -60,6 +62,7 @@ module agd_link_mgr
     // Flit layer
     input  logic               replay_retrain_req,
     input  agd_retrain_cause_e replay_retrain_cause,
+    input  logic               crc_error,
     output logic               link_flush,
     output logic               replay_resume,
     output logic               tx_active,
@@ -68,9 +71,11 @@ module agd_link_mgr
     output logic               marker_req,
 
     // Status
-    output logic        link_down,
-    output logic [ 3:0] down_cause,
-    output logic [15:0] retrain_count
+    output logic                 link_down,
+    output logic [          3:0] down_cause,
+    output logic [         15:0] retrain_count,
+    output logic [PhysLanes-1:0] lane_failed,
+    input  logic                 clear_failed
 );
 
   localparam logic [3:0] HelloVersion = 4'd1;
@@ -171,16 +176,23 @@ module agd_link_mgr
   logic req_stale;
   req_kind_e req_kind;
   logic req_done;
+  logic req_open;
+  logic param_open;
+  logic param_kept;
+  logic req_withdraw;
 
   assign in_param = tx_state == LinkParam || rx_state == LinkParam;
   assign past_param = tx_state inside {LinkTrain, LinkAlign, LinkActive, LinkRetrain} ||
                       rx_state inside {LinkTrain, LinkAlign, LinkActive, LinkRetrain};
   assign param_done = far_hello_seen && far_param_seen && own_hello_done && own_param_done;
 
-  // Any HELLO past PARAM means the far end has restarted its bring-up. In PARAM, a far reset
+  // A HELLO with just_reset past PARAM means the far adapter was reset. In PARAM, such a HELLO
   // after our HELLO was acknowledged means the old far session took it, so HELLO and PARAM are
   // sent again. A HELLO still unacknowledged reaches the new session by retransmission.
-  assign link_reset = hello_in && past_param;
+  // Past PARAM, a HELLO without just_reset can only come from a far end that restarted on a
+  // repeated copy of our HELLO. It is ignored there, because a second link reset would only start
+  // the exchange over.
+  assign link_reset = hello_in && past_param && far_hello.just_reset;
   assign session_restart = link_reset ||
                            (hello_in && in_param && far_hello.just_reset && own_hello_done);
   assign force_down = param_bad || sb_failed;
@@ -191,9 +203,11 @@ module agd_link_mgr
       far_param_seen <= 1'b0;
       param_bad <= 1'b0;
     end else begin
+      // Only a HELLO with just_reset clears the far PARAM. A far end that kept its PARAM in flight
+      // across its link reset sends the next HELLO after it, and the PARAM values never change.
       if (hello_in) begin
         far_hello_seen <= 1'b1;
-        far_param_seen <= 1'b0;
+        if (far_hello.just_reset) far_param_seen <= 1'b0;
         if (far_hello.version != HelloVersion) param_bad <= 1'b1;
       end
       if (param_in && in_param) begin
@@ -255,10 +269,20 @@ module agd_link_mgr
     end
   end
 
-  assign issue = !sb_tx_valid && !req_wait &&
+  assign issue = !sb_tx_valid && !req_wait && !session_restart &&
                  (owe_hello || owe_param || owe_retrain_sw || owe_retrain_rx || owe_retrain_tx ||
                   owe_map);
   assign req_done = sb_tx_done && req_wait && !req_stale;
+
+  // LINK RESET OF REQUESTS
+  // MAP and RETRAIN are cancelled in the sideband, or withdrawn if not yet taken, so that a resend
+  // cannot reach the far end after its gate opens. A PARAM queued or in flight is kept, so a
+  // repeated HELLO changes nothing and reuses no tag.
+  assign sb_cancel = link_reset;
+  assign req_open = sb_tx_valid || (req_wait && !sb_tx_done);
+  assign param_open = req_open && req_kind == ReqParam;
+  assign param_kept = owe_param || param_open;
+  assign req_withdraw = sb_cancel && sb_tx_valid && !(req_kind inside {ReqHello, ReqParam});
 
   logic tx_retrain_req;
   logic tx_retrain_sw_req;
@@ -304,6 +328,7 @@ module agd_link_mgr
         sb_tx_valid <= 1'b0;
         req_wait <= 1'b1;
       end
+      if (req_withdraw) sb_tx_valid <= 1'b0;
       if (sb_tx_done && req_wait) begin
         req_wait  <= 1'b0;
         req_stale <= 1'b0;
@@ -317,13 +342,15 @@ module agd_link_mgr
       if (tx_retrain_req) owe_retrain_tx <= 1'b1;
       if (rx_map_req) owe_map <= 1'b1;
 
-      // A request already handed over still goes out, but its ACK no longer counts
+      // A cancelled request still returns a done, which no longer counts
       if (session_restart) begin
         owe_hello <= 1'b1;
-        owe_param <= 1'b1;
         own_hello_done <= 1'b0;
-        own_param_done <= 1'b0;
-        if (sb_tx_valid || (req_wait && !sb_tx_done)) req_stale <= 1'b1;
+        if (!param_kept) begin
+          owe_param <= 1'b1;
+          own_param_done <= 1'b0;
+        end
+        if (req_open && !param_open && !req_withdraw) req_stale <= 1'b1;
       end
       if (link_reset) begin
         owe_retrain_sw <= 1'b0;
@@ -336,7 +363,6 @@ module agd_link_mgr
 
   // DIRECTION STATE MACHINES
   logic [PhysLanes-1:0] lane_over;
-  logic [PhysLanes-1:0] lane_failed;
   logic [PhysLanes-1:0] lane_dead;
   logic lane_fail_in_map;
   logic count_clear;
@@ -438,11 +464,32 @@ module agd_link_mgr
       .lane_prbs_err  (lane_prbs_err),
       .lane_valid_drop(lane_valid_drop),
       .prbs_locked    (prbs_locked),
+      .overflow_lanes (overflow_lanes),
+      .count_overflow (rx_state inside {LinkAlign, LinkActive}),
+      .clear_failed   (clear_failed),
       .over           (lane_over),
       .dead           (lane_dead),
       .failed         (lane_failed),
       .fail_in_map    (lane_fail_in_map)
   );
+
+  // CRC STREAKS
+  // The second CRC error in a row asks for a marker run, once per streak. A lone error is most
+  // likely a bit error, but a streak can come from a lane slip that only the markers reveal.
+  logic [1:0] crc_run_q;  // consecutive CRC errors, saturating at 2
+  logic crc_streak;
+
+  assign crc_streak = crc_error && crc_run_q == 2'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_run_q <= '0;
+    end else if (rx_state != LinkActive || flit_far_valid) begin
+      crc_run_q <= '0;
+    end else if (crc_error && crc_run_q != 2'd2) begin
+      crc_run_q <= crc_run_q + 1'b1;
+    end
+  end
 
   // OUTPUTS
   logic [16:0] retrain_sum;
@@ -472,7 +519,8 @@ module agd_link_mgr
       if (link_reset || link_down) link_up_q <= 1'b0;
       else if (link_active) link_up_q <= 1'b1;
 
-      marker_req <= rx_state == LinkActive && |(lane_marker_err & rx_map.mask[PhysLanes-1:0]);
+      marker_req <= rx_state == LinkActive &&
+          (|(lane_marker_err & rx_map.mask[PhysLanes-1:0]) || crc_streak);
 
       if (down_cause == DownNone) begin
         if (sb_failed) down_cause <= DownSideband;
@@ -491,15 +539,23 @@ module agd_link_mgr
   default disable iff (!rst_n);
 
   // One sideband request at a time, held until taken
-  assert property (sb_tx_valid && !sb_tx_ready |=> sb_tx_valid && $stable(sb_tx_msg));
+  assert property (sb_tx_valid && !sb_tx_ready && !sb_cancel |=> sb_tx_valid && $stable(sb_tx_msg));
   assert property (sb_tx_valid |-> !req_wait);
   assert property (issue |-> !sb_tx_valid && !req_wait);
+
+  // Link reset
+  assert property (sb_cancel |-> !(sb_tx_valid && sb_tx_ready));
+  assert property (req_withdraw |=> !sb_tx_valid);
+  assert property (session_restart && param_open |=> !owe_param && !req_stale);
+  assert property (link_reset |=> !owe_map && !owe_retrain_sw && !owe_retrain_rx &&
+                   !owe_retrain_tx);
 
   assert property (link_flush |-> tx_state inside {LinkParam, LinkDown} &&
                    rx_state inside {LinkParam, LinkDown});
   assert property (link_up |-> !link_down);
   assert property (link_down |=> down_cause != DownNone);
   assert property (replay_resume |-> tx_active);
+  assert property (!(crc_error && flit_far_valid));
 `endif
 
 endmodule

@@ -18,6 +18,9 @@ module agd_link_mgr_lanes
     input logic [PhysLanes-1:0] lane_prbs_err,
     input logic [PhysLanes-1:0] lane_valid_drop,
     input logic [PhysLanes-1:0] prbs_locked,
+    input logic [PhysLanes-1:0] overflow_lanes,  // lanes named by a deskew overflow
+    input logic count_overflow,  // receive direction in ALIGN or ACTIVE
+    input logic clear_failed,  // pulse, drops every failed mark
     output logic [PhysLanes-1:0] over,  // count above threshold
     output logic [PhysLanes-1:0] dead,  // valid dropped and no lock since
     output logic [PhysLanes-1:0] failed,
@@ -25,9 +28,13 @@ module agd_link_mgr_lanes
 );
 
   localparam int unsigned CountBits = 16;
+  localparam int unsigned OverflowLimit = 2;  // overflows naming a lane before it fails
+  localparam int unsigned OverflowBits = $clog2(OverflowLimit + 1);
 
   logic [PhysLanes-1:0][CountBits-1:0] count;
+  logic [PhysLanes-1:0][OverflowBits-1:0] overflow_count;
   logic [PhysLanes-1:0] hit;
+  logic [PhysLanes-1:0] overflow_over;
   logic [PhysLanes-1:0] newly_failed;
 
   // ERROR EVENTS
@@ -46,7 +53,7 @@ module agd_link_mgr_lanes
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count[lane] <= '0;
-      end else if (clear) begin
+      end else if (clear || (clear_failed && failed[lane])) begin
         count[lane] <= '0;
       end else if (hit[lane] && count[lane] != '1) begin
         count[lane] <= count[lane] + 1'b1;
@@ -54,6 +61,23 @@ module agd_link_mgr_lanes
     end
 
     assign over[lane] = count[lane] > threshold;
+  end
+
+  // OVERFLOW ATTRIBUTIONS
+  // Counts restart whenever the direction leaves ALIGN and ACTIVE, so only the overflows of one
+  // bring-up or retrain add up.
+  for (genvar lane = 0; lane < PhysLanes; lane++) begin : g_overflow
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        overflow_count[lane] <= '0;
+      end else if (!count_overflow || clear_failed) begin
+        overflow_count[lane] <= '0;
+      end else if (overflow_lanes[lane] && !overflow_over[lane]) begin
+        overflow_count[lane] <= overflow_count[lane] + 1'b1;
+      end
+    end
+
+    assign overflow_over[lane] = overflow_count[lane] == OverflowBits'(OverflowLimit);
   end
 
   // DEAD LANES
@@ -74,14 +98,14 @@ module agd_link_mgr_lanes
   end
 
   // FAILED MARKS
-  assign newly_failed = over & ~failed & lane_en & {PhysLanes{count_active}};
+  assign newly_failed = ((over & {PhysLanes{count_active}}) | overflow_over) & ~failed & lane_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       failed <= '0;
       fail_in_map <= 1'b0;
     end else begin
-      failed <= failed | newly_failed;
+      failed <= clear_failed ? '0 : failed | newly_failed;
       fail_in_map <= |(newly_failed & map_mask);
     end
   end
@@ -94,9 +118,9 @@ module agd_link_mgr_lanes
 
   assert property (!(count_train && count_active));
   for (genvar lane = 0; lane < PhysLanes; lane++) begin : g_lane_assert
-    assert property (failed[lane] |=> failed[lane]);
+    assert property (failed[lane] && !clear_failed |=> failed[lane]);
   end
-  assert property (fail_in_map |-> $past(count_active));
+  assert property (fail_in_map |-> $past(count_active || count_overflow));
 `endif
 
 endmodule

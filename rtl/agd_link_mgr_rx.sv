@@ -124,7 +124,7 @@ module agd_link_mgr_rx
 
   // RETRAIN TRIGGERS
   assign overflow_limit = overflow && overflow_count == ($bits(overflow_count))'(OverflowLimit - 1);
-  assign align_fail = overflow_limit || (map_sent && align_timer >= sb_timeout);
+  assign align_fail = overflow_limit || lane_fail || (map_sent && align_timer >= sb_timeout);
   assign active_trigger = far_retrain || sw_retrain || crc_retrain || misaligned ||
                           overflow_limit || lane_fail;
   assign own_trigger = !far_retrain &&

@@ -16,6 +16,8 @@ module agd_sideband
     output logic        [SbClients-1:0] req_ready,
     input  agd_sb_msg_t [SbClients-1:0] req_msg,
     output logic        [SbClients-1:0] req_done,
+    // Pulse, drops the message in flight unless it is HELLO or PARAM
+    input  logic                        cancel,
     output logic                        rx_valid,
     output agd_sb_msg_t                 rx_msg,
     output logic                        failed
@@ -56,6 +58,7 @@ module agd_sideband
   logic own_expired;
   logic own_acked;
   logic own_hello;
+  logic own_cancel;
   logic hello_gate;  // closed from reset until our HELLO is acknowledged
 
   always_comb begin
@@ -70,7 +73,8 @@ module agd_sideband
     end
   end
 
-  assign req_ready = (own_valid || failed) ? '0 : grant;
+  // Nothing is taken in a cancel cycle, so a client may withdraw a request that was waiting.
+  assign req_ready = (own_valid || failed || cancel) ? '0 : grant;
   assign accept = |(req_valid & req_ready);
 
   // FRAME CHOICE
@@ -85,6 +89,8 @@ module agd_sideband
   logic [SlotCountBits-1:0] tx_bits_left;
   logic [FrameSlotBits-2:0] tx_shift;
   logic tx_own_frame;
+  logic tx_kill;  // cancelled own frame, its stop bit goes out as 0
+  logic tx_cut;
   logic tx_bit_end;
   logic tx_slot_end;
   logic tx_free;
@@ -105,7 +111,7 @@ module agd_sideband
   // cannot deadlock, each waiting for an ACK that sits behind its own frame.
   assign own_due = own_valid && own_send_pending;
   assign send_ack = tx_free && ack_owed;
-  assign send_own = tx_free && !ack_owed && own_due;
+  assign send_own = tx_free && !ack_owed && own_due && !own_cancel;
   assign start_frame = send_ack || send_own;
 
   always_comb begin
@@ -120,6 +126,11 @@ module agd_sideband
   assign frame_msg = send_ack ? ack_msg : own_msg;
   assign frame_crc = agd_crc8(frame_msg, FrameMsgBits);
 
+  // A cancelled frame already on the line is finished with a 0 stop bit, so the far receiver drops
+  // it. Once the stop bit has started, the frame is left as it is.
+  assign tx_cut = tx_busy && tx_own_frame && tx_bits_left > SlotCountBits'(1) &&
+                  (tx_kill || own_cancel);
+
   // TRANSMIT SHIFTER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,7 +140,11 @@ module agd_sideband
       tx_bits_left <= '0;
       tx_shift <= '1;
       tx_own_frame <= 1'b0;
+      tx_kill <= 1'b0;
     end else begin
+      if (tx_cut) begin
+        tx_kill <= 1'b1;
+      end
       if (start_frame) begin
         sb_tx <= 1'b0;
         tx_busy <= 1'b1;
@@ -137,14 +152,16 @@ module agd_sideband
         tx_bits_left <= SlotCountBits'(FrameSlotBits - 1);
         tx_shift <= {2'b11, frame_crc, frame_msg};
         tx_own_frame <= send_own;
+        tx_kill <= 1'b0;
       end else if (tx_busy) begin
         tx_clock_count <= tx_clock_count + 1'b1;
         if (tx_bit_end) begin
           tx_clock_count <= '0;
           if (tx_bits_left == '0) begin
             tx_busy <= 1'b0;
+            tx_kill <= 1'b0;
           end else begin
-            sb_tx <= tx_shift[0];
+            sb_tx <= tx_shift[0] && !(tx_cut && tx_bits_left == SlotCountBits'(2));
             tx_shift <= {1'b1, tx_shift[FrameSlotBits-2:1]};
             tx_bits_left <= tx_bits_left - 1'b1;
           end
@@ -166,6 +183,7 @@ module agd_sideband
   end
 
   // OWN MESSAGE
+  assign own_cancel  = cancel && own_valid && !(own_msg.msg_type inside {SbHello, SbParam});
   assign own_waiting = own_valid && own_sent && !own_send_pending && !(tx_busy && tx_own_frame);
   assign own_expired = own_waiting && own_timer >= ctrl.sb_timeout;
 
@@ -207,6 +225,10 @@ module agd_sideband
       end
 
       if (own_acked) begin
+        own_valid <= 1'b0;
+        own_send_pending <= 1'b0;
+        req_done[own_client] <= 1'b1;
+      end else if (own_cancel) begin
         own_valid <= 1'b0;
         own_send_pending <= 1'b0;
         req_done[own_client] <= 1'b1;
@@ -394,7 +416,9 @@ module agd_sideband
 
   // Client handshakes
   for (genvar c = 0; c < SbClients; c++) begin : g_client_assert
-    assert property (req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(req_msg[c]));
+    assert property (req_valid[c] && !req_ready[c] && !cancel |=> req_valid[c] && $stable(
+        req_msg[c]
+    ));
     assert property (req_valid[c] |-> req_msg[c].msg_type inside {SbHello, SbParam, SbRetrain,
                                                                    SbMap, SbCfgPropose,
                                                                    SbCfgAccept, SbRegRead,
@@ -409,7 +433,8 @@ module agd_sideband
   assert property (!start_frame && !(tx_busy && tx_bit_end) |=> $stable(sb_tx));
   assert property (start_frame |=> !sb_tx && tx_busy);
   assert property (!tx_busy |-> sb_tx);
-  assert property (tx_busy && tx_bits_left <= SlotCountBits'(1) |-> sb_tx);
+  assert property (tx_busy && tx_bits_left == '0 |-> sb_tx);
+  assert property (tx_busy && tx_bits_left == SlotCountBits'(1) |-> sb_tx == !tx_kill);
   assert property (start_frame |-> quiet_done);
   assert property (rx_busy && rx_count != '0 |=> rx_busy);
 
@@ -424,6 +449,12 @@ module agd_sideband
 
   assert property (failed |=> failed);
   assert property (rx_valid |-> rx_msg.msg_type != SbAck);
+
+  // Cancel
+  assert property (cancel |-> req_ready == '0);
+  assert property (own_cancel |=> !own_valid && |req_done);
+  assert property (own_valid && own_msg.msg_type inside {SbHello, SbParam} |-> !own_cancel);
+  assert property (tx_kill |-> tx_busy && tx_own_frame);
 
   // HELLO gate
   assert property (accept && hello_gate |-> req_msg[grant_index].msg_type == SbHello);

@@ -24,6 +24,19 @@ module agd_link_mgr_tb
     input  logic [1:0] sb_rx,
     output logic [1:0] sb_failed,
 
+    // Sideband traffic of the link manager, and a register client driven by the bench
+    output logic [1:0]       lm_valid,
+    output logic [1:0]       lm_ready,
+    output logic [1:0][63:0] lm_msg,
+    output logic [1:0]       lm_done,
+    output logic [1:0]       sb_rx_valid,
+    output logic [1:0][63:0] sb_rx_msg,
+    output logic [1:0]       sb_cancel,
+    input  logic [1:0]       reg_valid,
+    input  logic [1:0][63:0] reg_msg,
+    output logic [1:0]       reg_ready,
+    output logic [1:0]       reg_done,
+
     // Distributor and deskew models
     input logic [1:0][             1:0] tx_mode_applied,
     input logic [1:0][MapEpochBits-1:0] tx_map_epoch_applied,
@@ -35,6 +48,7 @@ module agd_link_mgr_tb
     input logic [1:0][MapEpochBits-1:0] flit_far_rx_epoch,
     input logic [1:0]                   aligned,
     input logic [1:0]                   overflow,
+    input logic [1:0][MaxPhysLanes-1:0] overflow_lanes,
     input logic [1:0]                   misaligned,
     input logic [1:0][MaxPhysLanes-1:0] lane_marker_err,
     input logic [1:0][MaxPhysLanes-1:0] lane_prbs_err,
@@ -42,6 +56,8 @@ module agd_link_mgr_tb
     input logic [1:0][MaxPhysLanes-1:0] prbs_locked,
     input logic [1:0]                   replay_retrain_req,
     input logic [1:0][             3:0] replay_retrain_cause,
+    input logic [1:0]                   crc_error,
+    input logic [1:0]                   clear_failed,
 
     // Link manager outputs
     output logic [1:0][                      2:0] tx_state,
@@ -64,6 +80,7 @@ module agd_link_mgr_tb
     output logic [1:0]                            link_down,
     output logic [1:0][                      3:0] down_cause,
     output logic [1:0][                     15:0] retrain_count,
+    output logic [1:0][         MaxPhysLanes-1:0] lane_failed,
     output logic [1:0][                      7:0] hello_count     // HELLOs acted on
 );
 
@@ -75,8 +92,8 @@ module agd_link_mgr_tb
     logic [SbClients-1:0] req_done;
     logic rx_valid;
     agd_sb_msg_t rx_msg;
-    logic lm_valid;
-    agd_sb_msg_t lm_msg;
+    logic lm_req_valid;
+    agd_sb_msg_t lm_req_msg;
     agd_sb_param_t bad_param;
     agd_link_state_e tx_state_e;
     agd_link_state_e rx_state_e;
@@ -95,16 +112,28 @@ module agd_link_mgr_tb
       ctrl.sb_timeout = sb_timeout[e];
     end
 
-    // Client 0 is the link manager; a bench hook corrupts its PARAM
+    // Client 0 is the link manager, with a bench hook that corrupts its PARAM. Client 2 is driven
+    // by the bench.
     always_comb begin
-      bad_param = lm_msg.payload;
+      bad_param = lm_req_msg.payload;
       bad_param.num_lanes = bad_param.num_lanes ^ 8'h01;
       req_valid = '0;
-      req_valid[0] = lm_valid;
+      req_valid[0] = lm_req_valid;
+      req_valid[SbClientRegs] = reg_valid[e];
       req_msg = '0;
-      req_msg[0] = lm_msg;
-      if (corrupt_param[e] && lm_msg.msg_type == SbParam) req_msg[0].payload = bad_param;
+      req_msg[0] = lm_req_msg;
+      req_msg[SbClientRegs] = reg_msg[e];
+      if (corrupt_param[e] && lm_req_msg.msg_type == SbParam) req_msg[0].payload = bad_param;
     end
+
+    assign lm_valid[e] = lm_req_valid;
+    assign lm_ready[e] = req_ready[0];
+    assign lm_msg[e] = req_msg[0];
+    assign lm_done[e] = req_done[0];
+    assign reg_ready[e] = req_ready[SbClientRegs];
+    assign reg_done[e] = req_done[SbClientRegs];
+    assign sb_rx_valid[e] = rx_valid;
+    assign sb_rx_msg[e] = rx_msg;
 
     agd_sideband #(
         .Cfg(Cfg)
@@ -118,6 +147,7 @@ module agd_link_mgr_tb
         .req_ready(req_ready),
         .req_msg  (req_msg),
         .req_done (req_done),
+        .cancel   (sb_cancel[e]),
         .rx_valid (rx_valid),
         .rx_msg   (rx_msg),
         .failed   (sb_failed[e])
@@ -130,10 +160,11 @@ module agd_link_mgr_tb
         .rst_n               (rst_n[e]),
         .ctrl                (ctrl),
         .die_id              (die_id[e]),
-        .sb_tx_valid         (lm_valid),
+        .sb_tx_valid         (lm_req_valid),
         .sb_tx_ready         (req_ready[0]),
-        .sb_tx_msg           (lm_msg),
+        .sb_tx_msg           (lm_req_msg),
         .sb_tx_done          (req_done[0]),
+        .sb_cancel           (sb_cancel[e]),
         .sb_rx_valid         (rx_valid),
         .sb_rx_msg           (rx_msg),
         .sb_failed           (sb_failed[e]),
@@ -156,6 +187,7 @@ module agd_link_mgr_tb
         .rx_map_epoch        (rx_map_epoch[e]),
         .aligned             (aligned[e]),
         .overflow            (overflow[e]),
+        .overflow_lanes      (overflow_lanes[e][PhysLanes-1:0]),
         .misaligned          (misaligned[e]),
         .lane_marker_err     (lane_marker_err[e][PhysLanes-1:0]),
         .lane_prbs_err       (lane_prbs_err[e][PhysLanes-1:0]),
@@ -165,6 +197,7 @@ module agd_link_mgr_tb
         .phy_loopback        (phy_loopback[e]),
         .replay_retrain_req  (replay_retrain_req[e]),
         .replay_retrain_cause(agd_retrain_cause_e'(replay_retrain_cause[e])),
+        .crc_error           (crc_error[e]),
         .link_flush          (link_flush[e]),
         .replay_resume       (replay_resume[e]),
         .tx_active           (tx_active[e]),
@@ -173,7 +206,9 @@ module agd_link_mgr_tb
         .marker_req          (marker_req[e]),
         .link_down           (link_down[e]),
         .down_cause          (down_cause[e]),
-        .retrain_count       (retrain_count[e])
+        .retrain_count       (retrain_count[e]),
+        .lane_failed         (lane_failed[e][PhysLanes-1:0]),
+        .clear_failed        (clear_failed[e])
     );
 
     logic [7:0] hellos;
@@ -185,6 +220,7 @@ module agd_link_mgr_tb
 
     assign hello_count[e] = hellos;
     assign lane_en[e][MaxPhysLanes-1:PhysLanes] = '0;
+    assign lane_failed[e][MaxPhysLanes-1:PhysLanes] = '0;
     assign tx_state[e] = tx_state_e;
     assign rx_state[e] = rx_state_e;
     assign tx_mode[e] = tx_mode_e;

@@ -144,8 +144,28 @@ struct EndOut {
   bool link_down = false;
   int down_cause = 0;
   int retrain_count = 0;
+  uint64_t lane_failed = 0;
   bool sb_failed = false;
   int sb_tx = 1;
+  bool lm_valid = false;
+  bool lm_ready = false;
+  uint64_t lm_msg = 0;
+  bool sb_rx_valid = false;
+  uint64_t sb_rx_msg = 0;
+  bool sb_cancel = false;
+  bool reg_ready = false;
+  bool reg_done = false;
+};
+
+// SIDEBAND MESSAGES
+enum SbType { kSbHello = 1, kSbParam = 2, kSbRetrain = 3, kSbMap = 4, kSbRegRead = 7, kSbAck = 10 };
+
+int SbTypeOf(uint64_t msg) { return static_cast<int>(msg & 0xF); }
+uint64_t SbPayloadOf(uint64_t msg) { return msg >> 8; }
+
+struct SbEvent {
+  uint64_t cycle;
+  uint64_t msg;
 };
 
 struct Snapshot {
@@ -170,10 +190,24 @@ struct Channel {
   double noise[kMaxLanes] = {};
   std::deque<int> sb_line;
   bool sb_cut = false;
+
+  // Frame decoder on the sending side, for corrupting one frame of a chosen type
+  int sb_prev = 1;
+  bool sb_in_frame = false;
+  int sb_clock = 0;
+  int sb_type = 0;
+  int corrupt_type = -1;
+  uint32_t corrupt_mask = 0;  // bit i: the i-th frame of corrupt_type from now gets a CRC bit flipped
+  bool corrupting = false;
+  int corrupted = 0;
 };
 
 struct Inject {
   bool overflow = false;
+  uint64_t overflow_lanes = 0;  // named in the cycle after the overflow, as the deskew does
+  uint64_t names_due = 0;
+  bool crc_error = false;
+  bool hold_flits = false;  // no CRC-good flit arrives
   bool misaligned = false;
   bool retrain = false;
   int cause = 0;
@@ -188,6 +222,8 @@ struct Counters {
   int marker_req = 0;
   int tx_left_active = 0;
   int rx_left_active = 0;
+  int sb_cancel = 0;
+  int reg_done = 0;
 };
 
 Vagd_link_mgr_tb* g_top = nullptr;
@@ -201,6 +237,8 @@ bool g_in_reset[2] = {true, true};
 uint64_t g_release_cycle[2] = {};
 uint64_t g_disable[2] = {};
 int g_max_width[2] = {kWidth32, kWidth32};
+std::vector<SbEvent> g_handed[2];    // messages the link manager handed to its sideband
+std::vector<SbEvent> g_received[2];  // messages the sideband passed up, kept across resets
 uint64_t g_failed_expected[2] = {};  // receive lanes the test expects marked failed
 
 uint64_t Rand(uint64_t n) { return n ? g_rng() % n : 0; }
@@ -228,8 +266,17 @@ void ReadOutputs() {
     o.link_down = Get(g_top->link_down, e, 1);
     o.down_cause = static_cast<int>(Get(g_top->down_cause, 4 * e, 4));
     o.retrain_count = static_cast<int>(Get(g_top->retrain_count, 16 * e, 16));
+    o.lane_failed = Get(g_top->lane_failed, kMaxLanes * e, kMaxLanes);
     o.sb_failed = Get(g_top->sb_failed, e, 1);
     o.sb_tx = static_cast<int>(Get(g_top->sb_tx, e, 1));
+    o.lm_valid = Get(g_top->lm_valid, e, 1);
+    o.lm_ready = Get(g_top->lm_ready, e, 1);
+    o.lm_msg = Get(g_top->lm_msg, 64 * e, 64);
+    o.sb_rx_valid = Get(g_top->sb_rx_valid, e, 1);
+    o.sb_rx_msg = Get(g_top->sb_rx_msg, 64 * e, 64);
+    o.sb_cancel = Get(g_top->sb_cancel, e, 1);
+    o.reg_ready = Get(g_top->reg_ready, e, 1);
+    o.reg_done = Get(g_top->reg_done, e, 1);
   }
 }
 
@@ -253,7 +300,17 @@ void CheckEnds() {
     if (o.link_flush) ++g_count[e].link_flush;
     if (o.replay_resume) ++g_count[e].replay_resume;
     if (o.marker_req) ++g_count[e].marker_req;
+    if (o.sb_cancel) ++g_count[e].sb_cancel;
+    if (o.reg_done) ++g_count[e].reg_done;
+    if (o.lm_valid && o.lm_ready) g_handed[e].push_back({g_cycle, o.lm_msg});
+    if (o.sb_rx_valid) g_received[e].push_back({g_cycle, o.sb_rx_msg});
+    if (g_trace && o.sb_rx_valid)
+      std::printf("    %llu end %d takes %016llx\n", static_cast<unsigned long long>(g_cycle), e,
+                  static_cast<unsigned long long>(o.sb_rx_msg));
     CHECK(!(o.link_up && o.link_down), "end %d link up and down at once", e);
+    if (o.rx_map != p.rx_map)
+      CHECK(!(o.rx_map.mask & o.lane_failed), "end %d new receive map %llx holds failed lanes %llx", e,
+            static_cast<unsigned long long>(o.rx_map.mask), static_cast<unsigned long long>(o.lane_failed));
     CHECK(!o.tx_active || o.tx_state == kActive, "end %d sends flits outside ACTIVE", e);
     if (g_cycle > g_release_cycle[e] + 1)
       CHECK(o.lane_en == (~g_disable[e] & Mask(kPhysLanes)), "end %d lane enables %llx", e,
@@ -332,6 +389,7 @@ void StepChannel(int from) {
 
   bool marker = aligned && g_cycle % kMarkerPeriod == 0;
   bool flit = aligned && seen.tx_active && rx.rx_mode == kRxActive && g_cycle % 2 == 0;
+  if (g_inject[to].hold_flits || g_inject[to].crc_error) flit = false;
 
   Inject& inj = g_inject[to];
   Set(g_top->prbs_locked, kMaxLanes * to, kMaxLanes, locked);
@@ -340,6 +398,9 @@ void StepChannel(int from) {
   Set(g_top->lane_marker_err, kMaxLanes * to, kMaxLanes, inj.marker_err);
   Set(g_top->aligned, to, 1, aligned);
   Set(g_top->overflow, to, 1, inj.overflow);
+  Set(g_top->overflow_lanes, kMaxLanes * to, kMaxLanes, inj.names_due);
+  inj.names_due = inj.overflow ? inj.overflow_lanes : 0;
+  Set(g_top->crc_error, to, 1, inj.crc_error);
   Set(g_top->misaligned, to, 1, inj.misaligned);
   Set(g_top->replay_retrain_req, to, 1, inj.retrain);
   Set(g_top->replay_retrain_cause, 4 * to, 4, static_cast<uint64_t>(inj.cause));
@@ -356,6 +417,8 @@ void StepChannel(int from) {
   Set(g_top->flit_far_rx_ready, to, 1, seen.rx_ready);
   Set(g_top->flit_far_rx_epoch, 4 * to, 4, static_cast<uint64_t>(seen.rx_epoch));
   inj.overflow = false;
+  inj.overflow_lanes = 0;
+  inj.crc_error = false;
   inj.misaligned = false;
   inj.retrain = false;
   inj.marker_err = 0;
@@ -364,8 +427,32 @@ void StepChannel(int from) {
   Set(g_top->tx_mode_applied, 2 * from, 2, static_cast<uint64_t>(ch.applied_mode));
   Set(g_top->tx_map_epoch_applied, 4 * from, 4, static_cast<uint64_t>(ch.applied_map.epoch));
 
-  // Sideband wire
-  ch.sb_line.push_back(tx.sb_tx);
+  // Sideband wire, with a CRC bit flipped in a frame picked by type
+  int sb_raw = g_in_reset[from] ? 1 : tx.sb_tx;
+  int sb_level_in = sb_raw;
+  if (!ch.sb_in_frame) {
+    if (ch.sb_prev == 1 && sb_raw == 0) {
+      ch.sb_in_frame = true;
+      ch.sb_clock = 0;
+      ch.sb_type = 0;
+      ch.corrupting = false;
+    }
+  } else {
+    ++ch.sb_clock;
+  }
+  if (ch.sb_in_frame) {
+    int bit = ch.sb_clock / 8;
+    if (ch.sb_clock % 8 == 4 && bit >= 1 && bit <= 4) ch.sb_type |= sb_raw << (bit - 1);
+    if (ch.sb_clock == 5 * 8 && ch.sb_type == ch.corrupt_type) {
+      ch.corrupting = ch.corrupt_mask & 1;
+      ch.corrupt_mask >>= 1;
+      if (ch.corrupting) ++ch.corrupted;
+    }
+    if (ch.corrupting && bit == 66) sb_level_in ^= 1;
+    if (ch.sb_clock == 74 * 8 - 1) ch.sb_in_frame = false;
+  }
+  ch.sb_prev = sb_raw;
+  ch.sb_line.push_back(sb_level_in);
   int sb_level = 1;
   if (static_cast<int>(ch.sb_line.size()) > kSbDelay) {
     sb_level = ch.sb_line.front();
@@ -408,6 +495,7 @@ void Cycle() {
   g_top->clk = 1;
   g_top->eval();
   Set(g_top->sw_retrain, 0, 2, 0);
+  Set(g_top->clear_failed, 0, 2, 0);
   ++g_cycle;
 }
 
@@ -501,6 +589,13 @@ void StartTest(const std::string& name, uint64_t seed) {
     Set(g_top->die_id, 4 * e, 4, static_cast<uint64_t>(e + 1));
   }
   g_top->corrupt_param = 0;
+  g_top->clear_failed = 0;
+  g_top->reg_valid = 0;
+  for (int e = 0; e < 2; ++e) {
+    Set(g_top->reg_msg, 64 * e, 64, 0);
+    g_handed[e].clear();
+    g_received[e].clear();
+  }
   g_top->sb_rx = 3;
   g_top->clk = 0;
   g_top->eval();
@@ -820,6 +915,8 @@ void TestLaneFail(uint64_t seed) {
   Run(200);
   CheckMaps("after lane failure");
   CHECK(!(g_out[1].rx_map.mask & (1ULL << lane)), "failed lane still in the map");
+  CHECK(g_out[1].lane_failed == (1ULL << lane), "end 1 failed lanes %llx",
+        static_cast<unsigned long long>(g_out[1].lane_failed));
   CHECK(g_out[1].rx_map.epoch == ((epoch + 1) & 0xF), "end 1 receive epoch %d", g_out[1].rx_map.epoch);
   // The lane stays out through a later retrain
   g_inject[1].retrain = true;
@@ -828,6 +925,146 @@ void TestLaneFail(uint64_t seed) {
   RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
   Run(200);
   CheckMaps("after a second retrain");
+  EndTest();
+}
+
+// One overflow in ALIGN per lane, into one bring-up
+void OverflowNaming(int end, uint64_t lanes) {
+  g_inject[end].overflow = true;
+  g_inject[end].overflow_lanes = lanes;
+  Run(10);
+}
+
+// Overflows naming one lane twice in one ALIGN mark it failed; a spare replaces it until
+// software clears the mark
+void TestOverflowFail(uint64_t seed) {
+  StartTest("overflow_fail", seed);
+  const int lane = kNumLanes > 8 ? 13 : 3;
+  const int other = kNumLanes > 8 ? 20 : 5;
+  Release(0);
+  Release(1);
+
+  // Single namings of two lanes in the first ALIGN fail neither
+  RunUntil([] { return g_out[1].rx_state == kAlign; }, kBringUpLimit);
+  OverflowNaming(1, 1ULL << lane);
+  OverflowNaming(1, 1ULL << other);
+  CHECK(g_out[1].rx_state == kAlign, "end 1 receiver in %s after two single namings",
+        StateName(g_out[1].rx_state));
+  BringUp();
+  CheckMaps("bring-up");
+  CHECK(g_out[1].lane_failed == 0, "end 1 failed lanes %llx after single namings",
+        static_cast<unsigned long long>(g_out[1].lane_failed));
+
+  // One naming per retrain never adds up
+  int epoch = g_out[1].rx_map.epoch;
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  RunUntil([] { return g_out[1].rx_state == kAlign; }, kBringUpLimit);
+  OverflowNaming(1, 1ULL << lane);
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after one more naming");
+  CHECK(g_out[1].lane_failed == 0, "end 1 failed lanes %llx after one naming in each of two bring-ups",
+        static_cast<unsigned long long>(g_out[1].lane_failed));
+  CHECK(g_out[1].rx_map.epoch == ((epoch + 1) & 0xF), "end 1 receive epoch %d after %d", g_out[1].rx_map.epoch,
+        epoch);
+
+  // Two namings in one ALIGN fail the lane and retrain at once
+  epoch = g_out[1].rx_map.epoch;
+  int retrains = g_out[1].retrain_count;
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  RunUntil([] { return g_out[1].rx_state == kAlign; }, kBringUpLimit);
+  OverflowNaming(1, 1ULL << lane);
+  CHECK(g_out[1].rx_state == kAlign && g_out[1].lane_failed == 0, "end 1 receiver in %s, failed %llx after one naming",
+        StateName(g_out[1].rx_state), static_cast<unsigned long long>(g_out[1].lane_failed));
+  OverflowNaming(1, (1ULL << lane) | (1ULL << other));
+  CHECK(g_out[1].lane_failed == (1ULL << lane), "end 1 failed lanes %llx after two namings of lane %d",
+        static_cast<unsigned long long>(g_out[1].lane_failed), lane);
+  CHECK(g_out[1].rx_state == kRetrain || g_out[1].rx_state == kTrain, "end 1 receiver in %s after the lane failed",
+        StateName(g_out[1].rx_state));
+  g_failed_expected[1] = 1ULL << lane;
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after the lane failed");
+  CHECK(g_out[1].rx_map.epoch == ((epoch + 2) & 0xF), "end 1 receive epoch %d after %d", g_out[1].rx_map.epoch,
+        epoch);
+  CHECK(g_out[1].retrain_count == retrains + 2, "end 1 retrain count %d after %d", g_out[1].retrain_count,
+        retrains);
+
+  // The mark holds through a retrain and goes with clear_failed; the next map takes the lane back
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  Run(5);
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after a retrain with the mark");
+  Set(g_top->clear_failed, 1, 1, 1);
+  Run(2);
+  CHECK(g_out[1].lane_failed == 0, "end 1 failed lanes %llx after clear_failed",
+        static_cast<unsigned long long>(g_out[1].lane_failed));
+  CHECK(g_out[1].rx_state == kActive, "end 1 receiver in %s after clear_failed", StateName(g_out[1].rx_state));
+  g_failed_expected[1] = 0;
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  Run(5);
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after clear_failed");
+  CHECK(g_out[1].rx_map.mask & (1ULL << lane), "lane %d not back in the map after clear_failed", lane);
+  CHECK(g_out[0].lane_failed == 0, "end 0 failed lanes %llx", static_cast<unsigned long long>(g_out[0].lane_failed));
+  EndTest();
+}
+
+// The second CRC error in a row asks for one marker run; a good flit ends the streak
+void TestCrcMarkerReq(uint64_t seed) {
+  StartTest("crc_marker_req", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  auto crc_error = [](int count, int spacing) {
+    for (int k = 0; k < count; ++k) {
+      g_inject[1].crc_error = true;
+      Run(spacing);
+    }
+  };
+  const int base = g_count[1].marker_req;
+  g_inject[1].hold_flits = true;
+  crc_error(1, 20);
+  CHECK(g_count[1].marker_req == base, "%d marker requests after one CRC error", g_count[1].marker_req - base);
+  crc_error(1, 20);
+  CHECK(g_count[1].marker_req == base + 1, "%d marker requests after two CRC errors in a row",
+        g_count[1].marker_req - base);
+  crc_error(6, 7);
+  CHECK(g_count[1].marker_req == base + 1, "%d marker requests after eight CRC errors in a row",
+        g_count[1].marker_req - base);
+
+  // A good flit between two errors: no streak
+  g_inject[1].hold_flits = false;
+  Run(6);
+  g_inject[1].hold_flits = true;
+  crc_error(1, 3);
+  g_inject[1].hold_flits = false;
+  Run(6);
+  g_inject[1].hold_flits = true;
+  crc_error(1, 3);
+  CHECK(g_count[1].marker_req == base + 1, "%d marker requests with a good flit between the errors",
+        g_count[1].marker_req - base);
+  crc_error(1, 3);
+  CHECK(g_count[1].marker_req == base + 2, "%d marker requests after a second streak", g_count[1].marker_req - base);
+  CHECK(g_count[0].marker_req == 0, "end 0 asked for %d marker runs", g_count[0].marker_req);
+
+  // Outside ACTIVE a streak asks for nothing
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  Run(3);
+  CHECK(g_out[1].rx_state != kActive, "end 1 receiver still ACTIVE");
+  crc_error(2, 3);
+  CHECK(g_count[1].marker_req == base + 2, "%d marker requests outside ACTIVE", g_count[1].marker_req - base);
+  g_inject[1].hold_flits = false;
+  RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  Run(200);
+  CheckMaps("after the retrain");
   EndTest();
 }
 
@@ -895,6 +1132,185 @@ void TestStaleStatus(uint64_t seed) {
   EndTest();
 }
 
+
+// FAR RESET WITH A MESSAGE OUTSTANDING
+// Messages of one type that end `e` took from the sideband since `cycle`
+int CountReceived(int e, int type, uint64_t cycle) {
+  int count = 0;
+  for (const SbEvent& ev : g_received[e])
+    if (ev.cycle >= cycle && SbTypeOf(ev.msg) == type) ++count;
+  return count;
+}
+
+int CountHanded(int e, int type, uint64_t cycle) {
+  int count = 0;
+  for (const SbEvent& ev : g_handed[e])
+    if (ev.cycle >= cycle && SbTypeOf(ev.msg) == type) ++count;
+  return count;
+}
+
+bool ReceivedPayload(int e, uint64_t msg, uint64_t cycle) {
+  for (const SbEvent& ev : g_received[e])
+    if (ev.cycle >= cycle && SbTypeOf(ev.msg) == SbTypeOf(msg) &&
+        SbPayloadOf(ev.msg) == SbPayloadOf(msg))
+      return true;
+  return false;
+}
+
+// Hands one message to the register client of end e and waits for it to be taken
+bool SendRegister(int e, uint64_t msg) {
+  Set(g_top->reg_valid, e, 1, 1);
+  Set(g_top->reg_msg, 64 * e, 64, msg);
+  bool taken = false;
+  for (int k = 0; k < 5000 && !taken; ++k) {
+    Cycle();
+    taken = g_out[e].reg_ready;
+  }
+  Set(g_top->reg_valid, e, 1, 0);
+  return taken;
+}
+
+// The reset end is held in reset past the wire delay before its line is restored, so no piece of
+// a frame cut by the reset reaches the surviving end.
+void ResetBehindCut(int victim, int cycles) {
+  g_in_reset[victim] = true;
+  Run(kSbDelay + 10);
+  g_ch[victim].sb_cut = false;
+  Run(cycles);
+  g_in_reset[victim] = false;
+}
+
+enum Outstanding { kMapInFlight, kRetrainInFlight, kMapQueued };
+
+// The surviving end has a MAP or RETRAIN that the far end never acknowledged when the far end is
+// reset, because every frame from the far end is lost from then on. In the queued case the MAP
+// waits behind a register read that is never acknowledged either. The surviving end must drop its
+// message at the link reset, so that the reset end never acts on it after its reset, even once its
+// HELLO is acknowledged and a resend would pass.
+void TestFarResetOutstanding(uint64_t seed, Outstanding kind) {
+  static const char* names[] = {"far_reset_map", "far_reset_retrain", "far_reset_map_queued"};
+  StartTest(names[kind], seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int survivor = static_cast<int>(Rand(2));
+  int victim = 1 - survivor;
+  uint64_t start = g_cycle;
+
+  // Retrain the surviving receiver: RETRAIN goes out first, then MAP once TRAIN is over
+  g_inject[survivor].retrain = true;
+  g_inject[survivor].cause = kCauseCrc;
+  uint64_t stale = 0;
+  uint64_t reg_read = 0;
+  int reg_done = g_count[survivor].reg_done;
+  if (kind == kRetrainInFlight) {
+    bool sent = RunUntil([&] { return CountHanded(survivor, kSbRetrain, start) > 0; }, 5000);
+    CHECK(sent, "end %d handed over no RETRAIN", survivor);
+    g_ch[victim].sb_cut = true;
+  } else if (kind == kMapInFlight) {
+    bool sent = RunUntil([&] { return CountHanded(survivor, kSbMap, start) > 0; }, kBringUpLimit);
+    CHECK(sent, "end %d handed over no MAP", survivor);
+    g_ch[victim].sb_cut = true;
+  } else {
+    bool train = RunUntil([&] { return g_out[survivor].rx_state == kTrain; }, kBringUpLimit);
+    CHECK(train, "end %d receiver did not reach TRAIN", survivor);
+    g_ch[victim].sb_cut = true;
+    reg_read = kSbRegRead | (Rand(1ULL << 16) << 8);
+    CHECK(SendRegister(survivor, reg_read), "end %d took no register read", survivor);
+    bool waiting = RunUntil([&] { return g_out[survivor].lm_valid && SbTypeOf(g_out[survivor].lm_msg) == kSbMap; },
+                            kBringUpLimit);
+    CHECK(waiting, "end %d raised no MAP", survivor);
+    stale = g_out[survivor].lm_msg;
+  }
+  if (kind != kMapQueued) stale = g_handed[survivor].back().msg;
+  Run(static_cast<int>(Rand(1500)));
+  if (kind == kMapQueued)
+    CHECK(g_out[survivor].lm_valid && CountHanded(survivor, kSbMap, start) == 0,
+          "MAP of end %d no longer waiting behind the register read", survivor);
+
+  ResetBehindCut(victim, 20 + static_cast<int>(Rand(300)));
+  uint64_t release = g_cycle;
+  BringUp();
+  CheckMaps("after reset");
+  Run(3 * 1600 + 2000);  // long enough for any resend of the old message
+
+  CHECK(!ReceivedPayload(victim, stale, release), "reset end %d acted on %s %016llx from before its reset",
+        victim, SbTypeOf(stale) == kSbMap ? "MAP" : "RETRAIN", static_cast<unsigned long long>(stale));
+  if (kind == kRetrainInFlight)
+    CHECK(CountReceived(victim, kSbRetrain, release) == 0, "reset end %d took %d RETRAINs after its reset",
+          victim, CountReceived(victim, kSbRetrain, release));
+  if (kind == kMapQueued) {
+    CHECK(!ReceivedPayload(victim, reg_read, release), "reset end %d took the register read after its reset",
+          victim);
+    CHECK(g_count[survivor].reg_done == reg_done + 1, "register client of end %d saw %d dones", survivor,
+          g_count[survivor].reg_done - reg_done);
+    for (const SbEvent& ev : g_handed[survivor])
+      CHECK(!(SbTypeOf(ev.msg) == kSbMap && SbPayloadOf(ev.msg) == SbPayloadOf(stale)),
+            "withdrawn MAP of end %d was handed over at cycle %llu", survivor,
+            static_cast<unsigned long long>(ev.cycle));
+  }
+  CHECK(g_count[survivor].sb_cancel == 1 && g_count[survivor].link_flush == 1,
+        "surviving end %d cancelled %d times with %d link resets", survivor, g_count[survivor].sb_cancel,
+        g_count[survivor].link_flush);
+  CHECK(g_count[victim].link_flush == 0 && g_count[victim].sb_cancel == 0, "reset end %d link reset %d times",
+        victim, g_count[victim].link_flush);
+  CHECK(CountReceived(victim, kSbParam, release) == 1 && CountHanded(survivor, kSbParam, release) == 1,
+        "reset end %d took %d PARAMs, %d handed over", victim, CountReceived(victim, kSbParam, release),
+        CountHanded(survivor, kSbParam, release));
+  for (int e = 0; e < 2; ++e) CHECK(!g_out[e].sb_failed, "end %d sideband failed", e);
+  EndTest();
+}
+
+// The ACK of the reset end's HELLO is lost, so the HELLO arrives twice at the surviving end, the
+// second time with that end in PARAM, its own HELLO acknowledged and its PARAM in flight. The PARAM
+// is kept and the surviving end sends HELLO again behind it. In the second round the ACK of the
+// reset end's PARAM is lost as well, so that HELLO reaches the reset end while it is still in
+// PARAM. Each round the link resets once and comes up once, and one PARAM is taken each way.
+void TestHelloTwice(uint64_t seed) {
+  StartTest("hello_twice", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int survivor = static_cast<int>(Rand(2));
+  int victim = 1 - survivor;
+  for (int round = 0; round < 2; ++round) {
+    int hellos = static_cast<int>(Get(g_top->hello_count, 8 * survivor, 8));
+    int flushes[2] = {g_count[0].link_flush, g_count[1].link_flush};
+    int corrupted = g_ch[survivor].corrupted;
+    ResetEnd(victim, 20 + static_cast<int>(Rand(300)));
+    uint64_t release = g_cycle;
+    bool hello = RunUntil([&] { return CountReceived(survivor, kSbHello, release) > 0; }, 5000);
+    CHECK(hello, "end %d got no HELLO, round %d", survivor, round);
+
+    // ACKs of the surviving end from here: HELLO, repeated HELLO, PARAM of the reset end
+    g_ch[survivor].corrupt_type = kSbAck;
+    g_ch[survivor].corrupt_mask = round == 0 ? 0x1 : 0x5;
+    BringUp();
+    CheckMaps("after reset");
+    Run(3000);
+    g_ch[survivor].corrupt_mask = 0;
+
+    CHECK(g_ch[survivor].corrupted == corrupted + (round == 0 ? 1 : 2),
+          "%d ACKs of end %d corrupted, round %d", g_ch[survivor].corrupted - corrupted, survivor, round);
+    CHECK(CountReceived(survivor, kSbHello, release) == 2, "end %d took the HELLO %d times, round %d",
+          survivor, CountReceived(survivor, kSbHello, release), round);
+    CHECK(static_cast<int>(Get(g_top->hello_count, 8 * survivor, 8)) == hellos + 2,
+          "end %d HELLO count, round %d", survivor, round);
+    CHECK(CountHanded(survivor, kSbHello, release) == 2, "end %d sent HELLO %d times, expected 2, round %d",
+          survivor, CountHanded(survivor, kSbHello, release), round);
+    CHECK(CountHanded(survivor, kSbParam, release) == 1,
+          "end %d handed over %d PARAMs after the link reset, round %d", survivor,
+          CountHanded(survivor, kSbParam, release), round);
+    for (int e = 0; e < 2; ++e)
+      CHECK(CountReceived(e, kSbParam, release) == 1, "end %d took %d PARAMs, round %d", e,
+            CountReceived(e, kSbParam, release), round);
+    CHECK(g_count[survivor].link_flush == flushes[survivor] + 1 && g_count[victim].link_flush == flushes[victim],
+          "link resets %d at the surviving end, %d at the reset end, round %d",
+          g_count[survivor].link_flush - flushes[survivor], g_count[victim].link_flush - flushes[victim], round);
+  }
+  EndTest();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -931,9 +1347,15 @@ int main(int argc, char** argv) {
       {"retrain_same_direction", TestRetrainSameDirection},
       {"sw_retrain", TestSwRetrain},
       {"lane_fail", TestLaneFail},
+      {"overflow_fail", TestOverflowFail},
+      {"crc_marker_req", TestCrcMarkerReq},
       {"cut_active", TestCutActive},
       {"misaligned", TestMisaligned},
       {"stale_status", TestStaleStatus},
+      {"far_reset_map", [](uint64_t s) { TestFarResetOutstanding(s, kMapInFlight); }},
+      {"far_reset_retrain", [](uint64_t s) { TestFarResetOutstanding(s, kRetrainInFlight); }},
+      {"far_reset_map_queued", [](uint64_t s) { TestFarResetOutstanding(s, kMapQueued); }},
+      {"hello_twice", TestHelloTwice},
   };
   int run = 0;
   for (const Entry& test : tests) {

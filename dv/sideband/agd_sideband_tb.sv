@@ -15,6 +15,7 @@ module agd_sideband_tb
     output logic        [SbClients-1:0] a_req_ready,
     input  agd_sb_msg_t [SbClients-1:0] a_req_msg,
     output logic        [SbClients-1:0] a_req_done,
+    input  logic                        a_cancel,
     output logic                        a_rx_valid,
     output agd_sb_msg_t                 a_rx_msg,
     output logic                        a_failed,
@@ -25,6 +26,7 @@ module agd_sideband_tb
     output logic        [SbClients-1:0] b_req_ready,
     input  agd_sb_msg_t [SbClients-1:0] b_req_msg,
     output logic        [SbClients-1:0] b_req_done,
+    input  logic                        b_cancel,
     output logic                        b_rx_valid,
     output agd_sb_msg_t                 b_rx_msg,
     output logic                        b_failed,
@@ -52,6 +54,7 @@ module agd_sideband_tb
       .req_ready(a_req_ready),
       .req_msg  (a_req_msg),
       .req_done (a_req_done),
+      .cancel   (a_cancel),
       .rx_valid (a_rx_valid),
       .rx_msg   (a_rx_msg),
       .failed   (a_failed)
@@ -69,6 +72,7 @@ module agd_sideband_tb
       .req_ready(b_req_ready),
       .req_msg  (b_req_msg),
       .req_done (b_req_done),
+      .cancel   (b_cancel),
       .rx_valid (b_rx_valid),
       .rx_msg   (b_rx_msg),
       .failed   (b_failed)

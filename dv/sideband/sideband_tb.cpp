@@ -24,6 +24,7 @@ constexpr int kFrameBits = 74;
 constexpr int kFrameClocks = kFrameBits * kBitClocks;
 constexpr int kSlotClocks = (kFrameBits + 1) * kBitClocks;
 constexpr int kClients = 3;
+constexpr int kStopSample = (kFrameBits - 1) * kBitClocks;
 constexpr int kLookahead = 10 * kBitClocks;  // the channel holds back type and tag before the start bit leaves
 
 enum MsgType {
@@ -119,6 +120,9 @@ struct Stats {
   uint64_t hellos = 0;
   uint64_t gated_drops = 0;
   uint64_t stale_acks = 0;  // tag matched the message in flight, HELLO flag did not
+  uint64_t killed = 0;      // frames ended with a 0 stop bit after a cancel
+  std::map<uint64_t, int> frames_of;  // complete data frames per message id
+  std::map<uint64_t, int> killed_of;
 };
 
 Stats g_stats;
@@ -170,6 +174,14 @@ struct Side {
 
   std::vector<uint64_t> acted;     // every message acted on here, as matched with the model
   std::vector<uint64_t> received;  // every rx_valid of the design, kept across resets
+
+  // cancel pulse
+  bool cancel_next = false;
+  bool cancel_now = false;
+  uint64_t cancel_count = 0;
+  uint8_t withdraw_on_cancel = 0;  // clients whose waiting request is taken back at a cancel
+  std::vector<uint64_t> withdrawn;
+  int done_count[kClients] = {};
 };
 
 uint64_t CycleSteps(int cycles) { return static_cast<uint64_t>(cycles) * kStepsPerClock; }
@@ -197,6 +209,7 @@ struct Direction {
   bool cur_was_ack = false;
   uint64_t cur_start_cycle = 0;
   Side::Inflight frame_owner;
+  enum StopBit { kStopOne, kStopZero, kStopEither } stop_expect = kStopOne;
 
   // frames written by the test in place of the sender's wire
   bool inject = false;
@@ -366,13 +379,28 @@ void CheckFrame(Direction& d) {
   }
   auto bit_at = [&](int bit) { return d.samples[bit * kBitClocks]; };
   CHECK(bit_at(0) == 0, "side %d start bit is 1", s.index);
-  CHECK(bit_at(kFrameBits - 1) == 1, "side %d stop bit is 0", s.index);
   uint64_t msg = 0;
   for (int i = 0; i < 64; ++i) msg |= static_cast<uint64_t>(bit_at(1 + i)) << i;
   int crc = 0;
   for (int i = 0; i < 8; ++i) crc |= bit_at(65 + i) << i;
   CHECK(crc == Crc8(msg), "side %d frame CRC %02x, expected %02x", s.index, crc, Crc8(msg));
   int type = TypeOf(msg);
+
+  // A frame cut by a cancel before its stop bit ends with a 0 stop bit, every other frame with 1
+  int stop = bit_at(kFrameBits - 1);
+  Direction::StopBit expect = type == kTypeAck ? Direction::kStopOne : d.stop_expect;
+  if (expect == Direction::kStopOne)
+    CHECK(stop == 1, "side %d stop bit is 0 in %016llx", s.index, static_cast<unsigned long long>(msg));
+  if (expect == Direction::kStopZero)
+    CHECK(stop == 0, "side %d frame %016llx cancelled before its stop bit was not cut", s.index,
+          static_cast<unsigned long long>(msg));
+  if (type != kTypeAck) {
+    ++g_stats.frames_of[IdOf(msg)];
+    if (stop == 0) {
+      ++g_stats.killed;
+      ++g_stats.killed_of[IdOf(msg)];
+    }
+  }
   if (type == kTypeAck) {
     CHECK((msg >> 13) == 0 && TagOf(msg) == 0, "side %d ACK frame has stray bits %016llx",
           s.index, static_cast<unsigned long long>(msg));
@@ -426,6 +454,7 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
       d.last_start_cycle = s.cycle;
       d.have_last_start = true;
       d.frame_id = d.next_frame_id++;
+      d.stop_expect = Direction::kStopOne;
       if (s.inflight.valid) {
         d.frame_owner = s.inflight;
       } else if (s.recent.valid && step <= s.recent.cleared_step + CycleSteps(10)) {
@@ -548,11 +577,45 @@ int InjectLevel(Direction& d, uint64_t cycle) {
   return d.inject_bits[d.inject_pos++];
 }
 
+// The message in flight is dropped and completed at once unless it is HELLO or PARAM. A frame of
+// it on the line loses its stop bit if the cancel reaches the design no later than the edge that
+// starts that bit (sample 584). Shortly after an ACK the design may still hold the acknowledged
+// message, so either outcome is allowed there.
+void ModelCancel(Side& s) {
+  ++s.cancel_count;
+  Direction& d = g_dir[s.index];
+  auto cancellable = [](uint64_t msg) {
+    return TypeOf(msg) != kTypeHello && TypeOf(msg) != kTypeParam;
+  };
+  bool effective = s.inflight.valid && cancellable(s.inflight.msg);
+  bool maybe = !s.inflight.valid && s.recent.valid && cancellable(s.recent.msg) &&
+               g_step <= s.recent.cleared_step + CycleSteps(16);
+  if (effective) {
+    s.expected_done.push_back({g_step, static_cast<uint64_t>(s.inflight.client)});
+    s.inflight.valid = false;
+  }
+  if (d.in_frame && !d.inject) {
+    int sample = static_cast<int>(d.samples.size());
+    if (maybe) d.stop_expect = Direction::kStopEither;
+    else if (effective && sample <= kStopSample) d.stop_expect = Direction::kStopZero;
+  }
+  for (int c = 0; c < kClients; ++c) {
+    if ((s.withdraw_on_cancel & (1 << c)) && s.valid[c]) {
+      s.withdrawn.push_back(s.msg[c]);
+      s.valid[c] = false;
+      s.queue[c].pop_front();
+    }
+  }
+  s.withdraw_on_cancel = 0;
+}
+
 // SIMULATION KERNEL
 void SetInputs(Side& s) {
   uint8_t valid = 0;
   for (int c = 0; c < kClients; ++c)
     if (s.valid[c]) valid |= static_cast<uint8_t>(1 << c);
+  if (s.index == 0) g_top->a_cancel = s.cancel_now;
+  else g_top->b_cancel = s.cancel_now;
   auto& msg_port = s.index == 0 ? g_top->a_req_msg : g_top->b_req_msg;
   for (int c = 0; c < kClients; ++c) {
     msg_port[2 * c] = static_cast<uint32_t>(s.msg[c]);
@@ -563,6 +626,8 @@ void SetInputs(Side& s) {
 }
 
 void PreEdge(Side& s) {
+  s.cancel_now = s.cancel_next && !s.in_reset;
+  s.cancel_next = false;
   if (!s.in_reset) {
     for (int c = 0; c < kClients; ++c) {
       if (!s.valid[c] && !s.queue[c].empty() && s.cycle + 1 >= s.next_cycle[c]) {
@@ -579,8 +644,9 @@ void PreEdge(Side& s) {
     if (s.valid[c]) valid |= static_cast<uint8_t>(1 << c);
   uint8_t lowest = valid & static_cast<uint8_t>(-valid);
   CHECK((ready & ~lowest) == 0, "side %d ready %x with valid %x", s.index, ready, valid);
-  if (s.first_cycle && valid && !s.failed)
+  if (s.first_cycle && valid && !s.failed && !s.cancel_now)
     CHECK(ready != 0, "side %d not ready in the first cycle after reset", s.index);
+  CHECK(!(s.cancel_now && ready), "side %d ready %x during a cancel", s.index, ready);
   s.handshake = s.in_reset ? 0 : (valid & ready);
 }
 
@@ -602,8 +668,13 @@ void PostEdge(Side& s) {
     s.next_cycle[c] = s.cycle + Rand(static_cast<uint64_t>(s.gap_max) + 1);
   }
   uint8_t done = s.index == 0 ? g_top->a_req_done : g_top->b_req_done;
-  for (int c = 0; c < kClients; ++c)
-    if (done & (1 << c)) s.actual_done.push_back({g_step, static_cast<uint64_t>(c)});
+  for (int c = 0; c < kClients; ++c) {
+    if (done & (1 << c)) {
+      s.actual_done.push_back({g_step, static_cast<uint64_t>(c)});
+      ++s.done_count[c];
+    }
+  }
+  if (s.cancel_now) ModelCancel(s);
   bool rx_valid = s.index == 0 ? g_top->a_rx_valid : g_top->b_rx_valid;
   uint64_t rx_msg = s.index == 0 ? g_top->a_rx_msg : g_top->b_rx_msg;
   if (rx_valid) {
@@ -698,6 +769,8 @@ void AssertReset(Side& s) {
   for (int c = 0; c < kClients; ++c) s.valid[c] = false;
   s.inflight = Side::Inflight();
   s.recent = Side::Inflight();
+  s.cancel_next = false;
+  s.withdraw_on_cancel = 0;
   s.failed = false;
   s.tag = 0;
   s.gated = true;
@@ -851,6 +924,8 @@ void StartTest(const std::string& name, uint64_t seed, int timeout, int retry_ma
   g_top->rst_b_n = 0;
   g_top->a_sb_rx = 1;
   g_top->b_sb_rx = 1;
+  g_top->a_cancel = 0;
+  g_top->b_cancel = 0;
   g_top->eval();
   for (int i = 0; i < 2; ++i) {
     g_side[i] = Side();
@@ -1359,6 +1434,157 @@ void TestBothReset(uint64_t seed) {
   EndTest(true);
 }
 
+
+// CANCEL
+int ReceivedCount(const Side& s, uint64_t msg) {
+  int count = 0;
+  for (uint64_t m : s.received)
+    if (IdOf(m) == IdOf(msg)) ++count;
+  return count;
+}
+
+uint64_t CancellableData() { return MakeMessage(kTypeRetrain + static_cast<int>(Rand(7))); }
+
+// Runs until sample `sample` of a data frame of msg has been taken on the sender's wire
+bool RunToFrameSample(Side& s, uint64_t msg, int sample, uint64_t max_cycles) {
+  Direction& d = g_dir[s.index];
+  uint64_t guard = g_step + CycleSteps(static_cast<int>(max_cycles));
+  while (g_step < guard) {
+    Step();
+    if (d.in_frame && static_cast<int>(d.samples.size()) == sample && sample >= 9 * kBitClocks &&
+        !d.cur_was_ack && d.frame_owner.valid && IdOf(d.frame_owner.msg) == IdOf(msg))
+      return true;
+  }
+  return false;
+}
+
+void PulseCancel(Side& s) {
+  uint64_t count = s.cancel_count;
+  s.cancel_next = true;
+  while (s.cancel_count == count) Step();
+}
+
+// A cancel drops a message in flight at every stage: waiting for its first slot, on the line,
+// and waiting for its ACK with a resend due. Nothing of it reaches the far end afterwards, and its
+// client sees one done. HELLO and PARAM are never cancelled, a waiting request may be withdrawn in
+// the cancel cycle, and a cancel with nothing in flight does nothing.
+void TestCancel(uint64_t seed) {
+  StartTest("cancel", seed, 1600, 8);
+  ReleaseBoth();
+  RunUntilQuiet(100000);
+  const int boundary[] = {kStopSample - 1, kStopSample, kStopSample + 1};
+  for (int round = 0; round < 30; ++round) {
+    Side& s = g_side[round % 2];
+    Side& far = g_side[1 - round % 2];
+    int variant = (round / 2) % 5;
+    int client = 1 + static_cast<int>(Rand(2));
+    uint64_t x = variant == 3 ? MakeMessage(Rand(2) ? kTypeHello : kTypeParam) : CancellableData();
+    if (variant == 3) client = 0;
+    int done_before = s.done_count[client];
+    s.gap_max = 0;
+    Queue(s, client, x);
+
+    uint64_t y = 0;
+    uint64_t param = 0;
+    if (variant == 0) {
+      // On the line, at a random bit or at the edges of the stop bit
+      int sample = round < 6 ? boundary[round / 2] : 9 * kBitClocks + static_cast<int>(Rand(520));
+      CHECK(RunToFrameSample(s, x, sample, 5000), "no frame of the message, round %d", round);
+      PulseCancel(s);
+    } else if (variant == 1) {
+      // Waiting for an ACK that was lost, up to and into the resend
+      g_dir[far.index].policy = DropFirst(kTypeAck);
+      CHECK(RunToFrameSample(s, x, 9 * kBitClocks, 5000), "no frame of the message, round %d", round);
+      uint64_t guard = g_step + CycleSteps(2000);
+      while (g_dir[s.index].in_frame && g_step < guard) Step();
+      RunCycles(Rand(static_cast<uint64_t>(g_timeout) + 700));
+      PulseCancel(s);
+    } else if (variant == 2) {
+      // Accepted, first slot not yet taken, or the frame only just started
+      uint64_t guard = g_step + CycleSteps(5000);
+      while (!(s.inflight.valid && IdOf(s.inflight.msg) == IdOf(x)) && g_step < guard) Step();
+      RunCycles(Rand(3));
+      PulseCancel(s);
+    } else if (variant == 3) {
+      // HELLO or PARAM stays
+      int sample = 9 * kBitClocks + static_cast<int>(Rand(520));
+      CHECK(RunToFrameSample(s, x, sample, 5000), "no frame of the message, round %d", round);
+      PulseCancel(s);
+    } else {
+      // Two requests wait behind x: the one on client 1 is withdrawn, PARAM on client 0 stays
+      client = 2;
+      s.queue[1].clear();
+      s.queue[2].clear();
+      done_before = s.done_count[client];
+      Queue(s, client, x);
+      CHECK(RunToFrameSample(s, x, 9 * kBitClocks + static_cast<int>(Rand(400)), 5000),
+            "no frame of the message, round %d", round);
+      y = CancellableData();
+      param = MakeMessage(kTypeParam);
+      Queue(s, 1, y);
+      Queue(s, 0, param);
+      RunCycles(2);
+      CHECK(s.valid[0] && s.valid[1], "requests not waiting, round %d", round);
+      s.withdraw_on_cancel = 0x2;
+      PulseCancel(s);
+    }
+    RunUntilQuiet(100000);
+    g_dir[far.index].policy = nullptr;
+
+    int frames = g_stats.frames_of[IdOf(x)];
+    int killed = g_stats.killed_of[IdOf(x)];
+    int arrived = ReceivedCount(far, x);
+    CHECK(s.done_count[client] == done_before + 1, "client %d saw %d dones, expected 1, round %d",
+          client, s.done_count[client] - done_before, round);
+    if (variant == 3) {
+      CHECK(killed == 0 && arrived >= 1, "%s cancelled (%d of %d frames cut, %d arrived), round %d",
+            TypeOf(x) == kTypeHello ? "HELLO" : "PARAM", killed, frames, arrived, round);
+    } else if (variant == 1) {
+      CHECK(arrived == 1 && frames <= 2 && killed <= 1,
+            "message after a cancel in the ACK wait: %d frames, %d cut, arrived %d times, round %d",
+            frames, killed, arrived, round);
+    } else {
+      CHECK(frames <= 1 && killed + arrived == frames,
+            "cancelled message: %d frames, %d cut, arrived %d times, round %d", frames, killed,
+            arrived, round);
+    }
+    if (variant == 4) {
+      CHECK(s.withdrawn.size() == 1 && IdOf(s.withdrawn[0]) == IdOf(y),
+            "client 1 request not withdrawn, round %d", round);
+      CHECK(g_stats.frames_of[IdOf(y)] == 0 && !Received(far, y),
+            "withdrawn request was sent, round %d", round);
+      CHECK(Acted(far, param), "PARAM waiting at the cancel was lost, round %d", round);
+      s.withdrawn.clear();
+    }
+
+    // Tags go on, and the next message is taken as new
+    uint64_t next = CancellableData();
+    Queue(s, static_cast<int>(Rand(kClients)), next);
+    RunUntilQuiet(100000);
+    CHECK(Acted(far, next), "message after the cancel not acted on, round %d", round);
+
+    // Nothing in flight and a request raised in the cancel cycle: no done, nothing taken. The
+    // request is withdrawn in odd rounds and taken in the next cycle otherwise.
+    int dones = s.done_count[0] + s.done_count[1] + s.done_count[2];
+    uint64_t late = CancellableData();
+    int late_client = static_cast<int>(Rand(kClients));
+    Queue(s, late_client, late);
+    s.next_cycle[late_client] = 0;
+    if (round % 2) s.withdraw_on_cancel = static_cast<uint8_t>(1 << late_client);
+    PulseCancel(s);
+    CHECK(!s.inflight.valid, "request taken in the cancel cycle, round %d", round);
+    RunCycles(20);
+    CHECK(s.done_count[0] + s.done_count[1] + s.done_count[2] == dones,
+          "cancel with nothing in flight gave a done, round %d", round);
+    RunUntilQuiet(100000);
+    CHECK(Received(far, late) == !(round % 2), "request raised in the cancel cycle %s, round %d",
+          round % 2 ? "was sent after its withdrawal" : "was lost", round);
+    s.withdrawn.clear();
+  }
+  CHECK(g_stats.killed >= 6, "only %llu frames cut", static_cast<unsigned long long>(g_stats.killed));
+  EndTest(true);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1393,6 +1619,7 @@ int main(int argc, char** argv) {
       {"pre_reset_frame", TestPreResetFrame},
       {"stale_ack", TestStaleAck},
       {"both_reset", TestBothReset},
+      {"cancel", TestCancel},
   };
   int run = 0;
   for (const Entry& test : tests) {
