@@ -14,13 +14,15 @@ module agd_crc_gen #(
     output logic                out_valid,
     input  logic                out_ready,
     output logic [BeatBits-1:0] out_data,
-    output logic                out_last
+    output logic                out_last,
+    output logic [         1:0] held_beats
 );
 
   localparam int unsigned CrcBits = 32;
   localparam int unsigned PayloadBits = BeatBits - CrcBits;
 
   logic                enable;
+  logic                out_free;
   logic                beat_valid;
   logic                beat_last;
   logic [ CrcBits-1:0] crc;
@@ -30,8 +32,9 @@ module agd_crc_gen #(
   logic                out_last_q;
   logic [BeatBits-1:0] out_data_q;
 
-  // Both stages move together whenever the output register is free or drains.
-  assign enable   = !out_valid_q || out_ready;
+  // Stage 1 also loads while it is empty, so that a bubble in front of a stalled output closes.
+  assign out_free = !out_valid_q || out_ready;
+  assign enable   = !beat_valid || out_free;
   assign in_ready = enable;
 
   agd_crc_core #(
@@ -65,21 +68,24 @@ module agd_crc_gen #(
     end else if (flush) begin
       out_valid_q <= 1'b0;
       out_last_q  <= 1'b0;
-    end else if (enable) begin
+    end else if (out_free) begin
       out_valid_q <= beat_valid;
       out_last_q  <= beat_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enable && beat_valid) begin
+    if (out_free && beat_valid) begin
       out_data_q <= beat_last ? {crc ^ {CrcBits{poison_q}}, data_q[PayloadBits-1:0]} : data_q;
     end
   end
 
-  assign out_valid = out_valid_q;
-  assign out_data  = out_data_q;
-  assign out_last  = out_last_q;
+  assign out_valid  = out_valid_q;
+  assign out_data   = out_data_q;
+  assign out_last   = out_last_q;
+
+  // The replay engine times idle flits from this count.
+  assign held_beats = 2'(beat_valid) + 2'(out_valid_q);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -89,7 +95,11 @@ module agd_crc_gen #(
 
   assert property (!$isunknown({flush, in_valid, out_ready}));
   assert property (in_valid && in_ready |-> !$isunknown(in_poison));
-  assert property (out_valid && !out_ready && !flush |=> out_valid && $stable(out_data) && $stable(out_last));
+  assert property (out_valid && !out_ready && !flush |=> out_valid && $stable(
+      out_data
+  ) && $stable(
+      out_last
+  ));
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ module agd_deskew
     output logic                                   out_last,
     output logic                                   aligned,
     output logic                                   overflow,
+    output logic          [   PhysLanes-1:0]       overflow_lanes,
     output logic                                   misaligned,
     output logic                                   marker_seen,
     output logic                                   far_rx_ready,
@@ -486,6 +487,40 @@ module agd_deskew
     end
   end
 
+  // OVERFLOW ATTRIBUTION
+  // A lane counts as holding only if it held in the cycle before the overflow, so a marker that
+  // arrives in the overflow cycle (SkewMax + 1 words behind the first) counts as late. When fewer
+  // than half of the map's lanes hold, the holding lanes are early and are named. Otherwise the
+  // lanes that do not hold are late and are named. The names follow overflow by one cycle to
+  // keep the lane count off the hunt's critical path.
+  logic [PhysLanes-1:0] held_q;
+  logic [PhysLanes-1:0] overflow_held_q;
+  logic [CountBits-1:0] held_count;
+  logic                 held_early;
+
+  assign held_count = CountBits'($countones(overflow_held_q));
+  assign held_early = held_count < half_width;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      overflow_held_q <= '0;
+      overflow_lanes <= '0;
+    end else begin
+      held_q <= holding & in_map;
+      if (overflow_now) begin
+        overflow_held_q <= held_q;
+      end
+      if (!overflow) begin
+        overflow_lanes <= '0;
+      end else if (held_early) begin
+        overflow_lanes <= overflow_held_q;
+      end else begin
+        overflow_lanes <= in_map & ~overflow_held_q;
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [BeatIndexBits-1:0] beats_seen_q;
@@ -513,6 +548,8 @@ module agd_deskew
   // Flit rows follow each other, and overflow never goes unreported
   assert property (flit_row && !flit_start |-> row_in_flit_q != '0);
   assert property (align_q == AlignHunt && too_long |=> overflow);
+  assert property (overflow |=> overflow_lanes != '0);
+  assert property (overflow_lanes != '0 |-> $past(overflow) && (overflow_lanes & ~in_map) == '0);
   assert property (table_valid |-> agd_width_lanes(width) <= NumLanes);
   assert property (!$isunknown({mode, flush, phy_rx_valid}));
 `endif

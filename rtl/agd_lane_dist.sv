@@ -21,6 +21,8 @@ module agd_lane_dist
     output logic                                   in_ready,
     input  logic          [    BeatBits-1:0]       in_data,
     input  logic                                   in_last,
+    output logic          [             1:0]       take_wait,
+    output logic          [             2:0]       beat_rows,
     output logic          [   PhysLanes-1:0][31:0] phy_tx_data,
     output logic          [   PhysLanes-1:0]       phy_tx_valid,
     output logic          [   PhysLanes-1:0]       phy_tx_lane_en
@@ -102,6 +104,7 @@ module agd_lane_dist
   logic marker_needed;
   logic take_next;
   logic take_first;
+  logic take;
   logic accept;
 
   assign last_row_of_beat = row_q == last_row(width_q);
@@ -155,8 +158,12 @@ module agd_lane_dist
     end
   end
 
-  assign in_ready = !flush && (take_next || take_first);
-  assign accept   = in_valid && in_ready;
+  // Outside ACTIVE every beat offered is dropped. A flit stamped before the map change would
+  // otherwise go out after ALIGN with a stale receiver status, and the replay engine resends
+  // every unacknowledged flit on resuming anyway.
+  assign take     = !flush && (take_next || take_first);
+  assign in_ready = take || (!flush && mode_q != TxActive);
+  assign accept   = in_valid && take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,6 +328,10 @@ module agd_lane_dist
     phy_tx_data <= lane_word;
   end
 
+  // TRANSMIT LOOKAHEAD
+  assign take_wait = (kind_q == RowData) ? last_row(width_q) - row_q : '0;
+  assign beat_rows = 3'(last_row(width_q)) + 3'd1;
+
   assign mode_applied = mode_q;
   assign map_epoch_applied = epoch_q;
 
@@ -338,6 +349,10 @@ module agd_lane_dist
   ) && $stable(
       in_last
   ));
+
+  // Beats are dropped only outside ACTIVE
+  assert property (in_valid && in_ready && !accept |-> mode_q != TxActive);
+  assert property (3'(take_wait) < beat_rows);
 
   // Mode and map change only between flits
   assert property (mid_flit |=> $stable(mode_q) && $stable(map_q));

@@ -427,6 +427,8 @@ class Bench {
     top->rx_width = width_code(width);
     top->rx_epoch = epoch;
     rx_width = width;
+    rx_lanes = 0;
+    for (int p : map_lanes(mask, width, cfg.phys)) rx_lanes |= 1ull << p;
   }
   void set_source_map(uint64_t mask, int width, unsigned epoch) {
     source.model.set_map(mask, width, epoch);
@@ -473,12 +475,13 @@ class Bench {
     if (loopback) drive_upstream();
     top->eval();
     const bool handshake = top->in_valid && top->in_ready;
+    const bool dropped = handshake && top->tx_mode_applied != kTxActive;
 
     top->clk = 1;
     top->eval();
     cycles++;
     g_cycle = cycles;
-    if (loopback) upstream_accepted(handshake);
+    if (loopback) upstream_accepted(handshake, dropped);
     sample();
     top->clk = 0;
     top->eval();
@@ -528,15 +531,18 @@ class Bench {
   bool loopback = false;
   bool allow_corrupt = false;  // flits with a bad CRC are expected
   int rx_width = 32;
+  uint64_t rx_lanes = 0;  // physical lanes of the receive map
   uint64_t cycles = 0;
 
   // Counters of output pulses
   int overflows = 0;
+  std::vector<uint64_t> overflow_names;  // lanes named by each overflow
   int misaligns = 0;
   int markers_seen = 0;
   int beats = 0;
   int flits_ok = 0;
   int flits_bad_crc = 0;
+  int dropped_flits = 0;
   std::vector<int> marker_err;
   std::vector<int> prbs_err;
   std::vector<int> valid_drops;
@@ -613,22 +619,39 @@ class Bench {
   // The monitor expects a flit from its first beat on, because at x16 and x8 its first rows
   // leave before its last beat is taken.
   // A flush drops the flit in progress upstream as well, as the replay engine and CRC
-  // generator do.
-  void upstream_accepted(bool handshake) {
+  // generator do. Outside ACTIVE the distributor takes and drops whole flits, which must never
+  // reach the lanes.
+  void upstream_accepted(bool handshake, bool dropped) {
     if (top->tx_flush) {
       up_active_ = false;
       return;
     }
     if (!handshake) return;
-    if (up_beat_ == 0) monitor.expect.push_back(up_flit_);
+    if (up_beat_ == 0) {
+      up_dropped_ = dropped;
+      if (!dropped) monitor.expect.push_back(up_flit_);
+    }
+    check(dropped == up_dropped_, "flit %u dropped in part", up_flit_[0]);
     if (++up_beat_ == cfg.flit_beats) {
       up_active_ = false;
       up_gap_ = std::uniform_int_distribution<int>(0, gap_max)(upstream_rng_);
-      record_sent(up_flit_);
+      if (up_dropped_) {
+        dropped_flits++;
+      } else {
+        record_sent(up_flit_);
+      }
     }
   }
 
   void sample() {
+    // Every overflow names map lanes in the cycle after it, and nothing else names any
+    const uint64_t named = static_cast<uint64_t>(top->overflow_lanes);
+    check((named != 0) == overflow_prev_, "overflow lanes %llx, overflow in the cycle before %d",
+          (unsigned long long)named, int(overflow_prev_));
+    check((named & ~rx_lanes) == 0, "overflow names lanes %llx outside the map",
+          (unsigned long long)(named & ~rx_lanes));
+    if (named != 0) overflow_names.push_back(named);
+    overflow_prev_ = top->overflow;
     if (top->overflow) overflows++;
     if (top->misaligned) misaligns++;
     if (top->marker_seen) markers_seen++;
@@ -702,11 +725,13 @@ class Bench {
   Row dist_row_;
   int last_mode_ = kTxOff;
   unsigned last_epoch_ = 0;
+  bool overflow_prev_ = false;
 
   std::mt19937_64 upstream_rng_;
   Flit up_flit_;
   int up_beat_ = 0;
   bool up_active_ = false;
+  bool up_dropped_ = false;
   int up_gap_ = 0;
 };
 
@@ -855,6 +880,84 @@ void test_skew_overflow(Bench<Top>& bench) {
   }
   check(bench.beats == 0, "%d beats out with a skew of 9", bench.beats);
   std::printf("overflow pulses %d\n", bench.overflows);
+}
+
+// Every overflow names the smaller of two lane groups on either side of the skew bound
+template <class Top>
+void test_overflow_blame(Bench<Top>& bench) {
+  const int phys = bench.cfg.phys;
+  const int width = bench.cfg.lanes;
+  const int half = width / 2;
+  const int hole = int(bench.rng() % width);
+  const uint64_t mask = lowest_lanes(phys) & ~(1ull << hole);
+  const std::vector<int> lanes = map_lanes(mask, width, phys);
+  uint64_t map_bits = 0;
+  for (int p : lanes) map_bits |= 1ull << p;
+
+  std::vector<int> order(width);
+  for (int i = 0; i < width; ++i) order[i] = i;
+  std::shuffle(order.begin(), order.end(), bench.rng);
+  auto first = [&](int count) { return std::vector<int>(order.begin(), order.begin() + count); };
+
+  // Each case delays a group of map lanes by the gap against the other map lanes
+  struct Case {
+    const char* what;
+    std::vector<int> group;
+    int gap;
+    bool spread;  // up to 2 words of skew inside each group
+    bool group_named;  // otherwise the other map lanes are named
+    bool either;  // equal halves, either group may be named
+  };
+  const std::vector<Case> cases = {
+      {"one lane 12 late", {width - 1}, 12, true, true, false},
+      {"one lane 9 late", first(1), kSkewMax + 1, false, true, false},
+      {"one lane early", first(1), -12, true, true, false},
+      {"less than half late", first(half - 1), 12, true, true, false},
+      {"more than half late", first(half + 1), 12, true, false, false},
+      {"half late", first(half), 12, true, false, true},
+  };
+
+  for (const Case& c : cases) {
+    uint64_t group_bits = 0;
+    for (int i : c.group) group_bits |= 1ull << lanes[i];
+    const uint64_t others = map_bits & ~group_bits;
+    const uint64_t expected = c.group_named ? group_bits : others;
+    const int base = c.gap < 0 ? -c.gap : 0;
+    std::vector<int> skew(phys);
+    for (int p = 0; p < phys; ++p) {
+      const int jitter = c.spread ? int(bench.rng() % 3) : 0;
+      if (!((map_bits >> p) & 1)) skew[p] = 20 - jitter;  // outside the map, never named
+      else if ((group_bits >> p) & 1) skew[p] = base + c.gap + jitter;
+      else skew[p] = base + jitter;
+    }
+
+    bench.set_source_map(mask, width, 3);
+    bench.set_rx_map(mask, width, 3);
+    bench.set_skew(skew);
+    bench.source.set_mode(kTxPrbs);
+    bench.top->rx_mode = kRxAlign;
+    bench.run(30);
+    const size_t names_before = bench.overflow_names.size();
+    bench.aligned_cycles = 0;
+    bench.source.set_mode(kTxAlign);
+    bench.run(20 * kAlignMarkerRows);
+    check(bench.aligned_cycles == 0, "%s: aligned for %llu cycles", c.what,
+          (unsigned long long)bench.aligned_cycles);
+    const size_t names = bench.overflow_names.size() - names_before;
+    check(names >= 10, "%s: %zu overflows in 20 marker periods", c.what, names);
+    int wrong = 0;
+    for (size_t k = names_before; k < bench.overflow_names.size(); ++k) {
+      const uint64_t named = bench.overflow_names[k];
+      const bool ok = named == expected || (c.either && named == (map_bits & ~expected));
+      if (!ok && wrong++ == 0)
+        error("%s: overflow named lanes %llx, expected %llx", c.what, (unsigned long long)named,
+              (unsigned long long)expected);
+    }
+    check(wrong == 0, "%s: %d of %zu overflows named the wrong lanes", c.what, wrong, names);
+    std::printf("%s: %zu overflows, group %llx\n", c.what, names, (unsigned long long)group_bits);
+    deskew_reset(bench);
+  }
+  check(bench.beats == 0, "%d beats out beyond the skew bound", bench.beats);
 }
 
 // A word inserted or removed on one map lane in ACTIVE
@@ -1302,6 +1405,47 @@ void test_loopback(Bench<Top>& bench, int width) {
               (unsigned long long)bench.monitor.periodic_markers);
 }
 
+// Leaving ACTIVE under full load: the flits offered meanwhile are dropped, never striped,
+// and traffic resumes with whole flits on the return to ACTIVE. As the replay engine does,
+// the source finishes its flit and stops before the distributor is back in ACTIVE.
+template <class Top>
+void test_drop_outside_active(Bench<Top>& bench) {
+  const int phys = bench.cfg.phys;
+  bench.loopback = true;
+  bench.monitor.rx_ready = true;
+  bench.monitor.rx_map_epoch = 3;
+  bench.top->rx_ready = 1;
+  bench.top->rx_map_epoch = 3;
+  bench.set_skew(random_skew(phys, bench.rng, kSkewMax));
+  loop_bring_up(bench, lowest_lanes(phys), bench.cfg.lanes, 1, true);
+  bench.gap_max = 0;
+  bench.upstream_enable = true;
+
+  int delivered = bench.flits_ok;
+  for (int round = 0; round < 4; ++round) {
+    bench.run(200 + int(bench.rng() % 100));
+    check(bench.flits_ok > delivered, "round %d: no flits delivered in ACTIVE", round);
+    bench.top->tx_mode = kTxAlign;
+    bench.run(100 + int(bench.rng() % 100));
+    bench.upstream_enable = false;
+    bench.run(20);
+    delivered = bench.flits_ok;
+    bench.top->tx_mode = kTxActive;
+    bench.run(4);
+    bench.upstream_enable = true;
+  }
+  bench.run(300);
+  bench.upstream_enable = false;
+  bench.run(100);
+
+  std::printf("flits delivered %d, dropped %d\n", bench.flits_ok, bench.dropped_flits);
+  check(bench.dropped_flits >= 4, "%d flits dropped outside ACTIVE", bench.dropped_flits);
+  check(bench.misaligns == 0 && bench.overflows == 0, "misaligned or overflow");
+  for (int p = 0; p < phys; ++p)
+    check(bench.marker_err[p] == 0, "lane %d: %d marker errors", p, bench.marker_err[p]);
+  bench.check_all_delivered();
+}
+
 // DISPATCH
 template <class Top>
 bool run_test(const std::string& name, const Config& cfg, uint64_t seed, VerilatedContext* context) {
@@ -1311,6 +1455,7 @@ bool run_test(const std::string& name, const Config& cfg, uint64_t seed, Verilat
   else if (name == "skew_sweep_x16") test_skew_sweep(bench, 16);
   else if (name == "skew_sweep_x8") test_skew_sweep(bench, 8);
   else if (name == "skew_overflow") test_skew_overflow(bench);
+  else if (name == "overflow_blame") test_overflow_blame(bench);
   else if (name == "slip_insert") test_slip(bench, 0);
   else if (name == "slip_delete") test_slip(bench, 1);
   else if (name == "slip_valid_drop") test_slip(bench, 2);
@@ -1327,6 +1472,7 @@ bool run_test(const std::string& name, const Config& cfg, uint64_t seed, Verilat
   else if (name == "loop") test_loopback(bench, full);
   else if (name == "loop_x16") test_loopback(bench, 16);
   else if (name == "loop_x8") test_loopback(bench, 8);
+  else if (name == "drop_outside_active") test_drop_outside_active(bench);
   else return false;
   return true;
 }

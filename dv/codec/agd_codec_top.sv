@@ -16,6 +16,7 @@ module agd_codec_top #(
     input  logic                        gen_wide_out_ready,
     output logic [  WideBits-1:0]       gen_wide_out_data,
     output logic                        gen_wide_out_last,
+    output logic [           1:0]       gen_wide_held_beats,
     // checker, 32 lanes
     input  logic                        chk_wide_in_valid,
     input  logic [  WideBits-1:0]       chk_wide_in_data,
@@ -34,6 +35,7 @@ module agd_codec_top #(
     input  logic                        gen_narrow_out_ready,
     output logic [NarrowBits-1:0]       gen_narrow_out_data,
     output logic                        gen_narrow_out_last,
+    output logic [           1:0]       gen_narrow_held_beats,
     // checker, 8 lanes
     input  logic                        chk_narrow_in_valid,
     input  logic [NarrowBits-1:0]       chk_narrow_in_data,
@@ -67,18 +69,19 @@ module agd_codec_top #(
   agd_crc_gen #(
       .Cfg(agd_pkg::AgdDefaultCfg)
   ) u_gen_wide (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (gen_wide_in_valid),
-      .in_ready (gen_wide_in_ready),
-      .in_data  (gen_wide_in_data),
-      .in_last  (gen_wide_in_last),
-      .in_poison(gen_wide_in_poison),
-      .out_valid(gen_wide_out_valid),
-      .out_ready(gen_wide_out_ready),
-      .out_data (gen_wide_out_data),
-      .out_last (gen_wide_out_last)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .in_valid  (gen_wide_in_valid),
+      .in_ready  (gen_wide_in_ready),
+      .in_data   (gen_wide_in_data),
+      .in_last   (gen_wide_in_last),
+      .in_poison (gen_wide_in_poison),
+      .out_valid (gen_wide_out_valid),
+      .out_ready (gen_wide_out_ready),
+      .out_data  (gen_wide_out_data),
+      .out_last  (gen_wide_out_last),
+      .held_beats(gen_wide_held_beats)
   );
 
   agd_crc_chk #(
@@ -99,18 +102,19 @@ module agd_codec_top #(
   agd_crc_gen #(
       .Cfg(agd_pkg::AgdSmallCfg)
   ) u_gen_narrow (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (gen_narrow_in_valid),
-      .in_ready (gen_narrow_in_ready),
-      .in_data  (gen_narrow_in_data),
-      .in_last  (gen_narrow_in_last),
-      .in_poison(gen_narrow_in_poison),
-      .out_valid(gen_narrow_out_valid),
-      .out_ready(gen_narrow_out_ready),
-      .out_data (gen_narrow_out_data),
-      .out_last (gen_narrow_out_last)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .in_valid  (gen_narrow_in_valid),
+      .in_ready  (gen_narrow_in_ready),
+      .in_data   (gen_narrow_in_data),
+      .in_last   (gen_narrow_in_last),
+      .in_poison (gen_narrow_in_poison),
+      .out_valid (gen_narrow_out_valid),
+      .out_ready (gen_narrow_out_ready),
+      .out_data  (gen_narrow_out_data),
+      .out_last  (gen_narrow_out_last),
+      .held_beats(gen_narrow_held_beats)
   );
 
   agd_crc_chk #(

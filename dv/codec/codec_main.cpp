@@ -193,6 +193,7 @@ struct CrcPorts {
   CData* gen_out_ready;
   uint32_t* gen_out_data;
   CData* gen_out_last;
+  CData* gen_held_beats;
   CData* chk_in_valid;
   uint32_t* chk_in_data;
   CData* chk_in_last;
@@ -216,6 +217,7 @@ CrcPorts wide_ports(Vagd_codec_top* t) {
           &t->gen_wide_out_ready,
           t->gen_wide_out_data.data(),
           &t->gen_wide_out_last,
+          &t->gen_wide_held_beats,
           &t->chk_wide_in_valid,
           t->chk_wide_in_data.data(),
           &t->chk_wide_in_last,
@@ -237,6 +239,7 @@ CrcPorts narrow_ports(Vagd_codec_top* t) {
           &t->gen_narrow_out_ready,
           t->gen_narrow_out_data.data(),
           &t->gen_narrow_out_last,
+          &t->gen_narrow_held_beats,
           &t->chk_narrow_in_valid,
           t->chk_narrow_in_data.data(),
           &t->chk_narrow_in_last,
@@ -333,6 +336,7 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
   const Phase phases[] = {{100, 100}, {80, 50}, {50, 90}, {100, 30}, {30, 100}, {90, 90}};
   int in_beat = 0;
   int out_beat = 0;
+  int held = 0;  // beats taken in and not yet out
   long out_flits = 0;
   long poisoned = 0;
   long full_rate_cycles = 0;
@@ -355,7 +359,11 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
     }
     *ports.gen_out_ready = bench.chance(phase.out_percent);
     bench.settle();
-    check(*ports.gen_in_ready == (!*ports.gen_out_valid || *ports.gen_out_ready),
+    // Two stages: a beat is refused only while both are full and the output stalls.
+    check(*ports.gen_held_beats == held, std::string(ports.name) + " held_beats " +
+                                             std::to_string(*ports.gen_held_beats) + ", expected " +
+                                             std::to_string(held));
+    check(*ports.gen_in_ready == (held < 2 || *ports.gen_out_ready),
           std::string(ports.name) + " in_ready");
 
     // generator output
@@ -392,6 +400,7 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
     }
     monitor.sample();
 
+    held += (in_valid && *ports.gen_in_ready) - out_fire;
     if (in_valid && *ports.gen_in_ready) {
       if (++in_beat == beats) {
         to_send.pop_front();
@@ -414,6 +423,77 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
             " beats in " + std::to_string(full_rate_cycles) + " cycles");
   std::printf("%s: %ld flits, %ld poisoned, %ld checks\n", ports.name, out_flits, poisoned,
               checks);
+}
+
+// TESTS: RESET
+// Both units see a valid beat in every cycle of a reset and in the first cycle after it. No
+// output may be valid until the beat of that first cycle has passed the two stages.
+void test_reset_valid(Bench& bench) {
+  Vagd_codec_top* t = bench.top();
+  std::vector<CrcPorts> all = {wide_ports(t), narrow_ports(t)};
+  std::vector<int> beat(all.size(), 0);  // flit position, back to 0 by the reset
+
+  auto drive = [&] {
+    for (size_t k = 0; k < all.size(); ++k) {
+      CrcPorts& ports = all[k];
+      bool last = beat[k] == ports.flit_beats() - 1;
+      *ports.gen_in_valid = 1;
+      *ports.gen_in_last = last;
+      *ports.gen_in_poison = 0;
+      *ports.gen_out_ready = 1;
+      *ports.chk_in_valid = 1;
+      *ports.chk_in_last = last;
+      for (int w = 0; w < ports.beat_words; ++w) {
+        ports.gen_in_data[w] = static_cast<uint32_t>(bench.next());
+        ports.chk_in_data[w] = static_cast<uint32_t>(bench.next());
+      }
+    }
+  };
+  auto step = [&] {
+    bench.clock();
+    for (size_t k = 0; k < all.size(); ++k) {
+      if (t->rst_n) beat[k] = (beat[k] + 1) % all[k].flit_beats();
+    }
+  };
+  auto expect_quiet = [&](const std::string& when) {
+    bench.settle();
+    for (const CrcPorts& ports : all) {
+      check(!*ports.gen_out_valid, std::string(ports.name) + " generator out_valid " + when);
+      check(!*ports.chk_out_valid, std::string(ports.name) + " checker out_valid " + when);
+    }
+  };
+  auto expect_valid = [&](const std::string& what) {
+    bench.settle();
+    for (const CrcPorts& ports : all) {
+      check(*ports.gen_out_valid && *ports.chk_out_valid, std::string(ports.name) + " " + what);
+    }
+  };
+
+  // Beats flow before the reset, so every output register holds one.
+  for (int i = 0; i < 4; ++i) {
+    drive();
+    step();
+  }
+  expect_valid("outputs not valid before the reset");
+
+  t->rst_n = 0;
+  std::fill(beat.begin(), beat.end(), 0);
+  expect_quiet("as reset is asserted");
+  for (int i = 0; i < 4; ++i) {
+    drive();
+    expect_quiet("in reset, cycle " + std::to_string(i));
+    step();
+  }
+
+  t->rst_n = 1;
+  drive();
+  expect_quiet("in the first cycle after reset");
+  step();
+  drive();
+  expect_quiet("after the first edge out of reset");
+  step();
+  expect_valid("beat of the first cycle after reset lost");
+  bench.idle();
 }
 
 // TESTS: CRC CHECKER
@@ -862,6 +942,8 @@ int main(int argc, char** argv) {
     test_crc_chk(bench, wide_ports(bench.top()), 1000);
   } else if (test == "crc_chk_x8") {
     test_crc_chk(bench, narrow_ports(bench.top()), 400);
+  } else if (test == "reset_valid") {
+    test_reset_valid(bench);
   } else if (test == "crc_examples") {
     test_crc_examples(bench, examples);
   } else if (test == "scrambler_examples") {
