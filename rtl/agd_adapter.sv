@@ -194,6 +194,7 @@ module agd_adapter
   logic tx_poison;
   logic [VcBits-1:0] adv_vc;
   logic [CreditBits-1:0] adv_count;
+  logic [NumVcs-1:0][CreditBits-1:0] adv_counts;
   logic adv_taken;
   logic rx_ready;
   logic [MapEpochBits-1:0] rx_map_epoch;
@@ -208,6 +209,8 @@ module agd_adapter
   agd_stamp_t far_stamp;
   logic [CfgEpochBits-1:0] far_cfg_epoch;
   logic far_seq_empty;
+  logic far_counts_valid;
+  logic [NumVcs-1:0][CreditBits-1:0] far_counts;
   logic replay_retrain_req;
   agd_retrain_cause_e replay_retrain_cause;
   logic all_acked;
@@ -218,6 +221,9 @@ module agd_adapter
   logic ev_replay_started;
   logic ev_ack_out_of_window;
   logic seq_empty_ack;
+  logic [1:0] take_wait;
+  logic [2:0] beat_rows;
+  logic [1:0] crc_held_beats;
 
   agd_replay #(
       .Cfg(Cfg)
@@ -242,8 +248,12 @@ module agd_adapter
       .tx_data          (tx_data),
       .tx_last          (tx_last),
       .tx_poison        (tx_poison),
+      .take_wait        (take_wait),
+      .beat_rows        (beat_rows),
+      .below_beats      (crc_held_beats),
       .credit_vc        (adv_vc),
       .credit_count     (adv_count),
+      .credit_counts    (adv_counts),
       .credit_stamped   (adv_taken),
       .rx_ready         (rx_ready),
       .rx_map_epoch     (rx_map_epoch),
@@ -258,6 +268,8 @@ module agd_adapter
       .far_stamp        (far_stamp),
       .far_cfg_epoch    (far_cfg_epoch),
       .far_seq_empty    (far_seq_empty),
+      .far_counts_valid (far_counts_valid),
+      .far_counts       (far_counts),
       .retrain_req      (replay_retrain_req),
       .retrain_cause    (replay_retrain_cause),
       .all_acked        (all_acked),
@@ -278,18 +290,19 @@ module agd_adapter
   agd_crc_gen #(
       .Cfg(Cfg)
   ) u_crc_gen (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .flush    (link_flush),
-      .in_valid (tx_valid),
-      .in_ready (tx_ready),
-      .in_data  (tx_data),
-      .in_last  (tx_last),
-      .in_poison(tx_poison),
-      .out_valid(ld_valid),
-      .out_ready(ld_ready),
-      .out_data (ld_data),
-      .out_last (ld_last)
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .flush     (link_flush),
+      .in_valid  (tx_valid),
+      .in_ready  (tx_ready),
+      .in_data   (tx_data),
+      .in_last   (tx_last),
+      .in_poison (tx_poison),
+      .out_valid (ld_valid),
+      .out_ready (ld_ready),
+      .out_data  (ld_data),
+      .out_last  (ld_last),
+      .held_beats(crc_held_beats)
   );
 
   logic dsk_valid;
@@ -336,6 +349,8 @@ module agd_adapter
       .in_ready         (ld_ready),
       .in_data          (ld_data),
       .in_last          (ld_last),
+      .take_wait        (take_wait),
+      .beat_rows        (beat_rows),
       .phy_tx_data      (phy_tx_data),
       .phy_tx_valid     (phy_tx_valid),
       .phy_tx_lane_en   (phy_tx_lane_en)
@@ -346,6 +361,7 @@ module agd_adapter
   agd_lane_map_t rx_map;
   logic aligned;
   logic overflow;
+  logic [PhysLanes-1:0] overflow_lanes;
   logic misaligned;
   logic marker_seen;
   logic marker_far_rx_ready;
@@ -370,6 +386,7 @@ module agd_adapter
       .out_last       (dsk_last),
       .aligned        (aligned),
       .overflow       (overflow),
+      .overflow_lanes (overflow_lanes),
       .misaligned     (misaligned),
       .marker_seen    (marker_seen),
       .far_rx_ready   (marker_far_rx_ready),
@@ -412,21 +429,24 @@ module agd_adapter
   agd_credit #(
       .Cfg(Cfg)
   ) u_credit (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .flush       (link_flush),
-      .freed       (freed),
-      .free_entries(free_entries),
-      .adv_vc      (adv_vc),
-      .adv_count   (adv_count),
-      .adv_taken   (adv_taken),
-      .far_valid   (far_valid),
-      .far_vc      (far_stamp.credit_vc),
-      .far_count   (far_stamp.credit_count),
-      .take        (credit_take),
-      .avail       (credit_avail),
-      .returned    (credit_returned),
-      .tx_overgrant(tx_overgrant)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .flush           (link_flush),
+      .freed           (freed),
+      .free_entries    (free_entries),
+      .adv_vc          (adv_vc),
+      .adv_count       (adv_count),
+      .adv_taken       (adv_taken),
+      .adv_counts      (adv_counts),
+      .far_valid       (far_valid),
+      .far_vc          (far_stamp.credit_vc),
+      .far_count       (far_stamp.credit_count),
+      .far_counts_valid(far_counts_valid),
+      .far_counts      (far_counts),
+      .take            (credit_take),
+      .avail           (credit_avail),
+      .returned        (credit_returned),
+      .tx_overgrant    (tx_overgrant)
   );
 
   // LINK MANAGER AND SIDEBAND
@@ -434,6 +454,7 @@ module agd_adapter
   logic [SbClients-1:0] sb_req_ready;
   agd_sb_msg_t [SbClients-1:0] sb_req_msg;
   logic [SbClients-1:0] sb_req_done;
+  logic sb_cancel;
   logic sb_rx_valid;
   agd_sb_msg_t sb_rx_msg;
   logic sb_failed;
@@ -442,6 +463,7 @@ module agd_adapter
   logic link_down;
   logic [3:0] down_cause;
   logic [15:0] retrain_count;
+  logic [PhysLanes-1:0] lane_failed;
 
   // Configuration and register clients not yet built
   assign sb_req_valid[SbClients-1:1] = '0;
@@ -458,6 +480,7 @@ module agd_adapter
       .sb_tx_ready         (sb_req_ready[SbClientLink]),
       .sb_tx_msg           (sb_req_msg[SbClientLink]),
       .sb_tx_done          (sb_req_done[SbClientLink]),
+      .sb_cancel           (sb_cancel),
       .sb_rx_valid         (sb_rx_valid),
       .sb_rx_msg           (sb_rx_msg),
       .sb_failed           (sb_failed),
@@ -480,6 +503,7 @@ module agd_adapter
       .rx_map_epoch        (rx_map_epoch),
       .aligned             (aligned),
       .overflow            (overflow),
+      .overflow_lanes      (overflow_lanes),
       .misaligned          (misaligned),
       .lane_marker_err     (lane_marker_err),
       .lane_prbs_err       (lane_prbs_err),
@@ -489,6 +513,7 @@ module agd_adapter
       .phy_loopback        (phy_loopback),
       .replay_retrain_req  (replay_retrain_req),
       .replay_retrain_cause(replay_retrain_cause),
+      .crc_error           (ev_crc_error),
       .link_flush          (link_flush),
       .replay_resume       (replay_resume),
       .tx_active           (tx_active),
@@ -497,7 +522,9 @@ module agd_adapter
       .marker_req          (marker_req),
       .link_down           (link_down),
       .down_cause          (down_cause),
-      .retrain_count       (retrain_count)
+      .retrain_count       (retrain_count),
+      .lane_failed         (lane_failed),
+      .clear_failed        (1'b0)
   );
 
   agd_sideband #(
@@ -512,6 +539,7 @@ module agd_adapter
       .req_ready(sb_req_ready),
       .req_msg  (sb_req_msg),
       .req_done (sb_req_done),
+      .cancel   (sb_cancel),
       .rx_valid (sb_rx_valid),
       .rx_msg   (sb_rx_msg),
       .failed   (sb_failed)

@@ -4,27 +4,31 @@ module agd_credit
 #(
     parameter agd_cfg_t Cfg = AgdDefaultCfg
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        flush,
-    input  logic [    NumVcs-1:0]       freed,
-    input  logic [    NumVcs-1:0][15:0] free_entries,
-    output logic [    VcBits-1:0]       adv_vc,
-    output logic [CreditBits-1:0]       adv_count,
-    input  logic                        adv_taken,
-    input  logic                        far_valid,
-    input  logic [    VcBits-1:0]       far_vc,
-    input  logic [CreditBits-1:0]       far_count,
-    input  logic [    NumVcs-1:0][ 3:0] take,
-    output logic [    NumVcs-1:0][ 4:0] avail,
-    output logic [    NumVcs-1:0]       returned,
-    output logic                        tx_overgrant
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  flush,
+    input  logic [    NumVcs-1:0]                 freed,
+    input  logic [    NumVcs-1:0][          15:0] free_entries,
+    output logic [    VcBits-1:0]                 adv_vc,
+    output logic [CreditBits-1:0]                 adv_count,
+    input  logic                                  adv_taken,
+    output logic [    NumVcs-1:0][CreditBits-1:0] adv_counts,        // slot 0 of an idle flit
+    input  logic                                  far_valid,
+    input  logic [    VcBits-1:0]                 far_vc,
+    input  logic [CreditBits-1:0]                 far_count,
+    input  logic                                  far_counts_valid,  // CRC-good far idle flit
+    input  logic [    NumVcs-1:0][CreditBits-1:0] far_counts,
+    input  logic [    NumVcs-1:0][           3:0] take,
+    output logic [    NumVcs-1:0][           4:0] avail,
+    output logic [    NumVcs-1:0]                 returned,
+    output logic                                  tx_overgrant
 );
 
   typedef logic [CreditBits-1:0] count_t;
 
   localparam count_t DepthCount = CreditBits'(Cfg.RxBufDepth);
   localparam int unsigned AvailMax = 16;
+  localparam count_t HalfRange = count_t'(1 << (CreditBits - 1));
 
   // Messages of flits accepted just before a flush still reach the buffers for a few cycles,
   // so the restart keeps reloading from the free entries until they have all landed.
@@ -96,8 +100,9 @@ module agd_credit
     end
   end
 
-  assign adv_vc    = adv_vc_q;
-  assign adv_count = count_q[adv_vc_q];
+  assign adv_vc     = adv_vc_q;
+  assign adv_count  = count_q[adv_vc_q];
+  assign adv_counts = count_q;
 
   // FAR LIMITS AND CONSUMED COUNTS
   count_t [NumVcs-1:0]      limit_q;
@@ -109,30 +114,45 @@ module agd_credit
   logic                     tx_overgrant_q;
 
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_tx
-    logic   far_hit;
-    count_t count_gap;
-    count_t advance;
-    logic   in_range;
-    logic   newer;
-    logic   load;
-    count_t consumed_next;
-    count_t limit_next;
-    logic   limit_valid_next;
-    count_t gap_next;
+    count_t [1:0] offer;  // 0 from the trailer, 1 from an idle flit
+    logic   [1:0] offered;
+    count_t [1:0] offer_gap;
+    logic   [1:0] offer_in_range;
+    logic   [1:0] offer_newer;
+    logic   [1:0] offer_load;
+    logic         pick_idle;
+    logic         load;
+    count_t       consumed_next;
+    count_t       limit_next;
+    logic         limit_valid_next;
+    count_t       gap_next;
 
     // Far counts during the restart window may come from flits of the old session. A count
     // 1 to 2,047 ahead of the limit (modulo 4,096) is newer, and an older or equal one is
     // dropped without a pulse because every trailer repeats some VC's count.
-    assign far_hit          = far_valid && (far_vc == VcBits'(vc)) && !restarting;
-    assign count_gap        = far_count - consumed_q[vc];
-    assign advance          = far_count - limit_q[vc];
-    assign in_range         = count_gap <= DepthCount;
-    assign newer            = !limit_valid_q[vc] || (advance != '0 && !advance[CreditBits-1]);
-    assign load             = far_hit && in_range && newer;
-    assign overgrant_vc[vc] = far_hit && newer && !in_range;
+    assign offer[0]   = far_count;
+    assign offer[1]   = far_counts[vc];
+    assign offered[0] = far_valid && (far_vc == VcBits'(vc)) && !restarting;
+    assign offered[1] = far_counts_valid && !restarting;
+
+    for (genvar source = 0; source < 2; source++) begin : g_offer
+      count_t advance;
+
+      assign offer_gap[source] = offer[source] - consumed_q[vc];
+      assign advance = offer[source] - limit_q[vc];
+      assign offer_in_range[source] = offer_gap[source] <= DepthCount;
+      assign offer_newer[source] = !limit_valid_q[vc] || (advance != '0 && !advance[CreditBits-1]);
+      assign offer_load[source] = offered[source] && offer_in_range[source] && offer_newer[source];
+    end
+
+    // Two counts that both load lie within the buffer depth ahead of consumed, so the newer one
+    // is the one further ahead and no modulo compare between them is needed.
+    assign pick_idle        = offer_load[1] && (!offer_load[0] || offer_gap[1] > offer_gap[0]);
+    assign load             = offer_load != '0;
+    assign overgrant_vc[vc] = (offered & offer_newer & ~offer_in_range) != '0;
 
     assign consumed_next    = flush ? '0 : consumed_q[vc] + count_t'(take[vc]);
-    assign limit_next       = load ? far_count : limit_q[vc];
+    assign limit_next       = !load ? limit_q[vc] : pick_idle ? offer[1] : offer[0];
     assign limit_valid_next = !flush && (load || limit_valid_q[vc]);
     assign gap_next         = limit_next - consumed_next;
 
@@ -200,6 +220,9 @@ module agd_credit
 
     a_free_entries_bound :
     assert property (free_entries[vc] <= 16'(Cfg.RxBufDepth));
+
+    a_limit_never_older :
+    assert property (limit_valid_q[vc] && !flush |=> limit_q[vc] - $past(limit_q[vc]) < HalfRange);
   end
 
   a_changed_shown_first :

@@ -3,6 +3,7 @@ module agd_replay
   import agd_pkg::*;
 #(
     parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    parameter int unsigned OutStages = 2,  // registers between tx_data and the distributor
     localparam int unsigned BeatBits = agd_beat_bits(Cfg)
 ) (
     input logic      clk,
@@ -32,13 +33,19 @@ module agd_replay
     output logic                tx_last,
     output logic                tx_poison,
 
+    // DISTRIBUTOR LOOKAHEAD
+    input logic [1:0] take_wait,
+    input logic [2:0] beat_rows,
+    input logic [1:0] below_beats,
+
     // STAMP INPUTS
-    input  logic [      VcBits-1:0] credit_vc,
-    input  logic [  CreditBits-1:0] credit_count,
-    output logic                    credit_stamped,
-    input  logic                    rx_ready,
-    input  logic [MapEpochBits-1:0] rx_map_epoch,
-    input  logic                    marker_req,
+    input  logic [      VcBits-1:0]                 credit_vc,
+    input  logic [  CreditBits-1:0]                 credit_count,
+    input  logic [      NumVcs-1:0][CreditBits-1:0] credit_counts,
+    output logic                                    credit_stamped,
+    input  logic                                    rx_ready,
+    input  logic [MapEpochBits-1:0]                 rx_map_epoch,
+    input  logic                                    marker_req,
 
     // CRC CHECKER
     input logic                rx_valid,
@@ -53,6 +60,10 @@ module agd_replay
     output agd_stamp_t                    far_stamp,
     output logic       [CfgEpochBits-1:0] far_cfg_epoch,
     output logic                          far_seq_empty,
+
+    // IDLE FLIT COUNTS
+    output logic                              far_counts_valid,
+    output logic [NumVcs-1:0][CreditBits-1:0] far_counts,
 
     // STATUS
     output logic               retrain_req,
@@ -75,7 +86,8 @@ module agd_replay
 
   // TRANSMIT
   agd_replay_tx #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .OutStages(OutStages)
   ) u_tx (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -99,8 +111,12 @@ module agd_replay
       .tx_data          (tx_data),
       .tx_last          (tx_last),
       .tx_poison        (tx_poison),
+      .take_wait        (take_wait),
+      .beat_rows        (beat_rows),
+      .below_beats      (below_beats),
       .credit_vc        (credit_vc),
       .credit_count     (credit_count),
+      .credit_counts    (credit_counts),
       .credit_stamped   (credit_stamped),
       .rx_ready         (rx_ready),
       .rx_map_epoch     (rx_map_epoch),
@@ -126,6 +142,7 @@ module agd_replay
       .crc_fail_retrain(ctrl.crc_fail_retrain),
       .flush           (flush),
       .rx_valid        (rx_valid),
+      .rx_first_slot   (rx_data[SlotBits-1:0]),
       .rx_trailer      (rx_data[BeatBits-1-:SlotBits]),
       .rx_last         (rx_last),
       .rx_crc_ok       (rx_crc_ok),
@@ -135,6 +152,8 @@ module agd_replay
       .far_stamp       (far_stamp),
       .far_cfg_epoch   (far_cfg_epoch),
       .far_seq_empty   (far_seq_empty),
+      .far_counts_valid(far_counts_valid),
+      .far_counts      (far_counts),
       .local_ack_seq   (local_ack_seq),
       .local_nak       (local_nak),
       .retrain_req     (rx_retrain),

@@ -12,7 +12,8 @@ module agd_replay_rx
 
     // CRC CHECKER
     input logic                rx_valid,
-    input logic [SlotBits-1:0] rx_trailer,  // slot 15 of the beat
+    input logic [SlotBits-1:0] rx_first_slot,  // lowest slot of the beat
+    input logic [SlotBits-1:0] rx_trailer,     // highest slot of the beat
     input logic                rx_last,
     input logic                rx_crc_ok,
 
@@ -24,6 +25,10 @@ module agd_replay_rx
     output logic       [CfgEpochBits-1:0] far_cfg_epoch,
     output logic                          far_seq_empty,
 
+    // IDLE FLIT COUNTS
+    output logic                              far_counts_valid,
+    output logic [NumVcs-1:0][CreditBits-1:0] far_counts,
+
     // LOCAL TRANSMITTER
     output logic [SeqBits-1:0] local_ack_seq,
     output logic               local_nak,
@@ -34,6 +39,8 @@ module agd_replay_rx
     output logic nak_sent,
     output logic duplicate
 );
+
+  typedef logic [NumVcs-1:0][CreditBits-1:0] counts_t;
 
   agd_trailer_t                    trailer;
   logic                            flit_end;
@@ -61,6 +68,9 @@ module agd_replay_rx
   logic                            crc_error_q;
   logic                            nak_sent_q;
   logic                            duplicate_q;
+  counts_t                         far_counts_q;
+  logic                            far_counts_valid_q;
+  logic                            first_beat_q;
 
   // CLASSIFY
   // The sign of the 10-bit distance splits ahead from behind. Legal flits are at most
@@ -111,6 +121,7 @@ module agd_replay_rx
       flit_done_q <= 1'b0;
       accept_q <= 1'b0;
       far_valid_q <= 1'b0;
+      far_counts_valid_q <= 1'b0;
       retrain_q <= 1'b0;
       crc_error_q <= 1'b0;
       nak_sent_q <= 1'b0;
@@ -119,6 +130,7 @@ module agd_replay_rx
       flit_done_q <= flit_end;
       accept_q <= flit_end && in_order;
       far_valid_q <= flit_end && rx_crc_ok;
+      far_counts_valid_q <= flit_end && rx_crc_ok && !sequenced;
       retrain_q <= flit_end && bad && fail_limit;
       crc_error_q <= flit_end && bad;
       nak_sent_q <= episode_open;
@@ -144,12 +156,35 @@ module agd_replay_rx
     end
   end
 
+  // IDLE FLIT COUNTS
+  // Slot 0 is held from beat 0 and read in the verdict cycle, one cycle after the last beat. The
+  // next flit's beat 0 can arrive in that cycle at the earliest, and only overwrites the
+  // register at the edge that ends it. A flush marks the next beat as beat 0, so a flit cut
+  // short at a flush cannot misplace beat 0 of the flits after it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_beat_q <= 1'b1;
+    end else if (flush) begin
+      first_beat_q <= 1'b1;
+    end else if (rx_valid) begin
+      first_beat_q <= rx_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_valid && first_beat_q) begin
+      far_counts_q <= rx_first_slot[NumVcs*CreditBits-1:0];
+    end
+  end
+
   assign rx_flit_done = flit_done_q;
   assign rx_accept = accept_q;
   assign far_valid = far_valid_q;
   assign far_stamp = far_stamp_q;
   assign far_cfg_epoch = far_cfg_epoch_q;
   assign far_seq_empty = far_seq_empty_q;
+  assign far_counts_valid = far_counts_valid_q;
+  assign far_counts = far_counts_q;
   assign local_ack_seq = last_accepted_q;
   assign local_nak = episode_q;
   assign retrain_req = retrain_q;
@@ -158,7 +193,9 @@ module agd_replay_rx
   assign duplicate = duplicate_q;
 
   logic unused_trailer;
-  assign unused_trailer = ^{trailer.crc, trailer.reserved, trailer.slot_vc};
+  assign unused_trailer = ^{
+      trailer.crc, trailer.reserved, trailer.slot_vc, rx_first_slot[SlotBits-1:NumVcs*CreditBits]
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -180,6 +217,7 @@ module agd_replay_rx
   // Verdict
   assert property (rx_accept |-> rx_flit_done && far_valid);
   assert property (far_valid |-> rx_flit_done);
+  assert property (far_counts_valid |-> far_valid && !far_seq_empty);
   assert property (crc_error |-> rx_flit_done && !far_valid);
   assert property (duplicate |-> far_valid && !rx_accept && !nak_sent);
   assert property (!flush && !(flit_end && in_order) |=> $stable(expected_q));

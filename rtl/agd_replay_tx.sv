@@ -3,6 +3,7 @@ module agd_replay_tx
   import agd_pkg::*;
 #(
     parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    parameter int unsigned OutStages = 2,  // registers between tx_data and the distributor
     localparam int unsigned BeatBits = agd_beat_bits(Cfg),
     localparam int unsigned TimerBits = 16,
     localparam int unsigned EscalateBits = 4
@@ -36,13 +37,19 @@ module agd_replay_tx
     output logic                tx_last,
     output logic                tx_poison,
 
+    // DISTRIBUTOR LOOKAHEAD
+    input logic [1:0] take_wait,   // cycles until the distributor takes its next beat
+    input logic [2:0] beat_rows,   // cycles per beat at the applied width
+    input logic [1:0] below_beats, // beats held in the stages below tx_data
+
     // STAMP INPUTS
-    input  logic [      VcBits-1:0] credit_vc,
-    input  logic [  CreditBits-1:0] credit_count,
-    output logic                    credit_stamped,
-    input  logic                    rx_ready,
-    input  logic [MapEpochBits-1:0] rx_map_epoch,
-    input  logic                    marker_req,
+    input  logic [      VcBits-1:0]                 credit_vc,
+    input  logic [  CreditBits-1:0]                 credit_count,
+    input  logic [      NumVcs-1:0][CreditBits-1:0] credit_counts,
+    output logic                                    credit_stamped,
+    input  logic                                    rx_ready,
+    input  logic [MapEpochBits-1:0]                 rx_map_epoch,
+    input  logic                                    marker_req,
 
     // LOCAL RECEIVER
     input logic [SeqBits-1:0] local_ack_seq,
@@ -67,6 +74,8 @@ module agd_replay_tx
   localparam int unsigned TrailerLsb = BeatBits - SlotBits;
   localparam logic [BeatIndexBits-1:0] LastBeat = BeatIndexBits'(FlitBeats - 1);
   localparam logic [SeqBits-1:0] Depth = SeqBits'(Cfg.ReplayDepth);
+  localparam int unsigned LeadBits = 5;
+  localparam logic [LeadBits-1:0] DirectLead = LeadBits'(OutStages + 1);
 
   typedef enum logic [1:0] {
     SrcIdle,
@@ -132,7 +141,10 @@ module agd_replay_tx
   logic direct_continue;
   logic replay_continue;
   logic decide;
-  logic refill_gap;
+  logic [2:0] queued;
+  logic [LeadBits-1:0] lead;  // distributor cycles covered by the beats already below
+  logic idle_due;
+  logic replay_late;
   source_e start_source;
   logic start;
   logic start_direct;
@@ -166,6 +178,8 @@ module agd_replay_tx
   logic [BeatBits-1:0] ram_data;
 
   // STAMPING
+  logic [SlotBits-1:0] idle_slot;
+  logic stamp_counts;
   logic stamp_now;
   logic stamp_sequenced;
   logic marker_pending_q;
@@ -233,15 +247,26 @@ module agd_replay_tx
       !ram_valid_q && (flit_source_q != SrcNew || pk_valid);
   assign replay_continue = flit_active_q && flit_source_q == SrcReplay && ram_free;
 
-  // A replay starts in the cycle the last direct beat goes out, because its first read takes
-  // a cycle. That beat is written to the odd bank while the even bank is read. A replay asked
-  // for one cycle later would leave the output empty for a cycle, so an idle flit goes first.
   assign decide = tx_enable && !flush &&
       (!flit_active_q || (direct_continue && flit_beat_q == LastBeat));
-  assign refill_gap = out_valid_q && tx_ready && !ram_to_out;
-  assign start_replay = decide && choice == SrcReplay && ram_free && (flit_active_q || !refill_gap);
+
+  // An idle flit starts only once a later start would leave the distributor without a beat,
+  // so a payload flit that turns up in the meantime takes that boundary. At x16 and x8 the
+  // distributor drains a beat in 2 or 4 cycles, and an idle flit started early would delay
+  // the next payload flit by a whole flit.
+  assign queued = 3'(ram_valid_q) + 3'(out_valid_q) + 3'(below_beats);
+  assign lead = LeadBits'(take_wait) + LeadBits'(queued) * LeadBits'(beat_rows);
+  assign idle_due = lead <= DirectLead;
+
+  // A replay can start in the cycle the last direct beat goes out, because its first read
+  // takes a cycle. That beat is written to the odd bank while the even bank is read. A replay
+  // that would reach the distributor one cycle too late, where a direct flit would not, lets an
+  // idle flit go first.
+  assign replay_late = lead == DirectLead;
+  assign start_replay = decide && choice == SrcReplay && ram_free &&
+      (flit_active_q || !replay_late);
   assign start_direct = decide && !flit_active_q && out_free && !ram_valid_q &&
-      (choice != SrcReplay || refill_gap);
+      (choice == SrcReplay ? replay_late : choice != SrcIdle || idle_due);
   assign start_source = (choice == SrcReplay) ? SrcIdle : choice;
   assign start = start_replay || start_direct;
   assign start_sequenced = start_direct && (start_source == SrcNew || start_source == SrcEmpty);
@@ -334,6 +359,11 @@ module agd_replay_tx
     return trailer;
   endfunction
 
+  // Slot 0 of an idle flit takes the counts of the cycle in which its first beat is loaded, and
+  // the trailer takes its own count with the last beat, some cycles later.
+  assign idle_slot = SlotBits'(credit_counts);
+  assign stamp_counts = direct_go && direct_source == SrcIdle && direct_beat == '0;
+
   assign stamp_now = !flush && ((ram_to_out && ram_last_q) || (direct_go && direct_last));
   assign stamp_sequenced = ram_to_out || direct_source != SrcIdle;
   assign poison_apply = stamp_now && stamp_sequenced && poison_pending_q;
@@ -369,6 +399,9 @@ module agd_replay_tx
       end
     end else if (direct_go) begin
       out_data_q <= write_data;
+      if (stamp_counts) begin
+        out_data_q[SlotBits-1:0] <= idle_slot;
+      end
       if (direct_last) begin
         out_data_q[BeatBits-1-:SlotBits] <= stamp(write_data[BeatBits-1-:SlotBits]);
       end
@@ -555,6 +588,7 @@ module agd_replay_tx
   assert property (direct_go && direct_last && direct_source != SrcIdle |->
       direct_seq == flit_seq_q && flit_seq_q - oldest_q < unacked);
   assert property (!(direct_write && replay_go && direct_beat[0] == replay_beat[0]));
+  assert property (stamp_counts |-> !direct_write && !direct_last);
 
   // Handshakes
   assert property (tx_valid && !tx_ready && !flush |=> tx_valid);
@@ -565,6 +599,10 @@ module agd_replay_tx
   assert property (pk_valid && pk_ready |-> pk_last == direct_last);
   assert property (flit_active_q && flit_source_q == SrcNew && !flush |-> pk_valid);
   assert property (!$isunknown({tx_ready, pk_valid, tx_enable, flush, resume, far_valid}));
+
+  // Lookahead
+  assert property (beat_rows inside {3'd1, 3'd2, 3'd4} && 3'(take_wait) < beat_rows);
+  assert property (start_direct && start_source == SrcIdle |-> idle_due);
 `endif
 
 endmodule

@@ -8,6 +8,8 @@ constexpr int kFlitBeats = kFlitWords / kBeatWords;
 constexpr int kScale = kFlitBeats / 2;  // run lengths grow with the cycles per flit
 constexpr int kMessageWords = 60;       // slots 0 to 14
 constexpr int kTrailerBit = 1920;
+constexpr int kVcs = 8;
+constexpr int kCountWords = 3;  // slot 0 of an idle flit: 8 counts of 12 bits, then zero
 constexpr uint32_t kSeqMask = 1023;
 constexpr uint64_t kWindow = 128;
 constexpr int kHistory = 256;
@@ -134,7 +136,10 @@ struct StampState {
 
 struct Inputs {
   uint32_t credit_vc, credit_count, rx_ready, rx_map_epoch, marker_req;
+  std::array<uint32_t, kVcs> counts;
 };
+
+uint32_t count_of(const uint32_t* words, int vc) { return get_bits(words, 12 * vc, 12); }
 
 enum class Kind { Idle, New, Replay, Bad };
 
@@ -177,6 +182,8 @@ struct Side {
   bool tx_drop = false;
   uint64_t tx_start = 0;
   bool prev_hold = false;
+  bool first_held = false;  // the first beat of this flit waited at the output after start-up
+  std::array<uint32_t, kVcs> slot0_expected{};  // counts when beat 0 was loaded
   std::deque<uint64_t> window_due;
   bool lost_expected = false;
   int enable_run = 0;
@@ -186,6 +193,7 @@ struct Side {
   std::array<Inputs, kHistory> in_hist{};
   std::array<bool, kHistory> pend_hist{};
   bool credit_change = false;
+  double count_rate = 0.1;  // chance per cycle and VC that its freed count moves on
 
   // Receive model
   uint64_t expected = 0;
@@ -199,6 +207,8 @@ struct Side {
   uint64_t accepted = 0, naks = 0, crc_errors = 0, dups = 0, replays = 0;
   uint64_t retrain_crc = 0, retrain_replay = 0, out_of_window = 0, lost = 0;
   uint64_t poisoned = 0, poison_pulses = 0, idle_tx = 0, new_tx = 0, replay_tx = 0;
+  uint64_t idle_held = 0;
+  uint64_t idle_bad = 0, counts_passed = 0, counts_good_idle = 0;
   uint64_t empty_recs = 0, se_requests = 0, se_acks = 0;
   std::vector<uint64_t> replay_cycles;
   std::vector<uint64_t> retrain_replay_cycles;
@@ -274,7 +284,8 @@ class Bench {
     for (auto& s : side_) {
       s.m->rst_n = 1;
       s.m->eval();
-      s.in = Inputs{0, 0, 1, 0, 0};
+      s.in = Inputs{0, 0, 1, 0, 0, {}};
+      for (int v = 0; v < kVcs; v++) s.in.counts[v] = rng_.below(4096);
       s.in_hist.fill(s.in);
       for (auto& h : s.stamp_hist) h = StampState{kSeqMask, false};
     }
@@ -285,10 +296,18 @@ class Bench {
     bool flush = flush_next;
     flush_next = false;
 
+    // A cut loses whole flits. A flit whose first beats have already arrived is delivered whole,
+    // as the receive side sees only whole flits between flushes.
     for (int i = 0; i < 2; i++) {
-      if (flush || now_ == policy_[i].cut_from) {
-        channel_[i].clear();
+      auto& ch = channel_[i];
+      if (flush) {
+        ch.clear();
         side_[i].tx_drop = true;
+      } else if (now_ == policy_[i].cut_from) {
+        size_t tail = 0;
+        while (tail < ch.size() && ch[tail].index != 0) tail++;
+        if (tail < ch.size()) side_[i].tx_drop = true;
+        ch.erase(ch.begin() + long(tail), ch.end());
       }
     }
 
@@ -383,6 +402,8 @@ class Bench {
     m->pk_used_slots = 0;
     m->pk_slot_vc = 0;
     m->tx_ready = 0;
+    m->take_wait = 0;
+    m->beat_rows = 1;
     m->credit_vc = 0;
     m->credit_count = 0;
     m->rx_ready = 0;
@@ -451,10 +472,15 @@ class Bench {
       m->pk_slot_vc = ((uint64_t(rng_.word()) << 32) | rng_.word()) & ((1ull << 45) - 1);
     }
 
-    // Distributor readiness: whole beats at a time, one cycle in ready_period
-    bool ready = now_ % uint64_t(s.ready_period) == uint64_t(s.index) % uint64_t(s.ready_period);
+    // Distributor readiness: whole beats at a time, one cycle in ready_period. The lookahead
+    // names the next planned ready cycle, and a random refusal only delays the take.
+    uint64_t period = uint64_t(s.ready_period);
+    uint64_t wait = (uint64_t(s.index) % period + period - now_ % period) % period;
+    bool ready = wait == 0;
     if (s.ready_chance < 1.0) ready = ready && rng_.chance(s.ready_chance);
     m->tx_ready = ready;
+    m->take_wait = uint32_t(wait);
+    m->beat_rows = uint32_t(period);
 
     // The credit count moves on after each stamp, as the credit unit does.
     if (s.credit_change) {
@@ -465,8 +491,14 @@ class Bench {
     if (rng_.chance(0.01)) s.in.rx_ready = rng_.below(2);
     if (rng_.chance(0.005)) s.in.rx_map_epoch = rng_.below(16);
     s.in.marker_req = rng_.chance(s.marker_rate);
+    for (int v = 0; v < kVcs; v++) {
+      if (rng_.chance(s.count_rate)) s.in.counts[v] = (s.in.counts[v] + 1 + rng_.below(3)) & 4095u;
+    }
     m->credit_vc = s.in.credit_vc;
     m->credit_count = s.in.credit_count;
+    uint32_t count_words[kCountWords] = {};
+    for (int v = 0; v < kVcs; v++) set_bits(count_words, 12 * v, 12, s.in.counts[v]);
+    for (int w = 0; w < kCountWords; w++) m->credit_counts[w] = count_words[w];
     m->rx_ready = s.in.rx_ready;
     m->rx_map_epoch = s.in.rx_map_epoch;
     m->marker_req = s.in.marker_req;
@@ -541,7 +573,15 @@ class Bench {
     if (t.reserved != 0 || t.crc != 0) error("%s reserved or CRC field not zero", s.name);
     if (!t.sequenced()) {
       s.idle_tx++;
-      for (int w = 0; w < kMessageWords; w++) {
+      for (int v = 0; v < kVcs; v++) {
+        uint32_t count = count_of(s.tx_flit.data(), v);
+        if (count != s.slot0_expected[v]) {
+          error("%s idle flit count of VC %d is %u, the input was %u when beat 0 was loaded",
+                s.name, v, count, s.slot0_expected[v]);
+          break;
+        }
+      }
+      for (int w = kCountWords; w < kMessageWords; w++) {
         if (s.tx_flit[w] != 0) {
           error("%s idle flit word %d not zero", s.name, w);
           break;
@@ -662,6 +702,9 @@ class Bench {
       s.credit_change = true;
     }
     s.pend_hist[slot(now_)] = expect_marker && !fresh_last;
+    if (m->tx_valid && !s.prev_hold && s.tx_beat == 0) {
+      s.slot0_expected = s.in_hist[slot(load)].counts;
+    }
     s.in_hist[slot(now_)] = s.in;
 
     // TRANSMIT HANDSHAKE
@@ -670,6 +713,7 @@ class Bench {
       if (s.tx_beat == 0) {
         s.tx_drop = (now_ >= p.cut_from && now_ < p.cut_to) || rng_.chance(p.p_drop);
         s.tx_start = now_;
+        s.first_held = s.prev_hold && s.enable_run > 8;
       }
       if (bool(m->tx_last) != (s.tx_beat == kFlitBeats - 1)) {
         error("%s tx_last on beat %d", s.name, s.tx_beat);
@@ -687,7 +731,9 @@ class Bench {
         bool poisoned = m->tx_poison;
         uint64_t n = 0;
         Kind kind = check_tx_flit(s, poisoned, n);
+        if (kind == Kind::Idle && s.first_held) s.idle_held++;
         bool bad = decide_bad(s, poisoned, kind, n);
+        if (kind == Kind::Idle && bad) s.idle_bad++;
         cb.crc_ok = !bad;
         // A bad flit also carries a garbled trailer, which the receiver must not use.
         if (bad) {
@@ -717,6 +763,21 @@ class Bench {
             s.name, int(m->rx_flit_done), int(m->rx_accept), int(m->far_valid),
             int(m->crc_error), int(m->nak_sent), int(m->duplicate), int(pr.valid),
             int(pr.accept), int(pr.far_valid), int(pr.crc_error), int(pr.nak), int(pr.dup));
+    }
+    bool counts_due = pr.far_valid && !pr.stamp.sequenced();
+    if (bool(m->far_counts_valid) != counts_due) {
+      error("%s far_counts_valid %d, model %d", s.name, int(m->far_counts_valid), int(counts_due));
+    }
+    if (counts_due && m->far_counts_valid) {
+      s.counts_passed++;
+      for (int v = 0; v < kVcs; v++) {
+        uint32_t got = get_bits(&m->far_counts[0], 12 * v, 12);
+        uint32_t sent = count_of(s.rx_flit.data(), v);
+        if (got != sent) {
+          error("%s far count of VC %d is %u, the idle flit carried %u", s.name, v, got, sent);
+          break;
+        }
+      }
     }
     if (pr.far_valid && m->far_valid) {
       const Trailer& t = pr.stamp;
@@ -776,6 +837,7 @@ class Bench {
           pr.far_valid = true;
           Trailer t = flit_trailer(s.rx_flit);
           pr.stamp = t;
+          if (!t.sequenced()) s.counts_good_idle++;
           if (t.sequenced()) {
             uint32_t distance = (t.seq - uint32_t(s.expected)) & kSeqMask;
             if (distance == 0) {
@@ -862,7 +924,9 @@ class Bench {
 
     // CONTINUOUS BEATS
     s.enable_run = (s.tx_enable && !flush) ? s.enable_run + 1 : 0;
-    if (s.enable_run > 4 && !m->tx_valid) error("%s no beat offered while enabled", s.name);
+    if (s.enable_run > 4 && m->tx_ready && !m->tx_valid) {
+      error("%s no beat for a ready distributor while enabled", s.name);
+    }
   }
 };
 
@@ -930,6 +994,46 @@ std::vector<Test> make_tests() {
                               "every empty-flit request acknowledged");
                        expect(b, s.idle_tx > s.new_tx, "idle flits between payload flits");
                        expect(b, s.replays == 0 && s.naks == 0, "no replay on a clean channel");
+                     }
+                   }});
+
+  // A slow distributor: an idle flit starts just in time for its boundary, never early enough
+  // to wait at the output, so a payload flit offered meanwhile takes that boundary.
+  tests.push_back({"idle_timing", 8000 * kScale,
+                   [](Bench& b) {
+                     for (int i = 0; i < 2; i++) {
+                       b.side(i).load = 0.02;
+                       b.side(i).ready_period = 2 + 2 * i;
+                     }
+                   },
+                   nullptr,
+                   [](Bench& b) {
+                     for (int i = 0; i < 2; i++) {
+                       Side& s = b.side(i);
+                       expect(b, s.idle_tx > 500 && s.new_tx > 20, "idle and payload flits sent");
+                       expect(b, s.idle_held == 0, "no idle flit waited at the output");
+                     }
+                   }});
+
+  // Idle flits carry the freed counts in slot 0, and only CRC-good ones hand them on
+  tests.push_back({"idle_counts", 8000 * kScale,
+                   [](Bench& b) {
+                     for (int i = 0; i < 2; i++) {
+                       b.policy(i).p_bad = 0.05;
+                       b.side(i).load = 0.05;
+                       b.side(i).count_rate = 0.3;
+                       b.side(i).ready_period = 1 + 3 * i;
+                     }
+                   },
+                   nullptr,
+                   [](Bench& b) {
+                     for (int i = 0; i < 2; i++) {
+                       Side& s = b.side(i);
+                       Side& far = b.side(1 - i);
+                       expect(b, far.idle_tx > 200 && far.idle_bad > 5,
+                              "good and corrupted idle flits sent");
+                       expect(b, s.counts_passed == s.counts_good_idle && s.counts_passed > 200,
+                              "counts handed on once per CRC-good idle flit");
                      }
                    }});
 

@@ -34,8 +34,13 @@ module agd_replay_tb
     output logic                tx_last,
     output logic                tx_poison,
 
+    // Distributor stand-in, straight on tx_data
+    input logic [1:0] take_wait,
+    input logic [2:0] beat_rows,
+
     input  logic [ 2:0] credit_vc,
     input  logic [11:0] credit_count,
+    input  logic [95:0] credit_counts,
     output logic        credit_stamped,
     input  logic        rx_ready,
     input  logic [ 3:0] rx_map_epoch,
@@ -58,6 +63,8 @@ module agd_replay_tb
     output logic        far_marker_req,
     output logic [ 1:0] far_cfg_epoch,
     output logic        far_seq_empty,
+    output logic        far_counts_valid,
+    output logic [95:0] far_counts,
 
     output logic       retrain_req,
     output logic [3:0] retrain_cause,
@@ -93,7 +100,8 @@ module agd_replay_tb
   assign pk_hdr.seq_empty = 1'b0;
 
   agd_replay #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .OutStages(0)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -115,8 +123,12 @@ module agd_replay_tb
       .tx_data          (tx_data),
       .tx_last          (tx_last),
       .tx_poison        (tx_poison),
+      .take_wait        (take_wait),
+      .beat_rows        (beat_rows),
+      .below_beats      (2'd0),
       .credit_vc        (credit_vc),
       .credit_count     (credit_count),
+      .credit_counts    (credit_counts),
       .credit_stamped   (credit_stamped),
       .rx_ready         (rx_ready),
       .rx_map_epoch     (rx_map_epoch),
@@ -131,6 +143,8 @@ module agd_replay_tb
       .far_stamp        (far_stamp),
       .far_cfg_epoch    (far_cfg_epoch),
       .far_seq_empty    (far_seq_empty),
+      .far_counts_valid (far_counts_valid),
+      .far_counts       (far_counts),
       .retrain_req      (retrain_req),
       .retrain_cause    (cause),
       .all_acked        (all_acked),

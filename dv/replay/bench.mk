@@ -1,7 +1,7 @@
 BENCHES += replay
 BIN_replay := build/replay/Vagd_replay_tb
 
-REPLAY_TESTS := basic quiet nak_wrap timer window ack_window resume_dup escalate link_hold \
+REPLAY_TESTS := basic quiet idle_timing idle_counts nak_wrap timer window ack_window resume_dup escalate link_hold \
   crc_retrain poison flush
 REPLAY_RANDOM_TESTS := random_errors random_slow random_mix
 REPLAY_SEEDS := 1 2 3

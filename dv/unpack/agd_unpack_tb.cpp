@@ -59,6 +59,17 @@ uint64_t mix64(uint64_t x) {
 
 int stack_of(int vc) { return vc <= 2 ? 0 : (vc <= 6 ? 1 : 2); }
 
+// Count of VC v in a port of eight 12-bit counts
+template <typename Wide>
+int count_field(const Wide& words, int vc) {
+  int value = 0;
+  for (int i = 0; i < 12; i++) {
+    int bit = 12 * vc + i;
+    value |= static_cast<int>(words[bit / 32] >> (bit % 32) & 1u) << i;
+  }
+  return value;
+}
+
 // Message length in slots, from the VC and bit 0 of the header (B response on VC 2)
 int msg_len(int vc, const Slot& header) {
   switch (vc) {
@@ -104,6 +115,7 @@ struct Options {
   double toggle_rate = 0.3;    // stack enable changes per quiet point
   double reset_rate = 0.0;     // resets per flit boundary
   bool slow_ports = false;
+  double vector_rate = 0.1;  // far idle flits, each with a count for every VC
 };
 
 // BENCH
@@ -149,6 +161,7 @@ class Bench {
   void reset_in_traffic();
 
   // credit model
+  int vector_value(int vc);
   void drive_credit();
   void check_credit();
   void update_credit();
@@ -250,6 +263,8 @@ class Bench {
   bool far_valid_ = false;
   int far_vc_ = 0;
   int far_value_ = 0;
+  bool far_counts_valid_ = false;
+  std::array<int, kVcs> far_counts_{};
   bool expect_overgrant_ = false;
 
   // statistics
@@ -263,6 +278,12 @@ class Bench {
   int64_t stat_far_loaded_ = 0;
   int64_t stat_far_ignored_ = 0;
   int64_t stat_overgrant_ = 0;
+  int64_t stat_vector_newer_ = 0;
+  int64_t stat_vector_stale_ = 0;
+  int64_t stat_vector_overgrant_ = 0;
+  int64_t stat_vector_mixed_ = 0;  // vectors holding newer, stale and over-grant counts at once
+  int64_t stat_meet_trailer_ = 0;  // trailer and vector count of one VC both load, trailer newer
+  int64_t stat_meet_vector_ = 0;   // the same, vector newer
   int64_t stat_returned_ = 0;
   int64_t stat_takes_ = 0;
   int64_t stat_adv_changed_ = 0;
@@ -500,6 +521,7 @@ void Bench<Cfg>::reset_in_traffic() {
     dut_->msg_ready = static_cast<uint8_t>(rnd());
     dut_->adv_taken = rnd() & 1;
     dut_->far_valid = rnd() & 1;
+    dut_->far_counts_valid = rnd() & 1;
     dut_->take = static_cast<uint32_t>(rnd());
     dut_->clk = 0;
     dut_->eval();
@@ -575,9 +597,47 @@ void Bench<Cfg>::drive_credit() {
   } else {
     far_value_ = rint(0, kCountMask);
   }
+
+  // Counts of a far idle flit: the newest, recent or old ones, over-grants and noise per VC
+  far_counts_valid_ = chance(options_.vector_rate);
+  for (int v = 0; v < kVcs; v++) far_counts_[v] = vector_value(v);
+
+  // Half the time the trailer and the idle flit bring two different counts of one VC, both
+  // newer than the limit and both freed at the far end.
+  if (far_valid_ && far_counts_valid_ && limit_valid_[v] && chance(0.5)) {
+    int room = (far_count_[v] - limit_[v]) & kCountMask;
+    if (room >= 2 && room < 2048) {
+      int first = rint(1, room);
+      int second = rint(1, room - 1);
+      if (second >= first) second++;
+      far_value_ = (limit_[v] + first) & kCountMask;
+      far_counts_[v] = (limit_[v] + second) & kCountMask;
+    }
+  }
+
   dut_->far_valid = far_valid_;
   dut_->far_vc = static_cast<uint8_t>(far_vc_);
   dut_->far_count = static_cast<uint16_t>(far_value_);
+  uint32_t words[3] = {0, 0, 0};
+  for (int v = 0; v < kVcs; v++) {
+    for (int i = 0; i < 12; i++) {
+      int bit = 12 * v + i;
+      words[bit / 32] |= static_cast<uint32_t>(far_counts_[v] >> i & 1) << (bit % 32);
+    }
+  }
+  dut_->far_counts_valid = far_counts_valid_;
+  for (int w = 0; w < 3; w++) dut_->far_counts[w] = words[w];
+}
+
+template <typename Cfg>
+int Bench<Cfg>::vector_value(int vc) {
+  const std::deque<int>& history = far_history_[vc];
+  int kind = rint(0, 99);
+  if (kind < 40 || history.empty()) return far_count_[vc];
+  if (kind < 60) return history[std::min<size_t>(rint(0, 8), history.size() - 1)];
+  if (kind < 75) return history[rnd() % history.size()];
+  if (kind < 90) return (consumed_[vc] + kDepth + 1 + rint(0, 200)) & kCountMask;
+  return rint(0, kCountMask);
 }
 
 template <typename Cfg>
@@ -609,7 +669,22 @@ void Bench<Cfg>::check_credit() {
   }
   if (adv_taken_ && changed_[adv_vc]) stat_adv_changed_++;
 
+  // every count for the idle flit
+  if (counts_valid_) {
+    for (int v = 0; v < kVcs; v++) {
+      int got = count_field(dut_->adv_counts, v);
+      if (got != count_[v]) fail("adv_counts VC %d is %d, model %d", v, got, count_[v]);
+    }
+  }
+
   // transmit side
+  for (int v = 0; v < kVcs; v++) {
+    bool got_valid = dut_->peek_limit_valid >> v & 1;
+    int got = count_field(dut_->peek_limit, v);
+    if (got_valid != limit_valid_[v] || (limit_valid_[v] && got != limit_[v])) {
+      fail("VC %d limit %d valid %d, model %d valid %d", v, got, got_valid, limit_[v], limit_valid_[v]);
+    }
+  }
   uint64_t avail_word = dut_->avail;
   for (int v = 0; v < kVcs; v++) {
     int gap = (limit_[v] - consumed_[v]) & kCountMask;
@@ -649,24 +724,50 @@ void Bench<Cfg>::update_credit() {
   }
 
   // transmit side
+  // Each count is judged against the limit held at the start of the cycle. Where the trailer
+  // and the idle flit both bring a count that loads, the newer of the two wins.
   expect_overgrant_ = false;
-  if (far_valid_ && !restarting) {
-    int v = far_vc_;
-    int advance = (far_value_ - limit_[v]) & kCountMask;
-    bool newer = !limit_valid_[v] || (advance != 0 && advance < 2048);
-    bool in_range = ((far_value_ - consumed_[v]) & kCountMask) <= kDepth;
-    if (newer && in_range) {
-      limit_[v] = far_value_;
-      limit_valid_[v] = true;
-      stat_far_loaded_++;
-    } else {
-      stat_far_ignored_++;
+  int kinds = 0;
+  for (int v = 0; v < kVcs && !restarting; v++) {
+    bool loaded[2] = {false, false};
+    int value[2] = {far_value_, far_counts_[v]};
+    bool offered[2] = {far_valid_ && far_vc_ == v, far_counts_valid_};
+    for (int source = 0; source < 2; source++) {
+      if (!offered[source]) continue;
+      int advance = (value[source] - limit_[v]) & kCountMask;
+      bool newer = !limit_valid_[v] || (advance != 0 && advance < 2048);
+      bool in_range = ((value[source] - consumed_[v]) & kCountMask) <= kDepth;
+      loaded[source] = newer && in_range;
+      if (source == 0) {
+        if (loaded[source]) {
+          stat_far_loaded_++;
+        } else {
+          stat_far_ignored_++;
+        }
+      } else {
+        kinds |= !newer ? 1 : (in_range ? 2 : 4);
+        stat_vector_stale_ += !newer;
+        stat_vector_newer_ += newer && in_range;
+        stat_vector_overgrant_ += newer && !in_range;
+      }
+      if (newer && !in_range) {
+        expect_overgrant_ = true;
+        stat_overgrant_++;
+      }
     }
-    if (newer && !in_range) {
-      expect_overgrant_ = true;
-      stat_overgrant_++;
+    int pick = loaded[1] ? 1 : 0;
+    if (loaded[0] && loaded[1]) {
+      int lead = (value[1] - value[0]) & kCountMask;
+      bool vector_newer = lead != 0 && lead < 2048;
+      pick = vector_newer ? 1 : 0;
+      if (lead != 0) (vector_newer ? stat_meet_vector_ : stat_meet_trailer_)++;
+    }
+    if (loaded[0] || loaded[1]) {
+      limit_[v] = value[pick];
+      limit_valid_[v] = true;
     }
   }
+  if (kinds == 7) stat_vector_mixed_++;
   for (int v = 0; v < kVcs; v++) {
     consumed_[v] = (consumed_[v] + take_[v]) & kCountMask;
     far_held_[v] += take_[v];
@@ -969,6 +1070,7 @@ int Bench<Cfg>::run() {
   dut_->msg_ready = 0;
   dut_->adv_taken = 0;
   dut_->far_valid = 0;
+  dut_->far_counts_valid = 0;
   dut_->take = 0;
   for (int i = 0; i < 4; i++) {
     dut_->clk = 0;
@@ -1026,6 +1128,11 @@ int Bench<Cfg>::run() {
   std::printf("  far counts loaded %" PRId64 ", ignored %" PRId64 ", overgrants %" PRId64 ", credits taken %" PRId64
               ", returned cycles %" PRId64 ", changed counts taken %" PRId64 "\n",
               stat_far_loaded_, stat_far_ignored_, stat_overgrant_, stat_takes_, stat_returned_, stat_adv_changed_);
+  std::printf("  idle flit counts newer %" PRId64 ", stale %" PRId64 ", over-grant %" PRId64
+              ", vectors with all three %" PRId64 ", trailer and idle count loading together %" PRId64
+              " + %" PRId64 "\n",
+              stat_vector_newer_, stat_vector_stale_, stat_vector_overgrant_, stat_vector_mixed_, stat_meet_trailer_,
+              stat_meet_vector_);
   std::printf("  resets in traffic %" PRId64 ", fewest free entries %d, back-to-back pops in the drain %" PRId64 "\n",
               stat_resets_, stat_min_free_, stat_streamed_);
   std::printf("  latency from verdict to msg_valid into an empty buffer: %" PRId64 " messages, at most %" PRId64
@@ -1035,6 +1142,9 @@ int Bench<Cfg>::run() {
   if (disabled == 0) fail("no disabled drop was exercised");
   if (stat_flush_between_ + stat_flush_mid_ == 0) fail("no flush was exercised");
   if (stat_overgrant_ == 0 || stat_returned_ == 0) fail("credit corner cases were not exercised");
+  if (stat_vector_mixed_ == 0 || stat_meet_trailer_ == 0 || stat_meet_vector_ == 0) {
+    fail("idle flit count cases were not exercised");
+  }
   if (options_.reset_rate > 0.0 && stat_resets_ == 0) fail("no reset was exercised");
 
   dut_->final();
@@ -1077,6 +1187,9 @@ int main(int argc, char** argv) {
   } else if (base == "backpressure") {
     options.slow_ports = true;
     options.phases = 40;
+  } else if (base == "counts") {
+    options.vector_rate = 0.5;
+    options.phases = 30;
   } else if (base == "reset") {
     options.reset_rate = 0.003;
     options.phases = 40;

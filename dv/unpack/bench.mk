@@ -2,7 +2,7 @@ BENCHES += unpack
 BIN_unpack := build/unpack/Vagd_unpack_tb
 
 UNPACK_TESTS := random random_small flush flush_small overrun overrun_small disable disable_small \
-  backpressure backpressure_small reset reset_small
+  backpressure backpressure_small reset reset_small counts counts_small
 TESTS += $(foreach test,$(UNPACK_TESTS),unpack:$(test):1) \
   $(foreach seed,2 3,unpack:random:$(seed) unpack:random_small:$(seed))
 
