@@ -115,7 +115,11 @@ stamp. The CRC generator inserts the CRC into the last beat two cycles later.
 The distributor cuts beats into rows, scrambles each logical lane, inserts
 marker rows between flits and drives the physical lanes through the lane
 map. At x16 and x8 it takes a beat every 2 or 4 cycles and backpressures the
-replay engine, which backpressures the packer.
+replay engine, which backpressures the packer. The replay engine starts an idle flit only
+when the beats already below it would not keep the distributor busy until a
+new flit arrives. For this the distributor reports the cycles until its next
+beat and the rows per beat, and the CRC generator reports the beats it holds.
+Outside ACTIVE the distributor drops every beat it is offered.
 
 Receive path
 ------------

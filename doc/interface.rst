@@ -296,7 +296,8 @@ There are three kinds of flit:
 - An idle flit has ``used_slots`` 0 and ``seq_empty`` 0. It takes no seq and
   is not replayed. It carries ACK, NAK and a credit count, so it is the
   explicit ACK flit. The transmitter sends one at every flit boundary where it
-  has nothing else to send.
+  has nothing else to send. Slot 0 of an idle flit carries the freed count of
+  every VC (see Credits), and its other message slots are zero.
 
 CRC-32
 ~~~~~~
@@ -649,7 +650,9 @@ Bring-up
    reset. The receiver keeps ``rx_ready`` low and enters ALIGN on the new
    map.
 4. The transmitting end, on MAP, finishes the flit in progress and enters
-   ALIGN under the new map.
+   ALIGN under the new map. Flits that have not started on the lanes when the
+   distributor leaves ACTIVE are dropped. The sequenced ones among them are
+   resent by the replay in step 6 with fresh trailers.
 5. When every lane of the new map shows the new epoch, the receiver releases
    the lanes and raises ``rx_ready`` with the new epoch in its markers and
    trailers. If it is not aligned one sideband timeout after MAP was
@@ -692,8 +695,8 @@ epochs. When both directions retrain at once, each completes on its own.
 Link reset
 ~~~~~~~~~~
 
-A HELLO received while the local end is past PARAM means the far adapter was
-reset, whatever its ``just_reset`` flag. The local end then performs a link reset:
+A HELLO with ``just_reset`` received while the local end is past PARAM means
+the far adapter was reset. The local end then performs a link reset:
 
 - the distributor, the deskew FIFOs and the replay buffer are flushed and the
   seqs restart at 0;
@@ -704,6 +707,9 @@ reset, whatever its ``just_reset`` flag. The local end then performs a link rese
   at that moment, and each transmitter holds no credit until the first count
   of the new session arrives;
 - a message partly packed into a dropped flit restarts from its first slot;
+- every own sideband message not yet acknowledged is dropped and not sent
+  again, except HELLO and PARAM. A PARAM already queued or in flight is kept
+  and is not queued again, so a repeated HELLO changes nothing;
 - bring-up follows from PARAM.
 
 A reset of one adapter alone is seen by the far end only through the sideband
@@ -712,7 +718,13 @@ values, its lanes carry nothing and its ports accept nothing. When both
 adapters are reset at once, the HELLOs cross, each end acts on exactly one
 HELLO, no link reset happens and bring-up proceeds. In PARAM, a HELLO with
 ``just_reset`` that arrives after the own HELLO was acknowledged makes the end
-send HELLO and PARAM again.
+send HELLO again, and PARAM again unless its own PARAM is still queued or in
+flight.
+
+Past PARAM, a HELLO without ``just_reset`` comes from a far end that
+restarted on a repeated copy of the local HELLO. It is acknowledged and causes
+no link reset. A far PARAM that has arrived is cleared only by a far HELLO
+with ``just_reset``.
 
 Go-back-N
 ---------
@@ -734,9 +746,11 @@ Transmitter
   transmitter acts on a NAK only when the previous trailer it took was not a
   NAK of the same ``n``, so one episode causes one replay.
 - While replaying, new flits stop. A replay sends the entries from the first
-  one to replay up to the newest, then new flits resume. A replay that becomes
-  due one cycle after a flit boundary waits for the next boundary, and an idle
-  flit fills the gap.
+  one to replay up to the newest, then new flits resume. The transmitter
+  commits to an idle flit only in the last cycle in which it still reaches the
+  lanes at the boundary, so a payload flit that becomes ready before then is
+  sent at that boundary. A replay that becomes due in that last cycle waits
+  for the next boundary, and the idle flit fills the gap.
 - A NAK or a timer expiry only raises a replay request. At the next flit
   boundary the replay starts from the registered ACK state, so an ACK that
   arrives in the same cycle as the request is never overtaken. An ACK or NAK
@@ -784,7 +798,8 @@ Poison
 
 Error injection inverts the CRC of one transmission of the next sequenced
 flit to be sent, new or replayed. The replay copy is clean, so the far receiver counts exactly one CRC error and
-no message is lost or duplicated.
+no message is lost or duplicated. A poisoned transmission that is dropped because its
+direction leaves ACTIVE causes no CRC error at the far receiver.
 
 Credits
 -------
@@ -794,7 +809,16 @@ receiver keeps a 12-bit cumulative count of freed entries per VC. It starts at
 the buffer depth (every entry free) and grows by one for every message that
 leaves the buffer at a port.
 
-One VC's count goes into every trailer. After VC ``a`` has been sent, the next
+Every idle flit carries the counts of all eight VCs in slot 0, the count
+of VC ``v`` in bits ``[12v+11:12v]`` and zero in bits 127:96. They are stamped
+at transmission like the trailer, and the receiver of a CRC-good idle flit
+takes each of them by the same rule as a trailer count. After a link reset or
+at bring-up the first idle flit therefore restores every VC's credit at once,
+instead of one VC per flit. Slot 0 carries the counts as they stand when the first
+beat is stamped, and the trailer carries its VC's count as it stands when the
+last beat is stamped, so the trailer count can be the newer of the two.
+
+In addition one VC's count goes into every trailer. After VC ``a`` has been sent, the next
 VC offered is the first one after ``a`` whose count changed since it was last
 sent. If none changed, ``a + 1`` is offered. At reset every VC counts as
 changed.
@@ -961,6 +985,12 @@ Reliability
   Frames are still received and acknowledged, but no new message is sent, and
   both directions go to LINK_DOWN. If the sideband fails before its HELLO is
   acknowledged, frames other than HELLO are still dropped without ACK.
+- A link reset cancels the end's own message in flight unless it is HELLO or
+  PARAM. The message is not sent again and counts as done for its client. A
+  frame of it whose stop bit has not started is ended with a 0 stop bit, so
+  the far end drops it. A frame that still completes arrives ahead of the ACK
+  of the HELLO that caused the link reset, so the far end's gate drops it.
+  No request is accepted in the cycle of a link reset.
 - Queued messages go out link manager first, then configuration, then
   register access.
 

@@ -82,7 +82,8 @@ done
 # Figures measured by the tests, against their targets
 for entry in "${tests[@]}"; do
   IFS=: read -r bench test seed <<<"$entry"
-  grep -h '^MEASURE' "$build/$bench/logs/${test}_${seed}.log" 2>/dev/null
+  grep -h '^MEASURE' "$build/$bench/logs/${test}_${seed}.log" 2>/dev/null |
+    sed "s/^MEASURE /MEASURE $bench:/"
 done | tee -a "$results"
 
 for line in "${failures[@]}"; do

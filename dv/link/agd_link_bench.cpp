@@ -373,9 +373,11 @@ void Bench::drive_ports() {
     uint32_t coh_ready = 0;
     for (int port = 0; port < kPortVcs; port++) {
       Source& source = source_[end][port];
-      if (!source.valid && traffic_on_ && source.enabled && (released_[end] || pick(rng_) >= source.gap)) {
+      if (!source.valid && traffic_on_ && source.enabled &&
+          (released_[end] || source.present_once || pick(rng_) >= source.gap)) {
         source.message = make_message(end, port);
         source.valid = true;
+        source.present_once = false;
       }
       write_tx(end, port);
 

@@ -45,6 +45,7 @@ struct BenchOptions {
 struct Source {
   bool enabled = true;
   double gap = 0.3;  // chance of leaving valid low in a cycle with nothing presented
+  bool present_once = false;  // one message at the next cycle, whatever the gap
   bool valid = false;
   Message message;
   uint32_t next_index = 0;
@@ -101,6 +102,7 @@ class Bench {
   Sink& sink(int end, int port) { return sink_[end][port]; }
   bool link_up() const;
   bool ports_ready(int end) const { return ready_seen_[end]; }
+  bool tx_ready(int end, int port) const;
   const std::vector<FirstAccess>& first_accesses() const { return first_access_; }
 
   // Called once a cycle, after the clock edge
@@ -145,7 +147,6 @@ class Bench {
   Message make_message(int end, int port);
   Message read_rx(int end, int port) const;
   void write_tx(int end, int port);
-  bool tx_ready(int end, int port) const;
   bool rx_valid(int end, int port) const;
 
   BenchOptions options_;

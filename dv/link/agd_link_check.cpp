@@ -89,14 +89,19 @@ void LinkChecker::transmitted(const FlitSeen& seen, Direction& direction) {
   int end = seen.end;
 
   // Format
+  bool idle = !trailer.sequenced();
   if (trailer.reserved != 0) report_.error(seen.time, "end %d trailer reserved bits %d", end, trailer.reserved);
   for (int k = trailer.used_slots; k < kMsgSlots; k++) {
-    if (trailer.slot_vc[k] != 0 || !slot_zero(seen.flit, k)) {
+    bool counts_slot = idle && k == 0;
+    if (trailer.slot_vc[k] != 0 || (!counts_slot && !slot_zero(seen.flit, k))) {
       report_.error(seen.time, "end %d flit with %d used slots has slot %d not zero", end, trailer.used_slots, k);
       break;
     }
   }
-  if (!trailer.sequenced() && trailer.seq != 0) report_.error(seen.time, "end %d idle flit carries seq %d", end, trailer.seq);
+  if (idle && !idle_slot_top_zero(seen.flit)) {
+    report_.error(seen.time, "end %d idle flit has %08x in slot 0 bits 127:96, expected zero", end, seen.flit[3]);
+  }
+  if (idle && trailer.seq != 0) report_.error(seen.time, "end %d idle flit carries seq %d", end, trailer.seq);
 
   if (!fresh_[end]) {
     direction.stats.old_session_flits++;
@@ -236,24 +241,36 @@ void LinkChecker::far_trailer(const FlitSeen& seen, Direction& direction) {
   }
   direction.nak_open = trailer.nak;
 
+  // Slot 0 of an idle flit and the trailer may be stamped in different cycles of one transmission,
+  // so both are judged against the counts held before the flit and the newer one is kept.
+  CreditCounts before = direction.advertised;
+  std::array<bool, kNumVcs> held = direction.advertised_valid;
+  if (!trailer.sequenced()) {
+    CreditCounts counts = idle_counts(seen.flit);
+    for (int vc = 0; vc < kNumVcs; vc++) take_count(seen, direction, vc, counts[vc], before[vc], held[vc], "idle flit");
+  }
   int vc = trailer.credit_vc;
-  int count = trailer.credit_count;
-  if (!direction.advertised_valid[vc]) {
+  take_count(seen, direction, vc, trailer.credit_count, before[vc], held[vc], "trailer");
+}
+
+void LinkChecker::take_count(const FlitSeen& seen, Direction& direction, int vc, int count, int before, bool held,
+                             const char* where) {
+  int receiver = seen.end;
+  if (held && credit_diff(count, before) >= kCreditMod / 2) {
+    report_.error(seen.time, "end %d %s credit count of VC %d went back from %d to %d", receiver, where, vc, before,
+                  count);
+  } else if (!direction.advertised_valid[vc]) {
     direction.advertised[vc] = count;
     direction.advertised_valid[vc] = true;
   } else {
     int forward = credit_diff(count, direction.advertised[vc]);
-    if (forward != 0 && forward < kCreditMod / 2) {
-      direction.advertised[vc] = count;
-    } else if (forward != 0) {
-      report_.error(seen.time, "end %d credit count of VC %d went back from %d to %d", receiver, vc,
-                    direction.advertised[vc], count);
-    }
+    if (forward != 0 && forward < kCreditMod / 2) direction.advertised[vc] = count;
   }
+
   int grant = credit_diff(count, static_cast<int>(direction.consumed[vc]));
   if (grant > rx_buf_depth_ && grant < kCreditMod / 2) {
-    report_.error(seen.time, "end %d advertises VC %d count %d, more than %d past the %u consumed", receiver, vc,
-                  count, rx_buf_depth_, direction.consumed[vc]);
+    report_.error(seen.time, "end %d %s advertises VC %d count %d, more than %d past the %u consumed", receiver, where,
+                  vc, count, rx_buf_depth_, direction.consumed[vc]);
   }
 }
 

@@ -64,7 +64,7 @@ class LinkChecker {
     std::vector<Stored> store = std::vector<Stored>(kSeqMod);
     std::array<int, kNumVcs> remaining{};
     std::array<uint32_t, kNumVcs> consumed{};
-    std::array<int, kNumVcs> advertised{};
+    CreditCounts advertised{};
     std::array<bool, kNumVcs> advertised_valid{};
     bool nak_open = false;
     bool resend_pending = false;
@@ -86,6 +86,8 @@ class LinkChecker {
   void new_flit(const FlitSeen& seen, Direction& direction);
   void far_status(uint64_t time, int receiver_end, bool rx_ready, int rx_epoch);
   void far_trailer(const FlitSeen& seen, Direction& direction);
+  void take_count(const FlitSeen& seen, Direction& direction, int vc, int count, int before, bool held,
+                  const char* where);
   void clear(Direction& direction);
 
   Report& report_;

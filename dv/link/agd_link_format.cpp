@@ -149,6 +149,29 @@ bool slot_zero(const Flit& flit, int slot) {
   return (words[0] | words[1] | words[2] | words[3]) == 0;
 }
 
+CreditCounts idle_counts(const Flit& flit) {
+  CreditCounts counts{};
+  for (int vc = 0; vc < kNumVcs; vc++) {
+    for (int i = 0; i < kCreditBits; i++) {
+      int bit = kCreditBits * vc + i;
+      counts[vc] |= static_cast<int>((flit[bit / 32] >> (bit % 32)) & 1u) << i;
+    }
+  }
+  return counts;
+}
+
+void set_idle_counts(Flit& flit, const CreditCounts& counts) {
+  for (int vc = 0; vc < kNumVcs; vc++) {
+    for (int i = 0; i < kCreditBits; i++) {
+      int bit = kCreditBits * vc + i;
+      uint32_t mask = 1u << (bit % 32);
+      flit[bit / 32] = ((counts[vc] >> i) & 1) ? (flit[bit / 32] | mask) : (flit[bit / 32] & ~mask);
+    }
+  }
+}
+
+bool idle_slot_top_zero(const Flit& flit) { return flit[3] == 0; }
+
 int msg_len(int vc, const uint32_t* header) {
   switch (vc) {
     case kVcAxiReq:

@@ -17,6 +17,7 @@ constexpr int kNumVcs = 8;
 constexpr int kSeqMod = 1024;
 constexpr int kSeqWindow = 128;
 constexpr int kCreditMod = 4096;
+constexpr int kCreditBits = 12;
 constexpr uint32_t kMarkerSync = 0xB4;
 
 enum Vc { kVcAxiReq, kVcAxiWr, kVcAxiRsp, kVcCohReq, kVcCohSnp, kVcCohRsp, kVcCohData, kVcStream };
@@ -87,6 +88,12 @@ void flit_seal(Flit& flit);
 
 const uint32_t* flit_slot(const Flit& flit, int slot);
 bool slot_zero(const Flit& flit, int slot);
+
+// Freed counts of every VC in slot 0 of an idle flit, VC v at bits [12v+11:12v]
+using CreditCounts = std::array<int, kNumVcs>;
+CreditCounts idle_counts(const Flit& flit);
+void set_idle_counts(Flit& flit, const CreditCounts& counts);
+bool idle_slot_top_zero(const Flit& flit);  // slot 0 bits 127:96
 
 // Message length in slots from its VC and header slot
 int msg_len(int vc, const uint32_t* header);

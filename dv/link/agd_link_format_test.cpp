@@ -1,5 +1,6 @@
 #include <cstdio>
 #include <cstring>
+#include <functional>
 #include <random>
 #include <vector>
 #include <zlib.h>
@@ -332,36 +333,40 @@ void check_monitor(const LinkConfig& config, int width, uint64_t mask, const cha
   expect(mixed_report.errors() >= 1 && mixed_monitor.flits == 0, "a marker row that mixes epochs is reported");
 }
 
-
 // CHECKER AND MODEL
-// Flits and marker rows handed to the listeners directly, so every check is seen to fire once
-void check_checker(const LinkConfig& config) {
-  const int depth = config.rx_buf_depth;
-  Report report;
-  report.silent = true;
-  report.quiet = true;
-  LaneMonitor monitor_a(0, config.phys_lanes(), config.num_lanes, report);
-  LaneMonitor monitor_b(1, config.phys_lanes(), config.num_lanes, report);
-  LinkChecker checker(report, depth, config.beat_slots(), 1024);
-  checker.attach(monitor_a);
-  checker.attach(monitor_b);
-  std::array<LaneMonitor*, 2> monitor = {&monitor_a, &monitor_b};
-  uint64_t time = 0;
+// Flits and marker rows handed to a checker's listeners directly, so every check is seen to fire once
+class CheckerRig {
+ public:
+  explicit CheckerRig(const LinkConfig& config)
+      : depth(config.rx_buf_depth),
+        monitor_a_(0, config.phys_lanes(), config.num_lanes, report),
+        monitor_b_(1, config.phys_lanes(), config.num_lanes, report),
+        checker_(report, config.rx_buf_depth, config.beat_slots(), 1024) {
+    report.silent = true;
+    report.quiet = true;
+    checker_.attach(monitor_a_);
+    checker_.attach(monitor_b_);
+    freed[0].fill(depth);
+    freed[1].fill(depth);
+  }
 
-  auto marker = [&](int end, int tx_epoch, bool rx_ready, int rx_epoch) {
+  void marker(int end, int tx_epoch, bool rx_ready, int rx_epoch) {
     MarkerRow row;
-    row.time = ++time;
+    row.time = ++time_;
     row.end = end;
     row.consistent = true;
     row.map.width = 32;
     row.map.epoch = tx_epoch;
     row.rx_ready = rx_ready;
     row.rx_epoch = rx_epoch;
-    for (auto& listener : monitor[end]->on_marker) listener(row);
-  };
-  auto send = [&](int end, int epoch, Trailer trailer, const std::vector<int>& slot_vcs) {
+    for (auto& listener : monitor(end).on_marker) listener(row);
+  }
+
+  // An idle flit carries the sender's freed counts in slot 0; edit changes the flit before it is sealed
+  void send(int end, int epoch, Trailer trailer, const std::vector<int>& slot_vcs,
+            const std::function<void(Flit&)>& edit = nullptr, bool crc_ok = true) {
     FlitSeen seen;
-    seen.time = ++time;
+    seen.time = ++time_;
     seen.end = end;
     seen.map.width = 32;
     seen.map.epoch = epoch;
@@ -371,12 +376,15 @@ void check_checker(const LinkConfig& config) {
       seen.flit[4 * k] = static_cast<uint32_t>(k + 1);
     }
     trailer.encode(seen.flit);
+    if (!trailer.sequenced()) set_idle_counts(seen.flit, freed[end]);
+    if (edit) edit(seen.flit);
     flit_seal(seen.flit);
     seen.trailer = Trailer::decode(seen.flit);
-    seen.crc_ok = true;
-    for (auto& listener : monitor[end]->on_flit) listener(seen);
-  };
-  auto trailer = [](int end, int seq, int ack, int credit_vc, int credit_count) {
+    seen.crc_ok = crc_ok;
+    for (auto& listener : monitor(end).on_flit) listener(seen);
+  }
+
+  static Trailer trailer(int end, int seq, int ack, int credit_vc, int credit_count) {
     Trailer t;
     t.seq = seq;
     t.ack_seq = ack;
@@ -385,44 +393,125 @@ void check_checker(const LinkConfig& config) {
     t.rx_ready = true;
     t.rx_epoch = end == 0 ? 2 : 1;
     return t;
-  };
+  }
+
+  uint64_t errors() const { return report.errors(); }
+
+  Report report;
+  const int depth;
+  std::array<CreditCounts, 2> freed{};
+
+ private:
+  LaneMonitor& monitor(int end) { return end ? monitor_b_ : monitor_a_; }
+
+  LaneMonitor monitor_a_;
+  LaneMonitor monitor_b_;
+  LinkChecker checker_;
+  uint64_t time_ = 0;
+};
+
+void check_checker(const LinkConfig& config) {
+  CheckerRig rig(config);
+  const int depth = rig.depth;
+  auto trailer = CheckerRig::trailer;
   std::vector<int> mixed = {kVcStream, kVcStream, kVcStream, kVcStream, kVcStream, kVcCohReq,
                             kVcStream, kVcStream, kVcStream, kVcStream, kVcStream, kVcCohSnp};
 
-  marker(1, 2, true, 1);
-  marker(0, 1, true, 2);
-  send(1, 2, trailer(1, 0, 1023, kVcStream, depth), {});
-  send(1, 2, trailer(1, 0, 1023, kVcCohReq, 1), {});
-  send(1, 2, trailer(1, 0, 1023, kVcCohSnp, depth), {});
-  send(0, 1, trailer(0, 0, 1023, kVcStream, depth), mixed);
-  send(1, 2, trailer(1, 0, 0, kVcStream, depth), {});
-  expect(report.errors() == 0, "checker passes a clean exchange");
+  rig.freed[1][kVcCohReq] = 1;
+  rig.marker(1, 2, true, 1);
+  rig.marker(0, 1, true, 2);
+  rig.send(1, 2, trailer(1, 0, 1023, kVcStream, depth), {});
+  rig.send(1, 2, trailer(1, 0, 1023, kVcCohReq, 1), {});
+  rig.send(1, 2, trailer(1, 0, 1023, kVcCohSnp, depth), {});
+  rig.send(0, 1, trailer(0, 0, 1023, kVcStream, depth), mixed);
+  rig.send(1, 2, trailer(1, 0, 0, kVcStream, depth), {});
+  expect(rig.errors() == 0, "checker passes a clean exchange");
 
-  send(0, 3, trailer(0, 1, 1023, kVcStream, depth), {kVcCohSnp});
-  expect(report.errors() == 1, "checker flags a flit under an epoch the far receiver does not hold");
-  send(1, 2, trailer(1, 0, 5, kVcStream, depth), {});
-  expect(report.errors() == 2, "checker flags an ACK beyond the newest seq sent");
-  send(0, 1, trailer(0, 2, 1023, kVcStream, depth), {kVcCohReq});
-  expect(report.errors() == 3, "checker flags messages past the advertised credit");
-  send(0, 1, trailer(0, 7, 1023, kVcStream, depth), {kVcCohSnp});
-  expect(report.errors() == 4, "checker flags a seq out of order");
-  send(0, 1, trailer(0, 1, 1023, kVcStream, depth), {kVcCohRsp});
-  expect(report.errors() == 5, "checker flags a replay that differs from the first transmission");
-  send(0, 1, trailer(0, 3, 1023, kVcStream, depth), {kVcCohSnp, kVcCohSnp});
-  expect(report.errors() == 6, "checker flags two messages of a VC ending in one beat");
-  for (int vc : {kVcAxiReq, kVcAxiWr, kVcAxiRsp, kVcCohRsp, kVcCohData}) send(1, 2, trailer(1, 0, 1, vc, depth), {});
+  rig.send(0, 3, trailer(0, 1, 1023, kVcStream, depth), {kVcCohSnp});
+  expect(rig.errors() == 1, "checker flags a flit under an epoch the far receiver does not hold");
+  rig.send(1, 2, trailer(1, 0, 5, kVcStream, depth), {});
+  expect(rig.errors() == 2, "checker flags an ACK beyond the newest seq sent");
+  rig.send(0, 1, trailer(0, 2, 1023, kVcStream, depth), {kVcCohReq});
+  expect(rig.errors() == 3, "checker flags messages past the advertised credit");
+  rig.send(0, 1, trailer(0, 7, 1023, kVcStream, depth), {kVcCohSnp});
+  expect(rig.errors() == 4, "checker flags a seq out of order");
+  rig.send(0, 1, trailer(0, 1, 1023, kVcStream, depth), {kVcCohRsp});
+  expect(rig.errors() == 5, "checker flags a replay that differs from the first transmission");
+  rig.send(0, 1, trailer(0, 3, 1023, kVcStream, depth), {kVcCohSnp, kVcCohSnp});
+  expect(rig.errors() == 6, "checker flags two messages of a VC ending in one beat");
+  for (int vc : {kVcAxiReq, kVcAxiWr, kVcAxiRsp, kVcCohRsp, kVcCohData}) rig.send(1, 2, trailer(1, 0, 1, vc, depth), {});
   // A beat of two slots cannot hold six VCs, so the rule has nothing to catch at the small configuration
-  send(0, 1, trailer(0, 4, 1023, kVcStream, depth), {kVcCohSnp, kVcCohRsp, kVcAxiReq, kVcAxiRsp, kVcAxiWr, kVcCohData});
+  rig.send(0, 1, trailer(0, 4, 1023, kVcStream, depth),
+           {kVcCohSnp, kVcCohRsp, kVcAxiReq, kVcAxiRsp, kVcAxiWr, kVcCohData});
   uint64_t expected = config.beat_slots() >= 6 ? 7 : 6;
-  expect(report.errors() == expected, "checker flags six VCs in one beat, where a beat holds six slots");
-  send(0, 1, trailer(0, 5, 1023, kVcStream, depth), {});
-  expect(report.errors() == expected + 1, "checker flags an idle flit with a seq");
-  send(1, 2, trailer(1, 0, 1, kVcCohRsp, 4 + depth), {});
-  expect(report.errors() == expected + 2, "checker flags a count past consumed plus the buffer depth");
+  expect(rig.errors() == expected, "checker flags six VCs in one beat, where a beat holds six slots");
+  rig.send(0, 1, trailer(0, 5, 1023, kVcStream, depth), {});
+  expect(rig.errors() == expected + 1, "checker flags an idle flit with a seq");
+  rig.send(1, 2, trailer(1, 0, 1, kVcCohRsp, 4 + depth), {});
+  expect(rig.errors() == expected + 2, "checker flags a count past consumed plus the buffer depth");
+}
 
-  Report model_report;
-  model_report.silent = true;
-  RefModel model(model_report);
+// Freed counts in slot 0 of idle flits
+void check_idle_counts(const LinkConfig& config) {
+  Flit layout{};
+  CreditCounts counts{};
+  counts[2] = 0xfff;
+  counts[5] = 0x123;
+  counts[7] = 0xabc;
+  set_idle_counts(layout, counts);
+  expect(layout[0] == 0xff000000u && layout[1] == 0x3000000fu && layout[2] == 0xabc00012u && layout[3] == 0 &&
+             idle_counts(layout) == counts,
+         "idle flit counts at bits [12v+11:12v] of slot 0");
+
+  CheckerRig rig(config);
+  const int depth = rig.depth;
+  auto trailer = CheckerRig::trailer;
+  int seq = 0;
+  std::vector<int> two_streams = {kVcStream, kVcStream, kVcStream, kVcStream, kVcStream,
+                                  kVcStream, kVcStream, kVcStream, kVcStream, kVcStream, kVcCohSnp};
+
+  // The stream count of end 1 travels only in slot 0
+  rig.freed[1][kVcCohRsp] = 1;
+  rig.marker(1, 2, true, 1);
+  rig.marker(0, 1, true, 2);
+  rig.send(1, 2, trailer(1, 0, 1023, kVcCohReq, depth), {});
+  rig.send(0, 1, trailer(0, seq++, 1023, kVcStream, depth), two_streams);
+  expect(rig.errors() == 0, "checker takes the counts in slot 0 of an idle flit");
+
+  rig.send(1, 2, trailer(1, 0, 1023, kVcCohReq, depth), {}, [](Flit& flit) { flit[3] = 0x10000u; });
+  expect(rig.errors() == 1, "checker flags an idle flit with slot 0 bits 127:96 set");
+  rig.send(1, 2, trailer(1, 0, 1023, kVcCohReq, depth), {}, [](Flit& flit) { flit[5] = 0x40u; });
+  expect(rig.errors() == 2, "checker flags an idle flit with slot 1 not zero");
+  Trailer empty = trailer(1, 0, 1023, kVcCohReq, depth);
+  empty.seq_empty = true;
+  rig.send(1, 2, empty, {}, [](Flit& flit) { flit[0] = 5u; });
+  expect(rig.errors() == 3, "checker flags a sequenced empty flit with slot 0 not zero");
+
+  // Counts of a flit with a bad CRC are never taken
+  rig.send(0, 1, trailer(0, seq++, 1023, kVcStream, depth), {kVcCohRsp});
+  rig.freed[1][kVcCohRsp] = 3;
+  rig.send(1, 2, trailer(1, 0, 1023, kVcCohReq, depth), {}, nullptr, false);
+  rig.send(0, 1, trailer(0, seq++, 1023, kVcStream, depth), {kVcCohRsp});
+  expect(rig.errors() == 4, "checker ignores the idle counts of a flit with a bad CRC");
+  rig.send(1, 2, trailer(1, 0, 1023, kVcCohReq, depth), {});
+  rig.send(0, 1, trailer(0, seq++, 1023, kVcStream, depth), {kVcCohRsp});
+  expect(rig.errors() == 4, "checker takes a later good idle count");
+
+  // Slot 0 and the trailer of one flit: the newer count is kept, the older one is no error
+  rig.freed[1][kVcStream] = depth + 2;
+  rig.send(1, 2, trailer(1, 0, 1023, kVcStream, depth + 1), {});
+  expect(rig.errors() == 4, "checker keeps the newer of the slot 0 and trailer counts of one flit");
+  rig.freed[1][kVcStream] = depth + 1;
+  rig.send(1, 2, trailer(1, 0, 1023, kVcCohReq, depth), {});
+  expect(rig.errors() == 5, "checker flags an idle count that goes back");
+  rig.freed[1][kVcStream] = depth + 2;
+
+  rig.freed[1][kVcCohSnp] = 1 + depth + 1;
+  rig.send(1, 2, trailer(1, 0, 1023, kVcCohReq, depth), {});
+  expect(rig.errors() == 6, "checker flags an idle count past consumed plus the buffer depth");
+}
+
+void check_model() {
   auto message = [](uint32_t index) {
     Message m;
     m.vc = kVcCohReq;
@@ -430,6 +519,9 @@ void check_checker(const LinkConfig& config) {
     m.words[1] = 0x30000000u;
     return m;
   };
+  Report model_report;
+  model_report.silent = true;
+  RefModel model(model_report);
   for (uint32_t i = 0; i < 4; i++) model.accept(i, 0, message(i));
   model.deliver(10, 1, message(0));
   model.deliver(11, 1, message(1));
@@ -475,6 +567,9 @@ int run_format_test(int argc, char** argv) {
   check_monitor(kSmallConfig, 8, 0x1ffull & ~(1ull << 4), "monitor frames flits at x8 on the small spare");
   check_checker(kDefaultConfig);
   check_checker(kSmallConfig);
+  check_idle_counts(kDefaultConfig);
+  check_idle_counts(kSmallConfig);
+  check_model();
 
   std::printf("%s format (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;

@@ -79,6 +79,7 @@ void RefModel::deliver(uint64_t time, int end, const Message& message) {
   lost[end] += match;
   for (size_t i = 0; i < match; i++) queue.pop_front();
   latency[end][vc].add(time - queue.front().accept_time, time);
+  if (on_deliver) on_deliver(time, end, message, queue.front().accept_time);
   queue.pop_front();
   delivered[end][vc]++;
   delivered_slots[end] += message.slots();

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <string>
 
 #include "agd_link_format.h"
@@ -49,6 +50,9 @@ class RefModel {
   bool loss_window_open() const { return loss_window_[0] || loss_window_[1]; }
 
   void final_check(uint64_t time);
+
+  // Called for every message matched at a receive port, with the cycle its source took it
+  std::function<void(uint64_t time, int end, const Message& message, uint64_t accept_time)> on_deliver;
 
   uint64_t pending(int source) const;
   uint64_t pending_total() const { return pending(0) + pending(1); }

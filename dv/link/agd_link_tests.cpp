@@ -755,6 +755,170 @@ int measure_latency(BenchOptions& options, const std::vector<int>& dead, int wid
   return result(bench, name);
 }
 
+// CREDITS AT SESSION START
+// End 0 holds one stream beat before its ports open, so the beat is taken in the first open cycle.
+// End 1 sends nothing and fills its lanes with idle flits. With every buffer of end 1 empty at the
+// start of the session, slot 0 of each of those idle flits must give every VC the full depth, and
+// the stream count may grow only by the beats delivered since.
+class StartWatch {
+ public:
+  explicit StartWatch(Bench& bench) : bench_(bench) {
+    bench.monitor(1).on_flit.push_back([this](const FlitSeen& seen) { idle_flit(seen); });
+    bench.model().on_deliver = [this](uint64_t time, int end, const Message& message, uint64_t accept_time) {
+      if (!armed_ || end != 1 || message.vc != kVcStream) return;
+      if (delivered_++ == 0) {
+        accept_time_ = accept_time;
+        delivery_time_ = time;
+      }
+    };
+  }
+
+  void arm() {
+    armed_ = true;
+    delivered_ = 0;
+    accept_time_ = 0;
+    delivery_time_ = 0;
+    arrivals_.clear();
+    bad_counts_ = 0;
+  }
+
+  void disarm() { armed_ = false; }
+  bool delivered() const { return delivered_ > 0; }
+  uint64_t accept_time() const { return accept_time_; }
+  uint64_t delivery_time() const { return delivery_time_; }
+  int bad_counts() const { return bad_counts_; }
+
+  // Arrival at end 0 of the first idle flit that reaches it at or after the given cycle, or 0
+  uint64_t idle_arrival(uint64_t from) const {
+    for (uint64_t arrival : arrivals_) {
+      if (arrival >= from) return arrival;
+    }
+    return 0;
+  }
+
+ private:
+  void idle_flit(const FlitSeen& seen) {
+    if (!armed_ || !seen.crc_ok || seen.trailer.sequenced() || !bench_.checker().session_fresh(1)) return;
+    arrivals_.push_back(seen.time + static_cast<uint64_t>(bench_.options().delay[1]));
+    CreditCounts counts = idle_counts(seen.flit);
+    for (int vc = 0; vc < kNumVcs; vc++) {
+      int grown = credit_diff(counts[vc], kRxBufDepth);
+      int allowed = vc == kVcStream ? static_cast<int>(delivered_) : 0;
+      if (grown <= allowed) continue;
+      if (bad_counts_++ == 0) {
+        bench_.report().error(seen.time, "end 1 idle flit gives %s count %d, expected %d%s", vc_name(vc), counts[vc],
+                              kRxBufDepth, vc == kVcStream ? " plus the beats delivered" : "");
+      }
+    }
+  }
+
+  Bench& bench_;
+  bool armed_ = false;
+  uint64_t delivered_ = 0;
+  uint64_t accept_time_ = 0;
+  uint64_t delivery_time_ = 0;
+  std::vector<uint64_t> arrivals_;
+  int bad_counts_ = 0;
+};
+
+// Checks one round once its beat is due, then lets traffic run both ways and settles the link
+void close_round(Bench& bench, StartWatch& watch, const char* round) {
+  bool delivered = bench.run_until([&watch] { return watch.delivered(); }, 20000);
+  std::string label = std::string("credit_start_") + round;
+  if (!delivered) {
+    bench.report().error(bench.time(), "%s: the stream beat never arrived at end 1", round);
+    bench.report().measure(label.c_str(), 20000, "cycles", "<= 40", false);
+    watch.disarm();
+    return;
+  }
+  bench.run(200);
+
+  uint64_t taken = watch.accept_time();
+  uint64_t arrival = watch.idle_arrival(taken);
+  uint64_t from = arrival != 0 && arrival <= watch.delivery_time() ? arrival : taken;
+  double cycles = static_cast<double>(watch.delivery_time() - from);
+  std::printf("%s: first idle flit of end 1 in at cycle %llu, beat taken at %llu, next idle flit in at %llu, beat "
+              "out at %llu (%llu after the take), %d wrong idle counts\n",
+              round, static_cast<unsigned long long>(watch.idle_arrival(0)), static_cast<unsigned long long>(taken),
+              static_cast<unsigned long long>(arrival),
+              static_cast<unsigned long long>(watch.delivery_time()),
+              static_cast<unsigned long long>(watch.delivery_time() - taken), watch.bad_counts());
+  if (arrival == 0) bench.report().error(bench.time(), "%s: no idle flit of end 1 arrived after the take", round);
+  bench.report().measure(label.c_str(), cycles, "cycles", "<= 40", cycles <= 40);
+  watch.disarm();
+
+  // Traffic both ways, then quiet with every buffer empty before the next reset
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) {
+      bench.source(end, port).enabled = true;
+      bench.source(end, port).gap = 0.6;
+    }
+  }
+  bench.run(3000);
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) {
+      bench.source(end, port).enabled = end == 0 && port == kStream;
+      bench.source(end, port).gap = 1.0;
+    }
+  }
+  bool quiet = bench.run_until(
+      [&bench] {
+        for (int end = 0; end < kEnds; end++) {
+          for (int port = 0; port < kPortVcs; port++) {
+            if (bench.source(end, port).valid) return false;
+          }
+        }
+        return bench.model().pending_total() == 0;
+      },
+      20000);
+  if (!quiet) bench.report().error(bench.time(), "%s: traffic did not settle after the round", round);
+  bench.run(500);
+}
+
+int test_credit_start(BenchOptions& options) {
+  options.delay = {0, 0};
+  options.max_skew = 0;
+  options.sideband_delay = 0;
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) {
+      bench.source(end, port).enabled = end == 0 && port == kStream;
+      bench.source(end, port).gap = 1.0;
+    }
+    bench.sinks_open(end);
+  }
+  StartWatch watch(bench);
+
+  // Bring-up: the beat is presented in the first cycle after reset
+  watch.arm();
+  if (!bring_up(bench)) return result(bench, "credit_start");
+  close_round(bench, watch, "bringup");
+
+  // Reset of end 0, which presents the beat again in its first cycle after reset
+  watch.arm();
+  bench.set_reset(0, true);
+  bench.run(50);
+  bench.set_reset(0, false);
+  if (!bench.wait_link_up(kBringUpCycles)) return result(bench, "credit_start");
+  close_round(bench, watch, "reset_a");
+
+  // Reset of end 1. End 0 learns of it from the HELLO and takes its lanes down at its link reset,
+  // and its port must be closed from then until the new session opens it.
+  watch.arm();
+  bench.set_reset(1, true);
+  bench.run(50);
+  bench.set_reset(1, false);
+  if (!bench.run_until([&bench] { return bench.monitor(0).state() == LaneMonitor::State::kNoMap; }, 20000)) {
+    bench.report().error(bench.time(), "end 0 never took its lanes down after the reset of end 1");
+    return result(bench, "credit_start");
+  }
+  if (bench.tx_ready(0, kStream)) bench.report().error(bench.time(), "end 0 stream ready high during its link reset");
+  bench.source(0, kStream).present_once = true;
+  if (!bench.wait_link_up(kBringUpCycles)) return result(bench, "credit_start");
+  close_round(bench, watch, "reset_b");
+  return result(bench, "credit_start");
+}
+
 // TESTS THAT NEED THE REGISTER FILE
 int test_poison(BenchOptions& options) {
   Bench bench(options);
@@ -918,6 +1082,7 @@ const std::map<std::string, Test>& tests() {
        [](BenchOptions& o) {
          return measure_latency(o, kSmall ? std::vector<int>{} : lane_range(0, 20), 8, "latency_x8");
        }},
+      {"credit_start", test_credit_start},
       {"poison", test_poison},
       {"stack_toggle", test_stack_toggle},
       {"repair_min_timer", test_repair_min_timer},

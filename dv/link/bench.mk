@@ -5,13 +5,13 @@ BIN_link_small := build/link_small/Vagd_link_tb
 LINK_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero degrade_x16 degrade_x8 \
   reset_a reset_b reset_both reset_repeat lane_cut lane_cut_both degrade_marker_error \
   cut_during_replay slip skew_over_bound sideband_errors marginal_lane payload_x32 payload_ber \
-  latency_x32 latency_x16 latency_x8 poison stack_toggle repair_min_timer \
+  latency_x32 latency_x16 latency_x8 credit_start poison stack_toggle repair_min_timer \
   width_change_marker_error
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 
 # AgdSmallCfg, the configuration make pnr builds
 LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero reset_a reset_b \
-  reset_both slip lane_cut marginal_lane payload_x8 latency_x8
+  reset_both slip lane_cut marginal_lane payload_x8 latency_x8 credit_start
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 
 LINK_RTL ?= $(RTL_FILES)

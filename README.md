@@ -55,10 +55,11 @@ make lint elab test
 `make lint` runs Verilator (`-Wall`) and slang over `rtl/agd.f`, `make elab` elaborates the
 design in Yosys and rejects latches, combinational loops and conflicting or missing drivers, and
 `make test` builds every testbench, runs every test and prints the measured figures and a
-closing `N passed, N failed` line. `make test ONLY=link` runs one bench. `make model` runs the
-Murphi models (it needs Debian's `rumur` package), `make mutants` the mutant table, `make synth` and `make pnr` the OpenROAD
-flow; these four run outside CI. CI runs `bash .ci/run`, which installs its packages and runs
-`make lint elab test`.
+closing `N passed, N failed` line. `make test ONLY=link` runs one bench. `make mutants` applies each row of the mutant table to a copy of the design and runs the test
+that must catch it. `make model` runs the Murphi models (it needs Debian's `rumur` package),
+and `make synth` and `make pnr` run the OpenROAD flow; these three run outside CI. CI runs
+`bash .ci/run`, which installs its packages and runs `make lint elab test` and then
+`make mutants`.
 
 | path | contents |
 | --- | --- |
@@ -108,9 +109,6 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
   direction realigns without end.
 - `link:poison`, `link:stack_toggle`, `link:repair_min_timer`,
   `link:width_change_marker_error`: not runnable until the register file exists.
-- After a far-end reset, the surviving end's sideband keeps its message in flight and resends
-  it once the reset end has opened its gate, where it is acted on. The Murphi model drops such
-  a message at the link reset; the RTL has no way yet to withdraw it from the sideband.
 - A single 5-slot VC sending alone gets one message per flit at x32 (half its port rate),
   because a beat that is not full closes the flit.
 - AXI recovery after a far-end reset or after LINK_DOWN (review findings 6, 11 and 15) is
