@@ -622,8 +622,10 @@ LINK_DOWN causes are 1 (parameter mismatch, both directions), 2 (fewer than 8
 usable lanes, receive direction) and 3 (sideband failed, both directions). The
 first cause is kept.
 
-The ports of a stack open (``link up``) once both directions have reached
-ACTIVE for the first time after reset or after a link reset. A retrain of one
+The ports of a stack open once both directions have reached ACTIVE for the
+first time after reset or after a link reset (``link up``) and a credit count
+has arrived for every VC of the stack, so that a message taken at a port can
+leave at once. A retrain of one
 direction does not close the ports: messages wait in the queues and the
 replay buffer until the direction is ACTIVE again.
 

@@ -81,6 +81,7 @@ module agd_adapter
   logic link_up;
   logic link_flush;
   logic deskew_flush;
+  logic [NumVcs-1:0] credit_held;
   logic tx_active;
   logic link_active;
   logic replay_resume;
@@ -109,7 +110,7 @@ module agd_adapter
   ) u_str_port (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .enable           (link_up & stack_enable[StackStream]),
+      .enable           (link_up & stack_enable[StackStream] & credit_held[VcStream]),
       .str_tx_req       (str_tx_req),
       .str_tx_rsp       (str_tx_rsp),
       .str_rx_req       (str_rx_req),
@@ -133,7 +134,7 @@ module agd_adapter
   ) u_coh_port (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .enable           (link_up & stack_enable[StackCoh]),
+      .enable           (link_up & stack_enable[StackCoh] & (&credit_held[VcCohData:VcCohReq])),
       .coh_tx_req       (coh_tx_req),
       .coh_tx_rsp       (coh_tx_rsp),
       .coh_rx_req       (coh_rx_req),
@@ -446,6 +447,7 @@ module agd_adapter
       .take            (credit_take),
       .avail           (credit_avail),
       .returned        (credit_returned),
+      .limit_held      (credit_held),
       .tx_overgrant    (tx_overgrant)
   );
 

@@ -21,6 +21,7 @@ module agd_credit
     input  logic [    NumVcs-1:0][           3:0] take,
     output logic [    NumVcs-1:0][           4:0] avail,
     output logic [    NumVcs-1:0]                 returned,
+    output logic [    NumVcs-1:0]                 limit_held,        // a far count has arrived
     output logic                                  tx_overgrant
 );
 
@@ -105,8 +106,10 @@ module agd_credit
   assign adv_counts = count_q;
 
   // FAR LIMITS AND CONSUMED COUNTS
-  count_t [NumVcs-1:0]      limit_q;
-  logic   [NumVcs-1:0]      limit_valid_q;
+  count_t [NumVcs-1:0] limit_q;
+  logic   [NumVcs-1:0] limit_valid_q;
+
+  assign limit_held = limit_valid_q;
   count_t [NumVcs-1:0]      consumed_q;
   logic   [NumVcs-1:0][4:0] avail_q;
   logic   [NumVcs-1:0]      returned_q;

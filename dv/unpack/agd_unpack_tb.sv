@@ -92,10 +92,10 @@ module agd_unpack_tb
       .take            (take),
       .avail           (credit_avail),
       .returned        (returned),
+      .limit_held      (peek_limit_valid),
       .tx_overgrant    (tx_overgrant)
   );
 
   assign peek_limit       = u_credit.limit_q;
-  assign peek_limit_valid = u_credit.limit_valid_q;
 
 endmodule

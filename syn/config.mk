@@ -1,0 +1,60 @@
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+# DESIGN SELECTION
+# Each top reads only the files its modules are found in, so a unit can be measured before
+# the whole file list elaborates. The small top is the wrapper in syn/, and a small unit gets
+# its Cfg parameter on the frontend command line.
+AGD_TOP ?= agd_adapter
+AGD_CFG ?= default
+ifeq ($(filter default small,$(AGD_CFG)),)
+  $(error AGD_CFG must be default or small)
+endif
+unit_files = $(addprefix $(REPO_DIR)/,$(shell cd $(REPO_DIR) && syn/unit_files.sh $(1)))
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(AGD_TOP)
+export FLOW_VARIANT = $(AGD_CFG)
+
+ifeq ($(AGD_TOP)-$(AGD_CFG),agd_adapter-small)
+  export DESIGN_NAME = agd_adapter_small
+  export VERILOG_FILES := $(call unit_files,agd_adapter) $(SYN_DIR)/agd_adapter_small.sv
+else
+  export DESIGN_NAME = $(AGD_TOP)
+  export VERILOG_FILES := $(call unit_files,$(AGD_TOP))
+  ifeq ($(AGD_CFG),small)
+    export VERILOG_TOP_PARAMS = Cfg agd_pkg::AgdSmallCfg
+  endif
+endif
+ifeq ($(strip $(VERILOG_FILES)),)
+  $(error no source file for $(AGD_TOP))
+endif
+
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MEMORY MACROS
+# Every macro that agd_ram_1p and agd_ram_1r1w can select. The fake macros have one Liberty
+# view, which serves both corners.
+RAM_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x256 \
+             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,45 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+
+# The reset tree is not buffered until placement, so recovery checks are left to the placed
+# design and only data pins are timed here.
+set sta_recovery_removal_checks_enabled 0
+
+# WORST SETUP PATH
+set path_ends [find_timing_paths -path_delay max -scenes WC -group_path_count 1 -sort_by_slack]
+if { [llength $path_ends] == 0 } {
+  error "no constrained setup path in $::env(DESIGN_NAME)"
+}
+set worst [lindex $path_ends 0]
+set start_pin [get_property $worst startpoint]
+set end_pin [get_property $worst endpoint]
+
+# LOGIC DEPTH
+# Cells whose output lies on the path, without the launching register.
+set depth 0
+foreach point [get_property $worst points] {
+  set pin [get_property $point pin]
+  if { ![get_property $pin is_port] && [get_property $pin direction] == "output" } {
+    incr depth
+  }
+}
+if { [get_property $start_pin is_register_clock] } {
+  incr depth -1
+}
+
+# REPORT
+set report [open $::env(REPORTS_DIR)/agd_synth_timing.rpt w]
+puts $report "design $::env(DESIGN_NAME)"
+puts $report "corner WC"
+puts $report "cells [llength [get_cells *]]"
+puts $report "slack [format %.1f [get_property $worst slack]]"
+puts $report "startpoint [get_full_name $start_pin]"
+puts $report "endpoint [get_full_name $end_pin]"
+puts $report "depth $depth"
+close $report
+
+sta::redirect_file_append_begin $::env(REPORTS_DIR)/agd_synth_timing.rpt
+report_checks -path_delay max -scenes WC -fields {fanout cap slew} -digits 1
+report_wns -digits 1
+report_tns -digits 1
+sta::redirect_file_end

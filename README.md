@@ -74,19 +74,29 @@ and `make synth` and `make pnr` run the OpenROAD flow; these three run outside C
 
 ## Measured results
 
-All figures come from the link testbench (two adapters through the PHY model), printed by
-`make test`.
+All figures come from the link testbench (two adapters through the PHY model) and are printed
+by `make test`, one `MEASURE` line each. The first rows are at the default configuration
+(bench `link`), the last two at the 8-lane configuration that `make pnr` builds (bench
+`link_small`).
 
 | figure | target | measured | condition |
 | --- | --- | --- | --- |
 | payload, x32, all stacks saturated, no errors | at least 93% | 93.71% each way | 200-cycle round trip |
 | payload, bit-error rate 1e-7 per lane | at least 88% | 91.8% and 91.5% | 200-cycle round trip |
 | stream latency, x32 | at most 40 cycles | 21 | zero delay, zero skew |
-| stream latency, x16 | at most 40 cycles | 29 | zero delay, zero skew |
-| stream latency, x8 | at most 40 cycles | 47 (missed) | zero delay, zero skew |
-| repair, one lane cut | at most 5,000 cycles | 2,704 | cut to resumed traffic |
-| repair, one lane cut each way at once | at most 5,000 cycles | 3,236 | |
+| stream latency, x16 | at most 40 cycles | 25 | zero delay, zero skew |
+| stream latency, x8 | at most 40 cycles | 35 | zero delay, zero skew |
+| first stream beat after link up or a reset | at most 40 cycles | 26 | counted from the far end's first idle flit |
+| repair, one lane cut | at most 5,000 cycles | 2,703 | cut to resumed traffic |
+| repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
+| repair, lane cut during a replay | at most 5,000 cycles | 3,218 | |
 | stack reconfiguration stall | at most 64 cycles | not measured | needs the register file |
+| 8 lanes: stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
+| 8 lanes: payload | none stated | 93.71% | |
+
+The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). The Murphi
+models pass `make model`, and all 30 rows of the mutant table are killed or waived with a
+reason under `make mutants`.
 
 ## Not yet built
 
@@ -102,14 +112,15 @@ All figures come from the link testbench (two adapters through the PHY model), p
 
 Each failing test is listed in `dv/known_issues.txt` with its reason and does not fail CI.
 
-- `link:latency_x8`: stream latency at x8 reaches 47 cycles against the 40-cycle target.
-- `link:lane_cut_both`: after both directions retrain at once, the first trailer each end
-  sends carries the receiver status stamped before the retrain.
-- `link:skew_over_bound`: a lane beyond the skew bound is never left out of the map, so the
-  direction realigns without end.
 - `link:poison`, `link:stack_toggle`, `link:repair_min_timer`,
   `link:width_change_marker_error`: not runnable until the register file exists.
 - A single 5-slot VC sending alone gets one message per flit at x32 (half its port rate),
   because a beat that is not full closes the flit.
+- At the 8-lane configuration, a stream beat taken in the first cycles after the ports open
+  waits for the far end's first idle flit, which brings the credits, and arrives up to 48
+  cycles after it was taken. The ports open before the first credit count arrives.
+- A poisoned transmission dropped because its direction leaves ACTIVE causes no CRC error at
+  the far end.
+- Formal proofs, coverage and a layout run have not been made yet.
 - AXI recovery after a far-end reset or after LINK_DOWN (review findings 6, 11 and 15) is
   specified but waits for the AXI bridge.
