@@ -84,7 +84,7 @@ model:
 endif
 
 -include dv/mutants/mutants.mk
-include syn/synth.mk
+-include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -483,17 +483,53 @@ worst latency at x8 lies between 35 and 39 cycles in the default bench and
 between 38 and 39 in the small one, and ``credit_start`` gives the same
 figures at every seed.
 
-At x8 the first beat in ``credit_start`` is taken 5 to 12 cycles before B's
-first idle flit of the new session reaches A, so it arrives 40 to 48 cycles
-after it was taken. At x32 that flit reaches A between one cycle before and
-six cycles after the take, and the beat takes at most 32 cycles.
-``latency_x8`` presents its first beat well after link up and does not see
-this.
+The ports open only once a credit count has arrived for every VC of their
+stack, so the first beat in ``credit_start`` is taken after the far end's
+first idle flit of the new session and is measured from the take.
 
 Known failures
 --------------
 
 None, apart from the tests that are not runnable yet.
+
+Planned tests
+-------------
+
+These tests belong to units that are not built yet. The rules they check are
+already in the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+     - Covers
+   * - ``axi_linkdown_retrain``
+     - A read with tag 5 is outstanding and a write burst is cut after 3 of 8
+       W beats when the sideband fails. After LINK_DOWN and a software
+       retrain a new read takes tag 5. The old R response is discarded, the
+       new read returns its own data, and the cut burst is closed with WSTRB 0
+       beats, so no later burst's data lands at the old addresses.
+     - design review 11
+   * - ``axi_far_reset``
+     - One adapter is reset in the middle of AXI read and write bursts. No
+       hang, no misrouted response, and every outstanding transaction at the
+       reset end completes with SLVERR.
+     - design review 6
+   * - ``axi_b_under_r_stall``
+     - 1,024 read beats are requested with RREADY held low and 64 writes are
+       outstanding. Every B response still arrives and frees its write tag.
+     - design review 15
+   * - ``drain_far_buffer``
+     - 100 stream beats wait in the far receive buffer with its TREADY low when
+       the stream stack is disabled. The disable completes only after all 100
+       are delivered, each exactly once.
+     - design review 13
+   * - ``enable_idle_link``
+     - A stack is enabled and disabled on an otherwise idle link and under full
+       load. A sequenced empty flit carries the switch on the idle link, and
+       the other stacks stall for at most 64 cycles.
+     - design review 4
 
 Not covered yet
 ---------------

@@ -94,6 +94,10 @@ by `make test`, one `MEASURE` line each. The first rows are at the default confi
 | 8 lanes: stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
 | 8 lanes: payload | none stated | 93.71% | |
 
+`make synth` synthesizes the full-size top with the OpenROAD flow on ASAP7 and times it before
+placement: 121.5 ps of setup slack at the slow corner against the 2,500 ps clock, 574,504 cells
+(the timing note in `doc/` has every unit). No placed or routed timing exists yet.
+
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). The Murphi
 models pass `make model`, and all 30 rows of the mutant table are killed or waived with a
 reason under `make mutants`.
@@ -106,7 +110,12 @@ reason under `make mutants`.
   access completes with PSLVERR, `irq` is low, and the run-time controls take their defaults.
   Stack enable and disable, shadow registers, error injection, the error log, the remote
   window and the register header for software follow with it.
-- Coverage and formal targets, and a layout run (`make pnr`).
+- Coverage and formal targets.
+- Layout: `make pnr` has run on `agd_sideband` alone (routed, no DRC violation, setup and hold
+  met at both corners). The 8-lane top has about 196,000 cells, more than the flow can lay out
+  in this machine's memory, so it must be laid out unit by unit, with `agd_packer`,
+  `agd_unpacker` and `agd_deskew` at reduced sizes. That has not been done, and neither has
+  the gate-level test of the netlist.
 
 ## Known issues
 
@@ -116,11 +125,7 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
   `link:width_change_marker_error`: not runnable until the register file exists.
 - A single 5-slot VC sending alone gets one message per flit at x32 (half its port rate),
   because a beat that is not full closes the flit.
-- At the 8-lane configuration, a stream beat taken in the first cycles after the ports open
-  waits for the far end's first idle flit, which brings the credits, and arrives up to 48
-  cycles after it was taken. The ports open before the first credit count arrives.
 - A poisoned transmission dropped because its direction leaves ACTIVE causes no CRC error at
   the far end.
-- Formal proofs, coverage and a layout run have not been made yet.
 - AXI recovery after a far-end reset or after LINK_DOWN (review findings 6, 11 and 15) is
   specified but waits for the AXI bridge.
