@@ -83,15 +83,16 @@ by `make test`, one `MEASURE` line each. The first rows are at the default confi
 | --- | --- | --- | --- |
 | payload, x32, all stacks saturated, no errors | at least 93% | 93.71% each way | 200-cycle round trip |
 | payload, bit-error rate 1e-7 per lane | at least 88% | 91.8% and 91.5% | 200-cycle round trip |
-| stream latency, x32 | at most 40 cycles | 21 | zero delay, zero skew |
-| stream latency, x16 | at most 40 cycles | 25 | zero delay, zero skew |
-| stream latency, x8 | at most 40 cycles | 35 | zero delay, zero skew |
-| first stream beat after link up or a reset | at most 40 cycles | 26 | counted from the far end's first idle flit |
+| stream latency, x32 | at most 40 cycles | 22 | zero delay, zero skew |
+| stream latency, x16 | at most 40 cycles | 26 | zero delay, zero skew |
+| stream latency, x8 | at most 40 cycles | 37 | zero delay, zero skew |
+| first stream beat after link up or a reset | at most 40 cycles | 20 | ports open once their credits are known |
 | repair, one lane cut | at most 5,000 cycles | 2,703 | cut to resumed traffic |
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
 | repair, lane cut during a replay | at most 5,000 cycles | 3,218 | |
 | stack reconfiguration stall | at most 64 cycles | not measured | needs the register file |
-| 8 lanes: stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
+| 8 lanes: stream latency, x8 | at most 40 cycles | 40 | zero delay, zero skew |
+| 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
 | 8 lanes: payload | none stated | 93.71% | |
 
 `make synth` synthesizes the full-size top with the OpenROAD flow on ASAP7 and times it before
@@ -125,6 +126,8 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
   `link:width_change_marker_error`: not runnable until the register file exists.
 - A single 5-slot VC sending alone gets one message per flit at x32 (half its port rate),
   because a beat that is not full closes the flit.
+- Stream latency at x8 in the 8-lane configuration measures 40 cycles, exactly the target,
+  so any added stage on that path misses it.
 - A poisoned transmission dropped because its direction leaves ACTIVE causes no CRC error at
   the far end.
 - AXI recovery after a far-end reset or after LINK_DOWN (review findings 6, 11 and 15) is
