@@ -384,7 +384,8 @@ on them:
   VCs contribute slots.
 - In one beat at most one message of each VC ends. This lets every receive
   buffer take one message write per cycle.
-- A message is started only while its VC holds a credit (see Credits).
+- A message is started only while its VC holds a credit (see Credits). An AXI B
+  response needs none.
 
 Arbitration
 ~~~~~~~~~~~
@@ -418,9 +419,12 @@ Note that a single 5-slot VC sending alone gets one message per flit at x32,
 because a beat that is not full closes the flit.
 
 AXI B responses travel on VC 2 but are stored apart at the receiver, in a
-64-entry B store that the 64 write tags bound, and take no VC 2 credit. A
-stalled R stream therefore never blocks the write responses that free write
-tags.
+64-entry B store that the 64 write tags bound, and take no VC 2 credit. The
+packer starts a B without a credit and does not count it as consumed. The
+remote manager hands an R beat to its transmit queue only while a VC 2 credit
+is reserved for it, so an R at the head of the VC 2 queue always holds a
+credit and a B behind it waits at most for that R to start. A stalled R
+stream therefore never blocks the write responses that free write tags.
 
 Lanes
 -----
@@ -704,11 +708,13 @@ the far adapter was reset. The local end then performs a link reset:
   seqs restart at 0;
 - unacknowledged flits are dropped and counted as possibly lost
   (``LOST_FLITS``); their messages may be lost, never duplicated;
-- messages already accepted into a receive buffer are still delivered;
+- messages already accepted into a receive buffer are still delivered, except
+  those of the AXI VCs 0 to 2 (see AXI4 bridge);
 - each receiver restarts each VC's freed count at the number of entries free
   at that moment, and each transmitter holds no credit until the first count
   of the new session arrives;
-- a message partly packed into a dropped flit restarts from its first slot;
+- a message partly packed into a dropped flit restarts from its first slot,
+  and the transmit queues of VCs 0 to 2 are emptied;
 - every own sideband message not yet acknowledged is dropped and not sent
   again, except HELLO and PARAM. A PARAM already queued or in flight is kept
   and is not queued again, so a repeated HELLO changes nothing;
@@ -850,6 +856,80 @@ land first, and far counts are ignored meanwhile. Each transmitter's consumed
 count restarts at 0 with no limit until the first count of the new session
 arrives. A partly assembled message at the receiver is dropped, and a flit cut
 by the reset is never delivered.
+
+AXI4 bridge
+-----------
+
+The AXI stack is a local subordinate (``axi_sub_req``, ``axi_sub_rsp``) at one
+end and a remote manager (``axi_mgr_req``, ``axi_mgr_rsp``) at the other. Both
+ends have both, so transactions flow each way independently. A transaction
+taken at A's subordinate is issued by B's manager with the same ID, address,
+length, size, burst, lock, cache, protection, QoS, region and user fields,
+and its responses come back to A's subordinate with the response codes the
+far fabric gave.
+
+Subordinate
+~~~~~~~~~~~
+
+- It takes FIXED, INCR and WRAP bursts of 1 to 256 beats at every size up to
+  64 bytes. Addresses, sizes and strobes pass through unchanged, so narrow
+  and unaligned transfers are the far fabric's to interpret.
+- Each AW and AR takes a 6-bit tag from the write or read free list. AWREADY
+  and ARREADY drop only while no tag of their kind is free, so 64 reads and 64
+  writes can be outstanding. A tag returns to its list when the last R beat or
+  the B of its transaction has been taken at the port.
+- Write data may come before its address. W beats are sent in AW order, each
+  as one VC 1 message with the tag of its burst.
+- Every W beat and every R beat travels as its own message, so a burst is
+  split at flit boundaries like any other message stream.
+- R beats are returned in the order they arrive. The far manager keeps the
+  per-ID order of its fabric, so per-ID order holds at the port, and beats of
+  different IDs may interleave. B responses are returned in arrival order from
+  the B store.
+- An exclusive access (AxLOCK set) passes through like any other. The far
+  fabric's exclusive monitor decides, and EXOKAY or OKAY comes back
+  unchanged.
+- A read and a write to one address may be in flight at once. AXI orders
+  nothing between them, and neither does the bridge.
+
+Manager
+~~~~~~~
+
+- It issues each request with its original ID in arrival order and keeps one
+  list of tags per ID for reads and one for writes. An R beat or a B of ID
+  ``i`` belongs to the oldest transaction of ID ``i`` of its kind. No reorder
+  buffer is needed.
+- W beats are issued in the order they arrive, after their AW.
+- An R beat goes into the VC 2 transmit queue only while a VC 2 credit is
+  reserved for it (see Arbitration). A B goes ahead of a waiting R.
+
+Link down, link reset and stack disable
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- In LINK_DOWN the subordinate completes every outstanding transaction and
+  every new one with SLVERR: a read with its full number of beats and RLAST,
+  a write once all its W beats have been taken. A new transaction in
+  LINK_DOWN takes no tag and sends no message. The tags of the outstanding
+  ones stay allocated, and their real responses are discarded when they
+  arrive. A write burst cut by LINK_DOWN is completed on the link with W
+  messages carrying WSTRB 0.
+- After a software retrain out of LINK_DOWN, AWREADY and ARREADY stay low
+  until every tag allocated before has had its response returned and
+  discarded. An old response therefore never completes a new transaction.
+- At a link reset the transmit queues and receive buffers of VCs 0 to 2 and
+  the B store are emptied at both ends, including messages that land in the
+  credit reload window. The subordinate completes every outstanding
+  transaction with SLVERR as above and frees every tag at once, because no
+  response of the old session can reach it.
+- At a link reset the manager closes a write burst it has started with W
+  beats carrying WSTRB 0, the last with WLAST. It discards the responses of
+  every transaction issued before the reset and takes no new request from
+  the link until all of them have returned (it reports drained).
+- When the AXI stack is disabled its readies are low, and its disable waits
+  until the subordinate has no transaction outstanding and the manager has
+  none at its fabric.
+- No AXI channel accepts a transfer while the adapter is in reset, and a
+  transfer presented in the first cycle after reset is taken then or later.
 
 Configuration epochs
 --------------------

@@ -88,7 +88,7 @@ module agd_adapter
   logic [NumStacks-1:0] stack_enable;
   logic [NumStacks-1:0] stack_quiesced;
 
-  assign stack_enable = ctrl.stack_enable;
+  assign stack_enable = {NumStacks{1'b1}};
 
   // PORT TO PACKER
   logic     [NumVcs-1:0] tx_msg_valid;

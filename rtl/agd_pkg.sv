@@ -407,10 +407,10 @@ package agd_pkg;
     logic [15:0]                  sb_timeout;         // clocks before a retransmit
     logic [3:0]                   sb_retry_max;
     agd_width_e                   max_width;
-    logic [NumStacks-1:0]         stack_enable;
     logic [MaxPhysLanes-1:0]      lane_disable;       // kept out of every map
     logic                         sw_retrain;         // pulse
     logic                         poison;             // pulse, corrupts one transmission
+    logic                         clear_failed;       // pulse, drops every failed-lane mark
     logic                         loopback;
   } agd_ctrl_t;
 
@@ -427,9 +427,44 @@ package agd_pkg;
     ctrl.sb_timeout = 16'd1600;
     ctrl.sb_retry_max = 4'd8;
     ctrl.max_width = (cfg.NumLanes >= 32) ? Width32 : Width8;
-    ctrl.stack_enable = '1;
     return ctrl;
   endfunction
+
+  // STATUS AND EVENTS, read by the register file
+  typedef struct packed {
+    agd_link_state_e                   tx_state;
+    agd_link_state_e                   rx_state;
+    logic                              link_up;
+    logic [3:0]                        down_cause;
+    agd_lane_map_t                     tx_map;
+    agd_lane_map_t                     rx_map;
+    logic [NumStacks-1:0]              stack_enable;       // applied by the own transmitter
+    logic                              cfg_pending;
+    logic [CfgEpochBits-1:0]           cfg_epoch;
+    logic [SeqBits-1:0]                switch_seq;
+    logic [MaxPhysLanes-1:0]           lane_failed;
+    logic [NumVcs-1:0][CreditBits-1:0] credit_advertised;  // this end's freed counts
+    logic [NumVcs-1:0][CreditBits-1:0] credit_limit;       // far end's counts as taken
+  } agd_status_t;
+
+  // One-cycle pulses
+  typedef struct packed {
+    logic                    crc_error;
+    logic                    nak_sent;
+    logic                    replay_started;
+    logic                    duplicate;
+    logic                    retrain;
+    logic                    lost_flits;
+    logic [7:0]              lost_count;         // unacknowledged flits dropped, with lost_flits
+    logic                    ack_out_of_window;
+    logic [NumVcs-1:0]       overrun;
+    logic [NumVcs-1:0]       disabled_drop;
+    logic                    link_down;
+    logic                    drain_timeout;
+    logic [MaxPhysLanes-1:0] lane_failed;        // newly marked failed
+    logic                    remote_timeout;
+    logic [MaxPhysLanes-1:0] lane_error;         // PRBS, marker or valid-drop error
+  } agd_event_t;
 
   // DEFAULT PORT STRUCTS
   localparam int unsigned AxiDataBits = 512;

@@ -178,7 +178,7 @@ module agd_replay
       ctrl.sb_timeout,
       ctrl.sb_retry_max,
       ctrl.max_width,
-      ctrl.stack_enable,
+      ctrl.clear_failed,
       ctrl.lane_disable,
       ctrl.sw_retrain,
       ctrl.loopback,
