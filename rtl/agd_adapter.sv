@@ -212,6 +212,14 @@ module agd_adapter
   logic far_seq_empty;
   logic far_counts_valid;
   logic [NumVcs-1:0][CreditBits-1:0] far_counts;
+  logic [SeqBits-1:0] rx_accept_seq;
+  logic [CfgEpochBits-1:0] rx_accept_epoch;
+  logic tx_new_valid;
+  logic [SeqBits-1:0] tx_new_seq;
+  logic [CfgEpochBits-1:0] tx_new_epoch;
+  logic [SeqBits-1:0] tx_oldest_seq;
+  logic [SeqBits-1:0] tx_unacked;
+  logic [7:0] lost_count;
   logic replay_retrain_req;
   agd_retrain_cause_e replay_retrain_cause;
   logic all_acked;
@@ -269,12 +277,20 @@ module agd_adapter
       .far_stamp        (far_stamp),
       .far_cfg_epoch    (far_cfg_epoch),
       .far_seq_empty    (far_seq_empty),
+      .rx_accept_seq    (rx_accept_seq),
+      .rx_accept_epoch  (rx_accept_epoch),
       .far_counts_valid (far_counts_valid),
       .far_counts       (far_counts),
+      .tx_new_valid     (tx_new_valid),
+      .tx_new_seq       (tx_new_seq),
+      .tx_new_epoch     (tx_new_epoch),
+      .tx_oldest_seq    (tx_oldest_seq),
+      .tx_unacked       (tx_unacked),
       .retrain_req      (replay_retrain_req),
       .retrain_cause    (replay_retrain_cause),
       .all_acked        (all_acked),
       .lost_flits       (lost_flits),
+      .lost_count       (lost_count),
       .crc_error        (ev_crc_error),
       .nak_sent         (ev_nak_sent),
       .duplicate        (ev_duplicate),

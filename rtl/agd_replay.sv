@@ -60,21 +60,31 @@ module agd_replay
     output agd_stamp_t                    far_stamp,
     output logic       [CfgEpochBits-1:0] far_cfg_epoch,
     output logic                          far_seq_empty,
+    output logic       [     SeqBits-1:0] rx_accept_seq,
+    output logic       [CfgEpochBits-1:0] rx_accept_epoch,
 
     // IDLE FLIT COUNTS
     output logic                              far_counts_valid,
     output logic [NumVcs-1:0][CreditBits-1:0] far_counts,
 
+    // TRANSMIT WINDOW
+    output logic                    tx_new_valid,
+    output logic [     SeqBits-1:0] tx_new_seq,
+    output logic [CfgEpochBits-1:0] tx_new_epoch,
+    output logic [     SeqBits-1:0] tx_oldest_seq,
+    output logic [     SeqBits-1:0] tx_unacked,
+
     // STATUS
-    output logic               retrain_req,
-    output agd_retrain_cause_e retrain_cause,
-    output logic               all_acked,
-    output logic               lost_flits,
-    output logic               crc_error,
-    output logic               nak_sent,
-    output logic               duplicate,
-    output logic               replay_started,
-    output logic               ack_out_of_window
+    output logic                     retrain_req,
+    output agd_retrain_cause_e       retrain_cause,
+    output logic                     all_acked,
+    output logic                     lost_flits,
+    output logic               [7:0] lost_count,
+    output logic                     crc_error,
+    output logic                     nak_sent,
+    output logic                     duplicate,
+    output logic                     replay_started,
+    output logic                     ack_out_of_window
 );
 
   localparam int unsigned TrailerLsb = BeatBits - SlotBits;
@@ -126,9 +136,15 @@ module agd_replay
       .far_valid        (far_valid),
       .far_ack_seq      (far_stamp.ack_seq),
       .far_nak          (far_stamp.nak),
+      .new_valid        (tx_new_valid),
+      .new_seq          (tx_new_seq),
+      .new_epoch        (tx_new_epoch),
+      .oldest_seq       (tx_oldest_seq),
+      .unacked_count    (tx_unacked),
       .retrain_req      (tx_retrain),
       .all_acked        (all_acked),
       .lost_flits       (lost_flits),
+      .lost_count       (lost_count),
       .replay_started   (replay_started),
       .ack_out_of_window(ack_out_of_window)
   );
@@ -162,9 +178,14 @@ module agd_replay
       .duplicate       (duplicate)
   );
 
+  // ACCEPTED FLIT
+  // Both registers are loaded from the flit whose verdict rx_accept gives.
+  assign rx_accept_seq = local_ack_seq;
+  assign rx_accept_epoch = far_cfg_epoch;
+
   // RETRAIN
   // A CRC retrain and an escalation in the same cycle give one request, reported as CRC.
-  assign retrain_req   = tx_retrain || rx_retrain;
+  assign retrain_req = tx_retrain || rx_retrain;
   assign retrain_cause = rx_retrain ? RetrainCrc : RetrainReplay;
 
   // The other controls belong to other units, and the message slots of a received beat

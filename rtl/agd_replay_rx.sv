@@ -221,6 +221,11 @@ module agd_replay_rx
   assert property (crc_error |-> rx_flit_done && !far_valid);
   assert property (duplicate |-> far_valid && !rx_accept && !nak_sent);
   assert property (!flush && !(flit_end && in_order) |=> $stable(expected_q));
+  assert property (rx_accept |-> local_ack_seq == $past(
+      expected_q
+  ) && far_cfg_epoch == $past(
+      trailer.cfg_epoch
+  ));
 `endif
 
 endmodule

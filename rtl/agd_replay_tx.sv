@@ -6,7 +6,8 @@ module agd_replay_tx
     parameter int unsigned OutStages = 2,  // registers between tx_data and the distributor
     localparam int unsigned BeatBits = agd_beat_bits(Cfg),
     localparam int unsigned TimerBits = 16,
-    localparam int unsigned EscalateBits = 4
+    localparam int unsigned EscalateBits = 4,
+    localparam int unsigned LostBits = 8
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -58,12 +59,20 @@ module agd_replay_tx
     input logic [SeqBits-1:0] far_ack_seq,
     input logic               far_nak,
 
+    // WINDOW
+    output logic                    new_valid,     // pulse, first transmission of a new flit
+    output logic [     SeqBits-1:0] new_seq,
+    output logic [CfgEpochBits-1:0] new_epoch,
+    output logic [     SeqBits-1:0] oldest_seq,
+    output logic [     SeqBits-1:0] unacked_count,
+
     // STATUS
-    output logic retrain_req,
-    output logic all_acked,
-    output logic lost_flits,
-    output logic replay_started,
-    output logic ack_out_of_window
+    output logic                retrain_req,
+    output logic                all_acked,
+    output logic                lost_flits,
+    output logic [LostBits-1:0] lost_count,
+    output logic                replay_started,
+    output logic                ack_out_of_window
 );
 
   localparam int unsigned FlitBeats = agd_flit_beats(Cfg);
@@ -190,6 +199,8 @@ module agd_replay_tx
   // STATUS
   logic retrain_q;
   logic lost_q;
+  logic [LostBits-1:0] lost_count_q;
+  logic new_valid_q;
   logic replay_started_q;
   logic out_of_window_q;
 
@@ -543,12 +554,16 @@ module agd_replay_tx
       credit_stamped_q <= 1'b0;
       retrain_q <= 1'b0;
       lost_q <= 1'b0;
+      lost_count_q <= '0;
+      new_valid_q <= 1'b0;
       replay_started_q <= 1'b0;
       out_of_window_q <= 1'b0;
     end else begin
       credit_stamped_q <= stamp_now;
       retrain_q <= !flush && timer_expired && escalate_q >= replay_escalate;
       lost_q <= flush && !all_acked;
+      lost_count_q <= flush ? LostBits'(unacked) : '0;
+      new_valid_q <= !flush && start_sequenced;
       replay_started_q <= !flush && replay_restart && oldest_d != next_seq_d;
       out_of_window_q <= !flush && ack_valid_q && !ack_in_window;
     end
@@ -557,6 +572,14 @@ module agd_replay_tx
   assign credit_stamped = credit_stamped_q;
   assign retrain_req = retrain_q;
   assign lost_flits = lost_q;
+  assign lost_count = lost_count_q;
+
+  // The flit sequencer holds the seq and epoch of the flit just started.
+  assign new_valid = new_valid_q;
+  assign new_seq = flit_seq_q;
+  assign new_epoch = flit_epoch_q;
+  assign oldest_seq = oldest_q;
+  assign unacked_count = unacked;
   assign replay_started = replay_started_q;
   assign ack_out_of_window = out_of_window_q;
 
@@ -572,6 +595,7 @@ module agd_replay_tx
   initial begin
     assert (FlitBeats >= 2 && FlitBeats % 2 == 0);
     assert (Cfg.ReplayDepth == 2 ** EntryBits && Cfg.ReplayDepth <= 2 ** (SeqBits - 1));
+    assert (Cfg.ReplayDepth < 2 ** LostBits);
   end
 
   // Freeing
@@ -589,6 +613,12 @@ module agd_replay_tx
       direct_seq == flit_seq_q && flit_seq_q - oldest_q < unacked);
   assert property (!(direct_write && replay_go && direct_beat[0] == replay_beat[0]));
   assert property (stamp_counts |-> !direct_write && !direct_last);
+
+  // Window outputs
+  assert property (new_valid |-> tx_valid && flit_source_q inside {SrcNew, SrcEmpty});
+  assert property (new_valid |-> new_seq == next_seq_q - SeqBits'(1));
+  assert property (lost_flits |-> lost_count != '0);
+  assert property (!lost_flits |-> lost_count == '0);
 
   // Handshakes
   assert property (tx_valid && !tx_ready && !flush |=> tx_valid);

@@ -126,6 +126,8 @@ struct Prediction {
   bool nak = false;
   bool dup = false;
   bool retrain_crc = false;
+  uint32_t accept_seq = 0;
+  uint32_t accept_epoch = 0;
   Trailer stamp{};
 };
 
@@ -185,7 +187,9 @@ struct Side {
   bool first_held = false;  // the first beat of this flit waited at the output after start-up
   std::array<uint32_t, kVcs> slot0_expected{};  // counts when beat 0 was loaded
   std::deque<uint64_t> window_due;
+  std::deque<std::pair<uint64_t, uint64_t>> new_due;  // cycle of the new-flit pulse, record
   bool lost_expected = false;
+  uint32_t lost_count_expected = 0;
   int enable_run = 0;
 
   // Stamp inputs and history
@@ -210,6 +214,7 @@ struct Side {
   uint64_t idle_held = 0;
   uint64_t idle_bad = 0, counts_passed = 0, counts_good_idle = 0;
   uint64_t empty_recs = 0, se_requests = 0, se_acks = 0;
+  uint64_t recs_total = 0, new_pulses = 0;
   std::vector<uint64_t> replay_cycles;
   std::vector<uint64_t> retrain_replay_cycles;
 };
@@ -350,6 +355,10 @@ class Bench {
       }
       if (!s.m->all_acked) error("%s all_acked low after the drain", s.name);
       if (!s.window_due.empty()) error("%s ack_out_of_window missing", s.name);
+      if (s.new_pulses != s.recs_total) {
+        error("%s %" PRIu64 " new-flit pulses for %" PRIu64 " sequenced flits taken", s.name,
+              s.new_pulses, s.recs_total);
+      }
       if (s.poisoned != s.poison_pulses) {
         error("%s %" PRIu64 " poison pulses, %" PRIu64 " poisoned transmissions", s.name,
               s.poison_pulses, s.poisoned);
@@ -532,6 +541,7 @@ class Bench {
       s.episode = false;
       s.fail = 0;
       s.window_due.clear();
+      s.new_due.clear();
       s.stamp_hist[slot(now_)] = StampState{kSeqMask, false};
       // A flush drops a pending marker request and a pending poison.
       s.pend_hist[slot(now_)] = false;
@@ -645,6 +655,24 @@ class Bench {
     Side& far = side_[1 - s.index];
     Policy& p = policy_[s.index];
 
+    // NEW-FLIT PULSE
+    // A sequenced flit taken in one cycle has its first beat at the output in the next.
+    bool new_expected = !s.new_due.empty() && s.new_due.front().first == now_;
+    if (bool(m->tx_new_valid) != new_expected) {
+      error("%s tx_new_valid %d, model %d", s.name, int(m->tx_new_valid), int(new_expected));
+    }
+    if (new_expected) {
+      uint64_t n = s.new_due.front().second;
+      s.new_due.pop_front();
+      if (m->tx_new_valid) {
+        s.new_pulses++;
+        if (m->tx_new_seq != (n & kSeqMask) || m->tx_new_epoch != s.recs[n].epoch) {
+          error("%s new flit seq %u epoch %u, model %u %u", s.name, uint32_t(m->tx_new_seq),
+                uint32_t(m->tx_new_epoch), uint32_t(n & kSeqMask), s.recs[n].epoch);
+        }
+      }
+    }
+
     // PACKER AND EMPTY-FLIT HANDSHAKES
     bool pk_start = false;
     if (m->pk_valid && m->pk_ready) {
@@ -654,6 +682,8 @@ class Bench {
         Record r = s.offer;
         r.epoch = s.epoch;
         s.recs.push_back(r);
+        s.recs_total++;
+        s.new_due.emplace_back(now_ + 1, s.recs.size() - 1);
       }
       s.offer_beat++;
       if (s.offer_beat == kFlitBeats) s.offering = false;
@@ -667,6 +697,8 @@ class Bench {
         r.epoch = s.epoch;
         s.recs.push_back(r);
         s.empty_recs++;
+        s.recs_total++;
+        s.new_due.emplace_back(now_ + 1, s.recs.size() - 1);
       }
       s.se_req = false;
     } else if (pk_start && s.se_req) {
@@ -779,6 +811,11 @@ class Bench {
         }
       }
     }
+    if (pr.accept && m->rx_accept &&
+        (m->rx_accept_seq != pr.accept_seq || m->rx_accept_epoch != pr.accept_epoch)) {
+      error("%s accepted seq %u epoch %u, model %u %u", s.name, uint32_t(m->rx_accept_seq),
+            uint32_t(m->rx_accept_epoch), pr.accept_seq, pr.accept_epoch);
+    }
     if (pr.far_valid && m->far_valid) {
       const Trailer& t = pr.stamp;
       if (m->far_ack_seq != t.ack || m->far_nak != t.nak || m->far_credit_vc != t.credit_vc ||
@@ -842,7 +879,9 @@ class Bench {
             uint32_t distance = (t.seq - uint32_t(s.expected)) & kSeqMask;
             if (distance == 0) {
               pr.accept = true;
+              pr.accept_seq = uint32_t(s.expected & kSeqMask);
               if (s.expected < far.recs.size()) {
+                pr.accept_epoch = far.recs[s.expected].epoch;
                 check_message(s, s.rx_flit, far.recs[s.expected], "accept");
               } else {
                 error("%s accepted flit %" PRIu64 " that %s never took", s.name, s.expected,
@@ -894,17 +933,19 @@ class Bench {
     if (settled() && now_ >= 2) {
       uint32_t model_oldest = uint32_t(s.oldest_hist[slot(now_ - 2)]) & kSeqMask;
       uint32_t model_next = uint32_t(s.next_hist[slot(now_ - 1)]) & kSeqMask;
-      if (m->peek_oldest != model_oldest) {
-        error("%s oldest unacknowledged %u, model %u", s.name, uint32_t(m->peek_oldest),
+      uint32_t model_unacked = (model_next - model_oldest) & kSeqMask;
+      if (m->tx_oldest_seq != model_oldest) {
+        error("%s oldest unacknowledged %u, model %u", s.name, uint32_t(m->tx_oldest_seq),
               model_oldest);
       }
-      if (m->peek_next_seq != model_next) {
-        error("%s next seq %u, model %u", s.name, uint32_t(m->peek_next_seq), model_next);
+      if (m->tx_unacked != model_unacked) {
+        error("%s unacknowledged count %u, model %u", s.name, uint32_t(m->tx_unacked),
+              model_unacked);
       }
-      uint32_t behind_far = (uint32_t(far.expected) - m->peek_oldest) & kSeqMask;
+      uint32_t behind_far = (uint32_t(far.expected) - m->tx_oldest_seq) & kSeqMask;
       if (behind_far > kWindow) {
         error("%s freed past the far receiver (oldest %u, far expected %" PRIu64 ")", s.name,
-              uint32_t(m->peek_oldest), far.expected);
+              uint32_t(m->tx_oldest_seq), far.expected);
       }
     }
     if (s.recs.size() - s.oldest > kWindow) error("%s more than 128 unacknowledged", s.name);
@@ -915,11 +956,17 @@ class Bench {
     if (m->lost_flits) {
       s.lost++;
       if (now_ != flush_cycle_ + 1 || !s.lost_expected) error("%s unexpected lost_flits", s.name);
+      if (m->lost_count != s.lost_count_expected) {
+        error("%s lost_count %u, model %u", s.name, uint32_t(m->lost_count),
+              s.lost_count_expected);
+      }
     } else if (now_ == flush_cycle_ + 1 && s.lost_expected) {
       error("%s lost_flits missing", s.name);
     }
     if (flush) {
       s.lost_expected = s.next_hist[slot(now_ - 1)] != s.oldest_hist[slot(now_ - 2)];
+      s.lost_count_expected =
+          uint32_t(s.next_hist[slot(now_ - 1)] - s.oldest_hist[slot(now_ - 2)]);
     }
 
     // CONTINUOUS BEATS
@@ -1186,8 +1233,7 @@ std::vector<Test> make_tests() {
                      if (now == stall + 2000 * kScale) idle_before = a.idle_tx;
                      if (now == stall_end - 10) {
                        expect(b, a.recs.size() - a.oldest == kWindow, "window full at 128");
-                       expect(b, ((a.m->peek_next_seq - a.m->peek_oldest) & kSeqMask) == kWindow,
-                              "engine window full at 128");
+                       expect(b, a.m->tx_unacked == kWindow, "engine window full at 128");
                        expect(b, !a.m->pk_ready, "no new flit while full");
                        expect(b, a.idle_tx > idle_before + 100, "idle flits while full");
                      }

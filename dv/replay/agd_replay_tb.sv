@@ -63,22 +63,27 @@ module agd_replay_tb
     output logic        far_marker_req,
     output logic [ 1:0] far_cfg_epoch,
     output logic        far_seq_empty,
+    output logic [ 9:0] rx_accept_seq,
+    output logic [ 1:0] rx_accept_epoch,
     output logic        far_counts_valid,
     output logic [95:0] far_counts,
+
+    output logic       tx_new_valid,
+    output logic [9:0] tx_new_seq,
+    output logic [1:0] tx_new_epoch,
+    output logic [9:0] tx_oldest_seq,
+    output logic [9:0] tx_unacked,
 
     output logic       retrain_req,
     output logic [3:0] retrain_cause,
     output logic       all_acked,
     output logic       lost_flits,
+    output logic [7:0] lost_count,
     output logic       crc_error,
     output logic       nak_sent,
     output logic       duplicate,
     output logic       replay_started,
-    output logic       ack_out_of_window,
-
-    // Window pointers of the transmit side, for the freeing check
-    output logic [9:0] peek_oldest,
-    output logic [9:0] peek_next_seq
+    output logic       ack_out_of_window
 );
 
   agd_ctrl_t          ctrl;
@@ -143,12 +148,20 @@ module agd_replay_tb
       .far_stamp        (far_stamp),
       .far_cfg_epoch    (far_cfg_epoch),
       .far_seq_empty    (far_seq_empty),
+      .rx_accept_seq    (rx_accept_seq),
+      .rx_accept_epoch  (rx_accept_epoch),
       .far_counts_valid (far_counts_valid),
       .far_counts       (far_counts),
+      .tx_new_valid     (tx_new_valid),
+      .tx_new_seq       (tx_new_seq),
+      .tx_new_epoch     (tx_new_epoch),
+      .tx_oldest_seq    (tx_oldest_seq),
+      .tx_unacked       (tx_unacked),
       .retrain_req      (retrain_req),
       .retrain_cause    (cause),
       .all_acked        (all_acked),
       .lost_flits       (lost_flits),
+      .lost_count       (lost_count),
       .crc_error        (crc_error),
       .nak_sent         (nak_sent),
       .duplicate        (duplicate),
@@ -164,8 +177,5 @@ module agd_replay_tb
   assign far_rx_map_epoch = far_stamp.rx_map_epoch;
   assign far_marker_req = far_stamp.marker_req;
   assign retrain_cause = cause;
-
-  assign peek_oldest = u_dut.u_tx.oldest_q;
-  assign peek_next_seq = u_dut.u_tx.next_seq_q;
 
 endmodule
