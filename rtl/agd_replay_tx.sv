@@ -107,7 +107,11 @@ module agd_replay_tx
   logic [SeqBits-1:0] oldest_d;
   logic [SeqBits-1:0] replay_seq_q;
   logic replaying_q;
+  logic [SeqBits-1:0] unacked_q;
+  logic [SeqBits-1:0] unacked_d;
   logic [SeqBits-1:0] unacked;
+  logic [SeqBits-1:0] ack_left;  // unacked once the staged ACK is applied
+  logic [SeqBits-1:0] window_base;
   logic full;
 
   // FAR ACK STAGE
@@ -205,9 +209,11 @@ module agd_replay_tx
   logic out_of_window_q;
 
   // WINDOW
-  assign unacked = next_seq_q - oldest_q;
-  assign full = unacked == Depth;
-  assign all_acked = unacked == '0;
+  // The count is kept in its own register, loaded from the next-state values, so that full and
+  // all_acked reach the bank enables without the subtract behind them.
+  assign unacked = unacked_q;
+  assign full = unacked_q == Depth;
+  assign all_acked = unacked_q == '0;
 
   // FAR ACK AND NAK
   // An ACK of n frees every entry up to n, so n may lie from oldest-1 to the newest seq sent.
@@ -471,15 +477,21 @@ module agd_replay_tx
   // WINDOW AND REPLAY POINTER
   assign next_seq_d = flush ? '0 : start_sequenced ? next_seq_q + SeqBits'(1) : next_seq_q;
 
+  assign ack_left = next_seq_q + ~ack_seq_q;
+  assign window_base = ack_apply ? ack_left : unacked_q;
+  assign unacked_d = flush ? '0 : start_sequenced ? window_base + SeqBits'(1) : window_base;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_seq_q <= '0;
       oldest_q <= '0;
+      unacked_q <= '0;
       replay_seq_q <= '0;
       replaying_q <= 1'b0;
     end else begin
       next_seq_q <= next_seq_d;
       oldest_q   <= oldest_d;
+      unacked_q  <= unacked_d;
       if (flush) begin
         replay_seq_q <= '0;
         replaying_q  <= 1'b0;
@@ -602,6 +614,7 @@ module agd_replay_tx
   assert property (!flush && oldest_d != oldest_q |-> ack_apply);
   assert property (ack_apply |-> oldest_d == ack_seq_q + SeqBits'(1) || flush);
   assert property (unacked <= Depth);
+  assert property (unacked_q == next_seq_q - oldest_q);
   assert property (replaying_q |-> replay_seq_q - oldest_q < unacked);
   assert property (start_replay |-> replay_head - oldest_q < unacked);
 
