@@ -698,6 +698,35 @@ once on its own and each epoch goes up by 1. When the receiver and the
 transmitter of one direction trigger together, the direction retrains once. The two map changes are independent because the marker carries both
 epochs. When both directions retrain at once, each completes on its own.
 
+Software changes a map through ``max_width`` and ``LANE_DISABLE``, under
+traffic and without a link reset. A change of ``max_width`` retrains the
+receive direction of this end, down or back up, and the new map is computed
+under the new limit. Nothing happens when the effective limit (``max_width``
+capped at the lane count) stays the same. Disabling a lane is a repair
+request, handled per direction:
+
+- A disabled lane in the receive map of this end retrains the receive
+  direction, and the new map leaves the lane out.
+- A disabled lane in the transmit map retrains the transmit direction. The
+  transmitter sends ``SbRetrain`` to the far receiver, as on replay
+  escalation. The lane stays enabled while the direction is ALIGN or ACTIVE
+  and while the distributor still applies ACTIVE, so no flit loses a lane. It
+  is off from RETRAIN on, so it fails the far PRBS test.
+- A disabled lane outside both maps is switched off at once, and no direction
+  retrains.
+
+Enabling a lane again changes no map. The lane comes back at the next retrain
+of each direction. An end that retrains its receive direction for a map change
+sends ``SbRetrain`` with cause 3 (lane error), so the far end retrains only its
+transmit direction. CMD ``retrain`` still retrains both directions, and CMD
+``clear_failed`` drops every failed-lane mark.
+
+A transmit retrain for a disabled lane costs what any retrain started at the
+transmitter costs. Flits that have not started on the lanes are dropped and
+resent by the replay when the direction resumes. No flit is striped over a lane
+that is switched off, because the lane goes off only after the distributor has
+left ACTIVE.
+
 Link reset
 ~~~~~~~~~~
 

@@ -271,11 +271,17 @@ below. Register names are given without the cell suffix that synthesis adds.
 
 Two paths are likely to fail once wires are added:
 
-- In the full top, the replay transmit bank enable comes from ``oldest_q``
-  through a carry chain. Its last two nets each drive 16 or more macro pins
-  unbuffered (80 fF, 1.1 ns slew). Placement will buffer them, but the wires to
-  the macros are long. A register in front of the macro enables removes the
-  risk.
+- In the full top, the replay transmit bank enable came from ``oldest_q``
+  through the window subtract, a carry chain, and its last two nets each drive
+  16 or more macro pins unbuffered (80 fF, 1.1 ns slew). The unacknowledged
+  count now has its own register, loaded from the next-state seqs, so the
+  window full and empty flags are compares on a register and no carry chain
+  is left in front of the enables. The enables are still not registered, and
+  placement must buffer their nets. A register in front of the macro pins
+  would delay every replay read by a cycle. At x32 the distributor takes a
+  beat every cycle, and a replay that starts behind a direct flit would leave
+  it a cycle without a beat. That register therefore needs a prefetch of the
+  first replayed beats, which is not built.
 - ``agd_packer`` has 41 cells between ``u_alloc.holder_q`` and
   ``u_alloc.beat_q`` with 492 ps left before wire delay.
 

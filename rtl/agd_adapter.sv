@@ -481,6 +481,7 @@ module agd_adapter
   logic link_down;
   logic [3:0] down_cause;
   logic [15:0] retrain_count;
+  logic retrain_start;
   logic [PhysLanes-1:0] lane_failed;
 
   // Configuration and register clients not yet built
@@ -541,8 +542,8 @@ module agd_adapter
       .link_down           (link_down),
       .down_cause          (down_cause),
       .retrain_count       (retrain_count),
-      .lane_failed         (lane_failed),
-      .clear_failed        (1'b0)
+      .retrain_start       (retrain_start),
+      .lane_failed         (lane_failed)
   );
 
   agd_sideband #(
@@ -564,9 +565,139 @@ module agd_adapter
   );
 
   // REGISTER FILE NOT YET BUILT
-  assign pready  = 1'b1;
+  assign pready  = rst_sync_n;
   assign prdata  = '0;
   assign pslverr = psel & penable;
   assign irq     = 1'b0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_sync_n);
+
+  // Nothing is accepted or offered while in reset
+  assert property (disable iff (1'b0) !rst_sync_n |->
+      !str_tx_rsp.tready && !str_rx_req.tvalid &&
+      !coh_tx_rsp.req_ready && !coh_tx_rsp.snp_ready && !coh_tx_rsp.rsp_ready &&
+      !coh_tx_rsp.data_ready &&
+      !coh_rx_req.req_valid && !coh_rx_req.snp_valid && !coh_rx_req.rsp_valid &&
+      !coh_rx_req.data_valid &&
+      !axi_sub_rsp.aw_ready && !axi_sub_rsp.w_ready && !axi_sub_rsp.ar_ready &&
+      !axi_sub_rsp.b_valid && !axi_sub_rsp.r_valid &&
+      !axi_mgr_req.aw_valid && !axi_mgr_req.w_valid && !axi_mgr_req.ar_valid &&
+      !axi_mgr_req.b_ready && !axi_mgr_req.r_ready &&
+      !pready && !irq && quiesce_req == '0 && phy_tx_valid == '0 && sb_tx);
+
+  // Stream
+  assert property (str_tx_req.tvalid && !str_tx_rsp.tready |=> str_tx_req.tvalid && $stable(
+      str_tx_req
+  ));
+  assert property (str_rx_req.tvalid && !str_rx_rsp.tready |=> str_rx_req.tvalid && $stable(
+      str_rx_req
+  ));
+  assert property (str_tx_rsp.tready |-> link_up && stack_enable[StackStream] &&
+                   credit_held[VcStream]);
+
+  // Coherence, one handshake per VC
+  assert property (coh_tx_req.req_valid && !coh_tx_rsp.req_ready |=>
+                   coh_tx_req.req_valid && $stable(
+      coh_tx_req.req
+  ));
+  assert property (coh_tx_req.snp_valid && !coh_tx_rsp.snp_ready |=>
+                   coh_tx_req.snp_valid && $stable(
+      coh_tx_req.snp
+  ));
+  assert property (coh_tx_req.rsp_valid && !coh_tx_rsp.rsp_ready |=>
+                   coh_tx_req.rsp_valid && $stable(
+      coh_tx_req.rsp
+  ));
+  assert property (coh_tx_req.data_valid && !coh_tx_rsp.data_ready |=>
+                   coh_tx_req.data_valid && $stable(
+      {coh_tx_req.data_hdr, coh_tx_req.data}
+  ));
+  assert property (coh_rx_req.req_valid && !coh_rx_rsp.req_ready |=>
+                   coh_rx_req.req_valid && $stable(
+      coh_rx_req.req
+  ));
+  assert property (coh_rx_req.snp_valid && !coh_rx_rsp.snp_ready |=>
+                   coh_rx_req.snp_valid && $stable(
+      coh_rx_req.snp
+  ));
+  assert property (coh_rx_req.rsp_valid && !coh_rx_rsp.rsp_ready |=>
+                   coh_rx_req.rsp_valid && $stable(
+      coh_rx_req.rsp
+  ));
+  assert property (coh_rx_req.data_valid && !coh_rx_rsp.data_ready |=>
+                   coh_rx_req.data_valid && $stable(
+      {coh_rx_req.data_hdr, coh_rx_req.data}
+  ));
+  assert property (coh_tx_rsp != '0 |-> link_up && stack_enable[StackCoh] &&
+                   (&credit_held[VcCohData:VcCohReq]));
+
+  // AXI4 subordinate
+  assert property (axi_sub_req.aw_valid && !axi_sub_rsp.aw_ready |=>
+                   axi_sub_req.aw_valid && $stable(
+      axi_sub_req.aw
+  ));
+  assert property (axi_sub_req.w_valid && !axi_sub_rsp.w_ready |=> axi_sub_req.w_valid && $stable(
+      axi_sub_req.w
+  ));
+  assert property (axi_sub_req.ar_valid && !axi_sub_rsp.ar_ready |=>
+                   axi_sub_req.ar_valid && $stable(
+      axi_sub_req.ar
+  ));
+  assert property (axi_sub_rsp.b_valid && !axi_sub_req.b_ready |=> axi_sub_rsp.b_valid && $stable(
+      axi_sub_rsp.b
+  ));
+  assert property (axi_sub_rsp.r_valid && !axi_sub_req.r_ready |=> axi_sub_rsp.r_valid && $stable(
+      axi_sub_rsp.r
+  ));
+
+  // AXI4 manager
+  assert property (axi_mgr_req.aw_valid && !axi_mgr_rsp.aw_ready |=>
+                   axi_mgr_req.aw_valid && $stable(
+      axi_mgr_req.aw
+  ));
+  assert property (axi_mgr_req.w_valid && !axi_mgr_rsp.w_ready |=> axi_mgr_req.w_valid && $stable(
+      axi_mgr_req.w
+  ));
+  assert property (axi_mgr_req.ar_valid && !axi_mgr_rsp.ar_ready |=>
+                   axi_mgr_req.ar_valid && $stable(
+      axi_mgr_req.ar
+  ));
+  assert property (axi_mgr_rsp.b_valid && !axi_mgr_req.b_ready |=> axi_mgr_rsp.b_valid && $stable(
+      axi_mgr_rsp.b
+  ));
+  assert property (axi_mgr_rsp.r_valid && !axi_mgr_req.r_ready |=> axi_mgr_rsp.r_valid && $stable(
+      axi_mgr_rsp.r
+  ));
+
+  // APB4 setup, access and wait states
+  assert property (penable |-> psel);
+  assert property (psel && !penable |=> psel && penable);
+  assert property (psel && penable && !pready |=> psel && penable && $stable(
+      {paddr, pwrite, pwdata, pstrb, pprot}
+  ));
+  assert property (psel && penable && pready |=> !penable);
+  assert property (psel && !penable |=> $stable({paddr, pwrite, pwdata, pstrb, pprot}));
+  assert property (psel && penable |-> !$isunknown({pready, pslverr}));
+
+  // Credits
+  for (genvar vc = 0; vc < NumVcs; vc++) begin : g_credit_assert
+    assert property (5'(credit_take[vc]) <= credit_avail[vc]);
+    assert property (credit_take[vc] != '0 |-> credit_held[vc]);
+    assert property (free_entries[vc] <= 16'(Cfg.RxBufDepth));
+  end
+  assert property (link_flush |=> credit_held == '0);
+
+  // Replay window
+  assert property (tx_unacked <= SeqBits'(Cfg.ReplayDepth));
+  assert property (all_acked == (tx_unacked == '0));
+  assert property (tx_new_valid |-> $past(tx_active) && tx_unacked != '0);
+  assert property (lost_flits |-> $past(link_flush) && lost_count == 8'($past(tx_unacked)));
+  assert property (rx_accept |-> rx_flit_done && far_valid);
+  assert property (replay_resume |-> tx_active);
+`endif
 
 endmodule

@@ -74,8 +74,8 @@ module agd_link_mgr
     output logic                 link_down,
     output logic [          3:0] down_cause,
     output logic [         15:0] retrain_count,
-    output logic [PhysLanes-1:0] lane_failed,
-    input  logic                 clear_failed
+    output logic                 retrain_start,  // pulse, a direction entered RETRAIN
+    output logic [PhysLanes-1:0] lane_failed
 );
 
   localparam logic [3:0] HelloVersion = 4'd1;
@@ -361,6 +361,20 @@ module agd_link_mgr
     end
   end
 
+  // SOFTWARE LANE CONTROL
+  // A disabled lane leaves the receive map through a retrain of the receive direction. A disabled
+  // lane of the transmit map stays enabled until this transmitter has left ACTIVE and its
+  // distributor has finished the flit in progress, and it is off for the whole far PRBS test, so
+  // the far receiver drops it from the next map. The transmit retrain asks the far receiver for it.
+  logic [PhysLanes-1:0] lane_allowed;
+  logic [PhysLanes-1:0] tx_map_lanes;
+  logic tx_map_keep;
+  logic tx_disable_hit;
+
+  assign tx_map_lanes = tx_map.mask[PhysLanes-1:0];
+  assign tx_map_keep = tx_state inside {LinkAlign, LinkActive} || tx_mode_applied == TxActive;
+  assign tx_disable_hit = tx_state == LinkActive && |(tx_map_lanes & ~lane_allowed);
+
   // DIRECTION STATE MACHINES
   logic [PhysLanes-1:0] lane_over;
   logic [PhysLanes-1:0] lane_dead;
@@ -386,7 +400,7 @@ module agd_link_mgr
       .far_map_valid       (map_in),
       .far_map             (far_map),
       .far_retrain         (far_retrain_tx),
-      .local_retrain       (replay_escalation),
+      .local_retrain       (replay_escalation || tx_disable_hit),
       .sw_retrain          (ctrl.sw_retrain),
       .retrain_done        (req_done && req_kind == ReqRetrainTx),
       .retrain_sw_done     (req_done && req_kind == ReqRetrainSw),
@@ -416,6 +430,7 @@ module agd_link_mgr
       .prbs_test_clocks(ctrl.prbs_test_clocks),
       .sb_timeout      (ctrl.sb_timeout),
       .max_width       (ctrl.max_width),
+      .lane_allowed    (lane_allowed),
       .param_done      (param_done),
       .link_reset      (link_reset),
       .force_down      (force_down),
@@ -430,7 +445,7 @@ module agd_link_mgr
       .map_done        (req_done && req_kind == ReqMap),
       .aligned         (aligned),
       .prbs_locked     (prbs_locked),
-      .candidates      (lane_en & ~lane_failed & ~lane_dead),
+      .candidates      (lane_allowed & ~lane_failed & ~lane_dead),
       .over            (lane_over),
       .rx_state        (rx_state),
       .rx_mode         (rx_mode),
@@ -454,7 +469,7 @@ module agd_link_mgr
       .clk            (clk),
       .rst_n          (rst_n),
       .threshold      (ctrl.lane_err_threshold),
-      .lane_en        (lane_en),
+      .lane_en        (lane_allowed),
       .map_mask       (rx_map.mask[PhysLanes-1:0]),
       .clear          (count_clear),
       .bring_up       (rx_state == LinkParam && param_done),
@@ -466,7 +481,7 @@ module agd_link_mgr
       .prbs_locked    (prbs_locked),
       .overflow_lanes (overflow_lanes),
       .count_overflow (rx_state inside {LinkAlign, LinkActive}),
-      .clear_failed   (clear_failed),
+      .clear_failed   (ctrl.clear_failed),
       .over           (lane_over),
       .dead           (lane_dead),
       .failed         (lane_failed),
@@ -497,12 +512,14 @@ module agd_link_mgr
 
   assign retrain_sum = 17'(retrain_count) + 17'(tx_retrain_start) + 17'(rx_retrain_start);
   assign deskew_flush = link_flush || rx_align_flush;
+  assign retrain_start = tx_retrain_start || rx_retrain_start;
   assign link_active = tx_state == LinkActive && rx_state == LinkActive;
   assign link_down = tx_state == LinkDown || rx_state == LinkDown;
   assign link_up = link_up_q && !link_down;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lane_allowed <= '0;
       lane_en <= '0;
       phy_loopback <= 1'b0;
       link_flush <= 1'b0;
@@ -511,7 +528,8 @@ module agd_link_mgr
       down_cause <= DownNone;
       retrain_count <= '0;
     end else begin
-      lane_en <= ~ctrl.lane_disable[PhysLanes-1:0];
+      lane_allowed <= ~ctrl.lane_disable[PhysLanes-1:0];
+      lane_en <= ~ctrl.lane_disable[PhysLanes-1:0] | (tx_map_lanes & {PhysLanes{tx_map_keep}});
       phy_loopback <= ctrl.loopback;
       link_flush <= link_reset;
 
@@ -556,6 +574,12 @@ module agd_link_mgr
   assert property (link_down |=> down_cause != DownNone);
   assert property (replay_resume |-> tx_active);
   assert property (!(crc_error && flit_far_valid));
+
+  // No lane of the transmit map is cut while flits can still be striped on it
+  assert property (tx_state == LinkActive || tx_mode_applied == TxActive |=>
+                   (tx_map_lanes & ~lane_en) == '0 || $changed(
+      tx_map
+  ));
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module agd_link_mgr_rx
     input logic [15:0] prbs_test_clocks,
     input logic [15:0] sb_timeout,
     input agd_width_e max_width,
+    input logic [PhysLanes-1:0] lane_allowed,  // not disabled by software
     input logic param_done,
     input logic link_reset,
     input logic force_down,
@@ -84,6 +85,9 @@ module agd_link_mgr_rx
   logic own_trigger;
 
   int unsigned width_limit;
+  agd_width_e limit_width;
+  agd_width_e map_limit;  // width limit the map was computed under
+  logic map_change;
   agd_width_e new_width;
   logic [PhysLanes-1:0] new_mask;
   logic width_ok;
@@ -102,7 +106,11 @@ module agd_link_mgr_rx
   // WIDTH AND MAP
   always_comb begin
     width_limit = agd_width_lanes(max_width);
-    if (Cfg.NumLanes < width_limit) width_limit = Cfg.NumLanes;
+    limit_width = max_width;
+    if (Cfg.NumLanes < width_limit) begin
+      width_limit = Cfg.NumLanes;
+      limit_width = Cfg.NumLanes >= 16 ? Width16 : Width8;
+    end
     width_ok  = 1'b1;
     new_width = Width8;
     new_mask  = mask8;
@@ -123,10 +131,12 @@ module agd_link_mgr_rx
   end
 
   // RETRAIN TRIGGERS
+  // Software asks for a new map by changing the width limit or by disabling a lane of the map.
+  assign map_change = map_limit != limit_width || |(rx_map.mask[PhysLanes-1:0] & ~lane_allowed);
   assign overflow_limit = overflow && overflow_count == ($bits(overflow_count))'(OverflowLimit - 1);
   assign align_fail = overflow_limit || lane_fail || (map_sent && align_timer >= sb_timeout);
   assign active_trigger = far_retrain || sw_retrain || crc_retrain || misaligned ||
-                          overflow_limit || lane_fail;
+                          overflow_limit || lane_fail || map_change;
   assign own_trigger = !far_retrain &&
                        (rx_state == LinkActive ? active_trigger && !sw_retrain : align_fail);
 
@@ -166,6 +176,7 @@ module agd_link_mgr_rx
       rx_state <= LinkReset;
       rx_map <= '0;
       rx_map_epoch <= '0;
+      map_limit <= Width8;
       phase <= TrainLock;
       timer <= '0;
       long_lock <= 1'b0;
@@ -255,6 +266,7 @@ module agd_link_mgr_rx
       // Entering ALIGN: new map, old one dropped with rx_ready
       if (rx_state == LinkTrain && state_next == LinkAlign) begin
         rx_map <= new_map;
+        map_limit <= limit_width;
         map_req <= 1'b1;
         align_flush <= 1'b1;
         attempts <= '0;
@@ -292,8 +304,9 @@ module agd_link_mgr_rx
         if (far_retrain) retrain_cause <= RetrainFarEnd;
         else if (rx_state == LinkActive && sw_retrain) retrain_cause <= RetrainSoftware;
         else if (rx_state == LinkActive && crc_retrain) retrain_cause <= RetrainCrc;
-        else if (rx_state == LinkActive && lane_fail) retrain_cause <= RetrainLaneErr;
-        else retrain_cause <= RetrainAlign;
+        else if (rx_state == LinkActive && (lane_fail || map_change)) begin
+          retrain_cause <= RetrainLaneErr;
+        end else retrain_cause <= RetrainAlign;
       end
 
       // Too few usable lanes after every attempt
@@ -352,6 +365,10 @@ module agd_link_mgr_rx
       rx_map.width
   ));
   assert property (!(retrain_req && retrain_sw_req));
+
+  // A map change from software retrains an ACTIVE direction at once
+  assert property (rx_state == LinkActive && map_change && !force_down && !link_reset |=>
+                   rx_state == LinkRetrain);
 `endif
 
 endmodule

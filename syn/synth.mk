@@ -4,7 +4,8 @@ SYN_CORES ?= 4
 SYN_CFG ?= default
 PNR_TOP ?= agd_adapter
 SYN_UNITS ?= agd_crc_gen agd_crc_chk agd_packer agd_replay agd_lane_dist agd_deskew \
-  agd_unpacker agd_credit agd_link_mgr agd_sideband
+  agd_unpacker agd_credit agd_link_mgr agd_sideband agd_regs agd_reconfig agd_remote \
+  agd_axi_sub agd_axi_mgr
 
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES) \

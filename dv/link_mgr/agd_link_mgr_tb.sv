@@ -107,6 +107,7 @@ module agd_link_mgr_tb
       ctrl.lane_disable = lane_disable[e];
       ctrl.max_width = agd_width_e'(max_width[e]);
       ctrl.sw_retrain = sw_retrain[e];
+      ctrl.clear_failed = clear_failed[e];
       ctrl.lane_err_threshold = lane_err_threshold[e];
       ctrl.prbs_test_clocks = prbs_test_clocks[e];
       ctrl.sb_timeout = sb_timeout[e];
@@ -207,8 +208,8 @@ module agd_link_mgr_tb
         .link_down           (link_down[e]),
         .down_cause          (down_cause[e]),
         .retrain_count       (retrain_count[e]),
-        .lane_failed         (lane_failed[e][PhysLanes-1:0]),
-        .clear_failed        (clear_failed[e])
+        .retrain_start       (),
+        .lane_failed         (lane_failed[e][PhysLanes-1:0])
     );
 
     logic [7:0] hellos;

@@ -236,6 +236,8 @@ Counters g_count[2];
 bool g_in_reset[2] = {true, true};
 uint64_t g_release_cycle[2] = {};
 uint64_t g_disable[2] = {};
+uint64_t g_disable_cycle[2] = {};  // last change of g_disable
+int g_train_run[2] = {};           // cycles the transmitter has been in TRAIN
 int g_max_width[2] = {kWidth32, kWidth32};
 std::vector<SbEvent> g_handed[2];    // messages the link manager handed to its sideband
 std::vector<SbEvent> g_received[2];  // messages the sideband passed up, kept across resets
@@ -312,9 +314,25 @@ void CheckEnds() {
       CHECK(!(o.rx_map.mask & o.lane_failed), "end %d new receive map %llx holds failed lanes %llx", e,
             static_cast<unsigned long long>(o.rx_map.mask), static_cast<unsigned long long>(o.lane_failed));
     CHECK(!o.tx_active || o.tx_state == kActive, "end %d sends flits outside ACTIVE", e);
-    if (g_cycle > g_release_cycle[e] + 1)
-      CHECK(o.lane_en == (~g_disable[e] & Mask(kPhysLanes)), "end %d lane enables %llx", e,
-            static_cast<unsigned long long>(o.lane_en));
+
+    // Lane enables: every allowed lane is on, a disabled lane is on only while it is in the
+    // transmit map, never cut from the map while the direction is ACTIVE, and off once the
+    // direction trains.
+    if (g_cycle > g_release_cycle[e] + 1 && g_cycle > g_disable_cycle[e] + 1) {
+      uint64_t allowed = ~g_disable[e] & Mask(kPhysLanes);
+      uint64_t tx_lanes = o.tx_map.mask & Mask(kPhysLanes);
+      CHECK((o.lane_en & allowed) == allowed, "end %d lane enables %llx, allowed %llx", e,
+            static_cast<unsigned long long>(o.lane_en), static_cast<unsigned long long>(allowed));
+      CHECK((o.lane_en & ~allowed & ~tx_lanes) == 0, "end %d disabled lanes on: %llx", e,
+            static_cast<unsigned long long>(o.lane_en & ~allowed));
+      if (p.tx_state == kActive && o.tx_state == kActive)
+        CHECK((tx_lanes & ~o.lane_en) == 0, "end %d cut lanes %llx of its ACTIVE map", e,
+              static_cast<unsigned long long>(tx_lanes & ~o.lane_en));
+      if (g_train_run[e] > 20)
+        CHECK(o.lane_en == allowed, "end %d lane enables %llx while training", e,
+              static_cast<unsigned long long>(o.lane_en));
+    }
+    g_train_run[e] = o.tx_state == kTrain ? g_train_run[e] + 1 : 0;
   }
 }
 
@@ -581,6 +599,8 @@ void StartTest(const std::string& name, uint64_t seed) {
     g_prev[e] = EndOut();
     g_in_reset[e] = true;
     g_disable[e] = 0;
+    g_disable_cycle[e] = 0;
+    g_train_run[e] = 0;
     g_max_width[e] = kNumLanes >= 32 ? kWidth32 : kWidth8;
     g_failed_expected[e] = 0;
     Set(g_top->lane_err_threshold, 16 * e, 16, 64);
@@ -682,6 +702,99 @@ void TestLaneDisable(uint64_t seed) {
   Release(1);
   BringUp();
   CheckMaps("disable");
+  EndTest();
+}
+
+// Software changes under traffic. Each change retrains only the directions that need a new map.
+void Disable(int e, uint64_t lanes) {
+  g_disable[e] = lanes;
+  g_disable_cycle[e] = g_cycle;
+}
+
+bool Settled() {
+  return g_out[0].link_active && g_out[1].link_active && g_out[0].tx_active && g_out[1].tx_active;
+}
+
+void TestMaxWidthLive(uint64_t seed) {
+  StartTest("max_width_live", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  CheckMaps("bring-up");
+  const int down_to = kNumLanes >= 32 ? kWidth16 : kWidth8;
+  const int steps[3] = {down_to, kWidth8, kWidth32};
+  for (int width : steps) {
+    int before[2] = {g_count[0].rx_left_active, g_count[1].rx_left_active};
+    int epoch = g_out[1].rx_map.epoch;
+    int old_limit = std::min(WidthLanes(g_max_width[1]), kNumLanes);
+    g_max_width[1] = width;
+    bool change = std::min(WidthLanes(width), kNumLanes) != old_limit;
+    Run(50);
+    RunUntil(Settled, kBringUpLimit);
+    Run(3000);
+    CheckMaps("after a width change");
+    CHECK(g_count[1].rx_left_active - before[1] == (change ? 1 : 0),
+          "end 1 receiver retrained %d times for limit x%d", g_count[1].rx_left_active - before[1],
+          WidthLanes(width));
+    CHECK(g_count[0].rx_left_active == before[0], "end 0 receiver retrained for a far width change");
+    CHECK(g_out[1].rx_map.epoch == ((epoch + (change ? 1 : 0)) & 0xF), "end 1 epoch %d after %d",
+          g_out[1].rx_map.epoch, epoch);
+  }
+  CHECK(g_count[0].link_flush == 0 && g_count[1].link_flush == 0, "link reset on a width change");
+  EndTest();
+}
+
+void TestLaneDisableLive(uint64_t seed) {
+  StartTest("lane_disable_live", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  CheckMaps("bring-up");
+
+  // A spare lane leaves without a retrain
+  const uint64_t spare = 1ULL << (kPhysLanes - 1);
+  Disable(1, spare);
+  Run(3000);
+  CHECK(g_count[0].rx_left_active == 0 && g_count[1].rx_left_active == 0,
+        "retrain for a disabled spare lane");
+  CHECK(!(g_out[1].lane_en & spare), "disabled spare lane still enabled");
+
+  // A lane of both maps: each direction retrains once and leaves it out. The spare comes back
+  // at the same time, so the small configuration keeps 8 lanes.
+  const int lane = 5;
+  CHECK((g_out[1].rx_map.mask >> lane & 1) && (g_out[1].tx_map.mask >> lane & 1),
+        "lane %d not in both maps", lane);
+  g_ch[1].lock_count[kPhysLanes - 1] = 0;
+  Disable(1, 1ULL << lane);
+  Run(50);
+  RunUntil(Settled, kBringUpLimit);
+  Run(3000);
+  CheckMaps("after disabling a lane");
+  for (int e = 0; e < 2; ++e) {
+    CHECK(g_count[e].rx_left_active == 1, "end %d receiver retrained %d times", e,
+          g_count[e].rx_left_active);
+    CHECK(!(g_out[e].rx_map.mask >> lane & 1), "lane %d still in the map of end %d", lane, e);
+  }
+
+  // Enabling it again changes no map until the next retrain, which takes it back. The deskew
+  // checker drops its lock on a valid gap, which this channel model does not do by itself, so
+  // a lane locks again when it returns.
+  g_ch[1].lock_count[lane] = 0;
+  Disable(1, 0);
+  Run(3000);
+  CHECK(g_count[0].rx_left_active == 1 && g_count[1].rx_left_active == 1,
+        "retrain on enabling a lane");
+  CHECK(g_out[0].lane_failed == 0 && g_out[1].lane_failed == 0, "lanes marked failed: %llx %llx",
+        static_cast<unsigned long long>(g_out[0].lane_failed),
+        static_cast<unsigned long long>(g_out[1].lane_failed));
+  Set(g_top->sw_retrain, 1, 1, 1);
+  Run(50);
+  RunUntil(Settled, kBringUpLimit);
+  Run(3000);
+  CheckMaps("after the software retrain");
+  for (int e = 0; e < 2; ++e)
+    CHECK(g_out[e].rx_map.mask >> lane & 1, "lane %d not back in the map of end %d", lane, e);
+  CHECK(g_count[0].link_flush == 0 && g_count[1].link_flush == 0, "link reset on a lane disable");
   EndTest();
 }
 
@@ -1334,6 +1447,8 @@ int main(int argc, char** argv) {
       {"degrade_cut", [](uint64_t s) { TestDegrade(s, kNumLanes >= 32 ? 3 : 1, kWidth32); }},
       {"degrade_max_width", [](uint64_t s) { TestDegrade(s, 0, kWidth8); }},
       {"lane_disable", TestLaneDisable},
+      {"max_width_live", TestMaxWidthLive},
+      {"lane_disable_live", TestLaneDisableLive},
       {"too_few_lanes", TestTooFewLanes},
       {"param_mismatch", TestParamMismatch},
       {"sideband_fail", TestSidebandFail},
