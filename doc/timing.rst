@@ -90,7 +90,9 @@ Results
 
 Every unit elaborated and met 2,500 ps before placement in both
 configurations. The numbers move as the RTL changes. Rerun the target
-before relying on one of them.
+before relying on one of them. The ``agd_replay`` default row was measured
+again after the window count got its own register (307.5 ps before). The
+other rows, the full top included, predate that change.
 
 .. list-table::
    :header-rows: 1
@@ -127,9 +129,9 @@ before relying on one of them.
      - ``make synth-units``
    * - ``agd_replay``
      - default
-     - 307.5
-     - 17,230
-     - ``make synth-units``
+     - 530.9
+     - 17,203
+     - ``make synth-unit UNIT=agd_replay``
    * - ``agd_lane_dist``
      - default
      - 958.1
@@ -243,7 +245,7 @@ below. Register names are given without the cell suffix that synthesis adds.
    * - ``agd_replay``
      - ``below_beats[0] (port)``
      - ``u_tx.g_bank[1]...u_macro/addr_in[6]``
-     - 18
+     - 19
    * - ``agd_lane_dist``
      - ``map[34] (port)``
      - ``in_ready (port)``
