@@ -18,6 +18,9 @@ UNITS = {
     "unpack": ["agd_unpacker*", "agd_credit"],
     "sideband": ["agd_sideband*"],
     "link_mgr": ["agd_link_mgr*"],
+    "regs": ["agd_regs*"],
+    "reconfig": ["agd_reconfig*", "agd_remote*"],
+    "axi": ["agd_axi_*"],
 }
 
 # Default catching test of each unit, changed by hand in the table where another fits better
@@ -30,6 +33,9 @@ DEFAULT_TEST = {
     "unpack": "unpack:random:1",
     "sideband": "sideband:random_mix:1",
     "link_mgr": "link_mgr:reset_random:1",
+    "regs": "link:reg_map:1",
+    "reconfig": "link:stack_toggle:1",
+    "axi": "link:axi_random:1",
 }
 
 # Vectors named for one of these are control as well as every one-bit signal and every enum
@@ -268,13 +274,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0, help="rows to add to the current table")
     parser.add_argument("--repin", action="store_true", help="update the lines of moved rows")
+    parser.add_argument("--units", nargs="+", default=[],
+                        help="draw only these units' share of the total, for units built later")
     args = parser.parse_args()
     if args.repin:
         return repin()
 
     taken = set()
     next_id = 1
-    if args.add:
+    if args.add or args.units:
         for row in TABLE.read_text().splitlines():
             fields = row.split("\t")
             if row.startswith("#") or fields[0] == "id":
@@ -294,6 +302,8 @@ def main():
                     pools[unit][kind].append(f"{path}:{number}")
     share = quotas({unit: count for unit, count in logic_lines.items() if count},
                    args.add or TOTAL)
+    if args.units:
+        share = {unit: count for unit, count in share.items() if unit in args.units}
 
     # Half control, half data: odd shares give their extra row to each kind in turn
     rows = []
@@ -308,7 +318,7 @@ def main():
             for site in shuffled(pools[unit][kind], f"agd-{unit}-{kind}")[:wanted]:
                 rows.append((unit, kind, site))
 
-    if not args.add:
+    if not args.add and not args.units:
         print("# Deliberate faults for mutation testing. Every row is a bug put into a copy of "
               "rtl/ on purpose, never into the design.")
         print("\t".join(["id", "unit", "file", "line", "kind", "operator", "old", "new", "test",
