@@ -1114,10 +1114,19 @@ flit state of the other stacks is kept.
 Registers
 ---------
 
-The register file sits on APB4. Registers are 32 bits, at word addresses. An
-access to an unmapped address completes with PSLVERR. The map below is the
-planned one; the register file is not built yet, and the adapter answers every
-APB access with PSLVERR until it is.
+The register file (``agd_regs``) sits on APB4. Registers are 32 bits wide at
+word addresses, and ``paddr`` bits 1:0 are ignored. The local map covers
+0x000 to 0x7FC, and the window at 0x800 to 0xFFC reaches the registers of the
+far adapter through the sideband. Every other address, up to 0xFFFF, is
+unmapped.
+
+Register map
+~~~~~~~~~~~~
+
+The reset value is given for the default configuration and, where it
+differs, for the small one. A read-only register that shows another unit's
+status is sampled one cycle before the read, and its reset value is the value
+that unit holds in reset.
 
 .. list-table::
    :header-rows: 1
@@ -1126,132 +1135,581 @@ APB access with PSLVERR until it is.
      - Name
      - Access
      - Reset
-     - Fields
+     - Reset, small
    * - 0x000
      - ID
      - RO
      - 0x4144_0001
-     - version
+     -
    * - 0x004
      - CTRL
      - RW
      - 0x0000_0027
-     - ``stack_enable`` 2:0, ``max_width`` 5:4, ``loopback`` 8
+     - 0x0000_0007
    * - 0x008
      - CMD
      - WO
      - 0
-     - ``retrain`` 0, ``poison`` 1, ``clear_failed`` 2 (each a pulse)
+     -
    * - 0x00C
      - STATUS
      - RO
      - 0
-     - ``tx_state`` 2:0, ``rx_state`` 6:4, ``link_up`` 8, ``down_cause`` 15:12,
-       ``tx_width`` 17:16, ``rx_width`` 19:18, ``tx_epoch`` 23:20, ``rx_epoch`` 27:24,
-       ``cfg_epoch`` 29:28
+     -
    * - 0x010
      - IRQ_STATUS
      - W1C
      - 0
-     - ``link_down`` 0, ``retrain`` 1, ``overrun`` 2, ``disabled_drop`` 3,
-       ``lost_flits`` 4, ``drain_timeout`` 5, ``lane_failed`` 6, ``remote_timeout`` 7
+     -
    * - 0x014
      - IRQ_ENABLE
      - RW
      - 0
-     - as IRQ_STATUS
+     -
    * - 0x018
      - REPLAY_CFG
      - RW
      - 0x0084_0400
-     - ``timeout`` 15:0, ``escalate`` 19:16, ``crc_fail_retrain`` 23:20
+     -
    * - 0x01C
      - TRAIN_CFG
      - RW
      - 0x0040_0200
-     - ``prbs_clocks`` 15:0, ``lane_threshold`` 31:16
+     -
    * - 0x020
      - WRR
      - RW
      - 0x5555_5555
-     - ``weight`` of VC ``v`` at bits ``4v+3:4v``
+     -
    * - 0x024
      - FAST_CAP
      - RW
-     - 0x4
-     - ``fast_cap`` 3:0
+     - 0x0000_0004
+     -
    * - 0x028
      - SB_CFG
      - RW
      - 0x0008_0640
-     - ``timeout`` 15:0, ``retry_max`` 19:16
+     -
    * - 0x02C, 0x030
-     - LANE_DISABLE
+     - LANE_DISABLE_LO, LANE_DISABLE_HI
      - RW
      - 0
-     - physical lanes 31:0, then 39:32
+     -
    * - 0x034, 0x038
-     - LANE_FAILED
+     - LANE_FAILED_LO, LANE_FAILED_HI
      - RO
      - 0
-     - lanes marked failed, cleared by ``clear_failed``
+     -
    * - 0x040, 0x044
-     - TX_MAP
+     - TX_MAP_LO, TX_MAP_HI
      - RO
      - 0
-     - mask 31:0; mask 39:32, ``width`` 17:16, ``epoch`` 23:20
+     -
    * - 0x048, 0x04C
-     - RX_MAP
+     - RX_MAP_LO, RX_MAP_HI
      - RO
      - 0
-     - as TX_MAP
-   * - 0x060 to 0x07C
-     - counters
+     -
+   * - 0x060
+     - CRC_ERRORS
      - RC
      - 0
-     - CRC_ERRORS, NAKS, REPLAYS, DUPLICATES, RETRAINS, LOST_FLITS,
-       ACK_OUT_OF_WINDOW, OVERRUNS (saturating, clear on read)
+     -
+   * - 0x064
+     - NAKS
+     - RC
+     - 0
+     -
+   * - 0x068
+     - REPLAYS
+     - RC
+     - 0
+     -
+   * - 0x06C
+     - DUPLICATES
+     - RC
+     - 0
+     -
+   * - 0x070
+     - RETRAINS
+     - RC
+     - 0
+     -
+   * - 0x074
+     - LOST_FLITS
+     - RC
+     - 0
+     -
+   * - 0x078
+     - ACK_OUT_OF_WINDOW
+     - RC
+     - 0
+     -
+   * - 0x07C
+     - OVERRUNS
+     - RC
+     - 0
+     -
    * - 0x080 + 4v
-     - CREDIT[v]
+     - CREDIT[v], v = 0 to 7
      - RO
-     - 0
-     - ``advertised`` 11:0 (this end's freed count), ``limit`` 27:16 (far end's)
+     - 0x0000_0100
+     - 0x0000_0040
    * - 0x100 + 4p
-     - LANE_ERR[p]
+     - LANE_ERR[p], p = 0 to 33 (small: 0 to 8)
      - RC
      - 0
-     - per physical lane ``p``: PRBS, marker and valid-drop errors, saturating 16 bits
+     -
    * - 0x200 + 8i
-     - ERRLOG[i]
+     - ERRLOG[i] word 0, i = 0 to 15
      - RO
      - 0
-     - 16 entries of two words: ``code`` 7:0, ``vc`` 10:8, ``lane`` 21:16; timestamp
+     -
+   * - 0x204 + 8i
+     - ERRLOG[i] word 1
+     - RO
+     - 0
+     -
    * - 0x280
      - ERRLOG_PTR
      - RO
      - 0
-     - next entry 3:0, ``wrapped`` 8
+     -
    * - 0x300
      - SHADOW_CTRL
      - RW
      - 0x0000_0007
-     - staged ``stack_enable`` 2:0
+     -
    * - 0x304
      - COMMIT
      - WO
      - 0
-     - ``commit`` 0
+     -
    * - 0x308
      - CFG_STATUS
      - RO
      - 0
-     - ``pending`` 0, ``epoch`` 5:4, ``switch_seq`` 25:16
+     -
+   * - 0x30C
+     - DRAIN_CFG
+     - RW
+     - 0x0001_0000
+     -
    * - 0x800 to 0xFFC
      - REMOTE
      - RW
      - none
-     - the far adapter's register at offset ``addr - 0x800``; PREADY is held until
-       the sideband response, PSLVERR on timeout or on a far error
+     -
+
+The access types are:
+
+- RW: read and written. Bits outside the fields read 0 and ignore writes.
+- RO: read only. A write completes with PSLVERR and changes nothing.
+- WO: write only. A read returns 0 without error.
+- W1C: a written 1 clears the bit, a written 0 leaves it.
+- RC: a read returns the value and clears it. A write completes with PSLVERR
+  and clears nothing.
+
+Fields
+~~~~~~
+
+Every field below has the access of its register unless the table says
+otherwise. Bits not listed read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ID
+     - 31:0
+     - ``id``
+     - 0x4144_0001
+     - block and version
+   * - CTRL
+     - 2:0
+     - ``stack_enable`` (RO)
+     - 0x7
+     - stack enables applied by the own transmitter (bit 0 AXI, 1 coherence,
+       2 stream)
+   * - CTRL
+     - 5:4
+     - ``max_width``
+     - 2 (small: 0)
+     - widest map allowed: 0 x8, 1 x16, 2 x32. A write of 3 leaves the field
+       unchanged.
+   * - CTRL
+     - 8
+     - ``loopback``
+     - 0
+     - drives ``phy_loopback``
+   * - CMD
+     - 0
+     - ``retrain``
+     - 0
+     - 1 starts a software retrain of the receive direction
+   * - CMD
+     - 1
+     - ``poison``
+     - 0
+     - 1 poisons one transmission (see Poison)
+   * - CMD
+     - 2
+     - ``clear_failed``
+     - 0
+     - 1 drops every failed-lane mark
+   * - STATUS
+     - 2:0, 6:4
+     - ``tx_state``, ``rx_state``
+     - 0
+     - link state of each direction (0 RESET, 1 PARAM, 2 TRAIN, 3 ALIGN,
+       4 ACTIVE, 5 RETRAIN, 6 LINK_DOWN)
+   * - STATUS
+     - 8
+     - ``link_up``
+     - 0
+     - the ports may open
+   * - STATUS
+     - 15:12
+     - ``down_cause``
+     - 0
+     - LINK_DOWN cause, 0 when none
+   * - STATUS
+     - 17:16, 19:18
+     - ``tx_width``, ``rx_width``
+     - 0
+     - width of each direction's map (0 x8, 1 x16, 2 x32)
+   * - STATUS
+     - 23:20, 27:24
+     - ``tx_epoch``, ``rx_epoch``
+     - 0
+     - map epoch of each direction
+   * - STATUS
+     - 29:28
+     - ``cfg_epoch``
+     - 0
+     - configuration epoch
+   * - IRQ_STATUS, IRQ_ENABLE
+     - 7:0
+     - one bit per event
+     - 0
+     - see Interrupts
+   * - REPLAY_CFG
+     - 15:0
+     - ``timeout``
+     - 1,024
+     - replay timer, clocks without ACK progress
+   * - REPLAY_CFG
+     - 19:16
+     - ``escalate``
+     - 4
+     - replays without progress before a retrain
+   * - REPLAY_CFG
+     - 23:20
+     - ``crc_fail_retrain``
+     - 8
+     - consecutive CRC failures before a retrain
+   * - TRAIN_CFG
+     - 15:0
+     - ``prbs_clocks``
+     - 512
+     - PRBS test time, clocks
+   * - TRAIN_CFG
+     - 31:16
+     - ``lane_threshold``
+     - 64
+     - lane error threshold, for PRBS and for LANE_ERR in ACTIVE
+   * - WRR
+     - 4v+3:4v
+     - ``weight`` of VC ``v``
+     - 5
+     - slots per arbitration round
+   * - FAST_CAP
+     - 3:0
+     - ``fast_cap``
+     - 4
+     - fast-path slots per flit
+   * - SB_CFG
+     - 15:0
+     - ``timeout``
+     - 1,600
+     - sideband retransmit timeout, clocks (at least 1,200 plus twice the
+       wire delay)
+   * - SB_CFG
+     - 19:16
+     - ``retry_max``
+     - 8
+     - retransmissions before the sideband fails
+   * - LANE_DISABLE_LO, _HI
+     - 31:0, 7:0
+     - physical lanes 31:0, 39:32
+     - 0
+     - lanes kept out of every map. Only lanes below 34 (small: 9) exist,
+       and the bits of the others read 0.
+   * - LANE_FAILED_LO, _HI
+     - 31:0, 7:0
+     - physical lanes 31:0, 39:32
+     - 0
+     - lanes marked failed, cleared by ``CMD.clear_failed``
+   * - TX_MAP_LO, RX_MAP_LO
+     - 31:0
+     - ``mask`` 31:0
+     - 0
+     - physical lanes of the map
+   * - TX_MAP_HI, RX_MAP_HI
+     - 7:0, 17:16, 23:20
+     - ``mask`` 39:32, ``width``, ``epoch``
+     - 0
+     - rest of the map
+   * - counters at 0x060 to 0x07C
+     - 31:0
+     - ``count``
+     - 0
+     - see Counters
+   * - CREDIT[v]
+     - 11:0
+     - ``advertised``
+     - 256 (small: 64)
+     - this end's freed count of VC ``v``
+   * - CREDIT[v]
+     - 27:16
+     - ``limit``
+     - 0
+     - the far end's count as last taken
+   * - LANE_ERR[p]
+     - 15:0
+     - ``count``
+     - 0
+     - PRBS, marker and valid-drop errors of physical lane ``p``
+   * - ERRLOG[i] word 0
+     - 7:0, 10:8, 21:16, 31:24
+     - ``code``, ``vc``, ``lane``, ``detail``
+     - 0
+     - see Error log
+   * - ERRLOG[i] word 1
+     - 31:0
+     - ``timestamp``
+     - 0
+     - cycle counter when the entry was written
+   * - ERRLOG_PTR
+     - 3:0
+     - ``next``
+     - 0
+     - entry written next
+   * - ERRLOG_PTR
+     - 8
+     - ``wrapped``
+     - 0
+     - set when entry 15 is written, held until reset
+   * - SHADOW_CTRL
+     - 2:0
+     - ``stack_enable``
+     - 0x7
+     - stack enables for the next commit
+   * - COMMIT
+     - 0
+     - ``commit``
+     - 0
+     - 1 starts a reconfiguration with SHADOW_CTRL
+   * - CFG_STATUS
+     - 0
+     - ``pending``
+     - 0
+     - a reconfiguration is in flight
+   * - CFG_STATUS
+     - 5:4
+     - ``epoch``
+     - 0
+     - configuration epoch
+   * - CFG_STATUS
+     - 25:16
+     - ``switch_seq``
+     - 0
+     - seq of the flit that carried the last switch
+   * - DRAIN_CFG
+     - 23:0
+     - ``timeout``
+     - 65,536
+     - clocks a stack disable may drain before the drain timeout
+
+Transfers
+~~~~~~~~~
+
+Every local access takes two wait states: PREADY is asserted in the third
+cycle of the access phase, with PRDATA and PSLVERR. PRDATA is 0 on a write
+and on an error, and PSLVERR and PRDATA are 0 while PREADY is low. PREADY is
+low while the adapter is in reset. An access phase that starts in the first
+cycle after reset is taken at once and completes two cycles later.
+
+A write updates only the bytes whose PSTRB bit is set. This applies to RW
+fields, W1C bits and the command bits of CMD and COMMIT, so a write with
+PSTRB 0 completes without effect. PSTRB is ignored on reads.
+
+PSLVERR is returned, and nothing changes, for:
+
+- an unmapped address, read or write, including LANE_ERR[p] beyond the
+  physical lanes and the gaps 0x03C, 0x050 to 0x05C, 0x0A0 to 0x0FC, 0x284 to
+  0x2FC and 0x310 to 0x7FC;
+- a write to an RO or RC register;
+- a REMOTE write whose PSTRB is not 0xF (nothing is sent);
+- a REMOTE access that times out or that the far end answers with an error.
+
+Writes take effect in the cycle after the access phase that takes them, and
+accesses take effect in the order they are taken. A CTRL field, a
+configuration field or a command reaches the other units one cycle later.
+
+Counters
+~~~~~~~~
+
+The eight counters at 0x060 to 0x07C are 32 bits wide and the LANE_ERR
+counters 16 bits. Each saturates at its maximum and clears on read. A read
+returns the value and clears it. An event in the cycle of the clearing read
+is not lost, so the counter reads 1 (or the event's amount) afterwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Adds per event
+   * - CRC_ERRORS
+     - 1 per flit with a CRC error
+   * - NAKS
+     - 1 per NAK episode
+   * - REPLAYS
+     - 1 per replay started
+   * - DUPLICATES
+     - 1 per duplicate flit dropped
+   * - RETRAINS
+     - 1 per retrain of either direction
+   * - LOST_FLITS
+     - the number of unacknowledged flits dropped at a link reset
+   * - ACK_OUT_OF_WINDOW
+     - 1 per ACK or NAK outside the window
+   * - OVERRUNS
+     - 1 per VC with a credit overrun in the cycle
+   * - LANE_ERR[p]
+     - 1 per PRBS, marker or valid-drop error on physical lane ``p``
+
+Interrupts
+~~~~~~~~~~
+
+An event sets its IRQ_STATUS bit whether or not the bit is enabled. A bit set
+by an event in the cycle a written 1 clears it stays set. ``irq`` is high
+while any bit is set in both IRQ_STATUS and IRQ_ENABLE, from the cycle the
+bit reads 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``link_down``
+     - a direction entering LINK_DOWN
+   * - 1
+     - ``retrain``
+     - a retrain of either direction
+   * - 2
+     - ``overrun``
+     - a credit overrun on any VC
+   * - 3
+     - ``disabled_drop``
+     - a message dropped for a disabled stack
+   * - 4
+     - ``lost_flits``
+     - unacknowledged flits dropped at a link reset
+   * - 5
+     - ``drain_timeout``
+     - a stack disable whose drain timed out
+   * - 6
+     - ``lane_failed``
+     - a lane newly marked failed
+   * - 7
+     - ``remote_timeout``
+     - a REMOTE access that timed out
+
+Error log
+~~~~~~~~~
+
+The error log is a ring of 16 entries of two words. ERRLOG_PTR.next names the
+entry written next, and after ``wrapped`` is set it also names the oldest
+entry. Word 1 holds the 32-bit cycle counter, which is 0 in the first cycle
+after reset, counts every cycle and wraps. An entry with code 0 has never
+been written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Event
+     - Other fields
+   * - 1
+     - credit overrun
+     - ``vc``
+   * - 2
+     - message dropped for a disabled stack
+     - ``vc``
+   * - 3
+     - LINK_DOWN
+     - ``detail`` = LINK_DOWN cause
+   * - 4
+     - retrain
+     -
+   * - 5
+     - flits lost at a link reset
+     - ``detail`` = number of flits, saturating at 255
+   * - 6
+     - drain timeout
+     -
+   * - 7
+     - lane marked failed
+     - ``lane``
+   * - 8
+     - REMOTE access timeout
+     -
+
+Fields an entry does not use are 0. The log writes at most one entry per
+cycle, normally two cycles after the event. Each event source has one waiting
+flag: every VC for codes 1 and 2, every lane for code 7, and one for each
+other code. An event whose flag is still set is merged into the waiting entry
+(code 5 adds its flits). Waiting events are written lowest code first, and
+within a code lowest VC or lane first. A read of an entry in the cycle it is
+written returns the old contents.
+
+Stack enable and commit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Stack enables are changed only through a reconfiguration. Software writes
+SHADOW_CTRL and then COMMIT with bit 0 set, which passes one commit pulse to
+the reconfiguration controller. CTRL.stack_enable follows once the own
+transmitter has switched, and CFG_STATUS.pending is clear once both ends have
+switched. SHADOW_CTRL must not change while ``pending`` is set. A link reset
+returns the applied enables to all ones and leaves SHADOW_CTRL as written.
+
+Remote window
+~~~~~~~~~~~~~
+
+An access at ``0x800 + a`` is the far adapter's access at ``a``. The register
+file hands it to the remote access controller and holds PREADY low until the
+answer comes back. PREADY is then asserted in the cycle after the answer,
+with the far PRDATA, or with PSLVERR when the access timed out or the far end
+answered with an error. The remote access controller answers every request,
+with an error at the latest when its own timeout expires, and the register
+file has no timeout of its own.
+
+The far end's accesses arrive from its remote access controller and are served
+between local accesses with the same rules, clear on read included, two
+cycles after they are taken. The far port is not ready while the adapter is
+in reset, in the first cycle after reset, or in a cycle in which a local access
+phase is taken. An APB write and a far write in the same cycle are therefore
+ordered APB first. Far accesses continue to be served while an APB access
+waits on the REMOTE window. A far access to the far end's own REMOTE window
+(0x800 to 0xFFC) is answered with an error, so accesses never chain.
 
 Who meets whom
 --------------
@@ -1272,3 +1730,8 @@ Where two requests can meet on one resource, the outcome is:
 - An ACK and a NAK for the same flit: the later trailer wins.
 - A register write from APB and a remote write from the far end in the same
   cycle: the APB write goes first, the order is otherwise free.
+- A clearing read of a counter and an event of that counter in the same
+  cycle: the read returns the count without the event, and the event is the
+  first count after the clear.
+- A written 1 to an IRQ_STATUS bit and an event of that bit in the same
+  cycle: the bit stays set.
