@@ -32,4 +32,7 @@ rtl/agd_packer_xbar.sv
 rtl/agd_packer.sv
 rtl/agd_str_port.sv
 rtl/agd_coh_port.sv
+rtl/agd_regs_count.sv
+rtl/agd_regs_log.sv
+rtl/agd_regs.sv
 rtl/agd_adapter.sv
