@@ -1539,8 +1539,9 @@ otherwise. Bits not listed read 0.
 Transfers
 ~~~~~~~~~
 
-Every local access takes two wait states: PREADY is asserted in the third
-cycle of the access phase, with PRDATA and PSLVERR. PRDATA is 0 on a write
+An APB access is taken in the first cycle of its access phase. Every local
+access takes two wait states, so PREADY is asserted in the third cycle of the
+access phase, with PRDATA and PSLVERR. PRDATA is 0 on a write
 and on an error, and PSLVERR and PRDATA are 0 while PREADY is low. PREADY is
 low while the adapter is in reset. An access phase that starts in the first
 cycle after reset is taken at once and completes two cycles later.
@@ -1558,17 +1559,19 @@ PSLVERR is returned, and nothing changes, for:
 - a REMOTE write whose PSTRB is not 0xF (nothing is sent);
 - a REMOTE access that times out or that the far end answers with an error.
 
-Writes take effect in the cycle after the access phase that takes them, and
-accesses take effect in the order they are taken. A CTRL field, a
-configuration field or a command reaches the other units one cycle later.
+Accesses take effect in the order they are taken. A written value reaches the
+other units from the cycle in which PREADY is asserted, and a command pulse
+(CMD, COMMIT) is high in exactly that cycle.
 
 Counters
 ~~~~~~~~
 
 The eight counters at 0x060 to 0x07C are 32 bits wide and the LANE_ERR
-counters 16 bits. Each saturates at its maximum and clears on read. A read
-returns the value and clears it. An event in the cycle of the clearing read
-is not lost, so the counter reads 1 (or the event's amount) afterwards.
+counters 16 bits. Each saturates at its maximum and clears on read. An event
+shows in the counter two cycles after it is signalled. A read returns every
+event signalled before the cycle in which the read is taken and clears the
+counter. Events signalled in that cycle or later count after the clear, so
+none is lost.
 
 .. list-table::
    :header-rows: 1
@@ -1597,10 +1600,11 @@ is not lost, so the counter reads 1 (or the event's amount) afterwards.
 Interrupts
 ~~~~~~~~~~
 
-An event sets its IRQ_STATUS bit whether or not the bit is enabled. A bit set
-by an event in the cycle a written 1 clears it stays set. ``irq`` is high
-while any bit is set in both IRQ_STATUS and IRQ_ENABLE, from the cycle the
-bit reads 1.
+An event sets its IRQ_STATUS bit two cycles after it is signalled, whether or
+not the bit is enabled. A written 1 clears the bit for the events signalled
+before the cycle in which the write is taken, and an event signalled in that
+cycle or later leaves the bit set. ``irq`` is high while any bit is set in
+both IRQ_STATUS and IRQ_ENABLE, from the cycle the bit reads 1.
 
 .. list-table::
    :header-rows: 1
@@ -1703,8 +1707,10 @@ with an error at the latest when its own timeout expires, and the register
 file has no timeout of its own.
 
 The far end's accesses arrive from its remote access controller and are served
-between local accesses with the same rules, clear on read included, two
-cycles after they are taken. The far port is not ready while the adapter is
+between local accesses with the same rules, clear on read included. A far
+access is taken in the cycle of its request handshake, and ``far_rsp_valid``
+is asserted two cycles later, which is also the cycle its write reaches the
+other units. The far port is not ready while the adapter is
 in reset, in the first cycle after reset, or in a cycle in which a local access
 phase is taken. An APB write and a far write in the same cycle are therefore
 ordered APB first. Far accesses continue to be served while an APB access
@@ -1730,8 +1736,8 @@ Where two requests can meet on one resource, the outcome is:
 - An ACK and a NAK for the same flit: the later trailer wins.
 - A register write from APB and a remote write from the far end in the same
   cycle: the APB write goes first, the order is otherwise free.
-- A clearing read of a counter and an event of that counter in the same
-  cycle: the read returns the count without the event, and the event is the
-  first count after the clear.
-- A written 1 to an IRQ_STATUS bit and an event of that bit in the same
-  cycle: the bit stays set.
+- A clearing read of a counter taken in the cycle an event of that counter is
+  signalled: the read returns the count without the event, and the event is
+  the first count after the clear.
+- A written 1 to an IRQ_STATUS bit taken in the cycle an event of that bit is
+  signalled: the bit stays set.
