@@ -1125,8 +1125,9 @@ Register map
 
 The reset value is given for the default configuration and, where it
 differs, for the small one. A read-only register that shows another unit's
-status is sampled one cycle before the read, and its reset value is the value
-that unit holds in reset.
+status returns the value that unit drives in the cycle in which the read is
+taken (see Transfers), and its reset value is the value that unit holds in
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -1552,12 +1553,12 @@ PSTRB 0 completes without effect. PSTRB is ignored on reads.
 
 PSLVERR is returned, and nothing changes, for:
 
-- an unmapped address, read or write, including LANE_ERR[p] beyond the
+- a read or write of an unmapped address, including LANE_ERR[p] beyond the
   physical lanes and the gaps 0x03C, 0x050 to 0x05C, 0x0A0 to 0x0FC, 0x284 to
-  0x2FC and 0x310 to 0x7FC;
-- a write to an RO or RC register;
-- a REMOTE write whose PSTRB is not 0xF (nothing is sent);
-- a REMOTE access that times out or that the far end answers with an error.
+  0x2FC and 0x310 to 0x7FC
+- a write to an RO or RC register
+- a REMOTE write whose PSTRB is not 0xF, which is not sent
+- a REMOTE access that times out or that the far end answers with an error
 
 Accesses take effect in the order they are taken. A written value reaches the
 other units from the cycle in which PREADY is asserted, and a command pulse
@@ -1714,7 +1715,7 @@ other units. The far port is not ready while the adapter is
 in reset, in the first cycle after reset, or in a cycle in which a local access
 phase is taken. An APB write and a far write in the same cycle are therefore
 ordered APB first. Far accesses continue to be served while an APB access
-waits on the REMOTE window. A far access to the far end's own REMOTE window
+waits on the REMOTE window. A far access that addresses the REMOTE window
 (0x800 to 0xFFC) is answered with an error, so accesses never chain.
 
 Who meets whom
