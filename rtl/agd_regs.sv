@@ -223,7 +223,7 @@ module agd_regs
   assign read      = access && !req_write_q;
 
   // STATUS SAMPLE
-  // Status is sampled for timing only, so the flops load in reset as well and need none.
+  // Status is sampled for timing only. These flops load in reset as well and need no reset.
   agd_status_t status_q;
   agd_event_t  events_q;
 
@@ -336,7 +336,7 @@ module agd_regs
     events_q.link_down
   };
 
-  // An event in the cycle of a clearing write wins, so the interrupt is never lost.
+  // An event in the cycle of a clearing write wins to avoid losing the interrupt.
   always_comb begin
     irq_status_next = irq_status_q;
     irq_enable_next = irq_enable_q;

@@ -48,7 +48,7 @@ module agd_regs_count
   end
 
   // EVENT COUNTERS
-  // A clearing read restarts the counter from the amount of the same cycle, so no event is lost.
+  // A clearing read restarts the counter from the amount of the same cycle to avoid losing an event.
   logic [NumCounters-1:0][CountBits-1:0] count_q;
 
   for (genvar k = 0; k < NumCounters; k++) begin : g_counter

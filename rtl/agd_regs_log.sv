@@ -1,4 +1,4 @@
-// Error log: a ring of sixteen timestamped entries, one written per cycle.
+// Error log ring of sixteen timestamped entries, one written per cycle.
 module agd_regs_log
   import agd_pkg::*;
 #(
