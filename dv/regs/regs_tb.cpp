@@ -526,8 +526,7 @@ void TestAccess(Bench& bench) {
   bench.write(AGD_CMD, 0x7, 0xE);
   bench.write(AGD_COMMIT, 1, 0x0);
   bench.write(AGD_CMD, AGD_CMD_POISON);
-  Access last = bench.apb(true, AGD_COMMIT, 0x2);
-  (void)last;
+  bench.write(AGD_COMMIT, 0x2);
   bench.run(3);
   for (const char* name : {"retrain", "clear_failed", "commit"}) {
     const std::vector<uint64_t>& seen = bench.pulses[name];
@@ -929,10 +928,9 @@ void TestRemote(Bench& bench) {
 
   // Far write offered in the cycle the APB write is taken goes second
   bench.far_responses.clear();
-  Access first = bench.apb(true, AGD_LANE_DISABLE_LO, 0x1, 0xF, [&](int k) {
+  bench.apb(true, AGD_LANE_DISABLE_LO, 0x1, 0xF, [&](int k) {
     if (k == 0) bench.far(true, AGD_LANE_DISABLE_LO, 0x2);
   });
-  (void)first;
   bench.run(4);
   ExpectEq(bench.far_responses.size(), 1, "far write answered");
   bench.check(AGD_LANE_DISABLE_LO, 0x2, "far write ordered after the APB write");
