@@ -48,7 +48,7 @@ module agd_packer
   logic unused_ctrl;
   assign unused_ctrl = ^{ctrl.replay_timeout, ctrl.replay_escalate, ctrl.crc_fail_retrain,
                          ctrl.prbs_test_clocks, ctrl.lane_err_threshold, ctrl.sb_timeout,
-                         ctrl.sb_retry_max, ctrl.max_width, ctrl.clear_failed,
+                         ctrl.sb_retry_max, ctrl.max_width, ctrl.clear_failed, ctrl.drain_timeout,
                          ctrl.lane_disable, ctrl.sw_retrain, ctrl.poison, ctrl.loopback};
 
   // QUEUES

@@ -412,6 +412,7 @@ package agd_pkg;
     logic                         poison;             // pulse, corrupts one transmission
     logic                         clear_failed;       // pulse, drops every failed-lane mark
     logic                         loopback;
+    logic [23:0]                  drain_timeout;      // clocks before a stack drain gives up
   } agd_ctrl_t;
 
   function automatic agd_ctrl_t agd_ctrl_default(agd_cfg_t cfg);
@@ -427,6 +428,7 @@ package agd_pkg;
     ctrl.sb_timeout = 16'd1600;
     ctrl.sb_retry_max = 4'd8;
     ctrl.max_width = (cfg.NumLanes >= 32) ? Width32 : Width8;
+    ctrl.drain_timeout = 24'd65536;
     return ctrl;
   endfunction
 

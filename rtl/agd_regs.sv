@@ -50,7 +50,6 @@ module agd_regs
   localparam int unsigned AddrBits = 16;
 
   localparam logic [WordBits-1:0] IdValue = 32'h4144_0001;
-  localparam logic [DrainBits-1:0] DrainDefault = 24'd65536;
   localparam logic [AddrBits-1:0] RemoteBase = 16'h0800;
   localparam logic [MaxPhysLanes-1:0] LaneExists = MaxPhysLanes'((41'd1 << PhysLanes) - 1);
 
@@ -242,7 +241,6 @@ module agd_regs
   // CONTROL REGISTERS
   agd_ctrl_t                 ctrl_q;
   logic      [NumStacks-1:0] shadow_q;
-  logic      [DrainBits-1:0] drain_q;
   logic                      commit_q;
   word_t     [  NumRegs-1:0] word;
   word_t                     selected;
@@ -264,7 +262,6 @@ module agd_regs
     if (!rst_n) begin
       ctrl_q   <= agd_ctrl_default(Cfg);
       shadow_q <= '1;
-      drain_q  <= DrainDefault;
       commit_q <= 1'b0;
     end else begin
       ctrl_q.sw_retrain <= write_sel[RegCmd] && req_strb_q[0] && req_wdata_q[0];
@@ -308,7 +305,7 @@ module agd_regs
         shadow_q <= written[NumStacks-1:0];
       end
       if (write_sel[RegDrainCfg]) begin
-        drain_q <= written[DrainBits-1:0];
+        ctrl_q.drain_timeout <= written[DrainBits-1:0];
       end
     end
   end
@@ -455,7 +452,7 @@ module agd_regs
     word[RegCfgStatus] = {
       6'd0, status_q.switch_seq, 10'd0, status_q.cfg_epoch, 3'd0, status_q.cfg_pending
     };
-    word[RegDrainCfg] = WordBits'(drain_q);
+    word[RegDrainCfg] = WordBits'(ctrl_q.drain_timeout);
     for (int p = 0; p < PhysLanes; p++) begin
       word[RegLaneErrors+p] = WordBits'(lane_counts[p]);
     end

@@ -179,6 +179,7 @@ module agd_replay
       ctrl.sb_retry_max,
       ctrl.max_width,
       ctrl.clear_failed,
+      ctrl.drain_timeout,
       ctrl.lane_disable,
       ctrl.sw_retrain,
       ctrl.loopback,
