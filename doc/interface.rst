@@ -833,7 +833,9 @@ changed.
 
 Each transmitter keeps a cumulative consumed count per VC, one per message
 started, and a limit, the last advertised count it took. It starts a message
-only while consumed + 1 does not pass the limit, modulo 4,096. A count from
+only while consumed + 1 does not pass the limit, modulo 4,096. An AXI B
+response is neither checked nor counted, because it never takes a receive
+buffer entry. A count from
 the far end is taken when it is 1 to 2,047 ahead of the limit (or no limit is
 held yet) and at most the buffer depth ahead of consumed. A newer count beyond
 that is an over-grant: it is ignored and counted. Stale, equal or older counts
@@ -918,7 +920,10 @@ Link down, link reset and stack disable
   discarded. An old response therefore never completes a new transaction.
 - At a link reset the transmit queues and receive buffers of VCs 0 to 2 and
   the B store are emptied at both ends, including messages that land in the
-  credit reload window. The subordinate completes every outstanding
+  credit reload window. A message handed to a transmit queue in the cycle of
+  the link reset is emptied with it. A message taken from a receive buffer in
+  that cycle was delivered before the reset, and the buffer reports its full
+  depth free from the next cycle on. The subordinate completes every outstanding
   transaction with SLVERR as above and frees every tag at once, because no
   response of the old session can reach it.
 - At a link reset the manager closes a write burst it has started with W

@@ -36,9 +36,11 @@ module agd_packer
 
   logic [NumVcs-1:0] push;
   logic [NumVcs-1:0][2:0] push_len;
+  logic [NumVcs-1:0] push_free;
   logic [NumVcs-1:0][PtrBits-1:0] wr_ptr;
   logic [NumVcs-1:0][PtrBits-1:0] rd_ptr;
   logic [NumVcs-1:0][Depth-1:0][2:0] entry_len;
+  logic [NumVcs-1:0][Depth-1:0] entry_free;
   logic [NumVcs-1:0] release_msg;
   logic [BeatSlots-1:0][EntryBits-1:0] rd_entry;
   logic [BeatSlots-1:0][2:0] rd_slot;
@@ -59,14 +61,17 @@ module agd_packer
     ) u_queue (
         .clk        (clk),
         .rst_n      (rst_n),
+        .flush      (flush),
         .in_valid   (msg_valid[vc]),
         .in_ready   (msg_ready[vc]),
         .in_msg     (msg[vc]),
         .in_push    (push[vc]),
         .in_len     (push_len[vc]),
+        .in_free    (push_free[vc]),
         .wr_ptr     (wr_ptr[vc]),
         .rd_ptr     (rd_ptr[vc]),
         .entry_len  (entry_len[vc]),
+        .entry_free (entry_free[vc]),
         .release_msg(release_msg[vc]),
         .rd_entry   (rd_entry),
         .rd_slot    (rd_slot),
@@ -95,9 +100,11 @@ module agd_packer
       .flush       (flush),
       .push        (push),
       .push_len    (push_len),
+      .push_free   (push_free),
       .wr_ptr      (wr_ptr),
       .rd_ptr      (rd_ptr),
       .entry_len   (entry_len),
+      .entry_free  (entry_free),
       .credit_avail(credit_avail),
       .credit_take (credit_take),
       .plan_valid  (plan_valid),

@@ -16,9 +16,11 @@ module agd_packer_alloc
     // Queue state
     input logic [NumVcs-1:0]                   push,
     input logic [NumVcs-1:0][        2:0]      push_len,
+    input logic [NumVcs-1:0]                   push_free,
     input logic [NumVcs-1:0][PtrBits-1:0]      wr_ptr,
     input logic [NumVcs-1:0][PtrBits-1:0]      rd_ptr,
     input logic [NumVcs-1:0][  Depth-1:0][2:0] entry_len,
+    input logic [NumVcs-1:0][  Depth-1:0]      entry_free,
 
     // Credit
     input  logic [NumVcs-1:0][4:0] credit_avail,
@@ -81,18 +83,19 @@ module agd_packer_alloc
   endfunction
 
   // Slots a VC may take in one beat: the rest of its head message and, with a credit for it,
-  // all but the last slot of the next one, so that at most one message ends in the beat.
+  // all but the last slot of the next one, so that at most one message ends in the beat. A
+  // credit-free message (a B response) starts without one.
   function automatic take_t legal_take(logic [PtrBits-1:0] count, logic [2:0] done,
-                                       logic [2:0] head_len, logic [2:0] next_len,
-                                       logic [4:0] credit);
+                                       logic [2:0] head_len, logic [2:0] next_len, logic head_free,
+                                       logic next_free, logic [4:0] credit);
     take_t rest;
-    logic  fresh;
-    fresh = done == '0;
-    rest  = take_t'(head_len - done);
-    if (count == '0 || (fresh && credit == '0)) begin
+    logic  head_needs;
+    head_needs = done == '0 && !head_free;
+    rest = take_t'(head_len - done);
+    if (count == '0 || (head_needs && credit == '0)) begin
       return '0;
     end
-    if (count >= PtrBits'(2) && credit >= (fresh ? 5'd2 : 5'd1)) begin
+    if (count >= PtrBits'(2) && credit >= 5'(head_needs) + 5'(!next_free)) begin
       return rest + take_t'(next_len) - take_t'(1);
     end
     return rest;
@@ -138,8 +141,8 @@ module agd_packer_alloc
   logic [FlitBeats-1:0][NumVcs-1:0] ends_q;
 
   // PER-VC TABLES
-  // Indexed by the slots k taken in this beat: the head position, the messages ended and
-  // started, and the legal take of the next beat. All come from registered state and the
+  // Indexed by the slots k taken in this beat: the head position, the messages ended, the
+  // credited messages started, and the legal take of the next beat. All come from registered state and the
   // push of this cycle, in parallel with the beat fill.
   logic [NumVcs-1:0][BeatSlots:0] ends_tab;
   logic [NumVcs-1:0][BeatSlots:0][2:0] done_tab;
@@ -152,6 +155,7 @@ module agd_packer_alloc
       logic [PtrBits-1:0] stored;
       logic [PtrBits-1:0] count;
       logic [2:0] len[3];
+      logic free[3];
       logic [4:0] budget;
       take_t first_end;
       take_t second_end;
@@ -162,6 +166,8 @@ module agd_packer_alloc
         logic [EntryBits-1:0] entry;
         entry = EntryBits'(alloc_ptr_q[vc] + PtrBits'(ahead));
         len[ahead] = (push[vc] && stored == PtrBits'(ahead)) ? push_len[vc] : entry_len[vc][entry];
+        free[ahead] = (push[vc] && stored == PtrBits'(ahead)) ? push_free[vc] :
+            entry_free[vc][entry];
       end
 
       budget = (credit_avail[vc] > 5'(take_q[vc])) ? credit_avail[vc] - 5'(take_q[vc]) : '0;
@@ -181,8 +187,8 @@ module agd_packer_alloc
 
         ended = take_t'(k) >= first_end;
         done = ended ? 3'(take_t'(k) - first_end) : head_done_q[vc] + 3'(k);
-        starts = 2'(k > 0 && head_done_q[vc] == '0) + 2'(take_t'(k) > first_end) +
-            2'(take_t'(k) > second_end);
+        starts = 2'(k > 0 && head_done_q[vc] == '0 && !free[0]) +
+            2'(take_t'(k) > first_end && !free[1]) + 2'(take_t'(k) > second_end && !free[2]);
         credit_left = (budget > 5'(starts)) ? budget - 5'(starts) : '0;
 
         ends_tab[vc][k] = ended;
@@ -193,6 +199,8 @@ module agd_packer_alloc
           done,
           ended ? len[1] : len[0],
           ended ? len[2] : len[1],
+          ended ? free[1] : free[0],
+          ended ? free[2] : free[1],
           credit_left
         );
       end
@@ -393,7 +401,10 @@ module agd_packer_alloc
     end else begin
       flush_hold_q <= flush;
       if (flush) begin
-        alloc_ptr_q <= rd_ptr;
+        for (int vc = 0; vc < int'(NumVcs); vc++) begin
+          alloc_ptr_q[vc] <= (agd_vc_stack(VcBits'(vc)) == StackAxi) ?
+              wr_ptr[vc] + PtrBits'(push[vc]) : rd_ptr[vc];
+        end
         head_done_q <= '0;
         legal_q     <= '0;
         take_q      <= '0;

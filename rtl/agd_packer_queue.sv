@@ -11,6 +11,7 @@ module agd_packer_queue
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,
 
     // Message in
     input  logic           in_valid,
@@ -18,11 +19,13 @@ module agd_packer_queue
     input  agd_msg_t       in_msg,
     output logic           in_push,
     output logic     [2:0] in_len,
+    output logic           in_free,
 
     // Pointers and lengths seen by the allocator
     output logic [PtrBits-1:0]      wr_ptr,
     output logic [PtrBits-1:0]      rd_ptr,
     output logic [  Depth-1:0][2:0] entry_len,
+    output logic [  Depth-1:0]      entry_free,
     input  logic                    release_msg,
 
     // Crossbar reads, one per slot of a beat
@@ -33,9 +36,11 @@ module agd_packer_queue
 
   localparam int unsigned StoredSlots = int'(agd_msg_len(VcBits'(Vc), '0));
   localparam bit VariableLength = Vc == int'(VcAxiRsp);
+  localparam bit FlushEmpties = agd_vc_stack(VcBits'(Vc)) == StackAxi;
 
   logic [SlotBits-1:0] store_q[Depth][StoredSlots];
   logic [2:0] len_q[Depth];
+  logic [Depth-1:0] free_q;
   logic [PtrBits-1:0] wr_ptr_q;
   logic [PtrBits-1:0] rd_ptr_q;
   logic [PtrBits-1:0] occupancy;
@@ -43,6 +48,7 @@ module agd_packer_queue
   logic ready_q;
 
   assign in_len = agd_msg_len(VcBits'(Vc), in_msg[0]);
+  assign in_free = VariableLength && in_msg[0][0];
   assign in_push = in_valid && ready_q;
   assign in_ready = ready_q;
 
@@ -51,11 +57,17 @@ module agd_packer_queue
 
   // POINTERS
   // The ready flag is a register so that it is low in reset and never depends on out_ready.
+  // A flush of an AXI queue also drops the message pushed in the flush cycle, because the
+  // AXI bridge treats every message it handed over before the link reset as gone.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       ready_q  <= 1'b0;
+    end else if (FlushEmpties && flush) begin
+      wr_ptr_q <= wr_ptr_q + PtrBits'(in_push);
+      rd_ptr_q <= wr_ptr_q + PtrBits'(in_push);
+      ready_q  <= 1'b1;
     end else begin
       wr_ptr_q <= wr_ptr_q + PtrBits'(in_push);
       rd_ptr_q <= rd_ptr_q + PtrBits'(release_msg);
@@ -75,14 +87,17 @@ module agd_packer_queue
     end
   end
 
+  // Only VC 2 mixes lengths, and its one-slot messages (B) need no credit.
   if (VariableLength) begin : g_len
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         for (int entry = 0; entry < int'(Depth); entry++) begin
           len_q[entry] <= 3'd1;
         end
+        free_q <= '0;
       end else if (in_push) begin
-        len_q[wr_ptr_q[EntryBits-1:0]] <= in_len;
+        len_q[wr_ptr_q[EntryBits-1:0]]  <= in_len;
+        free_q[wr_ptr_q[EntryBits-1:0]] <= in_free;
       end
     end
   end else begin : g_fixed_len
@@ -90,8 +105,11 @@ module agd_packer_queue
       for (int entry = 0; entry < int'(Depth); entry++) begin
         len_q[entry] = 3'(StoredSlots);
       end
+      free_q = '0;
     end
   end
+
+  assign entry_free = free_q;
 
   always_comb begin
     for (int entry = 0; entry < int'(Depth); entry++) begin
@@ -133,6 +151,19 @@ module agd_packer_queue
 
   a_release_bound :
   assert property (release_msg |-> occupancy != '0);
+
+  if (VariableLength) begin : g_len_assert
+    a_free_only_b :
+    assert property (in_push && in_free |-> in_len == 3'd1);
+  end else begin : g_fixed_assert
+    a_never_free :
+    assert property (entry_free == '0 && !in_free);
+  end
+
+  if (FlushEmpties) begin : g_flush_assert
+    a_flush_empties :
+    assert property (flush |=> occupancy == '0);
+  end
 `endif
 
 endmodule

@@ -20,7 +20,9 @@ module agd_unpacker
     output logic     [   NumVcs-1:0]       freed,
     output logic     [   NumVcs-1:0][15:0] free_entries,
     output logic     [   NumVcs-1:0]       overrun,
-    output logic     [   NumVcs-1:0]       disabled_drop
+    output logic     [   NumVcs-1:0]       disabled_drop,
+    output logic                           b_valid,
+    output logic     [ SlotBits-1:0]       b_hdr
 );
 
   localparam int unsigned BeatSlots = agd_beat_slots(Cfg);
@@ -147,7 +149,31 @@ module agd_unpacker
     end
   end
 
+  // AXI SESSION END
+  // Messages of a flit still being routed at a flush belong to the old session. The AXI VCs
+  // drop them as they land, one cycle after their last beat is routed.
+  logic route_stale;
+  logic route_stale_q;
+  logic land_stale_q;
+  logic land_drop;
+
+  assign route_stale = flush || route_stale_q;
+  assign land_drop   = flush || land_stale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_stale_q <= 1'b0;
+      land_stale_q  <= 1'b0;
+    end else begin
+      route_stale_q <= route_stale && route_valid && !route_last;
+      land_stale_q  <= route_stale && route_valid;
+    end
+  end
+
   // PER-VC ASSEMBLY AND BUFFERS
+  logic [NumVcs-1:0] b_land;
+  logic [NumVcs-1:0][SlotBits-1:0] b_land_hdr;
+
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
     localparam logic [VcBits-1:0] Vc = VcBits'(vc);
     localparam int unsigned EntrySlots = int'(agd_msg_len(Vc, '0));
@@ -158,6 +184,9 @@ module agd_unpacker
     logic                 enabled;
     logic                 disabled_drop_q;
     logic [EntryBits-1:0] entry_data;
+    logic                 is_axi;
+    logic                 is_b;
+    logic                 keep;
 
     agd_unpacker_asm #(
         .Cfg(Cfg),
@@ -176,13 +205,22 @@ module agd_unpacker
 
     assign enabled = stack_enable[agd_vc_stack(Vc)];
 
+    // A B response bypasses the receive buffer. AXI messages of the old session are dropped
+    // silently, and a message for a disabled stack is dropped and logged either way.
+    assign is_axi = agd_vc_stack(Vc) == StackAxi;
+    assign is_b = (Vc == VcAxiRsp) && done_data[0];
+    assign keep = done_valid && enabled && !(is_axi && land_drop);
+    assign b_land[vc] = keep && is_b;
+    assign b_land_hdr[vc] = done_data[SlotBits-1:0];
+
     agd_unpacker_rxbuf #(
         .Width(EntryBits),
         .Depth(Cfg.RxBufDepth)
     ) u_rxbuf (
         .clk         (clk),
         .rst_n       (rst_n),
-        .wr_valid    (done_valid && enabled),
+        .clear       (is_axi && flush),
+        .wr_valid    (keep && !is_b),
         .wr_data     (done_data),
         .msg_valid   (msg_valid[vc]),
         .msg_ready   (msg_ready[vc]),
@@ -203,6 +241,13 @@ module agd_unpacker
     assign disabled_drop[vc] = disabled_drop_q;
     assign msg[vc] = agd_msg_t'(entry_data);
   end
+
+  assign b_valid = b_land[VcAxiRsp];
+  assign b_hdr   = b_land_hdr[VcAxiRsp];
+
+  // Only VC 2 carries B responses.
+  logic unused_b_land;
+  assign unused_b_land = ^{b_land & ~(NumVcs'(1) << VcAxiRsp), b_land_hdr};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -227,9 +272,28 @@ module agd_unpacker
   a_freed_is_pop :
   assert property (freed == (msg_valid & msg_ready));
 
+  a_b_is_b :
+  assert property (b_valid |-> b_hdr[0]);
+
+  a_b_not_at_flush :
+  assert property (flush |-> !b_valid);
+
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc_assert
-    a_msg_stable :
-    assert property (msg_valid[vc] && !msg_ready[vc] |=> msg_valid[vc] && $stable(msg[vc]));
+    if (agd_vc_stack(VcBits'(vc)) == StackAxi) begin : g_axi
+      a_msg_stable :
+      assert property (msg_valid[vc] && !msg_ready[vc] && !flush |=> msg_valid[vc] && $stable(
+          msg[vc]
+      ));
+
+      a_flush_empties :
+      assert property (flush |=> !msg_valid[vc] && free_entries[vc] == 16'(Cfg.RxBufDepth));
+
+      a_stale_dropped :
+      assert property (land_stale_q |-> free_entries[vc] == 16'(Cfg.RxBufDepth) && !freed[vc]);
+    end else begin : g_other
+      a_msg_stable :
+      assert property (msg_valid[vc] && !msg_ready[vc] |=> msg_valid[vc] && $stable(msg[vc]));
+    end
 
     a_drop_is_one_kind :
     assert property (!(overrun[vc] && disabled_drop[vc]));

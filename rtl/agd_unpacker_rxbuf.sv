@@ -7,6 +7,7 @@ module agd_unpacker_rxbuf #(
 ) (
     input  logic                clk,
     input  logic                rst_n,
+    input  logic                clear,
     input  logic                wr_valid,
     input  logic [   Width-1:0] wr_data,
     output logic                msg_valid,
@@ -91,8 +92,18 @@ module agd_unpacker_rxbuf #(
   end
 
   // POINTERS AND COUNTS
+  // A clear empties the buffer at once. A write in the clear cycle is dropped, and a RAM read
+  // still in flight is ignored.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      stored_q <= '0;
+      read_pending_q <= 1'b0;
+      out_count_q <= '0;
+      free_q <= DepthCount;
+      overrun_q <= 1'b0;
+    end else if (clear) begin
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       stored_q <= '0;
@@ -136,10 +147,10 @@ module agd_unpacker_rxbuf #(
   assert property (out_count_q + 2'(read_pending_q) <= 2'd2);
 
   a_no_silent_overflow :
-  assert property (wr_valid && free_q == '0 |=> overrun);
+  assert property (wr_valid && free_q == '0 && !clear |=> overrun);
 
   a_overrun_only_when_full :
-  assert property (overrun |-> $past(wr_valid && free_q == '0));
+  assert property (overrun |-> $past(wr_valid && free_q == '0 && !clear));
 
   a_order_bypass :
   assert property (bypass |-> stored_q == '0 && !read_pending_q && !ram_read);
@@ -148,7 +159,10 @@ module agd_unpacker_rxbuf #(
   assert property (ram_write && ram_read |-> write_ptr_q != read_ptr_q);
 
   a_msg_stable :
-  assert property (msg_valid && !msg_ready |=> msg_valid && $stable(msg_data));
+  assert property (msg_valid && !msg_ready && !clear |=> msg_valid && $stable(msg_data));
+
+  a_clear_empties :
+  assert property (clear |=> !msg_valid && free_q == DepthCount);
 `endif
 
 endmodule

@@ -88,6 +88,7 @@ module agd_packer_bench
   bit check_shares;
   bit check_latency;
   int unsigned reset_period;  // 0: no reset after the first
+  bit rsp_credit_none;  // VC 2 is never granted a credit
   bit [NumVcs-1:0] vc_enabled;
 
   // Message length by the format rules
@@ -105,6 +106,7 @@ module agd_packer_bench
   int unsigned delivered[NumVcs];
   int unsigned released[NumVcs];
   int unsigned lost[NumVcs];
+  int unsigned emptied[NumVcs];  // queued AXI messages dropped by a flush
   int unsigned slot_pos[NumVcs];
   int unsigned flit_next[NumVcs];
   int unsigned flit_pos[NumVcs];
@@ -158,6 +160,7 @@ module agd_packer_bench
     check_shares = 0;
     check_latency = 0;
     reset_period = 0;
+    rsp_credit_none = 0;
     vc_enabled = '1;
     ctrl = agd_ctrl_default(Cfg);
     for (int vc = 0; vc < NumVcs; vc++) begin
@@ -184,6 +187,13 @@ module agd_packer_bench
         flush_period  = 250;
         credit_scarce = 1;
         grant_percent = 40;
+      end
+      "b_free": begin
+        // B responses need no credit, so VC 2 drains with none while the others are scarce
+        b_percent = 100;
+        rsp_credit_none = 1;
+        credit_scarce = 1;
+        grant_percent = 20;
       end
       "lone": begin
         // VC 2 alone, with one- and five-slot messages, splits messages across flits at
@@ -341,6 +351,7 @@ module agd_packer_bench
         delivered[vc] = 0;
         released[vc] = 0;
         lost[vc] = 0;
+        emptied[vc] = 0;
         slot_pos[vc] = 0;
         adv[vc] = 0;
         consumed[vc] = 0;
@@ -378,6 +389,9 @@ module agd_packer_bench
         if (lost[vc] != 0) begin
           $display("VC %0d lost %0d messages in flits cut by a flush", vc, lost[vc]);
         end
+        if (emptied[vc] != 0) begin
+          $display("VC %0d had %0d queued messages emptied by a flush", vc, emptied[vc]);
+        end
         if (!queue_empty[vc]) begin
           error($sformatf("VC %0d queue not empty at the end", vc));
         end
@@ -393,6 +407,12 @@ module agd_packer_bench
       end
       if (flush_period != 0 && flushes == 0) begin
         error("no flush happened");
+      end
+      if (flush_period != 0 && emptied[VcAxiReq] + emptied[VcAxiWr] + emptied[VcAxiRsp] == 0) begin
+        error("no flush found an AXI message queued");
+      end
+      if (rsp_credit_none && delivered[VcAxiRsp] == 0) begin
+        error("no B response left without credit");
       end
       if (reset_period != 0 && resets != 4) begin
         error($sformatf("%0d resets in traffic instead of 3", resets - 1));
@@ -583,7 +603,8 @@ module agd_packer_bench
         end else begin
           agd_msg_t expected;
           expected = sent[vc][flit_next[vc]];
-          if (flit_pos[vc] == 0) begin
+          // A B response starts without a credit
+          if (flit_pos[vc] == 0 && !(vc == int'(VcAxiRsp) && expected[0][0])) begin
             flit_starts[vc]++;
           end
           if (data != expected[flit_pos[vc]]) begin
@@ -670,7 +691,8 @@ module agd_packer_bench
   // A flush drops the flit in progress and any partly received message. Messages that ended
   // in beats of that flit already taken have left their queues and are lost with the flit,
   // as the unacknowledged flits of the replay buffer are. Every other unfinished message
-  // must come again from its first slot.
+  // must come again from its first slot, except on the AXI VCs 0 to 2, whose queues are
+  // emptied, the message taken in the flush cycle included.
   task automatic apply_flush();
     flushes++;
     last_flush_cycle = cycle;
@@ -678,6 +700,11 @@ module agd_packer_bench
       if (beat_index != 0) begin
         lost[vc] += flit_next[vc] - delivered[vc];
         delivered[vc] = flit_next[vc];
+      end
+      if (agd_vc_stack(VcBits'(vc)) == StackAxi) begin
+        emptied[vc] += made[vc] - delivered[vc];
+        delivered[vc] = made[vc];
+        released[vc]  = made[vc];
       end
       slot_pos[vc] = 0;
       adv[vc] = 0;
@@ -732,6 +759,8 @@ module agd_packer_bench
       int unsigned gap;
       if (credit_delay[vc] != 0) begin
         credit_delay[vc]--;
+      end else if (rsp_credit_none && vc == int'(VcAxiRsp)) begin
+        adv[vc] = consumed[vc];
       end else if (!credit_scarce) begin
         adv[vc] = consumed[vc] + CreditMax + 8;
       end else if (chance(grant_percent)) begin

@@ -240,6 +240,10 @@ class Bench {
   std::array<int64_t, kVcs> seen_overrun_{};
   std::array<int64_t, kVcs> seen_disabled_{};
   std::array<int64_t, kVcs> delivered_{};
+  std::deque<Message> expected_b_;  // B responses, which bypass the VC 2 buffer
+  int64_t delivered_b_ = 0;
+  int64_t axi_window_end_ = -1;  // last cycle in which the AXI VCs must still look empty
+  std::deque<std::pair<int, int64_t>> axi_overrun_land_;  // VC and landing cycle of AXI overruns
   uint8_t stack_enable_ = 0x7;
   int64_t last_activity_ = 0;
 
@@ -288,6 +292,8 @@ class Bench {
   int64_t stat_takes_ = 0;
   int64_t stat_adv_changed_ = 0;
   int64_t stat_restart_checks_ = 0;
+  int64_t stat_axi_emptied_ = 0;
+  int64_t stat_axi_window_checks_ = 0;
   int64_t stat_timed_ = 0;
   int64_t stat_resets_ = 0;
   int64_t stat_streamed_ = 0;
@@ -459,6 +465,7 @@ template <typename Cfg>
 void Bench<Cfg>::accept_flit(const Flit& flit) {
   stat_accepted_++;
   accepted_gen_ = flit.after;
+  while (!axi_overrun_land_.empty() && axi_overrun_land_.front().second < t_) axi_overrun_land_.pop_front();
   for (int g = 0; g < flit.used; g++) {
     int vc = flit.vc[g];
     std::vector<Slot>& part = partial_[vc];
@@ -471,12 +478,19 @@ void Bench<Cfg>::accept_flit(const Flit& flit) {
     m.end_beat = g / kBeatSlots;
     for (int j = 0; j < m.len; j++) m.slot[j] = part[j];
     part.clear();
+    bool is_b = vc == 2 && (m.slot[0].w[0] & 1u);
     if (!(stack_enable_ >> stack_of(vc) & 1)) {
       expect_disabled_[vc]++;
+      dropped_[vc]++;
+    } else if (is_b) {
+      // no receive entry and no freed count
+      m.timed = true;
+      expected_b_.push_back(m);
       dropped_[vc]++;
     } else if (static_cast<int>(expected_[vc].size()) >= kDepth) {
       expect_overrun_[vc]++;
       dropped_[vc]++;
+      if (stack_of(vc) == 0) axi_overrun_land_.emplace_back(vc, t_ + 1 + m.end_beat);
     } else {
       m.timed = expected_[vc].empty();
       expected_[vc].push_back(m);
@@ -547,6 +561,8 @@ void Bench<Cfg>::reset_in_traffic() {
     gen_[v].slot = 0;
     partial_[v].clear();
     expected_[v].clear();
+    expected_b_.clear();
+    axi_overrun_land_.clear();
     popped_[v] = started(v);
     dropped_[v] = 0;
     expect_overrun_[v] = seen_overrun_[v];
@@ -563,6 +579,7 @@ void Bench<Cfg>::reset_in_traffic() {
   counts_valid_ = true;
   prev_adv_vc_ = -1;
   restart_end_ = -1;
+  axi_window_end_ = -1;
   expect_overgrant_ = false;
   last_activity_ = t_;
   stat_resets_++;
@@ -795,6 +812,42 @@ void Bench<Cfg>::update_credit() {
 template <typename Cfg>
 void Bench<Cfg>::check_outputs() {
   bool settled = t_ - last_activity_ >= kSettleCycles;
+
+  // B responses: in order, no backpressure, none held once the traffic has settled
+  if (dut_->b_valid) {
+    Slot got;
+    for (int k = 0; k < kSlotWords; k++) got.w[k] = dut_->b_hdr[k];
+    if (expected_b_.empty()) {
+      fail("B response %08x%08x%08x%08x was never sent or was dropped", got.w[3], got.w[2], got.w[1], got.w[0]);
+    } else {
+      const Message& m = expected_b_.front();
+      if (!same_slot(got, m.slot[0])) {
+        fail("B response %" PRId64 ": got %08x%08x%08x%08x expected %08x%08x%08x%08x", delivered_b_, got.w[3],
+             got.w[2], got.w[1], got.w[0], m.slot[0].w[3], m.slot[0].w[2], m.slot[0].w[1], m.slot[0].w[0]);
+      }
+      // verdict, one cycle per beat up to the slot, assembly register
+      int64_t latency = t_ - m.verdict_cycle;
+      if (latency != 1 + m.end_beat) {
+        fail("B response latency %" PRId64 " cycles, expected %d", latency, 1 + m.end_beat);
+      }
+      expected_b_.pop_front();
+      delivered_b_++;
+    }
+  }
+  if (settled && !expected_b_.empty()) fail("%zu B responses not delivered", expected_b_.size());
+
+  // After a flush the AXI VCs stay empty through the credit reload window
+  if (axi_window_end_ >= t_) {
+    if (dut_->b_valid) fail("B response in the reload window after a flush");
+    for (int v = 0; v < kVcs; v++) {
+      if (stack_of(v) != 0) continue;
+      int free_entries = static_cast<int>(dut_->free_entries[v / 2] >> (16 * (v % 2)) & 0xFFFF);
+      if (free_entries != kDepth || (dut_->msg_valid >> v & 1)) {
+        fail("VC %d after a flush: %d free entries, valid %d", v, free_entries, dut_->msg_valid >> v & 1);
+      }
+    }
+    stat_axi_window_checks_++;
+  }
   for (int v = 0; v < kVcs; v++) {
     bool valid = dut_->msg_valid >> v & 1;
     bool ready = dut_->msg_ready >> v & 1;
@@ -899,6 +952,8 @@ void Bench<Cfg>::new_phase() {
       stack_enable_ |= static_cast<uint8_t>(1u << stack_of(overrun_vc_));
       stat_enable_toggles_++;
     }
+    // a flush empties the AXI buffer this phase is filling
+    if (stack_of(overrun_vc_) == 0) p_flush_ = 0.0;
   }
   phase_ = Phase::Run;
 }
@@ -1008,6 +1063,25 @@ void Bench<Cfg>::cycle() {
   check_credit();
   update_credit();
 
+  // The AXI VCs are emptied at the clock edge that ends the flush cycle, messages still on
+  // their way from flits accepted before it included.
+  if (dut_->flush) {
+    for (int v = 0; v < kVcs; v++) {
+      if (stack_of(v) != 0) continue;
+      stat_axi_emptied_ += static_cast<int64_t>(expected_[v].size());
+      dropped_[v] += static_cast<int64_t>(expected_[v].size());
+      expected_[v].clear();
+    }
+    stat_axi_emptied_ += static_cast<int64_t>(expected_b_.size());
+    expected_b_.clear();
+    // a message that lands at or after the flush is dropped silently, so it overruns nothing
+    for (const auto& [vc, land] : axi_overrun_land_) {
+      if (land >= t_) expect_overrun_[vc]--;
+    }
+    axi_overrun_land_.clear();
+    axi_window_end_ = t_ + kRestartCycles;
+  }
+
   dut_->clk = 1;
   dut_->eval();
   ctx_->timeInc(1);
@@ -1098,7 +1172,7 @@ int Bench<Cfg>::run() {
       if (!expected_[v].empty()) return true;
     return false;
   };
-  while ((pending() || t_ - last_activity_ < 4 * kSettleCycles) && t_ < drain_end) cycle();
+  while ((pending() || !expected_b_.empty() || t_ - last_activity_ < 4 * kSettleCycles) && t_ < drain_end) cycle();
   if (pending()) fail("messages left undelivered after the final drain");
   for (int v = 0; v < kVcs; v++) {
     int free_entries = static_cast<int>(dut_->free_entries[v / 2] >> (16 * (v % 2)) & 0xFFFF);
@@ -1133,6 +1207,9 @@ int Bench<Cfg>::run() {
               " + %" PRId64 "\n",
               stat_vector_newer_, stat_vector_stale_, stat_vector_overgrant_, stat_vector_mixed_, stat_meet_trailer_,
               stat_meet_vector_);
+  std::printf("  B responses %" PRId64 ", AXI messages emptied by a flush %" PRId64 ", window checks %" PRId64
+              "\n",
+              delivered_b_, stat_axi_emptied_, stat_axi_window_checks_);
   std::printf("  resets in traffic %" PRId64 ", fewest free entries %d, back-to-back pops in the drain %" PRId64 "\n",
               stat_resets_, stat_min_free_, stat_streamed_);
   std::printf("  latency from verdict to msg_valid into an empty buffer: %" PRId64 " messages, at most %" PRId64
@@ -1146,6 +1223,8 @@ int Bench<Cfg>::run() {
     fail("idle flit count cases were not exercised");
   }
   if (options_.reset_rate > 0.0 && stat_resets_ == 0) fail("no reset was exercised");
+  if (delivered_b_ == 0) fail("no B response was exercised");
+  if (options_.flush_rate > 0.0 && stat_axi_emptied_ == 0) fail("no flush found an AXI message to empty");
 
   dut_->final();
   std::printf("%d errors\n", errors_);

@@ -22,6 +22,8 @@ module agd_unpack_tb
     output logic [        NumVcs*16-1:0] free_entries,
     output logic [           NumVcs-1:0] overrun,
     output logic [           NumVcs-1:0] disabled_drop,
+    output logic                         b_valid,
+    output logic [         SlotBits-1:0] b_hdr,
     output logic [           VcBits-1:0] adv_vc,
     output logic [       CreditBits-1:0] adv_count,
     input  logic                         adv_taken,
@@ -69,7 +71,9 @@ module agd_unpack_tb
       .freed        (unpacker_freed),
       .free_entries (unpacker_free),
       .overrun      (overrun),
-      .disabled_drop(disabled_drop)
+      .disabled_drop(disabled_drop),
+      .b_valid      (b_valid),
+      .b_hdr        (b_hdr)
   );
 
   agd_credit #(
