@@ -405,6 +405,8 @@ module agd_adapter
   logic [NumVcs-1:0] disabled_drop;
   logic [NumVcs-1:0] credit_returned;
   logic tx_overgrant;
+  logic rx_b_valid;
+  logic [SlotBits-1:0] rx_b_hdr;
 
   agd_unpacker #(
       .Cfg(Cfg)
@@ -424,7 +426,9 @@ module agd_adapter
       .freed        (freed),
       .free_entries (free_entries),
       .overrun      (overrun),
-      .disabled_drop(disabled_drop)
+      .disabled_drop(disabled_drop),
+      .b_valid      (rx_b_valid),
+      .b_hdr        (rx_b_hdr)
   );
 
   agd_credit #(
