@@ -66,8 +66,12 @@ module agd_adapter
   localparam int unsigned BeatBits = agd_beat_bits(Cfg);
 
   // RESET AND CONTROL
-  logic      rst_sync_n;
-  agd_ctrl_t ctrl;
+  logic                        rst_sync_n;
+  agd_ctrl_t                   ctrl;
+  logic        [NumStacks-1:0] shadow_stack_enable;
+  logic                        commit;
+  agd_status_t                 status;
+  agd_event_t                  events;
 
   agd_rst_sync u_rst_sync (
       .clk       (clk),
@@ -75,33 +79,39 @@ module agd_adapter
       .sync_rst_n(rst_sync_n)
   );
 
-  assign ctrl = agd_ctrl_default(Cfg);
-
   // LINK STATUS
-  logic link_up;
-  logic link_flush;
-  logic deskew_flush;
-  logic [NumVcs-1:0] credit_held;
-  logic tx_active;
-  logic link_active;
-  logic replay_resume;
-  logic [NumStacks-1:0] stack_enable;
-  logic [NumStacks-1:0] stack_quiesced;
-
-  assign stack_enable = {NumStacks{1'b1}};
+  logic                          link_up;
+  logic                          link_flush;
+  logic                          deskew_flush;
+  logic     [   NumVcs-1:0]      credit_held;
+  logic                          tx_active;
+  logic                          link_active;
+  logic                          replay_resume;
+  logic                          link_down;
+  logic     [NumStacks-1:0]      tx_stack_enable;
+  logic     [NumStacks-1:0]      rx_stack_enable;
+  logic     [NumStacks-1:0]      quiesce;
+  logic     [NumStacks-1:0]      stack_quiesced;
 
   // PORT TO PACKER
-  logic     [NumVcs-1:0] tx_msg_valid;
-  logic     [NumVcs-1:0] tx_msg_ready;
-  agd_msg_t [NumVcs-1:0] tx_msg;
-  logic     [NumVcs-1:0] rx_msg_valid;
-  logic     [NumVcs-1:0] rx_msg_ready;
-  agd_msg_t [NumVcs-1:0] rx_msg;
+  logic     [   NumVcs-1:0]      tx_msg_valid;
+  logic     [   NumVcs-1:0]      tx_msg_ready;
+  agd_msg_t [   NumVcs-1:0]      tx_msg;
+  logic     [   NumVcs-1:0]      rx_msg_valid;
+  logic     [   NumVcs-1:0]      rx_msg_ready;
+  agd_msg_t [   NumVcs-1:0]      rx_msg;
 
-  // AXI VCs stay idle until the bridge is in place
-  assign tx_msg_valid[VcAxiRsp:VcAxiReq] = '0;
-  assign tx_msg[VcAxiRsp:VcAxiReq] = '0;
-  assign rx_msg_ready[VcAxiRsp:VcAxiReq] = '0;
+  // Credits and bridge status
+  logic     [   NumVcs-1:0][4:0] credit_avail;
+  logic     [   NumVcs-1:0][3:0] credit_take;
+  logic                          rx_b_valid;
+  logic     [ SlotBits-1:0]      rx_b_hdr;
+  logic                          axi_sub_idle;
+  logic                          axi_mgr_idle;
+  // verilator lint_off UNUSEDSIGNAL
+  // The manager holds back new requests itself until it has drained.
+  logic                          axi_mgr_drained;
+  // verilator lint_on UNUSEDSIGNAL
 
   agd_str_port #(
       .Cfg      (Cfg),
@@ -110,7 +120,7 @@ module agd_adapter
   ) u_str_port (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .enable           (link_up & stack_enable[StackStream] & credit_held[VcStream]),
+      .enable           (link_up & tx_stack_enable[StackStream] & credit_held[VcStream]),
       .str_tx_req       (str_tx_req),
       .str_tx_rsp       (str_tx_rsp),
       .str_rx_req       (str_rx_req),
@@ -121,7 +131,7 @@ module agd_adapter
       .rx_msg_valid     (rx_msg_valid[VcStream]),
       .rx_msg_ready     (rx_msg_ready[VcStream]),
       .rx_msg           (rx_msg[VcStream]),
-      .quiesce_req      (1'b0),
+      .quiesce_req      (quiesce[StackStream]),
       .stack_quiesce_req(quiesce_req[StackStream]),
       .stack_quiesce_ack(quiesce_ack[StackStream]),
       .quiesced         (stack_quiesced[StackStream])
@@ -134,7 +144,7 @@ module agd_adapter
   ) u_coh_port (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .enable           (link_up & stack_enable[StackCoh] & (&credit_held[VcCohData:VcCohReq])),
+      .enable           (link_up & tx_stack_enable[StackCoh] & (&credit_held[VcCohData:VcCohReq])),
       .coh_tx_req       (coh_tx_req),
       .coh_tx_rsp       (coh_tx_rsp),
       .coh_rx_req       (coh_rx_req),
@@ -145,21 +155,35 @@ module agd_adapter
       .rx_msg_valid     (rx_msg_valid[VcCohData:VcCohReq]),
       .rx_msg_ready     (rx_msg_ready[VcCohData:VcCohReq]),
       .rx_msg           (rx_msg[VcCohData:VcCohReq]),
-      .quiesce_req      (1'b0),
+      .quiesce_req      (quiesce[StackCoh]),
       .stack_quiesce_req(quiesce_req[StackCoh]),
       .stack_quiesce_ack(quiesce_ack[StackCoh]),
       .quiesced         (stack_quiesced[StackCoh])
   );
 
-  // AXI bridge not yet built
+  // AXI4 BRIDGE NOT YET IN PLACE
   assign axi_sub_rsp = '0;
   assign axi_mgr_req = '0;
   assign quiesce_req[StackAxi] = 1'b0;
   assign stack_quiesced[StackAxi] = quiesce_ack[StackAxi];
+  assign tx_msg_valid[VcAxiRsp:VcAxiReq] = '0;
+  assign tx_msg[VcAxiRsp:VcAxiReq] = '0;
+  assign rx_msg_ready[VcAxiRsp:VcAxiReq] = '0;
+  assign axi_sub_idle = 1'b1;
+  assign axi_mgr_idle = 1'b1;
+  assign axi_mgr_drained = 1'b1;
+
+  logic unused_axi;
+  assign unused_axi = ^{
+      quiesce[StackAxi],
+      tx_msg_ready[VcAxiRsp:VcAxiReq],
+      rx_msg_valid[VcAxiRsp:VcAxiReq],
+      rx_msg[VcAxiRsp:VcAxiReq],
+      rx_b_valid,
+      rx_b_hdr
+  };
 
   // PACKER
-  logic [NumVcs-1:0][4:0] credit_avail;
-  logic [NumVcs-1:0][3:0] credit_take;
   logic [NumVcs-1:0] queue_empty;
   logic pk_valid;
   logic pk_ready;
@@ -207,9 +231,13 @@ module agd_adapter
   logic rx_flit_done;
   logic rx_accept;
   logic far_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The far ACK and NAK are used inside the replay engine. The reconfiguration controller takes
+  // the epoch of accepted flits only, through rx_accept_epoch.
   agd_stamp_t far_stamp;
   logic [CfgEpochBits-1:0] far_cfg_epoch;
   logic far_seq_empty;
+  // verilator lint_on UNUSEDSIGNAL
   logic far_counts_valid;
   logic [NumVcs-1:0][CreditBits-1:0] far_counts;
   logic [SeqBits-1:0] rx_accept_seq;
@@ -229,6 +257,8 @@ module agd_adapter
   logic ev_duplicate;
   logic ev_replay_started;
   logic ev_ack_out_of_window;
+  logic [CfgEpochBits-1:0] tx_cfg_epoch;
+  logic seq_empty_req;
   logic seq_empty_ack;
   logic [1:0] take_wait;
   logic [2:0] beat_rows;
@@ -244,8 +274,8 @@ module agd_adapter
       .link_active      (link_active),
       .flush            (link_flush),
       .resume           (replay_resume),
-      .cfg_epoch        ('0),
-      .seq_empty_req    (1'b0),
+      .cfg_epoch        (tx_cfg_epoch),
+      .seq_empty_req    (seq_empty_req),
       .seq_empty_ack    (seq_empty_ack),
       .pk_valid         (pk_valid),
       .pk_ready         (pk_ready),
@@ -420,16 +450,17 @@ module agd_adapter
   logic [NumVcs-1:0] overrun;
   logic [NumVcs-1:0] disabled_drop;
   logic [NumVcs-1:0] credit_returned;
+  // verilator lint_off UNUSEDSIGNAL
+  // No register counts over-grants. The credit unit drops them and checks them by assertion.
   logic tx_overgrant;
-  logic rx_b_valid;
-  logic [SlotBits-1:0] rx_b_hdr;
+  // verilator lint_on UNUSEDSIGNAL
 
   agd_unpacker #(
       .Cfg(Cfg)
   ) u_unpacker (
       .clk          (clk),
       .rst_n        (rst_sync_n),
-      .stack_enable (stack_enable),
+      .stack_enable (rx_stack_enable),
       .flush        (link_flush),
       .in_valid     (crc_valid),
       .in_data      (crc_data),
@@ -482,15 +513,13 @@ module agd_adapter
   logic sb_failed;
   agd_link_state_e tx_state;
   agd_link_state_e rx_state;
-  logic link_down;
   logic [3:0] down_cause;
+  // verilator lint_off UNUSEDSIGNAL
+  // The register file counts retrains from the retrain_start events.
   logic [15:0] retrain_count;
+  // verilator lint_on UNUSEDSIGNAL
   logic retrain_start;
   logic [PhysLanes-1:0] lane_failed;
-
-  // Configuration and register clients not yet built
-  assign sb_req_valid[SbClients-1:1] = '0;
-  assign sb_req_msg[SbClients-1:1]   = '0;
 
   agd_link_mgr #(
       .Cfg(Cfg)
@@ -568,11 +597,182 @@ module agd_adapter
       .failed   (sb_failed)
   );
 
-  // REGISTER FILE NOT YET BUILT
-  assign pready  = rst_sync_n;
-  assign prdata  = '0;
-  assign pslverr = psel & penable;
-  assign irq     = 1'b0;
+  // RECONFIGURATION
+  logic cfg_pending;
+  logic [CfgEpochBits-1:0] cfg_epoch_status;
+  logic [SeqBits-1:0] switch_seq;
+  logic drain_timeout;
+
+  // The reconfiguration controller is not in place yet, so every stack stays enabled.
+  assign tx_stack_enable = '1;
+  assign rx_stack_enable = '1;
+  assign quiesce = '0;
+  assign cfg_pending = 1'b0;
+  assign cfg_epoch_status = '0;
+  assign switch_seq = '0;
+  assign drain_timeout = 1'b0;
+  assign tx_cfg_epoch = '0;
+  assign seq_empty_req = 1'b0;
+  assign sb_req_valid[SbClientConfig] = 1'b0;
+  assign sb_req_msg[SbClientConfig] = '0;
+
+  logic unused_reconfig;
+  assign unused_reconfig = ^{
+      shadow_stack_enable,
+      commit,
+      stack_quiesced,
+      queue_empty,
+      credit_returned,
+      axi_sub_idle,
+      axi_mgr_idle,
+      tx_new_seq,
+      tx_new_epoch,
+      tx_oldest_seq,
+      rx_accept_seq,
+      rx_accept_epoch,
+      seq_empty_ack,
+      sb_req_ready[SbClientConfig],
+      sb_req_done[SbClientConfig]
+  };
+
+  // REMOTE REGISTER ACCESS
+  logic remote_req_valid;
+  logic remote_req_ready;
+  logic remote_req_write;
+  logic [15:0] remote_req_addr;
+  logic [31:0] remote_req_wdata;
+  logic remote_rsp_valid;
+  logic [31:0] remote_rsp_rdata;
+  logic remote_rsp_error;
+  logic remote_timeout;
+  logic far_req_valid;
+  logic far_req_ready;
+  logic far_req_write;
+  logic [15:0] far_req_addr;
+  logic [31:0] far_req_wdata;
+  logic far_rsp_valid;
+  logic [31:0] far_rsp_rdata;
+  logic far_rsp_error;
+
+  // Until remote access is in place, a REMOTE window access ends at once with PSLVERR.
+  assign remote_req_ready = 1'b1;
+  assign remote_rsp_valid = remote_req_valid;
+  assign remote_rsp_rdata = '0;
+  assign remote_rsp_error = 1'b1;
+  assign remote_timeout = 1'b0;
+  assign far_req_valid = 1'b0;
+  assign far_req_write = 1'b0;
+  assign far_req_addr = '0;
+  assign far_req_wdata = '0;
+  assign sb_req_valid[SbClientRegs] = 1'b0;
+  assign sb_req_msg[SbClientRegs] = '0;
+
+  logic unused_remote;
+  assign unused_remote = ^{
+      remote_req_write,
+      remote_req_addr,
+      remote_req_wdata,
+      far_req_ready,
+      far_rsp_valid,
+      far_rsp_rdata,
+      far_rsp_error,
+      sb_req_ready[SbClientRegs],
+      sb_req_done[SbClientRegs]
+  };
+
+  // STATUS AND EVENTS
+  // Level changes become one-cycle events: LINK_DOWN entered and lanes newly marked failed.
+  logic link_down_q;
+  logic [PhysLanes-1:0] lane_failed_q;
+  logic [PhysLanes-1:0] lane_failed_new;
+  logic [PhysLanes-1:0] lane_error;
+
+  assign lane_failed_new = lane_failed & ~lane_failed_q;
+  assign lane_error = lane_marker_err | lane_prbs_err | lane_valid_drop;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      link_down_q   <= 1'b0;
+      lane_failed_q <= '0;
+    end else begin
+      link_down_q   <= link_down;
+      lane_failed_q <= lane_failed;
+    end
+  end
+
+  always_comb begin
+    status = '0;
+    status.tx_state = tx_state;
+    status.rx_state = rx_state;
+    status.link_up = link_up;
+    status.down_cause = down_cause;
+    status.tx_map = tx_map;
+    status.rx_map = rx_map;
+    status.stack_enable = tx_stack_enable;
+    status.cfg_pending = cfg_pending;
+    status.cfg_epoch = cfg_epoch_status;
+    status.switch_seq = switch_seq;
+    status.lane_failed = MaxPhysLanes'(lane_failed);
+    status.credit_advertised = adv_counts;
+    // The far counts as taken stay inside the credit unit, so CREDIT[v].limit reads 0.
+    status.credit_limit = '0;
+
+    events = '0;
+    events.crc_error = ev_crc_error;
+    events.nak_sent = ev_nak_sent;
+    events.replay_started = ev_replay_started;
+    events.duplicate = ev_duplicate;
+    events.retrain = retrain_start;
+    events.lost_flits = lost_flits;
+    events.lost_count = lost_count;
+    events.ack_out_of_window = ev_ack_out_of_window;
+    events.overrun = overrun;
+    events.disabled_drop = disabled_drop;
+    events.link_down = link_down && !link_down_q;
+    events.drain_timeout = drain_timeout;
+    events.lane_failed = MaxPhysLanes'(lane_failed_new);
+    events.remote_timeout = remote_timeout;
+    events.lane_error = MaxPhysLanes'(lane_error);
+  end
+
+  // REGISTER FILE
+  agd_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .paddr              (paddr),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .pwdata             (pwdata),
+      .pstrb              (pstrb),
+      .pready             (pready),
+      .prdata             (prdata),
+      .pslverr            (pslverr),
+      .irq                (irq),
+      .remote_req_valid   (remote_req_valid),
+      .remote_req_ready   (remote_req_ready),
+      .remote_req_write   (remote_req_write),
+      .remote_req_addr    (remote_req_addr),
+      .remote_req_wdata   (remote_req_wdata),
+      .remote_rsp_valid   (remote_rsp_valid),
+      .remote_rsp_rdata   (remote_rsp_rdata),
+      .remote_rsp_error   (remote_rsp_error),
+      .far_req_valid      (far_req_valid),
+      .far_req_ready      (far_req_ready),
+      .far_req_write      (far_req_write),
+      .far_req_addr       (far_req_addr),
+      .far_req_wdata      (far_req_wdata),
+      .far_rsp_valid      (far_rsp_valid),
+      .far_rsp_rdata      (far_rsp_rdata),
+      .far_rsp_error      (far_rsp_error),
+      .ctrl               (ctrl),
+      .shadow_stack_enable(shadow_stack_enable),
+      .commit             (commit),
+      .status             (status),
+      .events             (events)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -600,7 +800,7 @@ module agd_adapter
   assert property (str_rx_req.tvalid && !str_rx_rsp.tready |=> str_rx_req.tvalid && $stable(
       str_rx_req
   ));
-  assert property (str_tx_rsp.tready |-> link_up && stack_enable[StackStream] &&
+  assert property (str_tx_rsp.tready |-> link_up && tx_stack_enable[StackStream] &&
                    credit_held[VcStream]);
 
   // Coherence, one handshake per VC
@@ -636,7 +836,7 @@ module agd_adapter
                    coh_rx_req.data_valid && $stable(
       {coh_rx_req.data_hdr, coh_rx_req.data}
   ));
-  assert property (coh_tx_rsp != '0 |-> link_up && stack_enable[StackCoh] &&
+  assert property (coh_tx_rsp != '0 |-> link_up && tx_stack_enable[StackCoh] &&
                    (&credit_held[VcCohData:VcCohReq]));
 
   // AXI4 subordinate

@@ -8,7 +8,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/agd_pkg.sv"
 // Every module uses rst_n in the disable condition of its assertions, which Verilator counts
 // as a synchronous use of the asynchronous reset. No logic samples rst_n synchronously.
 lint_off -rule SYNCASYNCNET
-
-// The status and event outputs of the units, the APB inputs and the AXI inputs are read by the
-// register file, the reconfiguration controller and the AXI bridge, which are not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*/agd_adapter.sv"
