@@ -60,7 +60,7 @@ Units
      - four coherence VCs to and from messages, quiesce handshake
    * - AXI4 bridge
      - ``agd_axi_sub``, ``agd_axi_mgr``
-     - not built yet
+     - not in the top yet; the AXI VCs stay idle
    * - packer
      - ``agd_packer`` and submodules
      - per-VC transmit queues, credit check, allocation of a flit at a time,
@@ -90,9 +90,14 @@ Units
    * - sideband
      - ``agd_sideband``
      - serial frames, tags, acknowledge and retransmit
-   * - registers and reconfiguration
-     - ``agd_regs``, ``agd_reconfig``
-     - not built yet; the top drives the default controls
+   * - registers
+     - ``agd_regs`` and submodules
+     - APB4 register file, counters, interrupts, error log; drives every
+       control and takes the status and event pulses of the other units
+   * - reconfiguration and remote access
+     - ``agd_reconfig``, ``agd_remote``
+     - not in the top yet; every stack stays enabled and a REMOTE access ends
+       with PSLVERR
 
 Shared primitives sit behind wrappers: ``agd_ram_1p`` and ``agd_ram_1r1w``
 (behavioural in simulation, ASAP7 macros in synthesis for arrays over 4,096

@@ -79,9 +79,10 @@ before placement. Note the following when reading these numbers:
   slower than they will be.
 - The reset tree is unbuffered until placement, so recovery and removal checks
   are switched off and only data pins, macro pins and outputs are timed.
-- A unit on its own sees every port as a free input. In the top, ``ctrl`` is a
-  constant from ``agd_ctrl_default`` and the paths that start at ``ctrl`` in a
-  unit run disappear.
+- A unit on its own sees every port as a free input. In the top, ``ctrl``
+  comes from registers of ``agd_regs``. The full-top rows below were measured
+  while ``ctrl`` was still a constant, so paths that start at ``ctrl`` were
+  missing from them.
 - The logic depth counts the cells on the path, buffers included, without the
   launching register.
 
