@@ -1762,6 +1762,8 @@ Where two requests can meet on one resource, the outcome is:
   own, with its own map and epoch.
 - Both directions retrain at once: independent, the marker carries both
   epochs.
+- A software map change and another retrain trigger of the same direction:
+  the direction retrains once, and the map follows the new settings.
 - Both ends send a sideband frame in the same cycle: both frames go through,
   and each ACK goes out at the next frame boundary.
 - Both ends send HELLO at once after a reset of both: each acts on the other's
