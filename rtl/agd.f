@@ -32,4 +32,8 @@ rtl/agd_packer_xbar.sv
 rtl/agd_packer.sv
 rtl/agd_str_port.sv
 rtl/agd_coh_port.sv
+rtl/agd_axi_mgr_skid.sv
+rtl/agd_axi_mgr_tags.sv
+rtl/agd_axi_mgr_rsp.sv
+rtl/agd_axi_mgr.sv
 rtl/agd_adapter.sv
