@@ -64,7 +64,7 @@ and `make synth` and `make pnr` run the OpenROAD flow; these three run outside C
 | path | contents |
 | --- | --- |
 | `rtl/` | design, `agd.f` file list, `lint_waivers.vlt` with a reason for each waiver |
-| `dv/<bench>/` | testbenches: `prim`, `codec`, `align`, `replay`, `packer`, `unpack`, `sideband`, `link_mgr`, `link` |
+| `dv/<bench>/` | testbenches: `prim`, `codec`, `align`, `replay`, `packer`, `unpack`, `sideband`, `link_mgr`, `axi_mgr`, `link` |
 | `dv/model/` | Murphi models of the replay protocol, the replay pipeline and the reconfiguration handshake |
 | `dv/mutants/` | mutant table (deliberate test bugs applied to copies) and its runner |
 | `dv/tests/cases/` | test inputs written by the project |
