@@ -750,17 +750,21 @@ module agd_axi_mgr_tb;
         wait_done();
       end
       "rate": begin
-        int unsigned start_r;
-        int unsigned start_w;
-        wait_cycles(400);
-        start_r = r_delivered;
-        start_w = w_beats;
+        int unsigned start;
+        write_percent = 0;
+        wait_cycles(300);
+        start = r_delivered;
         wait_cycles(1000);
-        if (r_delivered - start_r < 900) begin
-          error($sformatf("%0d R messages in 1000 cycles", r_delivered - start_r));
+        $display("R messages in 1000 cycles: %0d", r_delivered - start);
+        if (r_delivered - start < 950) begin
+          error($sformatf("%0d R messages in 1000 cycles", r_delivered - start));
         end
-        if (w_beats - start_w < 900)
-          error($sformatf("%0d W beats in 1000 cycles", w_beats - start_w));
+        write_percent = 100;
+        wait_cycles(300);
+        start = w_beats;
+        wait_cycles(1000);
+        $display("W beats in 1000 cycles: %0d", w_beats - start);
+        if (w_beats - start < 950) error($sformatf("%0d W beats in 1000 cycles", w_beats - start));
         generate_on = 1'b0;
         wait_done();
       end
