@@ -66,7 +66,8 @@ built yet, and the rule it checks is already in the specification.
      - The manager closes partial bursts with WSTRB 0 and WLAST, drains the
        responses of older transactions and reports drained before new
        requests flow.
-     - planned with the AXI bridge
+     - ``axi_mgr:flush_write``, ``axi_mgr:flush_read`` (manager alone,
+       pass); ``link:axi_far_reset`` planned
    * - 7
      - Link reset restarts the credit counts at the full buffer size while the
        far buffer still holds 200 messages, so 200 are dropped.
@@ -136,7 +137,8 @@ built yet, and the rule it checks is already in the specification.
      - high
      - B responses have their own transmit queue and a 64-entry receive
        store, bounded by the write tags, and take no VC 2 credit.
-     - planned with the AXI bridge
+     - ``axi_mgr:b_under_r_stall`` (manager alone, pass);
+       ``link:axi_b_under_r_stall`` planned
    * - 16
      - A lane with a bit-error rate of 1e-5 crosses its marker error threshold
        but passes the 512-clock PRBS test about 85% of the time, so the

@@ -895,13 +895,30 @@ Subordinate
 Manager
 ~~~~~~~
 
-- It issues each request with its original ID in arrival order and keeps one
-  list of tags per ID for reads and one for writes. An R beat or a B of ID
-  ``i`` belongs to the oldest transaction of ID ``i`` of its kind. No reorder
-  buffer is needed.
-- W beats are issued in the order they arrive, after their AW.
-- An R beat goes into the VC 2 transmit queue only while a VC 2 credit is
-  reserved for it (see Arbitration). A B goes ahead of a waiting R.
+- It issues each request with its original ID and every field of the
+  message. AWs leave in arrival order and ARs leave in arrival order. Both
+  kinds share VC 0, and the manager holds up to two of each kind, so a
+  request waits behind one of the other kind only while that kind's two
+  places are taken.
+- It keeps one list of tags per ID for reads and one for writes, with 64
+  entries in all of each kind. An R beat or a B of ID ``i`` belongs to the
+  oldest transaction of ID ``i`` of its kind, and RLAST or the B removes it.
+  No reorder buffer is needed.
+- W beats are issued in the order they arrive. WVALID of a burst rises no
+  earlier than the cycle after AWVALID of that burst and does not wait for
+  AWREADY, so the fabric may take W beats before their AW.
+- R beats become R messages in the order the fabric returns them, with beats
+  of different IDs interleaved as they came.
+- An R beat goes into the VC 2 transmit queue only while ``credit_avail`` of
+  VC 2 exceeds the number of R messages the manager has handed over that have
+  not started (see Arbitration). That count restarts at 0 at a link reset.
+- A B goes ahead of an R waiting in the manager. RREADY is low while two R
+  beats wait in the manager and BREADY while two B responses wait. A B
+  therefore waits only for a full VC 2 transmit queue, never for an R without
+  credit.
+- Every channel moves one beat per cycle.
+- The manager reports idle when no transaction is outstanding at its fabric
+  and it holds no message.
 
 Link down, link reset and stack disable
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -921,10 +938,23 @@ Link down, link reset and stack disable
   credit reload window. The subordinate completes every outstanding
   transaction with SLVERR as above and frees every tag at once, because no
   response of the old session can reach it.
-- At a link reset the manager closes a write burst it has started with W
-  beats carrying WSTRB 0, the last with WLAST. It discards the responses of
-  every transaction issued before the reset and takes no new request from
-  the link until all of them have returned (it reports drained).
+- In the link reset cycle the manager takes nothing from VCs 0 and 1 and
+  hands nothing to VC 2. It drops every request and W beat it holds that is
+  not yet presented at the fabric. An AW or AR already presented stays until
+  the fabric takes it.
+- The manager closes every write burst whose AW was presented before the
+  reset. A W beat presented in the reset cycle completes unchanged. Every
+  later beat of those bursts carries WSTRB 0 and WDATA 0, and the last of
+  them carries WLAST, so each burst has its full AWLEN + 1 beats.
+- The responses of every transaction presented before the reset are taken
+  with RREADY and BREADY high and dropped, and so are the responses held in
+  the manager at the reset. None reaches the link.
+- The manager's ``drained`` falls in the cycle after the reset and rises once
+  every such transaction has had its last R beat or its B taken and every
+  old burst is closed. Until then it takes nothing from VCs 0 and 1, so an
+  old response never completes a new transaction. A further link reset
+  during the drain drops what the manager holds in the same way, and the
+  drain goes on.
 - When the AXI stack is disabled its readies are low, and its disable waits
   until the subordinate has no transaction outstanding and the manager has
   none at its fabric.
@@ -1272,3 +1302,11 @@ Where two requests can meet on one resource, the outcome is:
 - An ACK and a NAK for the same flit: the later trailer wins.
 - A register write from APB and a remote write from the far end in the same
   cycle: the APB write goes first, the order is otherwise free.
+- A B and an R waiting in the AXI manager for the VC 2 transmit queue: the B
+  goes first.
+- An AW and an AR arriving on VC 0 at the AXI manager: each kind keeps its
+  own arrival order, and the order between them at the fabric is free.
+- A new AXI request and the drain after a link reset: the request waits in
+  the receive buffer until the manager is drained.
+- An AR taken and an RLAST of the same ID in one cycle at the AXI manager:
+  both take effect, and the RLAST belongs to the older read.
