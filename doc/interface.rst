@@ -905,8 +905,8 @@ Manager
   oldest transaction of ID ``i`` of its kind, and RLAST or the B removes it.
   No reorder buffer is needed.
 - W beats are issued in the order they arrive. WVALID of a burst rises no
-  earlier than the cycle after AWVALID of that burst and does not wait for
-  AWREADY, so the fabric may take W beats before their AW.
+  earlier than AWVALID of that burst, possibly in the same cycle, and does not
+  wait for AWREADY, so the fabric may take W beats before their AW.
 - R beats become R messages in the order the fabric returns them, with beats
   of different IDs interleaved as they came.
 - An R beat goes into the VC 2 transmit queue only while ``credit_avail`` of

@@ -100,6 +100,8 @@ module agd_axi_mgr
 
   // AW AND AR
   request_t aw_out;
+  request_t aw_next;
+  request_t unused_ar_next;
   request_t ar_out;
   logic     aw_valid;
   logic     ar_valid;
@@ -122,7 +124,8 @@ module agd_axi_mgr
       .out_valid (aw_valid),
       .out_ready (axi_rsp.aw_ready),
       .out_data  (aw_out),
-      .out_fill  (aw_fill)
+      .out_fill  (aw_fill),
+      .fill_data (aw_next)
   );
 
   agd_axi_mgr_skid #(
@@ -138,7 +141,8 @@ module agd_axi_mgr
       .out_valid (ar_valid),
       .out_ready (axi_rsp.ar_ready),
       .out_data  (ar_out),
-      .out_fill  (unused_ar_fill)
+      .out_fill  (unused_ar_fill),
+      .fill_data (unused_ar_next)
   );
 
   assign aw_fire = aw_valid && axi_rsp.aw_ready;
@@ -153,18 +157,7 @@ module agd_axi_mgr
   logic   [CountBits-1:0] unused_burst_count;
   logic                   w_last_fire;
 
-  assign burst_in = '{len: aw_out.ax.len, tag: aw_out.tag};
-
-  // Filled one cycle before the AW shows, so the length is read from the new output register.
-  logic aw_fill_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_fill_q <= 1'b0;
-    end else begin
-      aw_fill_q <= aw_fill;
-    end
-  end
+  assign burst_in = '{len: aw_next.ax.len, tag: aw_next.tag};
 
   agd_fifo #(
       .Width($bits(burst_t)),
@@ -172,7 +165,7 @@ module agd_axi_mgr
   ) u_bursts (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(aw_fill_q),
+      .push_valid(aw_fill),
       .push_ready(burst_push_ready),
       .push_data (burst_in),
       .pop_valid (burst_open),
@@ -192,6 +185,7 @@ module agd_axi_mgr
   logic                  w_fire;
   logic            [7:0] beat_q;
   logic                  unused_w_fill;
+  write_t                unused_w_next;
   agd_axi_w_t            close_beat;
 
   assign wr_hdr = agd_axi_wr_hdr_t'(rx_wr_msg[0]);
@@ -224,7 +218,8 @@ module agd_axi_mgr
       .out_valid (w_held),
       .out_ready (w_shown && axi_rsp.w_ready),
       .out_data  (w_out),
-      .out_fill  (unused_w_fill)
+      .out_fill  (unused_w_fill),
+      .fill_data (unused_w_next)
   );
 
   // A beat shows only while the AW of its burst is presented or taken.
@@ -345,8 +340,7 @@ module agd_axi_mgr
   // DRAIN AFTER LINK RESET
   logic fabric_quiet;
 
-  assign fabric_quiet = reads_empty && writes_empty && !aw_valid && !ar_valid && !burst_open &&
-      !aw_fill_q;
+  assign fabric_quiet = reads_empty && writes_empty && !aw_valid && !ar_valid && !burst_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -386,7 +380,7 @@ module agd_axi_mgr
   assert property (w_fire |-> axi_req.w.last == (beat_q == burst_head.len));
 
   a_bursts_fit :
-  assert property (aw_fill_q |-> burst_push_ready);
+  assert property (aw_fill |-> burst_push_ready);
 
   a_r_known :
   assert property (r_fire |-> read_known);

@@ -58,6 +58,8 @@ module agd_axi_mgr_rsp
   logic             r_head_ready;
   logic             b_head_ready;
   logic       [1:0] unused_fill;
+  read_beat_t       unused_r_next;
+  write_rsp_t       unused_b_next;
 
   assign r_in = '{tag: r_tag, resp: r_resp, last: r_last, data: r_data};
   assign b_in = '{tag: b_tag, resp: b_resp};
@@ -79,7 +81,8 @@ module agd_axi_mgr_rsp
       .out_valid (r_head_valid),
       .out_ready (r_head_ready),
       .out_data  (r_head),
-      .out_fill  (unused_fill[0])
+      .out_fill  (unused_fill[0]),
+      .fill_data (unused_r_next)
   );
 
   agd_axi_mgr_skid #(
@@ -95,7 +98,8 @@ module agd_axi_mgr_rsp
       .out_valid (b_head_valid),
       .out_ready (b_head_ready),
       .out_data  (b_head),
-      .out_fill  (unused_fill[1])
+      .out_fill  (unused_fill[1]),
+      .fill_data (unused_b_next)
   );
 
   // SELECTION

@@ -12,7 +12,8 @@ module agd_axi_mgr_skid #(
     output logic             out_valid,
     input  logic             out_ready,
     output logic [Width-1:0] out_data,
-    output logic             out_fill     // a new entry enters the output register
+    output logic             out_fill,    // a new entry enters the output register
+    output logic [Width-1:0] fill_data
 );
 
   logic             out_valid_q;
@@ -29,6 +30,7 @@ module agd_axi_mgr_skid #(
   assign out_load  = !out_valid_q || out_ready;
   assign skid_load = !out_load && in_valid && !skid_valid_q;
   assign out_fill  = out_load && (skid_valid_q || in_valid) && !flush_skid;
+  assign fill_data = skid_valid_q ? skid_data_q : in_data;
 
   // CONTROL
   always_ff @(posedge clk or negedge rst_n) begin
@@ -49,7 +51,7 @@ module agd_axi_mgr_skid #(
   // DATA
   always_ff @(posedge clk) begin
     if (out_load) begin
-      out_data_q <= skid_valid_q ? skid_data_q : in_data;
+      out_data_q <= fill_data;
     end
     if (skid_load) begin
       skid_data_q <= in_data;
