@@ -713,9 +713,18 @@ module agd_axi_mgr_tb;
     rst_n <= 1'b0;
     wait_cycles(clocks);
     clear_fabric();
-    rx_req_valid <= 1'b0;
-    rx_wr_valid <= 1'b0;
+    generated = 0;
+    completed = 0;
     axi_rsp <= '0;
+
+    // A write offered in the first cycle after reset
+    write_percent = 100;
+    generate_txn();
+    write_percent = 50;
+    rx_req_valid <= 1'b1;
+    rx_req_msg <= req_message(req_q[0]);
+    rx_wr_valid <= 1'b1;
+    rx_wr_msg <= wr_message(wr_q[0], wr_beat_q[0]);
     link_flush <= 1'b0;
     rsp_credit_take <= '0;
     rsp_credit_avail <= '0;
@@ -802,8 +811,6 @@ module agd_axi_mgr_tb;
         for (int round = 0; round < 4; round++) begin
           wait_cycles(300 + below(500));
           reset_dut(3 + below(5));
-          generated = 0;
-          completed = 0;
         end
         target_txns = 400;
         wait_done();
