@@ -355,6 +355,11 @@ module agd_axi_mgr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    assert (Tags == 2 ** TagBits)
+    else $fatal(1, "agd_axi_mgr needs 64 tags, the width of the message tag field");
+  end
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n); a_aw_stable :
