@@ -798,6 +798,23 @@ module agd_axi_mgr_tb;
         if (closing_beats == 0) error("no closing W beat seen");
         $display("link resets %0d, closing beats %0d", flush_count, closing_beats);
       end
+      "flush_twice": begin
+        int unsigned during_drain;
+        during_drain = 0;
+        for (int round = 0; round < 6; round++) begin
+          wait_cycles(200 + below(400));
+          flush_in_write_burst();
+          wait_cycles(1 + below(20));
+          if (!drained) during_drain++;
+          flush_now = 1'b1;
+          @(posedge clk);
+        end
+        if (during_drain < 3) error($sformatf("only %0d link resets met a drain", during_drain));
+        target_txns = generated + 400;
+        wait_done();
+        if (closing_beats == 0) error("no closing W beat seen");
+        $display("link resets %0d, closing beats %0d", flush_count, closing_beats);
+      end
       "flush_read": begin
         for (int round = 0; round < 6; round++) begin
           wait_cycles(100 + below(600));
@@ -855,7 +872,7 @@ module agd_axi_mgr_tb;
         target_txns = 3000;
         max_len = 3;
       end
-      "flush_write", "flush_read", "reset": begin
+      "flush_write", "flush_twice", "flush_read", "reset": begin
         target_txns = 100000;
       end
       default: begin

@@ -1,9 +1,9 @@
 BENCHES += axi_mgr
 BIN_axi_mgr := build/axi_mgr/Vagd_axi_mgr_tb
 
-AXI_MGR_TESTS := random one_id rate b_under_r_stall flush_write flush_read reset
+AXI_MGR_TESTS := random one_id rate b_under_r_stall flush_write flush_twice flush_read reset
 TESTS += $(foreach test,$(AXI_MGR_TESTS),axi_mgr:$(test):1)
-TESTS += $(foreach test,random flush_write flush_read,axi_mgr:$(test):2 axi_mgr:$(test):3)
+TESTS += $(foreach test,random flush_write flush_twice flush_read,axi_mgr:$(test):2 axi_mgr:$(test):3)
 
 AXI_MGR_RTL := rtl/agd_pkg.sv rtl/agd_fifo.sv rtl/agd_axi_mgr_skid.sv rtl/agd_axi_mgr_tags.sv \
   rtl/agd_axi_mgr_rsp.sv rtl/agd_axi_mgr.sv
