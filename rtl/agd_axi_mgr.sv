@@ -396,9 +396,16 @@ module agd_axi_mgr
   a_rx_closed_while_draining :
   assert property (draining_q |-> !rx_req_ready && !rx_wr_ready);
 
-  // Checked on the falling edge, once the asynchronous reset has reached every flop
+  // Checked on the falling edge after a rising one, once the reset has reached every flop.
+  // The flag lives in simulation only and needs its initial value, hence the waiver.
+  // verilator lint_off PROCASSINIT
+  bit clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+  // verilator lint_on PROCASSINIT
+
   a_quiet_in_reset :
-  assert property (@(negedge clk) disable iff (1'b0) !rst_n |-> !axi_req.aw_valid &&
+  assert property (@(negedge clk) disable iff (1'b0) !rst_n && clocked |-> !axi_req.aw_valid &&
       !axi_req.w_valid && !axi_req.ar_valid && !axi_req.r_ready && !axi_req.b_ready &&
       !rx_req_ready && !rx_wr_ready && !tx_rsp_valid);
 `endif
