@@ -161,27 +161,50 @@ module agd_adapter
       .quiesced         (stack_quiesced[StackCoh])
   );
 
-  // AXI4 BRIDGE NOT YET IN PLACE
+  // AXI4 BRIDGE
+  // The subordinate is not in place yet, so its VCs stay idle at this end.
   assign axi_sub_rsp = '0;
-  assign axi_mgr_req = '0;
   assign quiesce_req[StackAxi] = 1'b0;
   assign stack_quiesced[StackAxi] = quiesce_ack[StackAxi];
-  assign tx_msg_valid[VcAxiRsp:VcAxiReq] = '0;
-  assign tx_msg[VcAxiRsp:VcAxiReq] = '0;
-  assign rx_msg_ready[VcAxiRsp:VcAxiReq] = '0;
+  assign tx_msg_valid[VcAxiWr:VcAxiReq] = '0;
+  assign tx_msg[VcAxiWr:VcAxiReq] = '0;
+  assign rx_msg_ready[VcAxiRsp] = 1'b0;
   assign axi_sub_idle = 1'b1;
-  assign axi_mgr_idle = 1'b1;
-  assign axi_mgr_drained = 1'b1;
 
-  logic unused_axi;
-  assign unused_axi = ^{
+  logic unused_axi_sub;
+  assign unused_axi_sub = ^{
       quiesce[StackAxi],
-      tx_msg_ready[VcAxiRsp:VcAxiReq],
-      rx_msg_valid[VcAxiRsp:VcAxiReq],
-      rx_msg[VcAxiRsp:VcAxiReq],
+      tx_msg_ready[VcAxiWr:VcAxiReq],
+      rx_msg_valid[VcAxiRsp],
+      rx_msg[VcAxiRsp],
       rx_b_valid,
       rx_b_hdr
   };
+
+  agd_axi_mgr #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_axi_mgr (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .link_flush      (link_flush),
+      .axi_req         (axi_mgr_req),
+      .axi_rsp         (axi_mgr_rsp),
+      .rx_req_valid    (rx_msg_valid[VcAxiReq]),
+      .rx_req_ready    (rx_msg_ready[VcAxiReq]),
+      .rx_req_msg      (rx_msg[VcAxiReq]),
+      .rx_wr_valid     (rx_msg_valid[VcAxiWr]),
+      .rx_wr_ready     (rx_msg_ready[VcAxiWr]),
+      .rx_wr_msg       (rx_msg[VcAxiWr]),
+      .tx_rsp_valid    (tx_msg_valid[VcAxiRsp]),
+      .tx_rsp_ready    (tx_msg_ready[VcAxiRsp]),
+      .tx_rsp_msg      (tx_msg[VcAxiRsp]),
+      .rsp_credit_avail(credit_avail[VcAxiRsp]),
+      .rsp_credit_take (credit_take[VcAxiRsp]),
+      .idle            (axi_mgr_idle),
+      .drained         (axi_mgr_drained)
+  );
 
   // PACKER
   logic [NumVcs-1:0] queue_empty;
