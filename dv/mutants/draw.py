@@ -20,7 +20,8 @@ UNITS = {
     "link_mgr": ["agd_link_mgr*"],
     "regs": ["agd_regs*"],
     "reconfig": ["agd_reconfig*", "agd_remote*"],
-    "axi": ["agd_axi_*"],
+    "axi_sub": ["agd_axi_sub*"],
+    "axi_mgr": ["agd_axi_mgr*"],
 }
 
 # Default catching test of each unit, changed by hand in the table where another fits better
@@ -33,9 +34,10 @@ DEFAULT_TEST = {
     "unpack": "unpack:random:1",
     "sideband": "sideband:random_mix:1",
     "link_mgr": "link_mgr:reset_random:1",
-    "regs": "link:reg_map:1",
-    "reconfig": "link:stack_toggle:1",
-    "axi": "link:axi_random:1",
+    "regs": "regs:access:1",
+    "reconfig": "reconfig:under_load:1",
+    "axi_sub": "axi_sub:random:1",
+    "axi_mgr": "axi_mgr:random:1",
 }
 
 # Vectors named for one of these are control as well as every one-bit signal and every enum
