@@ -1,0 +1,367 @@
+// Read side of the AXI subordinate: tags, R beats back to the port and SLVERR completion.
+module agd_axi_sub_rd
+  import agd_pkg::*;
+#(
+    parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    localparam int unsigned Tags = Cfg.AxiTags,
+    localparam int unsigned TagBits = $clog2(Tags)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic active,
+    input logic down,   // registered LINK_DOWN
+    input logic flush,
+
+    // AR taken at the port
+    input  logic                 ar_tagged,    // sent on the link with the picked tag
+    input  logic                 ar_local,     // taken in LINK_DOWN, completed here
+    input  logic [AxiIdBits-1:0] ar_id,
+    input  logic [          7:0] ar_len,
+    output logic [  TagBits-1:0] tag,
+    output logic                 tag_valid,
+    output logic                 local_ready,
+    output logic                 hold,
+
+    // R messages of VC 2
+    input  logic     rx_rsp_valid,
+    output logic     rx_rsp_ready,
+    input  agd_msg_t rx_rsp_msg,
+
+    // R channel
+    output logic                   r_valid,
+    input  logic                   r_ready,
+    output logic [  AxiIdBits-1:0] r_id,
+    output logic [AxiDataBits-1:0] r_data,
+    output logic [            1:0] r_resp,
+    output logic                   r_last,
+
+    output logic idle,
+    output logic empty
+);
+
+  localparam int unsigned DataSlots = AxiDataBits / SlotBits;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+
+  typedef struct packed {
+    logic                   has_tag;
+    logic [TagBits-1:0]     tag;
+    logic [AxiIdBits-1:0]   id;
+    logic [1:0]             resp;
+    logic                   last;
+    logic [AxiDataBits-1:0] data;
+  } beat_t;
+
+  typedef struct packed {
+    logic [AxiIdBits-1:0] id;
+    logic [7:0]           len;
+  } local_t;
+
+  // TAGS
+  logic [Tags-1:0] allocated;
+  logic [Tags-1:0] free_set;
+  logic            all_free;
+  logic [Tags-1:0] rsp_done_q;   // last real beat committed or discarded
+  logic [Tags-1:0] port_done_q;  // RLAST taken at the port
+  logic [Tags-1:0] zombie_q;
+  logic            zombie_any_q;
+  logic            drain_q;
+
+  agd_axi_sub_tags #(
+      .Tags(Tags)
+  ) u_tags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .alloc     (ar_tagged),
+      .pick_tag  (tag),
+      .pick_valid(tag_valid),
+      .free_set  (free_set),
+      .free_all  (flush),
+      .allocated (allocated),
+      .all_free  (all_free)
+  );
+
+  assign free_set = allocated & rsp_done_q & port_done_q;
+
+  logic [AxiIdBits-1:0] id_q  [Tags];
+  logic [          7:0] len_q [Tags];
+  logic [          7:0] sent_q[Tags];
+
+  always_ff @(posedge clk) begin
+    if (ar_tagged) begin
+      id_q[tag]  <= ar_id;
+      len_q[tag] <= ar_len;
+    end
+  end
+
+  // ORDER PER ID
+  logic                                 list_remove;
+  logic [ AxiIdBits-1:0]                list_remove_id;
+  logic [(1<<AxiIdBits)-1:0][TagBits-1:0] list_head;
+  logic [(1<<AxiIdBits)-1:0]              list_nonempty;
+
+  agd_axi_sub_order #(
+      .Tags(Tags),
+      .Ids (1 << AxiIdBits)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .append    (ar_tagged),
+      .append_id (ar_id),
+      .append_tag(tag),
+      .remove    (list_remove),
+      .remove_id (list_remove_id),
+      .head      (list_head),
+      .nonempty  (list_nonempty)
+  );
+
+  // R MESSAGES IN
+  agd_axi_rsp_hdr_t rx_hdr;
+  logic [TagBits-1:0] rx_tag;
+  logic rx_take;
+  logic rx_discard;
+  logic rx_commit;
+  beat_t rx_beat;
+  logic skid_in_ready;
+
+  assign rx_hdr = agd_axi_rsp_hdr_t'(rx_rsp_msg[0]);
+  assign rx_tag = rx_hdr.tag[TagBits-1:0];
+
+  // Every beat is discarded while draining, because no tag then has a live response.
+  assign rx_rsp_ready = active && !flush && (down || drain_q || skid_in_ready);
+  assign rx_take = rx_rsp_valid && rx_rsp_ready;
+  assign rx_discard = down || drain_q || zombie_q[rx_tag] || !allocated[rx_tag];
+  assign rx_commit = rx_take && !rx_discard;
+
+  always_comb begin
+    rx_beat = '0;
+    rx_beat.has_tag = 1'b1;
+    rx_beat.tag = rx_tag;
+    rx_beat.id = id_q[rx_tag];
+    rx_beat.resp = rx_hdr.resp;
+    rx_beat.last = rx_hdr.last;
+    for (int slot = 0; slot < int'(DataSlots); slot++) begin
+      rx_beat.data[SlotBits*slot+:SlotBits] = rx_rsp_msg[1+slot];
+    end
+  end
+
+  // SLVERR COMPLETION
+  logic                 gen_active_q;
+  logic                 gen_tagged_q;
+  logic [  TagBits-1:0] gen_tag_q;
+  logic [AxiIdBits-1:0] gen_id_q;
+  logic [          7:0] gen_left_q;
+  logic                 gen_push;
+  logic                 gen_start;
+  logic [AxiIdBits-1:0] first_id;
+  logic [  TagBits-1:0] first_tag;
+  beat_t                gen_beat;
+  logic                 local_valid;
+  logic                 local_pop;
+  local_t               local_head;
+  logic                 local_empty;
+  logic [          2:0] local_count;
+
+  always_comb begin
+    first_id = '0;
+    for (int index = (1 << AxiIdBits) - 1; index >= 0; index--) begin
+      if (list_nonempty[index]) begin
+        first_id = AxiIdBits'(index);
+      end
+    end
+  end
+
+  assign first_tag = list_head[first_id];
+
+  // Lists first, so transactions of one ID finish in request order
+  assign gen_start = drain_q && !gen_active_q && (|list_nonempty || local_valid);
+  assign local_pop = gen_start && !(|list_nonempty);
+  assign gen_push = gen_active_q && skid_in_ready;
+
+  agd_fifo #(
+      .Width($bits(local_t)),
+      .Depth(4)
+  ) u_local (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ar_local),
+      .push_ready(local_ready),
+      .push_data (local_t'{id: ar_id, len: ar_len}),
+      .pop_valid (local_valid),
+      .pop_ready (local_pop),
+      .pop_data  (local_head),
+      .count     (local_count)
+  );
+
+  assign local_empty = !local_valid;
+
+  logic unused_rx;
+  assign unused_rx = ^{rx_hdr.reserved, rx_hdr.is_b, local_count};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_active_q <= 1'b0;
+      gen_tagged_q <= 1'b0;
+      gen_tag_q <= '0;
+      gen_id_q <= '0;
+      gen_left_q <= '0;
+    end else begin
+      if (gen_start) begin
+        gen_active_q <= 1'b1;
+        gen_tagged_q <= |list_nonempty;
+        gen_tag_q <= first_tag;
+        if (|list_nonempty) begin
+          gen_id_q   <= first_id;
+          gen_left_q <= len_q[first_tag] - sent_q[first_tag];
+        end else begin
+          gen_id_q   <= local_head.id;
+          gen_left_q <= local_head.len;
+        end
+      end else if (gen_push) begin
+        if (gen_left_q == '0) begin
+          gen_active_q <= 1'b0;
+        end
+        gen_left_q <= gen_left_q - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    gen_beat = '0;
+    gen_beat.has_tag = gen_tagged_q;
+    gen_beat.tag = gen_tag_q;
+    gen_beat.id = gen_id_q;
+    gen_beat.resp = RespSlvErr;
+    gen_beat.last = gen_left_q == '0;
+  end
+
+  // List heads leave when their last beat is committed to the R channel.
+  always_comb begin
+    list_remove = 1'b0;
+    list_remove_id = rx_beat.id;
+    if (rx_commit && rx_hdr.last) begin
+      list_remove = 1'b1;
+    end
+    if (gen_push && gen_tagged_q && gen_beat.last) begin
+      list_remove = 1'b1;
+      list_remove_id = gen_id_q;
+    end
+  end
+
+  // BEAT COUNTS
+  always_ff @(posedge clk) begin
+    if (ar_tagged) begin
+      sent_q[tag] <= '0;
+    end else if (rx_commit) begin
+      sent_q[rx_tag] <= sent_q[rx_tag] + 1'b1;
+    end else if (gen_push && gen_tagged_q) begin
+      sent_q[gen_tag_q] <= sent_q[gen_tag_q] + 1'b1;
+    end
+  end
+
+  // R CHANNEL
+  beat_t skid_in;
+  beat_t skid_out;
+
+  assign skid_in = gen_active_q ? gen_beat : rx_beat;
+
+  agd_skid #(
+      .Width($bits(beat_t))
+  ) u_r_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gen_active_q || rx_commit),
+      .in_ready (skid_in_ready),
+      .in_data  (skid_in),
+      .out_valid(r_valid),
+      .out_ready(r_ready),
+      .out_data (skid_out)
+  );
+
+  assign r_id   = skid_out.id;
+  assign r_data = skid_out.data;
+  assign r_resp = skid_out.resp;
+  assign r_last = skid_out.last;
+
+  // TAG STATE
+  logic [Tags-1:0] alloc_mask;
+  logic [Tags-1:0] rsp_done_set;
+  logic [Tags-1:0] port_done_set;
+  logic [Tags-1:0] zombie_next;
+
+  always_comb begin
+    alloc_mask = '0;
+    rsp_done_set = '0;
+    port_done_set = '0;
+    if (ar_tagged) begin
+      alloc_mask[tag] = 1'b1;
+    end
+    if (rx_take && rx_hdr.last) begin
+      rsp_done_set[rx_tag] = 1'b1;
+    end
+    if (r_valid && r_ready && skid_out.last && skid_out.has_tag) begin
+      port_done_set[skid_out.tag] = 1'b1;
+    end
+  end
+
+  assign zombie_next = flush ? '0 :
+      (zombie_q | (down ? allocated & ~rsp_done_q : '0)) & ~free_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_done_q <= '0;
+      port_done_q <= '0;
+      zombie_q <= '0;
+      zombie_any_q <= 1'b0;
+      drain_q <= 1'b0;
+    end else begin
+      rsp_done_q <= (rsp_done_q | rsp_done_set) & ~alloc_mask;
+      port_done_q <= (port_done_q | port_done_set) & ~alloc_mask;
+      zombie_q <= zombie_next;
+      zombie_any_q <= |zombie_next;
+      if (down || flush) begin
+        drain_q <= 1'b1;
+      end else if (!(|list_nonempty) && local_empty && !gen_active_q && !zombie_any_q &&
+                   empty) begin
+        drain_q <= 1'b0;
+      end
+    end
+  end
+
+  assign empty = !r_valid && skid_in_ready && !gen_active_q;
+  assign hold  = drain_q;
+  assign idle  = all_free && !drain_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_r_stable :
+  assert property (r_valid && !r_ready |=> r_valid && $stable(skid_out));
+
+  a_beat_count :
+  assert property (rx_commit |-> sent_q[rx_tag] <= len_q[rx_tag] &&
+                   rx_hdr.last == (sent_q[rx_tag] == len_q[rx_tag]));
+
+  a_last_is_head :
+  assert property (rx_commit && rx_hdr.last |-> list_nonempty[rx_beat.id] &&
+                   list_head[rx_beat.id] == rx_tag);
+
+  a_no_b_here :
+  assert property (rx_rsp_valid |-> !rx_hdr.is_b);
+
+  a_one_source :
+  assert property (!(gen_active_q && rx_commit));
+
+  a_generator_in_drain :
+  assert property (gen_active_q |-> drain_q);
+
+  a_generator_count :
+  assert property (gen_push && gen_tagged_q |-> sent_q[gen_tag_q] <= len_q[gen_tag_q]);
+
+  a_tagged_only_outside_drain :
+  assert property (ar_tagged |-> !drain_q && !down && !ar_local);
+`endif
+
+endmodule
