@@ -175,6 +175,7 @@ module agd_axi_sub
   // In LINK_DOWN a request takes no tag and no message slot. Otherwise AW and AR share the
   // VC 0 message register and alternate when both are ready in one cycle.
   logic open;
+  logic hold;
   logic aw_can;
   logic ar_can;
   logic contest;
@@ -184,11 +185,13 @@ module agd_axi_sub
   logic aw_take;
   logic ar_take;
 
+  // After LINK_DOWN or a link reset both kinds wait until both sides have drained.
   assign open = active_q && !link_flush;
+  assign hold = read_hold || write_hold;
   assign aw_can = open && aw_room && (down_q ||
-      (enable && !write_hold && write_tag_valid && tx_req_ready));
+      (enable && !hold && write_tag_valid && tx_req_ready));
   assign ar_can = open && (down_q ? read_local_ready :
-      (enable && !read_hold && read_tag_valid && tx_req_ready));
+      (enable && !hold && read_tag_valid && tx_req_ready));
   assign contest = !down_q && axi_req.aw_valid && axi_req.ar_valid && aw_can && ar_can;
   assign aw_ready = aw_can && !(contest && !aw_turn_q);
   assign ar_ready = ar_can && !(contest && aw_turn_q);

@@ -249,12 +249,14 @@ module agd_axi_sub_rd
 
   // BEAT COUNTS
   always_ff @(posedge clk) begin
+    if (rx_commit) begin
+      sent_q[rx_tag] <= sent_q[rx_tag] + 1'b1;
+    end
+    if (gen_push && gen_tagged_q) begin
+      sent_q[gen_tag_q] <= sent_q[gen_tag_q] + 1'b1;
+    end
     if (ar_tagged) begin
       sent_q[tag] <= '0;
-    end else if (rx_commit) begin
-      sent_q[rx_tag] <= sent_q[rx_tag] + 1'b1;
-    end else if (gen_push && gen_tagged_q) begin
-      sent_q[gen_tag_q] <= sent_q[gen_tag_q] + 1'b1;
     end
   end
 

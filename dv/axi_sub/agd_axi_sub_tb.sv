@@ -1,0 +1,891 @@
+// Self-checking testbench of the AXI subordinate against a far-end manager model.
+module agd_axi_sub_tb;
+  import agd_pkg::*;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned Ids = 1 << AxiIdBits;
+  localparam int unsigned Tags = AgdDefaultCfg.AxiTags;
+  localparam int unsigned DataSlots = AxiDataBits / SlotBits;
+  localparam int unsigned MaxCycles = 400000;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespExOkay = 2'b01;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // DEVICE UNDER TEST
+  logic                enable;
+  logic                link_down;
+  logic                link_flush;
+  agd_axi_req_t        axi_req;
+  agd_axi_rsp_t        axi_rsp;
+  logic                tx_req_valid;
+  logic                tx_req_ready;
+  agd_msg_t            tx_req_msg;
+  logic                tx_wr_valid;
+  logic                tx_wr_ready;
+  agd_msg_t            tx_wr_msg;
+  logic                rx_rsp_valid;
+  logic                rx_rsp_ready;
+  agd_msg_t            rx_rsp_msg;
+  logic                rx_b_valid;
+  logic [SlotBits-1:0] rx_b_hdr;
+  logic                quiesce_req;
+  logic                stack_quiesce_req;
+  logic                stack_quiesce_ack;
+  logic                quiesced;
+  logic                idle;
+
+  agd_axi_sub #(
+      .Cfg(AgdDefaultCfg)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (enable),
+      .link_down        (link_down),
+      .link_flush       (link_flush),
+      .axi_req          (axi_req),
+      .axi_rsp          (axi_rsp),
+      .tx_req_valid     (tx_req_valid),
+      .tx_req_ready     (tx_req_ready),
+      .tx_req_msg       (tx_req_msg),
+      .tx_wr_valid      (tx_wr_valid),
+      .tx_wr_ready      (tx_wr_ready),
+      .tx_wr_msg        (tx_wr_msg),
+      .rx_rsp_valid     (rx_rsp_valid),
+      .rx_rsp_ready     (rx_rsp_ready),
+      .rx_rsp_msg       (rx_rsp_msg),
+      .rx_b_valid       (rx_b_valid),
+      .rx_b_hdr         (rx_b_hdr),
+      .quiesce_req      (quiesce_req),
+      .stack_quiesce_req(stack_quiesce_req),
+      .stack_quiesce_ack(stack_quiesce_ack),
+      .quiesced         (quiesced),
+      .idle             (idle)
+  );
+
+  always #1 clk = !clk;
+
+  // RANDOM NUMBERS
+  longint unsigned rng;
+
+  function automatic int unsigned rand32();
+    rng = rng ^ (rng << 13);
+    rng = rng ^ (rng >> 7);
+    rng = rng ^ (rng << 17);
+    return rng[47:16];
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rand32() % 100) < percent;
+  endfunction
+
+  // REFERENCE DATA
+  // The far memory and the manager agree on data, strobes and response codes by address.
+  function automatic logic [31:0] mix(logic [63:0] value);
+    logic [63:0] x;
+    x = value * 64'h9E37_79B9_7F4A_7C15;
+    x = x ^ (x >> 29);
+    x = x * 64'hBF58_476D_1CE4_E5B9;
+    return x[63:32] ^ x[31:0];
+  endfunction
+
+  function automatic logic [AxiDataBits-1:0] data_of(logic [63:0] addr, int unsigned beat,
+                                                     bit write);
+    logic [AxiDataBits-1:0] data;
+    for (int word = 0; word < AxiDataBits / 32; word++) begin
+      data[32*word+:32] = mix(addr ^ (64'(beat) << 40) ^ (64'(word) << 52) ^ 64'(write));
+    end
+    return data;
+  endfunction
+
+  function automatic logic [AxiDataBits/8-1:0] strb_of(logic [63:0] addr, int unsigned beat);
+    return {mix(addr ^ 64'(beat) ^ 64'h55), mix(addr ^ 64'(beat) ^ 64'hAA)} | 64'h1;
+  endfunction
+
+  function automatic logic [1:0] resp_of(logic [63:0] addr);
+    case (addr[4:0])
+      5'h1F: return RespSlvErr;
+      5'h0E: return RespExOkay;
+      default: return RespOkay;
+    endcase
+  endfunction
+
+  // TRANSACTIONS
+  typedef struct {
+    bit          write;
+    agd_axi_ax_t ax;
+    bit          taken;
+    bit          no_msg;         // taken in LINK_DOWN, must never reach the link
+    bit          cut;            // outstanding at LINK_DOWN or link reset: SLVERR allowed
+    bit          flushed;        // outstanding at a link reset: no message afterwards
+    bit          msg_seen;
+    bit          rsp_delivered;  // the far end has returned its whole response
+    bit          pad_seen;
+    bit          slverr_seen;
+    int unsigned port_beats;     // R beats or W beats at the port
+    int unsigned far_beats;      // W beats at the far end
+    bit          done;
+  } txn_t;
+
+  txn_t txns[$];
+  int unsigned ar_pending[$];
+  int unsigned aw_pending[$];
+  int unsigned w_plan[$];
+  int unsigned w_beat;
+  int unsigned read_expect[Ids][$];
+  int unsigned write_expect[Ids][$];
+
+  // Far-end manager model
+  typedef struct {
+    int unsigned seq;
+    int unsigned beat;
+    logic [5:0]  tag;
+  } far_read_t;
+
+  far_read_t   far_reads[Ids][$];
+  logic [5:0]  far_writes[Ids][$];
+  int unsigned far_write_seq[Tags];
+  bit          far_write_known[Tags];
+  bit          far_read_busy[Tags];
+  agd_msg_t    early_w[Tags][$];
+  agd_msg_t    far_rsp_q[$];
+  int unsigned far_rsp_seq[$];
+
+  // TEST CONTROLS
+  string       test_name;
+  int unsigned seed;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  int unsigned total = 1500;
+  int unsigned issued = 0;
+  int unsigned completed = 0;
+  int unsigned reads_out = 0;
+  int unsigned writes_out = 0;
+  int unsigned max_reads_out = 0;
+  int unsigned max_writes_out = 0;
+  int unsigned issue_pct = 60;
+  int unsigned gen_pct = 60;
+  bit          count_check = 1'b0;
+  bit          quiesce_prev = 1'b0;
+  bit          ack_prev = 1'b0;
+  int unsigned ready_pct = 80;
+  int unsigned rsp_pct = 70;
+  int unsigned max_len = 8;
+  bit          far_hold = 1'b0;
+  bit          far_halt = 1'b0;
+  bit          b_stall = 1'b0;
+  bit          hold_check = 1'b0;
+  bit          down_prev = 1'b0;
+  bit          flush_seen = 1'b0;
+  int unsigned b_delivered = 0;
+  int unsigned slverr_count = 0;
+  int unsigned pad_count = 0;
+  int unsigned discard_count = 0;
+  int unsigned quiesced_seen = 0;
+  int unsigned reset_countdown = 5;
+  bit          reset_request = 1'b0;
+
+  task automatic error(string text);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR %0d: cycle %0d: %s", errors, cycle, text);
+    end
+  endtask
+
+  // GENERATOR
+  function automatic void generate_txn();
+    txn_t txn;
+    int unsigned seq;
+    txn = '{default: '0};
+    seq = txns.size();
+    if (ar_pending.size() >= 2) txn.write = 1'b1;
+    else if (aw_pending.size() >= 2) txn.write = 1'b0;
+    else txn.write = chance(50);
+    txn.ax.id = AxiIdBits'(rand32() % Ids);
+    txn.ax.addr = (64'(seq) << 12) | 64'(rand32() % 4096);
+    txn.ax.len = 8'(chance(3) ? rand32() % 64 : rand32() % max_len);
+    txn.ax.size = 3'(rand32() % 7);
+    txn.ax.burst = 2'(rand32() % 3);
+    txn.ax.lock = resp_of(txn.ax.addr) == RespExOkay;
+    txn.ax.cache = 4'(rand32());
+    txn.ax.prot = 3'(rand32());
+    txn.ax.qos = 4'(rand32());
+    txn.ax.region = 4'(rand32());
+    txn.ax.user = 24'(rand32());
+    txns.push_back(txn);
+    if (txn.write) begin
+      aw_pending.push_back(seq);
+      w_plan.push_back(seq);
+    end else begin
+      ar_pending.push_back(seq);
+    end
+    issued++;
+  endfunction
+
+  // Transactions that reached the link and whose response has not all come back
+  function automatic int unsigned old_pending();
+    int unsigned count = 0;
+    foreach (txns[seq]) begin
+      if (txns[seq].taken && !txns[seq].no_msg && !txns[seq].flushed &&
+          !txns[seq].rsp_delivered && txns[seq].cut) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void mark_outstanding_cut(bit flush);
+    foreach (txns[seq]) begin
+      if (txns[seq].taken && !txns[seq].done) begin
+        txns[seq].cut = 1'b1;
+        if (flush) begin
+          txns[seq].flushed = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void far_clear();
+    for (int id = 0; id < Ids; id++) begin
+      far_reads[id].delete();
+      far_writes[id].delete();
+    end
+    for (int tag = 0; tag < Tags; tag++) begin
+      far_write_known[tag] = 1'b0;
+      far_read_busy[tag] = 1'b0;
+      early_w[tag].delete();
+    end
+    far_rsp_q.delete();
+    far_rsp_seq.delete();
+  endfunction
+
+  // PORT CHECKS
+  task automatic check_r();
+    int unsigned seq;
+    int unsigned beat;
+    logic [63:0] addr;
+    bit real_ok;
+    bit error_ok;
+    if (read_expect[axi_rsp.r.id].size() == 0) begin
+      error($sformatf("R beat with ID %0d and no read outstanding", axi_rsp.r.id));
+      return;
+    end
+    seq = read_expect[axi_rsp.r.id][0];
+    beat = txns[seq].port_beats;
+    addr = txns[seq].ax.addr;
+    real_ok = axi_rsp.r.data == data_of(addr, beat, 1'b0) && axi_rsp.r.resp == resp_of(addr) &&
+        !txns[seq].slverr_seen;
+    error_ok = axi_rsp.r.data == '0 && axi_rsp.r.resp == RespSlvErr && txns[seq].cut;
+    if (!real_ok && !error_ok) begin
+      error($sformatf("read %0d beat %0d: wrong data or response %0d", seq, beat,
+                      axi_rsp.r.resp));
+    end
+    if (error_ok && !real_ok) begin
+      txns[seq].slverr_seen = 1'b1;
+      slverr_count++;
+    end
+    if (axi_rsp.r.last != (beat == int'(txns[seq].ax.len))) begin
+      error($sformatf("read %0d beat %0d: RLAST %0d", seq, beat, axi_rsp.r.last));
+    end
+    txns[seq].port_beats++;
+    if (axi_rsp.r.last) begin
+      void'(read_expect[axi_rsp.r.id].pop_front());
+      txns[seq].done = 1'b1;
+      completed++;
+      reads_out--;
+    end
+  endtask
+
+  task automatic check_b();
+    int unsigned seq;
+    if (write_expect[axi_rsp.b.id].size() == 0) begin
+      error($sformatf("B with ID %0d and no write outstanding", axi_rsp.b.id));
+      return;
+    end
+    seq = write_expect[axi_rsp.b.id].pop_front();
+    if (txns[seq].port_beats != int'(txns[seq].ax.len) + 1) begin
+      error($sformatf("write %0d: B before its %0d W beats", seq, txns[seq].ax.len + 1));
+    end
+    if (axi_rsp.b.resp != resp_of(txns[seq].ax.addr) &&
+        !(txns[seq].cut && axi_rsp.b.resp == RespSlvErr)) begin
+      error($sformatf("write %0d: BRESP %0d", seq, axi_rsp.b.resp));
+    end
+    if (txns[seq].cut && axi_rsp.b.resp == RespSlvErr) begin
+      slverr_count++;
+    end
+    txns[seq].done = 1'b1;
+    completed++;
+    writes_out--;
+    b_delivered++;
+  endtask
+
+  // FAR END
+  task automatic far_take_w(logic [5:0] tag, agd_msg_t msg);
+    agd_axi_wr_hdr_t hdr;
+    int unsigned seq;
+    int unsigned beat;
+    logic [63:0] addr;
+    logic [AxiDataBits-1:0] data;
+    hdr = agd_axi_wr_hdr_t'(msg[0]);
+    seq = far_write_seq[tag];
+    beat = txns[seq].far_beats;
+    addr = txns[seq].ax.addr;
+    for (int slot = 0; slot < DataSlots; slot++) begin
+      data[SlotBits*slot+:SlotBits] = msg[1+slot];
+    end
+    if (beat > int'(txns[seq].ax.len)) begin
+      error($sformatf("write %0d: W message beyond its burst", seq));
+      return;
+    end
+    if (hdr.strb == '0 && data == '0 && txns[seq].cut) begin
+      txns[seq].pad_seen = 1'b1;
+      pad_count++;
+    end else if (hdr.strb != strb_of(addr, beat) || data != data_of(addr, beat, 1'b1) ||
+                 txns[seq].pad_seen) begin
+      error($sformatf("write %0d beat %0d: wrong W message", seq, beat));
+    end
+    if (hdr.last != (beat == int'(txns[seq].ax.len))) begin
+      error($sformatf("write %0d beat %0d: last %0d", seq, beat, hdr.last));
+    end
+    txns[seq].far_beats++;
+  endtask
+
+  task automatic far_take_req(agd_msg_t msg);
+    agd_axi_req_hdr_t hdr;
+    int unsigned seq;
+    hdr = agd_axi_req_hdr_t'(msg[0]);
+    seq = int'(hdr.addr >> 12);
+    if (seq >= txns.size()) begin
+      error("request message with an unknown address");
+      return;
+    end
+    if (hdr.is_write != txns[seq].write || hdr.id != txns[seq].ax.id ||
+        hdr.addr != txns[seq].ax.addr || hdr.len != txns[seq].ax.len ||
+        hdr.size != txns[seq].ax.size || hdr.burst != txns[seq].ax.burst ||
+        hdr.lock != txns[seq].ax.lock || hdr.cache != txns[seq].ax.cache ||
+        hdr.prot != txns[seq].ax.prot || hdr.qos != txns[seq].ax.qos ||
+        hdr.region != txns[seq].ax.region || hdr.user != txns[seq].ax.user) begin
+      error($sformatf("request %0d: fields changed on the link", seq));
+    end
+    if (txns[seq].no_msg || txns[seq].flushed || txns[seq].msg_seen) begin
+      error($sformatf("request %0d: message not expected", seq));
+    end
+    txns[seq].msg_seen = 1'b1;
+    for (int slot = 1; slot < MaxMsgSlots; slot++) begin
+      if (msg[slot] != '0) error("request message with data slots");
+    end
+    if (hdr.is_write) begin
+      if (far_write_known[hdr.tag]) begin
+        error($sformatf("write tag %0d reused while outstanding", hdr.tag));
+      end
+      far_write_known[hdr.tag] = 1'b1;
+      far_write_seq[hdr.tag] = seq;
+      far_writes[hdr.id].push_back(hdr.tag);
+      while (early_w[hdr.tag].size() > 0) begin
+        far_take_w(hdr.tag, early_w[hdr.tag].pop_front());
+      end
+    end else begin
+      if (far_read_busy[hdr.tag]) begin
+        error($sformatf("read tag %0d reused while outstanding", hdr.tag));
+      end
+      far_read_busy[hdr.tag] = 1'b1;
+      far_reads[hdr.id].push_back('{seq: seq, beat: 0, tag: hdr.tag});
+    end
+  endtask
+
+  // One R beat per cycle from a random ID, in order within each ID
+  task automatic far_respond_r();
+    int unsigned start;
+    start = rand32() % Ids;
+    for (int step = 0; step < Ids; step++) begin
+      int unsigned id;
+      id = (start + step) % Ids;
+      if (far_reads[id].size() > 0) begin
+        far_read_t read;
+        agd_axi_rsp_hdr_t hdr;
+        agd_msg_t msg;
+        logic [AxiDataBits-1:0] data;
+        read = far_reads[id][0];
+        hdr = '0;
+        hdr.tag = read.tag;
+        hdr.resp = resp_of(txns[read.seq].ax.addr);
+        hdr.last = read.beat == int'(txns[read.seq].ax.len);
+        data = data_of(txns[read.seq].ax.addr, read.beat, 1'b0);
+        msg = '0;
+        msg[0] = SlotBits'(hdr);
+        for (int slot = 0; slot < DataSlots; slot++) begin
+          msg[1+slot] = data[SlotBits*slot+:SlotBits];
+        end
+        far_rsp_q.push_back(msg);
+        far_rsp_seq.push_back(hdr.last ? read.seq : '1);
+        if (hdr.last) begin
+          void'(far_reads[id].pop_front());
+          far_read_busy[read.tag] = 1'b0;
+        end else begin
+          far_reads[id][0].beat++;
+        end
+        return;
+      end
+    end
+  endtask
+
+  // One B per cycle for a write whose W beats have all arrived, in AW order within each ID
+  task automatic far_respond_b();
+    int unsigned start;
+    start = rand32() % Ids;
+    for (int step = 0; step < Ids; step++) begin
+      int unsigned id;
+      id = (start + step) % Ids;
+      if (far_writes[id].size() > 0) begin
+        logic [5:0] tag;
+        int unsigned seq;
+        tag = far_writes[id][0];
+        seq = far_write_seq[tag];
+        if (txns[seq].far_beats == int'(txns[seq].ax.len) + 1) begin
+          agd_axi_rsp_hdr_t hdr;
+          hdr = '0;
+          hdr.is_b = 1'b1;
+          hdr.tag = tag;
+          hdr.resp = resp_of(txns[seq].ax.addr);
+          rx_b_valid <= 1'b1;
+          rx_b_hdr <= SlotBits'(hdr);
+          txns[seq].rsp_delivered = 1'b1;
+          void'(far_writes[id].pop_front());
+          far_write_known[tag] = 1'b0;
+          return;
+        end
+      end
+    end
+  endtask
+
+  // CYCLE MODEL
+  task automatic reset_state();
+    foreach (txns[seq]) begin
+      if (txns[seq].taken && !txns[seq].done) begin
+        txns[seq].done = 1'b1;
+        txns[seq].flushed = 1'b1;
+        completed++;
+      end
+    end
+    ar_pending.delete();
+    aw_pending.delete();
+    w_plan.delete();
+    w_beat = 0;
+    for (int id = 0; id < Ids; id++) begin
+      read_expect[id].delete();
+      write_expect[id].delete();
+    end
+    // Transactions generated but never taken are dropped from the count
+    foreach (txns[seq]) begin
+      if (!txns[seq].taken && !txns[seq].done) begin
+        txns[seq].done = 1'b1;
+        txns[seq].no_msg = 1'b1;
+        completed++;
+      end
+    end
+    reads_out = 0;
+    writes_out = 0;
+    far_clear();
+    axi_req <= '0;
+    rx_rsp_valid <= 1'b0;
+    rx_b_valid <= 1'b0;
+  endtask
+
+  task automatic check_quiet();
+    if (axi_rsp.aw_ready || axi_rsp.w_ready || axi_rsp.ar_ready || axi_rsp.b_valid ||
+        axi_rsp.r_valid || tx_req_valid || tx_wr_valid || rx_rsp_ready) begin
+      error("a ready or valid is high in reset");
+    end
+  endtask
+
+  task automatic sample();
+    bit down_now;
+    down_now = link_down || down_prev;
+
+    // Outputs, against the state before this edge
+    if (idle && (reads_out != 0 || writes_out != 0)) begin
+      error("idle with transactions outstanding");
+    end
+    if (quiesced) begin
+      quiesced_seen++;
+      if (!ack_prev || reads_out != 0 || writes_out != 0) begin
+        error("quiesced without the stack ack or with transactions outstanding");
+      end
+    end
+    if (stack_quiesce_req != quiesce_prev) begin
+      error("stack_quiesce_req does not follow quiesce_req");
+    end
+    quiesce_prev = quiesce_req;
+    ack_prev = stack_quiesce_ack;
+
+    // AXI port handshakes
+    if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+      int unsigned seq;
+      seq = ar_pending.pop_front();
+      txns[seq].taken = 1'b1;
+      txns[seq].no_msg = down_now;
+      txns[seq].cut = down_now;
+      read_expect[txns[seq].ax.id].push_back(seq);
+      reads_out++;
+      if (hold_check && !down_now && old_pending() != 0) begin
+        error("AR taken while an old response is outstanding");
+      end
+    end
+    if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      int unsigned seq;
+      seq = aw_pending.pop_front();
+      txns[seq].taken = 1'b1;
+      txns[seq].no_msg = down_now;
+      txns[seq].cut = down_now;
+      write_expect[txns[seq].ax.id].push_back(seq);
+      writes_out++;
+      if (hold_check && !down_now && old_pending() != 0) begin
+        error("AW taken while an old response is outstanding");
+      end
+    end
+    if (axi_req.w_valid && axi_rsp.w_ready) begin
+      txns[w_plan[0]].port_beats++;
+      if (w_beat == int'(txns[w_plan[0]].ax.len)) begin
+        void'(w_plan.pop_front());
+        w_beat = 0;
+      end else begin
+        w_beat++;
+      end
+    end
+    if (axi_rsp.r_valid && axi_req.r_ready) begin
+      check_r();
+    end
+    if (axi_rsp.b_valid && axi_req.b_ready) begin
+      check_b();
+    end
+    max_reads_out  = (reads_out > max_reads_out) ? reads_out : max_reads_out;
+    max_writes_out = (writes_out > max_writes_out) ? writes_out : max_writes_out;
+    if (count_check && (reads_out > Tags || writes_out > Tags)) begin
+      error("more than 64 transactions of one kind outstanding");
+    end
+
+    // Link side
+    if (link_flush) begin
+      mark_outstanding_cut(1'b1);
+      far_clear();
+      flush_seen = 1'b1;
+    end else begin
+      if (tx_req_valid && tx_req_ready) begin
+        far_take_req(tx_req_msg);
+      end
+      if (tx_wr_valid && tx_wr_ready) begin
+        agd_axi_wr_hdr_t hdr;
+        hdr = agd_axi_wr_hdr_t'(tx_wr_msg[0]);
+        if (far_write_known[hdr.tag]) begin
+          far_take_w(hdr.tag, tx_wr_msg);
+        end else begin
+          early_w[hdr.tag].push_back(tx_wr_msg);
+        end
+      end
+      if (rx_rsp_valid && rx_rsp_ready) begin
+        if (far_rsp_seq[0] != '1) begin
+          txns[far_rsp_seq[0]].rsp_delivered = 1'b1;
+        end
+        void'(far_rsp_q.pop_front());
+        void'(far_rsp_seq.pop_front());
+      end
+    end
+
+    down_prev = link_down;
+  endtask
+
+  task automatic drive_port();
+    // AR
+    if (!axi_req.ar_valid || axi_rsp.ar_ready) begin
+      if (ar_pending.size() > 0 && chance(issue_pct)) begin
+        axi_req.ar <= txns[ar_pending[0]].ax;
+        axi_req.ar_valid <= 1'b1;
+      end else begin
+        axi_req.ar_valid <= 1'b0;
+      end
+    end
+
+    // AW
+    if (!axi_req.aw_valid || axi_rsp.aw_ready) begin
+      if (aw_pending.size() > 0 && chance(issue_pct)) begin
+        axi_req.aw <= txns[aw_pending[0]].ax;
+        axi_req.aw_valid <= 1'b1;
+      end else begin
+        axi_req.aw_valid <= 1'b0;
+      end
+    end
+
+    // W, ahead of its AW when the plan allows
+    if (!axi_req.w_valid || axi_rsp.w_ready) begin
+      if (w_plan.size() > 0 && chance(issue_pct)) begin
+        logic [63:0] addr;
+        addr = txns[w_plan[0]].ax.addr;
+        axi_req.w.data <= data_of(addr, w_beat, 1'b1);
+        axi_req.w.strb <= strb_of(addr, w_beat);
+        axi_req.w.last <= w_beat == int'(txns[w_plan[0]].ax.len);
+        axi_req.w_valid <= 1'b1;
+      end else begin
+        axi_req.w_valid <= 1'b0;
+      end
+    end
+
+    axi_req.r_ready <= chance(ready_pct);
+    axi_req.b_ready <= !b_stall && chance(ready_pct);
+  endtask
+
+  task automatic drive_far();
+    tx_req_ready <= !far_halt && chance(ready_pct);
+    tx_wr_ready <= !far_halt && chance(ready_pct);
+    rx_b_valid <= 1'b0;
+    if (!far_halt && !far_hold) begin
+      if (far_rsp_q.size() < 4 && chance(rsp_pct)) begin
+        far_respond_r();
+      end
+      if (chance(rsp_pct)) begin
+        far_respond_b();
+      end
+    end
+    if (rx_rsp_valid && !rx_rsp_ready && far_rsp_q.size() > 0) begin
+      rx_rsp_valid <= 1'b1;
+    end else if (far_rsp_q.size() > 0 && chance(90)) begin
+      rx_rsp_valid <= 1'b1;
+      rx_rsp_msg <= far_rsp_q[0];
+    end else begin
+      rx_rsp_valid <= 1'b0;
+    end
+  endtask
+
+  // Every channel is presented in the first cycle after reset.
+  task automatic present_all();
+    while (ar_pending.size() == 0 || aw_pending.size() == 0) begin
+      generate_txn();
+    end
+    axi_req.ar <= txns[ar_pending[0]].ax;
+    axi_req.ar_valid <= 1'b1;
+    axi_req.aw <= txns[aw_pending[0]].ax;
+    axi_req.aw_valid <= 1'b1;
+    axi_req.w.data <= data_of(txns[w_plan[0]].ax.addr, 0, 1'b1);
+    axi_req.w.strb <= strb_of(txns[w_plan[0]].ax.addr, 0);
+    axi_req.w.last <= txns[w_plan[0]].ax.len == 0;
+    axi_req.w_valid <= 1'b1;
+  endtask
+
+  // The pending queues change in sample, so the port is driven from their new heads.
+  always @(posedge clk) begin
+    if (reset_countdown != 0) begin
+      // The flops see their first edge at the first clock of the power-on reset.
+      if (!rst_n && reset_countdown < 5) check_quiet();
+      reset_countdown--;
+      if (reset_countdown == 0) begin
+        if (cycle != 0) present_all();
+        rst_n <= 1'b1;
+      end
+    end else if (!rst_n) begin
+      check_quiet();
+    end else if (reset_request) begin
+      reset_request = 1'b0;
+      rst_n <= 1'b0;
+      reset_state();
+      reset_countdown = 6;
+    end else begin
+      cycle++;
+      sample();
+      if (issued < total && (ar_pending.size() < 2 || aw_pending.size() < 2) && chance(gen_pct))
+      begin
+        generate_txn();
+      end
+      drive_port();
+      drive_far();
+    end
+  end
+
+  // SCENARIOS
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_done(int unsigned limit);
+    int unsigned start;
+    start = cycle;
+    while ((completed < issued || issued < total) && cycle - start < limit) begin
+      @(posedge clk);
+    end
+    if (completed < issued || issued < total) begin
+      error($sformatf("only %0d of %0d transactions completed", completed, issued));
+    end
+  endtask
+
+  task automatic link_down_episode(int unsigned length);
+    link_down <= 1'b1;
+    enable <= 1'b0;
+    far_halt = 1'b1;
+    @(posedge clk);
+    mark_outstanding_cut(1'b0);
+    wait_cycles(length);
+    link_down <= 1'b0;
+    far_halt = 1'b0;
+    hold_check = 1'b1;
+    wait_cycles(4);
+    enable <= 1'b1;
+  endtask
+
+  task automatic link_reset_episode();
+    link_flush <= 1'b1;
+    enable <= 1'b0;
+    @(posedge clk);
+    link_flush <= 1'b0;
+    wait_cycles(40 + rand32() % 40);
+    enable <= 1'b1;
+  endtask
+
+  task automatic run_random();
+    count_check = 1'b1;
+    wait_done(MaxCycles);
+  endtask
+
+  task automatic run_quiesce();
+    total = 400;
+    count_check = 1'b1;
+    wait_cycles(200);
+    quiesce_req <= 1'b1;
+    wait_cycles(20);
+    if (quiesced_seen != 0) error("quiesced before the stack acknowledged");
+    stack_quiesce_ack <= 1'b1;
+    gen_pct = 0;
+    while ((completed < issued || reads_out + writes_out != 0) && cycle < MaxCycles) begin
+      @(posedge clk);
+    end
+    wait_cycles(10);
+    if (!quiesced) error("not quiesced with nothing outstanding");
+    quiesce_req <= 1'b0;
+    stack_quiesce_ack <= 1'b0;
+    gen_pct = 60;
+    wait_done(MaxCycles);
+  endtask
+
+  task automatic run_tags();
+    total = 300;
+    issue_pct = 100;
+    gen_pct = 100;
+    count_check = 1'b1;
+    max_len = 4;
+    far_hold = 1'b1;
+    wait_cycles(3000);
+    if (reads_out != Tags || writes_out != Tags) begin
+      error($sformatf("%0d reads and %0d writes outstanding, not %0d each", reads_out,
+                      writes_out, Tags));
+    end
+    if (axi_rsp.ar_ready || axi_rsp.aw_ready) error("AR or AW ready with every tag in use");
+    far_hold = 1'b0;
+    wait_done(MaxCycles);
+    $display("MEASURE tags outstanding reads %0d writes %0d", max_reads_out,
+             max_writes_out);
+  endtask
+
+  task automatic run_bstall();
+    total = 300;
+    issue_pct = 100;
+    gen_pct = 100;
+    count_check = 1'b1;
+    b_stall = 1'b1;
+    wait_cycles(4000);
+    if (writes_out != Tags) error($sformatf("%0d writes outstanding, not %0d", writes_out, Tags));
+    b_stall = 1'b0;
+    wait_done(MaxCycles);
+    if (b_delivered < Tags) error("B responses lost");
+  endtask
+
+  task automatic run_linkdown();
+    wait_cycles(1500);
+    link_down_episode(400);
+    wait_cycles(2000);
+    link_down_episode(30);
+    wait_cycles(500);
+    link_down_episode(1);
+    wait_done(MaxCycles);
+    if (slverr_count == 0) error("no SLVERR completion seen");
+    if (pad_count == 0) error("no WSTRB 0 beat seen");
+    $display("MEASURE linkdown slverr %0d pads %0d", slverr_count, pad_count);
+  endtask
+
+  task automatic run_flush();
+    wait_cycles(1500);
+    link_reset_episode();
+    wait_cycles(2000);
+    link_reset_episode();
+    wait_cycles(300);
+    link_down_episode(200);
+    wait_cycles(50);
+    link_reset_episode();
+    wait_done(MaxCycles);
+    if (slverr_count == 0) error("no SLVERR completion seen");
+  endtask
+
+  task automatic run_reset();
+    wait_cycles(1500);
+    reset_request = 1'b1;
+    wait_cycles(10);
+    wait_done(MaxCycles);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = 64'h2545_F491_4F6C_DD1D ^ (64'(seed) * 64'hBF58_476D_1CE4_E5B9);
+    void'(rand32());
+    enable = 1'b1;
+    link_down = 1'b0;
+    link_flush = 1'b0;
+    axi_req = '0;
+    tx_req_ready = 1'b0;
+    tx_wr_ready = 1'b0;
+    rx_rsp_valid = 1'b0;
+    rx_rsp_msg = '0;
+    rx_b_valid = 1'b0;
+    rx_b_hdr = '0;
+    quiesce_req = 1'b0;
+    stack_quiesce_ack = 1'b0;
+    far_clear();
+    wait (rst_n);
+    case (test_name)
+      "random": run_random();
+      "quiesce": run_quiesce();
+      "tags": run_tags();
+      "bstall": run_bstall();
+      "linkdown": run_linkdown();
+      "flush": run_flush();
+      "reset": run_reset();
+      default: error($sformatf("unknown test %s", test_name));
+    endcase
+    wait_cycles(20);
+    if (!idle) error("not idle at the end");
+    foreach (txns[seq]) begin
+      if (txns[seq].taken && !txns[seq].no_msg && !txns[seq].flushed && !txns[seq].msg_seen) begin
+        error($sformatf("request %0d never reached the link", seq));
+        break;
+      end
+    end
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (early_w[tag].size() != 0) begin
+        error($sformatf("W messages of tag %0d without a request", tag));
+      end
+    end
+    $display("MEASURE %s transactions %0d cycles %0d", test_name, completed, cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    wait (cycle >= MaxCycles);
+    error("timeout");
+    $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
