@@ -25,11 +25,11 @@ module agd_axi_sub
     output agd_msg_t tx_wr_msg,
 
     // Receive buffer of VC 2 (R) and B headers
-    input  logic                rx_rsp_valid,
-    output logic                rx_rsp_ready,
-    input  agd_msg_t            rx_rsp_msg,
-    input  logic                rx_b_valid,
-    input  logic [SlotBits-1:0] rx_b_hdr,
+    input  logic                    rx_rsp_valid,
+    output logic                    rx_rsp_ready,
+    input  agd_msg_t                rx_rsp_msg,
+    input  logic                    rx_b_valid,
+    input  logic     [SlotBits-1:0] rx_b_hdr,
 
     // Quiesce
     input  logic quiesce_req,
@@ -273,7 +273,7 @@ module agd_axi_sub
 
   // The queue drops a message offered in the cycle of a link reset.
   assign tx_req_valid = req_valid_q && !link_flush;
-  assign tx_req_msg = req_msg_q;
+  assign tx_req_msg   = req_msg_q;
 
   // QUIESCE
   logic quiesce_q;
@@ -301,9 +301,7 @@ module agd_axi_sub
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_tx_req_stable :
+  default disable iff (!rst_n); a_tx_req_stable :
   assert property (tx_req_valid && !tx_req_ready |=> link_flush || (tx_req_valid && $stable(
       tx_req_msg
   )));
@@ -312,14 +310,10 @@ module agd_axi_sub
   assert property (aw_tagged || ar_tagged |-> !req_valid_q || tx_req_ready);
 
   a_b_stable :
-  assert property (axi_rsp.b_valid && !axi_req.b_ready |=> axi_rsp.b_valid && $stable(
-      axi_rsp.b
-  ));
+  assert property (axi_rsp.b_valid && !axi_req.b_ready |=> axi_rsp.b_valid && $stable(axi_rsp.b));
 
   a_r_stable :
-  assert property (axi_rsp.r_valid && !axi_req.r_ready |=> axi_rsp.r_valid && $stable(
-      axi_rsp.r
-  ));
+  assert property (axi_rsp.r_valid && !axi_req.r_ready |=> axi_rsp.r_valid && $stable(axi_rsp.r));
 
   a_one_vc0_message :
   assert property (!(aw_tagged && ar_tagged));

@@ -20,10 +20,10 @@ module agd_axi_sub_order #(
     output logic [Ids-1:0]              nonempty
 );
 
-  logic [Ids-1:0][TagBits-1:0] head_q;
-  logic [Ids-1:0][TagBits-1:0] tail_q;
-  logic [Ids-1:0]              nonempty_q;
-  logic [TagBits-1:0]          next_q     [Tags];
+  logic [    Ids-1:0][TagBits-1:0] head_q;
+  logic [    Ids-1:0][TagBits-1:0] tail_q;
+  logic [    Ids-1:0]              nonempty_q;
+  logic [TagBits-1:0]              next_q     [Tags];
 
   // LIST ENDS
   for (genvar id = 0; id < Ids; id++) begin : g_list
@@ -73,9 +73,7 @@ module agd_axi_sub_order #(
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_remove_nonempty :
+  default disable iff (!rst_n); a_remove_nonempty :
   assert property (remove |-> nonempty_q[remove_id]);
 `endif
 

@@ -9,7 +9,7 @@ module agd_axi_sub_rd
     input logic clk,
     input logic rst_n,
     input logic active,
-    input logic down,   // registered LINK_DOWN
+    input logic down,    // registered LINK_DOWN
     input logic flush,
 
     // AR taken at the port
@@ -60,7 +60,7 @@ module agd_axi_sub_rd
   logic [Tags-1:0] allocated;
   logic [Tags-1:0] free_set;
   logic            all_free;
-  logic [Tags-1:0] rsp_done_q;   // last real beat committed or discarded
+  logic [Tags-1:0] rsp_done_q;  // last real beat committed or discarded
   logic [Tags-1:0] port_done_q;  // RLAST taken at the port
   logic [Tags-1:0] zombie_q;
   logic            zombie_any_q;
@@ -94,8 +94,8 @@ module agd_axi_sub_rd
   end
 
   // ORDER PER ID
-  logic                                 list_remove;
-  logic [ AxiIdBits-1:0]                list_remove_id;
+  logic                                   list_remove;
+  logic [     AxiIdBits-1:0]              list_remove_id;
   logic [(1<<AxiIdBits)-1:0][TagBits-1:0] list_head;
   logic [(1<<AxiIdBits)-1:0]              list_nonempty;
 
@@ -145,21 +145,21 @@ module agd_axi_sub_rd
   end
 
   // SLVERR COMPLETION
-  logic                 gen_active_q;
-  logic                 gen_tagged_q;
-  logic [  TagBits-1:0] gen_tag_q;
-  logic [AxiIdBits-1:0] gen_id_q;
-  logic [          7:0] gen_left_q;
-  logic                 gen_push;
-  logic                 gen_start;
-  logic [AxiIdBits-1:0] first_id;
-  logic [  TagBits-1:0] first_tag;
-  beat_t                gen_beat;
-  logic                 local_valid;
-  logic                 local_pop;
-  local_t               local_head;
-  logic                 local_empty;
-  logic [          2:0] local_count;
+  logic                   gen_active_q;
+  logic                   gen_tagged_q;
+  logic   [  TagBits-1:0] gen_tag_q;
+  logic   [AxiIdBits-1:0] gen_id_q;
+  logic   [          7:0] gen_left_q;
+  logic                   gen_push;
+  logic                   gen_start;
+  logic   [AxiIdBits-1:0] first_id;
+  logic   [  TagBits-1:0] first_tag;
+  beat_t                  gen_beat;
+  logic                   local_valid;
+  logic                   local_pop;
+  local_t                 local_head;
+  logic                   local_empty;
+  logic   [          2:0] local_count;
 
   always_comb begin
     first_id = '0;
@@ -175,7 +175,7 @@ module agd_axi_sub_rd
   // Lists first, so transactions of one ID finish in request order
   assign gen_start = drain_q && !gen_active_q && (|list_nonempty || local_valid);
   assign local_pop = gen_start && !(|list_nonempty);
-  assign gen_push = gen_active_q && skid_in_ready;
+  assign gen_push  = gen_active_q && skid_in_ready;
 
   agd_fifo #(
       .Width($bits(local_t)),
@@ -305,8 +305,7 @@ module agd_axi_sub_rd
     end
   end
 
-  assign zombie_next = flush ? '0 :
-      (zombie_q | (down ? allocated & ~rsp_done_q : '0)) & ~free_set;
+  assign zombie_next = flush ? '0 : (zombie_q | (down ? allocated & ~rsp_done_q : '0)) & ~free_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,9 +336,7 @@ module agd_axi_sub_rd
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_r_stable :
+  default disable iff (!rst_n); a_r_stable :
   assert property (r_valid && !r_ready |=> r_valid && $stable(skid_out));
 
   a_beat_count :

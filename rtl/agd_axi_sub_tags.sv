@@ -69,9 +69,7 @@ module agd_axi_sub_tags #(
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_pick_is_free :
+  default disable iff (!rst_n); a_pick_is_free :
   assert property (pick_valid_q |-> free_q[pick_q]);
 
   a_never_allocated_twice :

@@ -41,7 +41,7 @@ module agd_axi_sub_wdata
     input  logic                 local_ready,
     output logic [AxiIdBits-1:0] local_id,
 
-    output logic busy,   // bursts still owed at the port or on the link
+    output logic busy,  // bursts still owed at the port or on the link
     output logic empty
 );
 
@@ -49,10 +49,10 @@ module agd_axi_sub_wdata
   localparam int unsigned PtrBits = TagBits + 1;
 
   typedef struct packed {
-    logic                   has_tag;
-    logic [TagBits-1:0]     tag;
-    logic [AxiIdBits-1:0]   id;
-    logic [7:0]             len;
+    logic                 has_tag;
+    logic [TagBits-1:0]   tag;
+    logic [AxiIdBits-1:0] id;
+    logic [7:0]           len;
   } burst_t;
 
   typedef struct packed {
@@ -62,9 +62,9 @@ module agd_axi_sub_wdata
   } wbeat_t;
 
   // W HOLD FIFO
-  logic   hold_push_ready;
-  logic   hold_valid;
-  logic   hold_pop;
+  logic hold_push_ready;
+  logic hold_valid;
+  logic hold_pop;
   wbeat_t hold_beat;
   logic [$clog2(HoldBeats+1)-1:0] hold_count;
 
@@ -86,7 +86,7 @@ module agd_axi_sub_wdata
   // BURST QUEUE
   // The port cursor follows the W beats taken, the link cursor the VC 1 messages sent. They
   // move together except while padding cut bursts after LINK_DOWN and after a link reset.
-  burst_t               burst_q    [Tags];
+  burst_t               burst_q     [Tags];
   logic   [PtrBits-1:0] write_ptr_q;
   logic   [PtrBits-1:0] port_ptr_q;
   logic   [        7:0] port_beat_q;
@@ -141,10 +141,10 @@ module agd_axi_sub_wdata
   assign port_send = port_step && coupled;
   assign hold_pop = port_step;
 
-  assign done_valid  = port_step && port_last && port_burst.has_tag;
-  assign done_tag    = port_burst.tag;
+  assign done_valid = port_step && port_last && port_burst.has_tag;
+  assign done_tag = port_burst.tag;
   assign local_valid = port_step && port_last && !port_burst.has_tag;
-  assign local_id    = port_burst.id;
+  assign local_id = port_burst.id;
 
   // LINK CURSOR
   logic link_last;
@@ -232,9 +232,7 @@ module agd_axi_sub_wdata
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_tx_wr_stable :
+  default disable iff (!rst_n); a_tx_wr_stable :
   assert property (tx_wr_valid && !tx_wr_ready |=> flush || (tx_wr_valid && $stable(tx_wr_msg)));
 
   a_tx_no_overwrite :

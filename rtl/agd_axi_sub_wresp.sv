@@ -61,9 +61,9 @@ module agd_axi_sub_wresp
   logic [Tags-1:0] allocated;
   logic [Tags-1:0] free_set;
   logic            all_free;
-  logic [Tags-1:0] rsp_done_q;   // real B stored or discarded
-  logic [Tags-1:0] held_q;       // real B waiting in the store
-  logic [Tags-1:0] w_done_q;     // every W beat taken at the port
+  logic [Tags-1:0] rsp_done_q;  // real B stored or discarded
+  logic [Tags-1:0] held_q;  // real B waiting in the store
+  logic [Tags-1:0] w_done_q;  // every W beat taken at the port
   logic [Tags-1:0] port_done_q;  // B taken at the port
   logic [Tags-1:0] zombie_q;
   logic            zombie_any_q;
@@ -95,7 +95,7 @@ module agd_axi_sub_wresp
 
   // ORDER PER ID
   logic                                   list_remove;
-  logic [AxiIdBits-1:0]                   list_remove_id;
+  logic [     AxiIdBits-1:0]              list_remove_id;
   logic [(1<<AxiIdBits)-1:0][TagBits-1:0] list_head;
   logic [(1<<AxiIdBits)-1:0]              list_nonempty;
 
@@ -203,9 +203,9 @@ module agd_axi_sub_wresp
   logic   gen_load;
   bresp_t b_next;
 
-  assign load_ok = active && (!b_valid_q || b_ready);
+  assign load_ok   = active && (!b_valid_q || b_ready);
   assign store_pop = load_ok && !flush && store_has;
-  assign gen_load = load_ok && !store_has && drain_q && |eligible;
+  assign gen_load  = load_ok && !store_has && drain_q && |eligible;
   assign local_pop = load_ok && !store_has && drain_q && !(|list_nonempty) && local_has;
 
   always_comb begin
@@ -226,7 +226,7 @@ module agd_axi_sub_wresp
       b_next.resp = RespSlvErr;
       list_remove = 1'b1;
     end else begin
-      b_next.id = local_head;
+      b_next.id   = local_head;
       b_next.resp = RespSlvErr;
     end
   end
@@ -285,8 +285,7 @@ module agd_axi_sub_wresp
     end
   end
 
-  assign zombie_next = flush ? '0 :
-      (zombie_q | (down ? allocated & ~rsp_done_q : '0)) & ~free_set;
+  assign zombie_next = flush ? '0 : (zombie_q | (down ? allocated & ~rsp_done_q : '0)) & ~free_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

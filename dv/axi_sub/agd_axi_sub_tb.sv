@@ -11,31 +11,31 @@ module agd_axi_sub_tb;
   localparam logic [1:0] RespExOkay = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
 
   // DEVICE UNDER TEST
-  logic                enable;
-  logic                link_down;
-  logic                link_flush;
-  agd_axi_req_t        axi_req;
-  agd_axi_rsp_t        axi_rsp;
-  logic                tx_req_valid;
-  logic                tx_req_ready;
-  agd_msg_t            tx_req_msg;
-  logic                tx_wr_valid;
-  logic                tx_wr_ready;
-  agd_msg_t            tx_wr_msg;
-  logic                rx_rsp_valid;
-  logic                rx_rsp_ready;
-  agd_msg_t            rx_rsp_msg;
-  logic                rx_b_valid;
-  logic [SlotBits-1:0] rx_b_hdr;
-  logic                quiesce_req;
-  logic                stack_quiesce_req;
-  logic                stack_quiesce_ack;
-  logic                quiesced;
-  logic                idle;
+  logic                        enable;
+  logic                        link_down;
+  logic                        link_flush;
+  agd_axi_req_t                axi_req;
+  agd_axi_rsp_t                axi_rsp;
+  logic                        tx_req_valid;
+  logic                        tx_req_ready;
+  agd_msg_t                    tx_req_msg;
+  logic                        tx_wr_valid;
+  logic                        tx_wr_ready;
+  agd_msg_t                    tx_wr_msg;
+  logic                        rx_rsp_valid;
+  logic                        rx_rsp_ready;
+  agd_msg_t                    rx_rsp_msg;
+  logic                        rx_b_valid;
+  logic         [SlotBits-1:0] rx_b_hdr;
+  logic                        quiesce_req;
+  logic                        stack_quiesce_req;
+  logic                        stack_quiesce_ack;
+  logic                        quiesced;
+  logic                        idle;
 
   agd_axi_sub #(
       .Cfg(AgdDefaultCfg)
@@ -106,8 +106,8 @@ module agd_axi_sub_tb;
 
   function automatic logic [1:0] resp_of(logic [63:0] addr);
     case (addr[4:0])
-      5'h1F: return RespSlvErr;
-      5'h0E: return RespExOkay;
+      5'h1F:   return RespSlvErr;
+      5'h0E:   return RespExOkay;
       default: return RespOkay;
     endcase
   endfunction
@@ -144,48 +144,49 @@ module agd_axi_sub_tb;
     logic [5:0]  tag;
   } far_read_t;
 
-  far_read_t   far_reads[Ids][$];
-  logic [5:0]  far_writes[Ids][$];
-  int unsigned far_write_seq[Tags];
-  bit          far_write_known[Tags];
-  bit          far_read_busy[Tags];
-  agd_msg_t    early_w[Tags][$];
-  agd_msg_t    far_rsp_q[$];
-  int unsigned far_rsp_seq[$];
+  far_read_t         far_reads            [ Ids] [$];
+  logic        [5:0] far_writes           [ Ids] [$];
+  int unsigned       far_write_seq        [Tags];
+  bit                far_write_known      [Tags];
+  bit                far_read_busy        [Tags];
+  agd_msg_t          early_w              [Tags] [$];
+  agd_msg_t          far_rsp_q            [   $];
+  int unsigned       far_rsp_seq          [   $];
 
   // TEST CONTROLS
-  string       test_name;
-  int unsigned seed;
-  int unsigned errors = 0;
-  int unsigned cycle = 0;
-  int unsigned total = 1500;
-  int unsigned issued = 0;
-  int unsigned completed = 0;
-  int unsigned reads_out = 0;
-  int unsigned writes_out = 0;
-  int unsigned max_reads_out = 0;
-  int unsigned max_writes_out = 0;
-  int unsigned issue_pct = 60;
-  int unsigned gen_pct = 60;
-  bit          count_check = 1'b0;
-  bit          quiesce_prev = 1'b0;
-  bit          ack_prev = 1'b0;
-  int unsigned ready_pct = 80;
-  int unsigned rsp_pct = 70;
-  int unsigned max_len = 8;
-  bit          far_hold = 1'b0;
-  bit          far_halt = 1'b0;
-  bit          b_stall = 1'b0;
-  bit          hold_check = 1'b0;
-  bit          down_prev = 1'b0;
-  bit          flush_seen = 1'b0;
-  int unsigned b_delivered = 0;
-  int unsigned slverr_count = 0;
-  int unsigned pad_count = 0;
-  int unsigned discard_count = 0;
-  int unsigned quiesced_seen = 0;
-  int unsigned reset_countdown = 5;
-  bit          reset_request = 1'b0;
+  string             test_name;
+  int unsigned       seed;
+  int unsigned       errors = 0;
+  int unsigned       cycle = 0;
+  int unsigned       total = 1500;
+  int unsigned       issued = 0;
+  int unsigned       completed = 0;
+  int unsigned       reads_out = 0;
+  int unsigned       writes_out = 0;
+  int unsigned       max_reads_out = 0;
+  int unsigned       max_writes_out = 0;
+  int unsigned       issue_pct = 60;
+  int unsigned       gen_pct = 60;
+  bit                count_check = 1'b0;
+  bit                quiesce_prev = 1'b0;
+  bit                ack_prev = 1'b0;
+  int unsigned       ready_pct = 80;
+  int unsigned       rsp_pct = 70;
+  int unsigned       max_len = 8;
+  bit                far_hold = 1'b0;
+  bit                far_halt = 1'b0;
+  bit                b_stall = 1'b0;
+  bit                r_stall = 1'b0;
+  bit                hold_check = 1'b0;
+  bit                down_prev = 1'b0;
+  bit                flush_seen = 1'b0;
+  int unsigned       b_delivered = 0;
+  int unsigned       slverr_count = 0;
+  int unsigned       pad_count = 0;
+  int unsigned       discard_count = 0;
+  int unsigned       quiesced_seen = 0;
+  int unsigned       reset_countdown = 5;
+  bit                reset_request = 1'b0;
 
   task automatic error(string text);
     errors++;
@@ -254,7 +255,7 @@ module agd_axi_sub_tb;
     end
     for (int tag = 0; tag < Tags; tag++) begin
       far_write_known[tag] = 1'b0;
-      far_read_busy[tag] = 1'b0;
+      far_read_busy[tag]   = 1'b0;
       early_w[tag].delete();
     end
     far_rsp_q.delete();
@@ -279,8 +280,7 @@ module agd_axi_sub_tb;
         !txns[seq].slverr_seen;
     error_ok = axi_rsp.r.data == '0 && axi_rsp.r.resp == RespSlvErr && txns[seq].cut;
     if (!real_ok && !error_ok) begin
-      error($sformatf("read %0d beat %0d: wrong data or response %0d", seq, beat,
-                      axi_rsp.r.resp));
+      error($sformatf("read %0d beat %0d: wrong data or response %0d", seq, beat, axi_rsp.r.resp));
     end
     if (error_ok && !real_ok) begin
       txns[seq].slverr_seen = 1'b1;
@@ -308,8 +308,9 @@ module agd_axi_sub_tb;
     if (txns[seq].port_beats != int'(txns[seq].ax.len) + 1) begin
       error($sformatf("write %0d: B before its %0d W beats", seq, txns[seq].ax.len + 1));
     end
-    if (axi_rsp.b.resp != resp_of(txns[seq].ax.addr) &&
-        !(txns[seq].cut && axi_rsp.b.resp == RespSlvErr)) begin
+    if (axi_rsp.b.resp != resp_of(
+            txns[seq].ax.addr
+        ) && !(txns[seq].cut && axi_rsp.b.resp == RespSlvErr)) begin
       error($sformatf("write %0d: BRESP %0d", seq, axi_rsp.b.resp));
     end
     if (txns[seq].cut && axi_rsp.b.resp == RespSlvErr) begin
@@ -328,8 +329,8 @@ module agd_axi_sub_tb;
     int unsigned beat;
     logic [63:0] addr;
     logic [AxiDataBits-1:0] data;
-    hdr = agd_axi_wr_hdr_t'(msg[0]);
-    seq = far_write_seq[tag];
+    hdr  = agd_axi_wr_hdr_t'(msg[0]);
+    seq  = far_write_seq[tag];
     beat = txns[seq].far_beats;
     addr = txns[seq].ax.addr;
     for (int slot = 0; slot < DataSlots; slot++) begin
@@ -342,8 +343,11 @@ module agd_axi_sub_tb;
     if (hdr.strb == '0 && data == '0 && txns[seq].cut) begin
       txns[seq].pad_seen = 1'b1;
       pad_count++;
-    end else if (hdr.strb != strb_of(addr, beat) || data != data_of(addr, beat, 1'b1) ||
-                 txns[seq].pad_seen) begin
+    end else if (hdr.strb != strb_of(
+            addr, beat
+        ) || data != data_of(
+            addr, beat, 1'b1
+        ) || txns[seq].pad_seen) begin
       error($sformatf("write %0d beat %0d: wrong W message", seq, beat));
     end
     if (hdr.last != (beat == int'(txns[seq].ax.len))) begin
@@ -381,7 +385,7 @@ module agd_axi_sub_tb;
         error($sformatf("write tag %0d reused while outstanding", hdr.tag));
       end
       far_write_known[hdr.tag] = 1'b1;
-      far_write_seq[hdr.tag] = seq;
+      far_write_seq[hdr.tag]   = seq;
       far_writes[hdr.id].push_back(hdr.tag);
       while (early_w[hdr.tag].size() > 0) begin
         far_take_w(hdr.tag, early_w[hdr.tag].pop_front());
@@ -450,7 +454,7 @@ module agd_axi_sub_tb;
           hdr.tag = tag;
           hdr.resp = resp_of(txns[seq].ax.addr);
           rx_b_valid <= 1'b1;
-          rx_b_hdr <= SlotBits'(hdr);
+          rx_b_hdr   <= SlotBits'(hdr);
           txns[seq].rsp_delivered = 1'b1;
           void'(far_writes[id].pop_front());
           far_write_known[tag] = 1'b0;
@@ -480,12 +484,12 @@ module agd_axi_sub_tb;
     // Transactions generated but never taken are dropped from the count
     foreach (txns[seq]) begin
       if (!txns[seq].taken && !txns[seq].done) begin
-        txns[seq].done = 1'b1;
+        txns[seq].done   = 1'b1;
         txns[seq].no_msg = 1'b1;
         completed++;
       end
     end
-    reads_out = 0;
+    reads_out  = 0;
     writes_out = 0;
     far_clear();
     axi_req <= '0;
@@ -500,7 +504,7 @@ module agd_axi_sub_tb;
     end
   endtask
 
-  task automatic sample();
+  task automatic sample ();
     bit down_now;
     down_now = link_down || down_prev;
 
@@ -622,23 +626,23 @@ module agd_axi_sub_tb;
       if (w_plan.size() > 0 && chance(issue_pct)) begin
         logic [63:0] addr;
         addr = txns[w_plan[0]].ax.addr;
-        axi_req.w.data <= data_of(addr, w_beat, 1'b1);
-        axi_req.w.strb <= strb_of(addr, w_beat);
-        axi_req.w.last <= w_beat == int'(txns[w_plan[0]].ax.len);
+        axi_req.w.data  <= data_of(addr, w_beat, 1'b1);
+        axi_req.w.strb  <= strb_of(addr, w_beat);
+        axi_req.w.last  <= w_beat == int'(txns[w_plan[0]].ax.len);
         axi_req.w_valid <= 1'b1;
       end else begin
         axi_req.w_valid <= 1'b0;
       end
     end
 
-    axi_req.r_ready <= chance(ready_pct);
+    axi_req.r_ready <= !r_stall && chance(ready_pct);
     axi_req.b_ready <= !b_stall && chance(ready_pct);
   endtask
 
   task automatic drive_far();
     tx_req_ready <= !far_halt && chance(ready_pct);
-    tx_wr_ready <= !far_halt && chance(ready_pct);
-    rx_b_valid <= 1'b0;
+    tx_wr_ready  <= !far_halt && chance(ready_pct);
+    rx_b_valid   <= 1'b0;
     if (!far_halt && !far_hold) begin
       if (far_rsp_q.size() < 4 && chance(rsp_pct)) begin
         far_respond_r();
@@ -651,7 +655,7 @@ module agd_axi_sub_tb;
       rx_rsp_valid <= 1'b1;
     end else if (far_rsp_q.size() > 0 && chance(90)) begin
       rx_rsp_valid <= 1'b1;
-      rx_rsp_msg <= far_rsp_q[0];
+      rx_rsp_msg   <= far_rsp_q[0];
     end else begin
       rx_rsp_valid <= 1'b0;
     end
@@ -691,9 +695,10 @@ module agd_axi_sub_tb;
       reset_countdown = 6;
     end else begin
       cycle++;
-      sample();
-      if (issued < total && (ar_pending.size() < 2 || aw_pending.size() < 2) && chance(gen_pct))
-      begin
+      sample ();
+      if (issued < total && (ar_pending.size() < 2 || aw_pending.size() < 2) && chance(
+              gen_pct
+          )) begin
         generate_txn();
       end
       drive_port();
@@ -717,26 +722,39 @@ module agd_axi_sub_tb;
     end
   endtask
 
+  // The B store and the R channel hold responses when LINK_DOWN comes.
   task automatic link_down_episode(int unsigned length);
+    b_stall = 1'b1;
+    r_stall = 1'b1;
+    wait_cycles(60);
     link_down <= 1'b1;
     enable <= 1'b0;
     far_halt = 1'b1;
     @(posedge clk);
     mark_outstanding_cut(1'b0);
-    wait_cycles(length);
+    wait_cycles(length / 2);
+    b_stall = 1'b0;
+    r_stall = 1'b0;
+    wait_cycles(length - length / 2);
     link_down <= 1'b0;
-    far_halt = 1'b0;
+    far_halt   = 1'b0;
     hold_check = 1'b1;
     wait_cycles(4);
     enable <= 1'b1;
   endtask
 
   task automatic link_reset_episode();
+    b_stall = 1'b1;
+    r_stall = 1'b1;
+    wait_cycles(60);
     link_flush <= 1'b1;
     enable <= 1'b0;
     @(posedge clk);
     link_flush <= 1'b0;
-    wait_cycles(40 + rand32() % 40);
+    wait_cycles(20);
+    b_stall = 1'b0;
+    r_stall = 1'b0;
+    wait_cycles(20 + rand32() % 40);
     enable <= 1'b1;
   endtask
 
@@ -774,14 +792,13 @@ module agd_axi_sub_tb;
     far_hold = 1'b1;
     wait_cycles(3000);
     if (reads_out != Tags || writes_out != Tags) begin
-      error($sformatf("%0d reads and %0d writes outstanding, not %0d each", reads_out,
-                      writes_out, Tags));
+      error($sformatf(
+            "%0d reads and %0d writes outstanding, not %0d each", reads_out, writes_out, Tags));
     end
     if (axi_rsp.ar_ready || axi_rsp.aw_ready) error("AR or AW ready with every tag in use");
     far_hold = 1'b0;
     wait_done(MaxCycles);
-    $display("MEASURE tags outstanding reads %0d writes %0d", max_reads_out,
-             max_writes_out);
+    $display("MEASURE tags outstanding reads %0d writes %0d", max_reads_out, max_writes_out);
   endtask
 
   task automatic run_bstall();
