@@ -878,8 +878,12 @@ Subordinate
   and ARREADY drop only while no tag of their kind is free, so 64 reads and 64
   writes can be outstanding. A tag returns to its list when the last R beat or
   the B of its transaction has been taken at the port.
-- Write data may come before its address. W beats are sent in AW order, each
-  as one VC 1 message with the tag of its burst.
+- AW and AR share the VC 0 transmit queue, so together they take one request
+  per cycle. When both are presented and both can go, they alternate.
+- Write data may come before its address. Up to 4 W beats are held ahead of
+  their AW while the link is up. W beats are sent in AW order, each as one
+  VC 1 message with the tag of its burst. WREADY stays high while an AW that
+  was taken still owes W beats, whatever the link state.
 - Every W beat and every R beat travels as its own message, so a burst is
   split at flit boundaries like any other message stream.
 - R beats are returned in the order they arrive. The far manager keeps the
@@ -912,22 +916,42 @@ Link down, link reset and stack disable
   LINK_DOWN takes no tag and sends no message. The tags of the outstanding
   ones stay allocated, and their real responses are discarded when they
   arrive. A write burst cut by LINK_DOWN is completed on the link with W
-  messages carrying WSTRB 0.
+  messages carrying WSTRB 0 and zero data. These go out as the VC 1 queue
+  takes them, and the fabric's remaining W beats of the burst are taken and
+  dropped.
+- Responses that have already reached the port are delivered with their own
+  codes: the B responses in the B store and up to two R beats in the R output
+  stage. A read cut in mid-burst therefore returns its first beats as they
+  came and the rest as SLVERR with zero data. Completions of one ID keep
+  request order, and transactions taken in LINK_DOWN complete after every
+  outstanding one.
+- In LINK_DOWN, AW and AR are taken whatever the stack enable. A read waits
+  for room in a 4-entry completion queue and a write for room in the 64-entry
+  queue that orders W beats.
 - After a software retrain out of LINK_DOWN, AWREADY and ARREADY stay low
-  until every tag allocated before has had its response returned and
-  discarded. An old response therefore never completes a new transaction.
+  until every tag allocated before, of either kind, has had its response
+  returned and discarded, and every SLVERR completion has been taken. An old
+  response therefore never completes a new transaction.
 - At a link reset the transmit queues and receive buffers of VCs 0 to 2 and
   the B store are emptied at both ends, including messages that land in the
   credit reload window. The subordinate completes every outstanding
   transaction with SLVERR as above and frees every tag at once, because no
-  response of the old session can reach it.
+  response of the old session can reach it. A B already presented on the B
+  channel and the R beats in the R output stage are still delivered. Request
+  and W messages not yet in the transmit queues are dropped, none is offered
+  in the cycle of the link reset, and the rest of a cut write burst's W beats
+  are taken at the port and dropped. AWREADY and ARREADY stay low until every
+  SLVERR completion has been taken.
 - At a link reset the manager closes a write burst it has started with W
   beats carrying WSTRB 0, the last with WLAST. It discards the responses of
   every transaction issued before the reset and takes no new request from
   the link until all of them have returned (it reports drained).
 - When the AXI stack is disabled its readies are low, and its disable waits
   until the subordinate has no transaction outstanding and the manager has
-  none at its fabric.
+  none at its fabric. The subordinate is idle when no tag is allocated and no
+  SLVERR completion is pending. It reports quiesced when its stack has
+  acknowledged the quiesce request, it is idle and it holds no message, W
+  beat or response.
 - No AXI channel accepts a transfer while the adapter is in reset, and a
   transfer presented in the first cycle after reset is taken then or later.
 
@@ -1272,3 +1296,10 @@ Where two requests can meet on one resource, the outcome is:
 - An ACK and a NAK for the same flit: the later trailer wins.
 - A register write from APB and a remote write from the far end in the same
   cycle: the APB write goes first, the order is otherwise free.
+- An AW and an AR at the subordinate in the same cycle: they take turns on
+  the VC 0 queue, one request per cycle.
+- A B waiting in the B store and the SLVERR completion of a later write of the
+  same ID after LINK_DOWN: the stored B goes first.
+- The real response of a transaction outstanding at LINK_DOWN, arriving after
+  it, and the SLVERR completion of that transaction: the port sees the
+  completion, whichever comes first, and the response is discarded.
