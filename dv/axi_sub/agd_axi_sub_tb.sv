@@ -173,17 +173,19 @@ module agd_axi_sub_tb;
   int unsigned       ready_pct = 80;
   int unsigned       rsp_pct = 70;
   int unsigned       max_len = 8;
+  int unsigned       fixed_len = 0;
+  int unsigned       present_pct = 90;
+  int unsigned       w_beats = 0;
+  int unsigned       r_beats = 0;
   bit                far_hold = 1'b0;
   bit                far_halt = 1'b0;
   bit                b_stall = 1'b0;
   bit                r_stall = 1'b0;
   bit                hold_check = 1'b0;
   bit                down_prev = 1'b0;
-  bit                flush_seen = 1'b0;
   int unsigned       b_delivered = 0;
   int unsigned       slverr_count = 0;
   int unsigned       pad_count = 0;
-  int unsigned       discard_count = 0;
   int unsigned       quiesced_seen = 0;
   int unsigned       reset_countdown = 5;
   bit                reset_request = 1'b0;
@@ -204,9 +206,10 @@ module agd_axi_sub_tb;
     if (ar_pending.size() >= 2) txn.write = 1'b1;
     else if (aw_pending.size() >= 2) txn.write = 1'b0;
     else txn.write = chance(50);
-    txn.ax.id = AxiIdBits'(rand32() % Ids);
+    txn.ax.id   = AxiIdBits'(rand32() % Ids);
     txn.ax.addr = (64'(seq) << 12) | 64'(rand32() % 4096);
-    txn.ax.len = 8'(chance(3) ? rand32() % 64 : rand32() % max_len);
+    txn.ax.len  = 8'(chance(3) ? rand32() % 64 : rand32() % max_len);
+    if (fixed_len != 0) txn.ax.len = 8'(fixed_len);
     txn.ax.size = 3'(rand32() % 7);
     txn.ax.burst = 2'(rand32() % 3);
     txn.ax.lock = resp_of(txn.ax.addr) == RespExOkay;
@@ -550,6 +553,7 @@ module agd_axi_sub_tb;
       end
     end
     if (axi_req.w_valid && axi_rsp.w_ready) begin
+      w_beats++;
       txns[w_plan[0]].port_beats++;
       if (w_beat == int'(txns[w_plan[0]].ax.len)) begin
         void'(w_plan.pop_front());
@@ -559,6 +563,7 @@ module agd_axi_sub_tb;
       end
     end
     if (axi_rsp.r_valid && axi_req.r_ready) begin
+      r_beats++;
       check_r();
     end
     if (axi_rsp.b_valid && axi_req.b_ready) begin
@@ -574,7 +579,6 @@ module agd_axi_sub_tb;
     if (link_flush) begin
       mark_outstanding_cut(1'b1);
       far_clear();
-      flush_seen = 1'b1;
     end else begin
       if (tx_req_valid && tx_req_ready) begin
         far_take_req(tx_req_msg);
@@ -653,7 +657,7 @@ module agd_axi_sub_tb;
     end
     if (rx_rsp_valid && !rx_rsp_ready && far_rsp_q.size() > 0) begin
       rx_rsp_valid <= 1'b1;
-    end else if (far_rsp_q.size() > 0 && chance(90)) begin
+    end else if (far_rsp_q.size() > 0 && chance(present_pct)) begin
       rx_rsp_valid <= 1'b1;
       rx_rsp_msg   <= far_rsp_q[0];
     end else begin
@@ -801,6 +805,29 @@ module agd_axi_sub_tb;
     $display("MEASURE tags outstanding reads %0d writes %0d", max_reads_out, max_writes_out);
   endtask
 
+  // Every channel at one beat per cycle with bursts of 16 beats
+  task automatic run_rate();
+    int unsigned w_start;
+    int unsigned r_start;
+    total = 600;
+    fixed_len = 15;
+    issue_pct = 100;
+    gen_pct = 100;
+    ready_pct = 100;
+    rsp_pct = 100;
+    present_pct = 100;
+    wait_cycles(300);
+    w_start = w_beats;
+    r_start = r_beats;
+    wait_cycles(2000);
+    $display("MEASURE rate W beats per cycle %0.3f R beats per cycle %0.3f (target 0.9)",
+             real'(w_beats - w_start) / 2000.0, real'(r_beats - r_start) / 2000.0);
+    if (w_beats - w_start < 1800 || r_beats - r_start < 1800) begin
+      error("W or R below 0.9 beats per cycle");
+    end
+    wait_done(MaxCycles);
+  endtask
+
   task automatic run_bstall();
     total = 300;
     issue_pct = 100;
@@ -871,6 +898,7 @@ module agd_axi_sub_tb;
       "quiesce": run_quiesce();
       "tags": run_tags();
       "bstall": run_bstall();
+      "rate": run_rate();
       "linkdown": run_linkdown();
       "flush": run_flush();
       "reset": run_reset();
@@ -889,7 +917,6 @@ module agd_axi_sub_tb;
         error($sformatf("W messages of tag %0d without a request", tag));
       end
     end
-    $display("MEASURE %s transactions %0d cycles %0d", test_name, completed, cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
