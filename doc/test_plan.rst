@@ -540,3 +540,59 @@ Not covered yet
 - Tests of the small configuration that need the register file, and the
   width tests (``degrade_*``, ``latency_x16``, ``latency_x32``), which have
   no counterpart at x8 with one spare.
+
+AXI subordinate unit bench
+--------------------------
+
+The bench in ``dv/axi_sub`` drives ``agd_axi_sub`` alone, as bench
+``axi_sub``. A manager model issues AXI4 bursts of random ID, length and
+fields, presents W beats ahead of their AW when it can, and checks every R
+beat and B at the port against its own record of what it issued. A far-end
+model written from the message formats and the AXI4 bridge rules takes the
+VC 0 and VC 1 messages, checks every request field and W beat, and answers
+with R messages and B headers in request order per ID, interleaving IDs at
+random. Data, strobes and response codes are functions of the address that
+both models compute, so no expected value comes from the design. The readies
+of the VC 0 and VC 1 queues and of the R and B channels are random.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - ``random``
+     - 1,500 mixed reads and writes with random backpressure; per-ID order,
+       data, strobes, response codes and RLAST; ``idle`` never high with a
+       transaction outstanding.
+   * - ``quiesce``
+     - ``quiesced`` stays low until the stack acknowledges and every
+       transaction has completed, then rises.
+   * - ``tags``
+     - The far end holds every response. Exactly 64 reads and 64 writes are
+       taken, AWREADY and ARREADY stay low, and all complete once released.
+   * - ``bstall``
+     - BREADY is held low while the far end returns 64 B headers. No B is
+       lost, no 65th write is taken, and the B responses leave in order.
+   * - ``rate``
+     - All readies high and 16-beat bursts. W and R each move at least 0.9
+       beats per cycle over 2,000 cycles.
+   * - ``linkdown``
+     - Three LINK_DOWN episodes (400, 30 and 1 cycles) with R and B held at
+       the port when they start. Outstanding and new transactions complete
+       with SLVERR (real beats may precede SLVERR beats), no request taken in
+       LINK_DOWN reaches the link, cut bursts are closed with WSTRB 0 beats,
+       and no AW or AR is taken while a response of an older transaction is
+       still on its way back.
+   * - ``flush``
+     - Three link resets, one right after LINK_DOWN. The far end forgets its
+       state at each. Outstanding transactions complete with SLVERR, and no
+       request or W message of the old session reaches the far end
+       afterwards.
+   * - ``reset``
+     - Reset in mid-traffic. No ready or valid in reset or in the first cycle
+       after it, and AR, AW and W presented in that first cycle complete.
+
+Every test passes at seeds 1 to 30, and all but ``rate`` at seeds 1 to 60.
+``rate`` measures 1.0 beats per cycle on W and on R. The bench does not run
+the subordinate inside the adapter, and the link bench has no AXI traffic
+yet.
