@@ -592,7 +592,7 @@ of the VC 0 and VC 1 queues and of the R and B channels are random.
      - Reset in mid-traffic. No ready or valid in reset or in the first cycle
        after it, and AR, AW and W presented in that first cycle complete.
 
-Every test passes at seeds 1 to 30, and all but ``rate`` at seeds 1 to 60.
-``rate`` measures 1.0 beats per cycle on W and on R. The bench does not run
+Every test passes at seeds 1 to 60. ``rate`` measures 1.0 beats per cycle on
+W and on R. The bench does not run
 the subordinate inside the adapter, and the link bench has no AXI traffic
 yet.

@@ -209,6 +209,7 @@ module agd_axi_sub_tb;
     txn.ax.id   = AxiIdBits'(rand32() % Ids);
     txn.ax.addr = (64'(seq) << 12) | 64'(rand32() % 4096);
     txn.ax.len  = 8'(chance(3) ? rand32() % 64 : rand32() % max_len);
+    if (chance(1)) txn.ax.len = 8'd255;
     if (fixed_len != 0) txn.ax.len = 8'(fixed_len);
     txn.ax.size = 3'(rand32() % 7);
     txn.ax.burst = 2'(rand32() % 3);
@@ -244,9 +245,10 @@ module agd_axi_sub_tb;
     foreach (txns[seq]) begin
       if (txns[seq].taken && !txns[seq].done) begin
         txns[seq].cut = 1'b1;
-        if (flush) begin
-          txns[seq].flushed = 1'b1;
-        end
+      end
+      // A link reset also ends the wait for responses of transactions already completed
+      if (flush && txns[seq].taken && !txns[seq].rsp_delivered) begin
+        txns[seq].flushed = 1'b1;
       end
     end
   endfunction
