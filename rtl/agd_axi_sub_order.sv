@@ -24,6 +24,10 @@ module agd_axi_sub_order #(
   logic [    Ids-1:0][TagBits-1:0] tail_q;
   logic [    Ids-1:0]              nonempty_q;
   logic [TagBits-1:0]              next_q     [Tags];
+  logic [TagBits-1:0]              new_head;
+
+  // One list loses its head per cycle, so one lookup serves all of them.
+  assign new_head = next_q[head_q[remove_id]];
 
   // LIST ENDS
   for (genvar id = 0; id < Ids; id++) begin : g_list
@@ -45,7 +49,7 @@ module agd_axi_sub_order #(
           tail_q[id] <= append_tag;
         end
         if (drop) begin
-          head_q[id] <= next_q[head_q[id]];
+          head_q[id] <= new_head;
         end
         if (add && (!nonempty_q[id] || (drop && single))) begin
           head_q[id] <= append_tag;
