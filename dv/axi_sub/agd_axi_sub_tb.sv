@@ -11,8 +11,14 @@ module agd_axi_sub_tb;
   localparam logic [1:0] RespExOkay = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
 
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
+  logic clk = 1'b0;
+  logic rst_n;
+  logic sequence_rst_n = 1'b0;
+  logic power_on = 1'b1;
+
+  // The reset falls after time 0, so the asynchronous reset branches see an edge.
+  initial #0.5 power_on = 1'b0;
+  assign rst_n = sequence_rst_n || power_on;
 
   // DEVICE UNDER TEST
   logic                        enable;
@@ -685,18 +691,17 @@ module agd_axi_sub_tb;
   // The pending queues change in sample, so the port is driven from their new heads.
   always @(posedge clk) begin
     if (reset_countdown != 0) begin
-      // The flops see their first edge at the first clock of the power-on reset.
-      if (!rst_n && reset_countdown < 5) check_quiet();
+      if (!rst_n) check_quiet();
       reset_countdown--;
       if (reset_countdown == 0) begin
         if (cycle != 0) present_all();
-        rst_n <= 1'b1;
+        sequence_rst_n <= 1'b1;
       end
     end else if (!rst_n) begin
       check_quiet();
     end else if (reset_request) begin
       reset_request = 1'b0;
-      rst_n <= 1'b0;
+      sequence_rst_n <= 1'b0;
       reset_state();
       reset_countdown = 6;
     end else begin
