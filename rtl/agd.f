@@ -32,6 +32,7 @@ rtl/agd_packer_xbar.sv
 rtl/agd_packer.sv
 rtl/agd_str_port.sv
 rtl/agd_coh_port.sv
+rtl/agd_axi_sub_first.sv
 rtl/agd_axi_sub_tags.sv
 rtl/agd_axi_sub_order.sv
 rtl/agd_axi_sub_rd.sv

@@ -161,20 +161,21 @@ module agd_axi_sub_rd
   logic                   local_empty;
   logic   [          2:0] local_count;
 
-  always_comb begin
-    first_id = '0;
-    for (int index = (1 << AxiIdBits) - 1; index >= 0; index--) begin
-      if (list_nonempty[index]) begin
-        first_id = AxiIdBits'(index);
-      end
-    end
-  end
+  logic                   any_listed;
+
+  agd_axi_sub_first #(
+      .Width(1 << AxiIdBits)
+  ) u_first (
+      .bits (list_nonempty),
+      .found(any_listed),
+      .index(first_id)
+  );
 
   assign first_tag = list_head[first_id];
 
   // Lists first, so transactions of one ID finish in request order
-  assign gen_start = drain_q && !gen_active_q && (|list_nonempty || local_valid);
-  assign local_pop = gen_start && !(|list_nonempty);
+  assign gen_start = drain_q && !gen_active_q && (any_listed || local_valid);
+  assign local_pop = gen_start && !any_listed;
   assign gen_push  = gen_active_q && skid_in_ready;
 
   agd_fifo #(
@@ -207,9 +208,9 @@ module agd_axi_sub_rd
     end else begin
       if (gen_start) begin
         gen_active_q <= 1'b1;
-        gen_tagged_q <= |list_nonempty;
+        gen_tagged_q <= any_listed;
         gen_tag_q <= first_tag;
-        if (|list_nonempty) begin
+        if (any_listed) begin
           gen_id_q   <= first_id;
           gen_left_q <= len_q[first_tag] - sent_q[first_tag];
         end else begin
@@ -321,8 +322,7 @@ module agd_axi_sub_rd
       zombie_any_q <= |zombie_next;
       if (down || flush) begin
         drain_q <= 1'b1;
-      end else if (!(|list_nonempty) && local_empty && !gen_active_q && !zombie_any_q &&
-                   empty) begin
+      end else if (!any_listed && local_empty && !gen_active_q && !zombie_any_q && empty) begin
         drain_q <= 1'b0;
       end
     end

@@ -21,30 +21,39 @@ module agd_axi_sub_tags #(
 
   logic [   Tags-1:0] free_q;
   logic [   Tags-1:0] free_next;
-  logic [   Tags-1:0] candidates;
+  logic [   Tags-1:0] others;
   logic [TagBits-1:0] pick_q;
-  logic [TagBits-1:0] first_tag;
   logic               pick_valid_q;
   logic               all_free_q;
+  logic [TagBits-1:0] first_tag;
+  logic               first_found;
+  logic [TagBits-1:0] other_tag;
+  logic               other_found;
 
-  // The next pick excludes the tag taken this cycle, and sees returns one cycle late.
+  // Both next picks come from registers, and the allocation only selects between them.
+  // Returns are seen one cycle late.
   always_comb begin
-    candidates = free_q;
-    if (alloc) begin
-      candidates[pick_q] = 1'b0;
-    end
+    others = free_q;
+    others[pick_q] = 1'b0;
   end
 
-  always_comb begin
-    first_tag = '0;
-    for (int tag = Tags - 1; tag >= 0; tag--) begin
-      if (candidates[tag]) begin
-        first_tag = TagBits'(tag);
-      end
-    end
-  end
+  agd_axi_sub_first #(
+      .Width(Tags)
+  ) u_first (
+      .bits (free_q),
+      .found(first_found),
+      .index(first_tag)
+  );
 
-  assign free_next = free_all ? '1 : (candidates | free_set);
+  agd_axi_sub_first #(
+      .Width(Tags)
+  ) u_other (
+      .bits (others),
+      .found(other_found),
+      .index(other_tag)
+  );
+
+  assign free_next = free_all ? '1 : ((alloc ? others : free_q) | free_set);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,8 +63,8 @@ module agd_axi_sub_tags #(
       all_free_q <= 1'b1;
     end else begin
       free_q <= free_next;
-      pick_q <= first_tag;
-      pick_valid_q <= |candidates;
+      pick_q <= alloc ? other_tag : first_tag;
+      pick_valid_q <= alloc ? other_found : first_found;
       all_free_q <= &free_next;
     end
   end

@@ -167,14 +167,15 @@ module agd_axi_sub_wresp
     end
   end
 
-  always_comb begin
-    first_id = '0;
-    for (int id = (1 << AxiIdBits) - 1; id >= 0; id--) begin
-      if (eligible[id]) begin
-        first_id = AxiIdBits'(id);
-      end
-    end
-  end
+  logic any_eligible;
+
+  agd_axi_sub_first #(
+      .Width(1 << AxiIdBits)
+  ) u_first (
+      .bits (eligible),
+      .found(any_eligible),
+      .index(first_id)
+  );
 
   agd_fifo #(
       .Width(AxiIdBits),
@@ -205,7 +206,7 @@ module agd_axi_sub_wresp
 
   assign load_ok   = active && (!b_valid_q || b_ready);
   assign store_pop = load_ok && !flush && store_has;
-  assign gen_load  = load_ok && !store_has && drain_q && |eligible;
+  assign gen_load  = load_ok && !store_has && drain_q && any_eligible;
   assign local_pop = load_ok && !store_has && drain_q && !(|list_nonempty) && local_has;
 
   always_comb begin
