@@ -145,6 +145,7 @@ module agd_axi_sub_rd
   end
 
   // SLVERR COMPLETION
+  logic                   gen_load_q;
   logic                   gen_active_q;
   logic                   gen_tagged_q;
   logic   [  TagBits-1:0] gen_tag_q;
@@ -174,7 +175,7 @@ module agd_axi_sub_rd
   assign first_tag = list_head[first_id];
 
   // Lists first, so transactions of one ID finish in request order
-  assign gen_start = drain_q && !gen_active_q && (any_listed || local_valid);
+  assign gen_start = drain_q && !gen_load_q && !gen_active_q && (any_listed || local_valid);
   assign local_pop = gen_start && !any_listed;
   assign gen_push  = gen_active_q && skid_in_ready;
 
@@ -200,22 +201,25 @@ module agd_axi_sub_rd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      gen_load_q <= 1'b0;
       gen_active_q <= 1'b0;
       gen_tagged_q <= 1'b0;
       gen_tag_q <= '0;
       gen_id_q <= '0;
       gen_left_q <= '0;
     end else begin
+      // The beat count of a listed tag is read in a second cycle to keep the pick path short.
       if (gen_start) begin
-        gen_active_q <= 1'b1;
+        gen_load_q <= 1'b1;
         gen_tagged_q <= any_listed;
         gen_tag_q <= first_tag;
-        if (any_listed) begin
-          gen_id_q   <= first_id;
-          gen_left_q <= len_q[first_tag] - sent_q[first_tag];
-        end else begin
-          gen_id_q   <= local_head.id;
-          gen_left_q <= local_head.len;
+        gen_id_q <= any_listed ? first_id : local_head.id;
+        gen_left_q <= local_head.len;
+      end else if (gen_load_q) begin
+        gen_load_q   <= 1'b0;
+        gen_active_q <= 1'b1;
+        if (gen_tagged_q) begin
+          gen_left_q <= len_q[gen_tag_q] - sent_q[gen_tag_q];
         end
       end else if (gen_push) begin
         if (gen_left_q == '0) begin
@@ -328,7 +332,7 @@ module agd_axi_sub_rd
     end
   end
 
-  assign empty = !r_valid && skid_in_ready && !gen_active_q;
+  assign empty = !r_valid && skid_in_ready && !gen_load_q && !gen_active_q;
   assign hold  = drain_q;
   assign idle  = all_free && !drain_q;
 
@@ -354,7 +358,7 @@ module agd_axi_sub_rd
   assert property (!(gen_active_q && rx_commit));
 
   a_generator_in_drain :
-  assert property (gen_active_q |-> drain_q);
+  assert property (gen_load_q || gen_active_q |-> drain_q);
 
   a_generator_count :
   assert property (gen_push && gen_tagged_q |-> sent_q[gen_tag_q] <= len_q[gen_tag_q]);
