@@ -96,6 +96,8 @@ module agd_axi_sub_wresp
   // ORDER PER ID
   logic                                   list_remove;
   logic [     AxiIdBits-1:0]              list_remove_id;
+  logic                                   remove_q;
+  logic [     AxiIdBits-1:0]              remove_id_q;
   logic [(1<<AxiIdBits)-1:0][TagBits-1:0] list_head;
   logic [(1<<AxiIdBits)-1:0]              list_nonempty;
 
@@ -108,8 +110,8 @@ module agd_axi_sub_wresp
       .append    (aw_tagged),
       .append_id (aw_id),
       .append_tag(tag),
-      .remove    (list_remove),
-      .remove_id (list_remove_id),
+      .remove    (remove_q),
+      .remove_id (remove_id_q),
       .head      (list_head),
       .nonempty  (list_nonempty)
   );
@@ -163,7 +165,8 @@ module agd_axi_sub_wresp
 
   always_comb begin
     for (int id = 0; id < (1 << AxiIdBits); id++) begin
-      eligible[id] = list_nonempty[id] && w_done_q[list_head[id]] && !held_q[list_head[id]];
+      eligible[id] = list_nonempty[id] && w_done_q[list_head[id]] && !held_q[list_head[id]] &&
+          !(remove_q && remove_id_q == AxiIdBits'(id));
     end
   end
 
@@ -229,6 +232,18 @@ module agd_axi_sub_wresp
     end else begin
       b_next.id   = local_head;
       b_next.resp = RespSlvErr;
+    end
+  end
+
+  // A head leaves its list one cycle after its B is loaded, to keep the pick path short.
+  // Its ID is not picked again in that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remove_q <= 1'b0;
+      remove_id_q <= '0;
+    end else begin
+      remove_q <= list_remove;
+      remove_id_q <= list_remove_id;
     end
   end
 
@@ -338,7 +353,8 @@ module agd_axi_sub_wresp
   assert property (store_push |-> !held_q[rx_tag] && !rsp_done_q[rx_tag]);
 
   a_store_head_in_order :
-  assert property (store_pop |-> list_nonempty[b_next.id] && list_head[b_next.id] == b_next.tag);
+  assert property (store_pop && !(remove_q && remove_id_q == b_next.id) |->
+                   list_nonempty[b_next.id] && list_head[b_next.id] == b_next.tag);
 
   a_w_done_once :
   assert property (done_valid |-> !w_done_q[done_tag]);
