@@ -185,9 +185,11 @@ module agd_axi_sub
   logic aw_take;
   logic ar_take;
 
-  // After LINK_DOWN or a link reset both kinds wait until both sides have drained.
   assign open = active_q && !link_flush;
+
+  // After LINK_DOWN or a link reset both kinds wait until both sides have drained.
   assign hold = read_hold || write_hold;
+
   assign aw_can = open && aw_room && (down_q ||
       (enable && !hold && write_tag_valid && tx_req_ready));
   assign ar_can = open && (down_q ? read_local_ready :
@@ -215,9 +217,9 @@ module agd_axi_sub
   assign axi_rsp.ar_ready = ar_ready;
 
   // VC 0 MESSAGE
-  logic             req_valid_q;
-  agd_msg_t         req_msg_q;
-  agd_axi_req_hdr_t req_hdr;
+  logic                            req_valid_q;
+  logic             [SlotBits-1:0] req_slot_q;
+  agd_axi_req_hdr_t                req_hdr;
 
   always_comb begin
     req_hdr = '0;
@@ -266,14 +268,16 @@ module agd_axi_sub
 
   always_ff @(posedge clk) begin
     if (aw_tagged || ar_tagged) begin
-      req_msg_q <= '0;
-      req_msg_q[0] <= SlotBits'(req_hdr);
+      req_slot_q <= SlotBits'(req_hdr);
     end
   end
 
   // The queue drops a message offered in the cycle of a link reset.
   assign tx_req_valid = req_valid_q && !link_flush;
-  assign tx_req_msg   = req_msg_q;
+  always_comb begin
+    tx_req_msg = '0;
+    tx_req_msg[0] = req_slot_q;
+  end
 
   // QUIESCE
   logic quiesce_q;
