@@ -561,9 +561,10 @@ of the VC 0 and VC 1 queues and of the R and B channels are random.
    * - Test
      - Stimulus and check
    * - ``random``
-     - 1,500 mixed reads and writes with random backpressure; per-ID order,
-       data, strobes, response codes and RLAST; ``idle`` never high with a
-       transaction outstanding.
+     - 1,500 mixed reads and writes with random backpressure and late AWs;
+       per-ID order, data, strobes, response codes and RLAST; some W beats
+       are taken ahead of their AW; ``idle`` never high with a transaction
+       outstanding.
    * - ``quiesce``
      - ``quiesced`` stays low until the stack acknowledges and every
        transaction has completed, then rises.

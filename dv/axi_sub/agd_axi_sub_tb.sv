@@ -181,6 +181,8 @@ module agd_axi_sub_tb;
   int unsigned       max_len = 8;
   int unsigned       fixed_len = 0;
   int unsigned       present_pct = 90;
+  int unsigned       aw_pct = 100;
+  int unsigned       early_beats = 0;
   int unsigned       w_beats = 0;
   int unsigned       r_beats = 0;
   bit                far_hold = 1'b0;
@@ -562,6 +564,7 @@ module agd_axi_sub_tb;
     end
     if (axi_req.w_valid && axi_rsp.w_ready) begin
       w_beats++;
+      if (!txns[w_plan[0]].taken) early_beats++;
       txns[w_plan[0]].port_beats++;
       if (w_beat == int'(txns[w_plan[0]].ax.len)) begin
         void'(w_plan.pop_front());
@@ -625,7 +628,7 @@ module agd_axi_sub_tb;
 
     // AW
     if (!axi_req.aw_valid || axi_rsp.aw_ready) begin
-      if (aw_pending.size() > 0 && chance(issue_pct)) begin
+      if (aw_pending.size() > 0 && chance(issue_pct) && chance(aw_pct)) begin
         axi_req.aw <= txns[aw_pending[0]].ax;
         axi_req.aw_valid <= 1'b1;
       end else begin
@@ -769,9 +772,13 @@ module agd_axi_sub_tb;
     enable <= 1'b1;
   endtask
 
+  // AW comes late, so W beats often arrive first
   task automatic run_random();
     count_check = 1'b1;
+    aw_pct = 30;
     wait_done(MaxCycles);
+    $display("MEASURE random W beats taken ahead of their AW %0d", early_beats);
+    if (early_beats == 0) error("no W beat came ahead of its AW");
   endtask
 
   task automatic run_quiesce();
