@@ -182,6 +182,7 @@ module agd_axi_sub_tb;
   int unsigned       fixed_len = 0;
   int unsigned       present_pct = 90;
   int unsigned       aw_pct = 100;
+  bit                w_eager = 1'b0;
   int unsigned       early_beats = 0;
   int unsigned       w_beats = 0;
   int unsigned       r_beats = 0;
@@ -638,7 +639,7 @@ module agd_axi_sub_tb;
 
     // W, ahead of its AW when the plan allows
     if (!axi_req.w_valid || axi_rsp.w_ready) begin
-      if (w_plan.size() > 0 && chance(issue_pct)) begin
+      if (w_plan.size() > 0 && (w_eager || chance(issue_pct))) begin
         logic [63:0] addr;
         addr = txns[w_plan[0]].ax.addr;
         axi_req.w.data  <= data_of(addr, w_beat, 1'b1);
@@ -772,10 +773,17 @@ module agd_axi_sub_tb;
     enable <= 1'b1;
   endtask
 
-  // AW comes late, so W beats often arrive first
+  // AW comes late and pauses now and then, so W beats often arrive first
   task automatic run_random();
     count_check = 1'b1;
     aw_pct = 30;
+    w_eager = 1'b1;
+    while (issued < total && cycle < MaxCycles) begin
+      wait_cycles(400);
+      aw_pct = 0;
+      wait_cycles(40);
+      aw_pct = 30;
+    end
     wait_done(MaxCycles);
     $display("MEASURE random W beats taken ahead of their AW %0d", early_beats);
     if (early_beats == 0) error("no W beat came ahead of its AW");
