@@ -39,4 +39,11 @@ rtl/agd_axi_mgr_skid.sv
 rtl/agd_axi_mgr_tags.sv
 rtl/agd_axi_mgr_rsp.sv
 rtl/agd_axi_mgr.sv
+rtl/agd_axi_sub_first.sv
+rtl/agd_axi_sub_tags.sv
+rtl/agd_axi_sub_order.sv
+rtl/agd_axi_sub_rd.sv
+rtl/agd_axi_sub_wdata.sv
+rtl/agd_axi_sub_wresp.sv
+rtl/agd_axi_sub.sv
 rtl/agd_adapter.sv
