@@ -162,24 +162,35 @@ module agd_adapter
   );
 
   // AXI4 BRIDGE
-  // The subordinate is not in place yet, so its VCs stay idle at this end.
-  assign axi_sub_rsp = '0;
-  assign quiesce_req[StackAxi] = 1'b0;
-  assign stack_quiesced[StackAxi] = quiesce_ack[StackAxi];
-  assign tx_msg_valid[VcAxiWr:VcAxiReq] = '0;
-  assign tx_msg[VcAxiWr:VcAxiReq] = '0;
-  assign rx_msg_ready[VcAxiRsp] = 1'b0;
-  assign axi_sub_idle = 1'b1;
-
-  logic unused_axi_sub;
-  assign unused_axi_sub = ^{
-      quiesce[StackAxi],
-      tx_msg_ready[VcAxiWr:VcAxiReq],
-      rx_msg_valid[VcAxiRsp],
-      rx_msg[VcAxiRsp],
-      rx_b_valid,
-      rx_b_hdr
-  };
+  agd_axi_sub #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_axi_sub (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .enable           (link_up & tx_stack_enable[StackAxi] & (&credit_held[VcAxiRsp:VcAxiReq])),
+      .link_down        (link_down),
+      .link_flush       (link_flush),
+      .axi_req          (axi_sub_req),
+      .axi_rsp          (axi_sub_rsp),
+      .tx_req_valid     (tx_msg_valid[VcAxiReq]),
+      .tx_req_ready     (tx_msg_ready[VcAxiReq]),
+      .tx_req_msg       (tx_msg[VcAxiReq]),
+      .tx_wr_valid      (tx_msg_valid[VcAxiWr]),
+      .tx_wr_ready      (tx_msg_ready[VcAxiWr]),
+      .tx_wr_msg        (tx_msg[VcAxiWr]),
+      .rx_rsp_valid     (rx_msg_valid[VcAxiRsp]),
+      .rx_rsp_ready     (rx_msg_ready[VcAxiRsp]),
+      .rx_rsp_msg       (rx_msg[VcAxiRsp]),
+      .rx_b_valid       (rx_b_valid),
+      .rx_b_hdr         (rx_b_hdr),
+      .quiesce_req      (quiesce[StackAxi]),
+      .stack_quiesce_req(quiesce_req[StackAxi]),
+      .stack_quiesce_ack(quiesce_ack[StackAxi]),
+      .quiesced         (stack_quiesced[StackAxi]),
+      .idle             (axi_sub_idle)
+  );
 
   agd_axi_mgr #(
       .Cfg      (Cfg),
