@@ -934,28 +934,174 @@ Link down, link reset and stack disable
 Configuration epochs
 --------------------
 
-Software writes the shadow registers and commits. The committing end sends
-CFG propose with the next epoch (2 bits), and the far end stages the values
-and sends CFG accept. Each transmitter then switches at its next sequenced
-flit, which carries the new epoch in ``cfg_epoch``. If no payload flit is
-ready at that boundary, a sequenced empty flit carries the switch, so a quiet
-link switches too. Each receiver applies the staged values on accepting the
-first flit of the new epoch. Both ends record that seq. One reconfiguration is
-in flight at a time, and the next commit waits until both ends have switched,
-so the 2-bit epoch never wraps onto a live one. When both ends commit at once,
-the proposal of the lower die ID wins. The other end withdraws its own
-proposal, accepts, and commits again after the switch.
+The stack enables are the one configuration that both ends switch together.
+Software writes the staged value to SHADOW_CTRL and sets COMMIT. The ends then
+agree on the next configuration epoch (2 bits) over the sideband, and each
+transmitter marks the switch with the epoch in the ``cfg_epoch`` trailer field
+of its sequenced flits. A stack is the AXI bridge (VCs 0 to 2), the coherence
+port (VCs 3 to 6) or the stream port (VC 7).
 
-A stack is the AXI bridge (VCs 0 to 2), the coherence port (VCs 3 to 6) or the
-stream port (VC 7). Disabling a stack with drain waits, in both directions,
-for the quiesce handshake at both ends (AXI also waits for every outstanding
-transaction), for its transmit queues to empty, for every flit holding its
-messages to be acknowledged, and for every credit of its VCs to be returned,
-and only then switches the epoch. A stack whose far end holds its credits
-therefore drains later. A drain timeout raises an interrupt and leaves the
-disable pending. Enabling a stack is the epoch switch. Its credit counts
-resume from where they stood. A port opens only after its own transmitter has
-switched. A message for a disabled stack is dropped and logged.
+Each end holds two sets of enables. The transmit enables decide which ports
+are open, and the receive enables decide which VCs the unpacker delivers.
+Both are all ones after reset and after a link reset, with the epoch at 0.
+
+Commit
+~~~~~~
+
+A commit goes through these steps when no stack is disabled by it:
+
+#. The committing end (the proposer) reads SHADOW_CTRL, stages the value for
+   the next epoch (current epoch plus 1, modulo 4) and sends CFG propose with
+   that epoch and value.
+#. The far end stages the value, sends CFG accept with the same epoch and
+   value, and marks its transmitter to switch.
+#. The proposer marks its transmitter to switch when CFG accept arrives.
+#. A marked transmitter puts the new epoch on its next sequenced flit, payload
+   or sequenced empty. It asks for a sequenced empty flit at once, so a quiet
+   link switches at the next flit boundary, and a payload flit that is ready
+   first carries the switch instead. The transmit enables take the staged
+   value when that flit starts.
+#. A receiver applies the staged value to its receive enables when it accepts
+   the first sequenced flit of the new epoch, and records that flit's seq in
+   CFG_STATUS ``switch_seq``.
+#. An end is idle again once its receiver has applied the new epoch and its
+   own first flit of the new epoch has been acknowledged by the far receiver.
+
+Because the proposer stages at commit, the far end may switch before CFG
+accept has reached the proposer. The proposer's receiver then applies the
+epoch ahead of its own transmitter.
+
+CFG propose and CFG accept carry the epoch and a 32-bit value whose bits 2:0
+are the staged ``stack_enable`` (bit 0 AXI, bit 1 coherence, bit 2 stream)
+and whose other bits are zero. CFG propose also carries the proposer's die ID
+for the contest below. CFG accept repeats the epoch and value it staged.
+
+CFG_STATUS ``pending`` is set from the commit until the end is idle again.
+CFG_STATUS ``epoch`` and STATUS ``cfg_epoch`` give the epoch of the end's
+transmitter.
+
+One reconfiguration in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only one reconfiguration is in flight at a time. A commit while the end is
+not idle is held and starts once the end is idle, with the SHADOW_CTRL value
+read at that moment. A second commit while one is held changes nothing. So
+live epochs never differ by more than one step and the 2-bit epoch never
+wraps onto a live one.
+
+A commit starts only while the link is up. A commit while the link is not up
+is held until it is. A reconfiguration already started carries on through a
+retrain or LINK_DOWN. Its sideband messages go out as usual, and the switch
+flits wait until flits flow again.
+
+An end accepts a CFG propose whenever it has nothing staged, whether or not
+its own last switch flit has been acknowledged. A CFG propose for another
+epoch than the next one, or a CFG accept that matches no proposal, is
+ignored.
+
+Both ends committing
+~~~~~~~~~~~~~~~~~~~~
+
+When an end that has sent or queued its own CFG propose receives the far
+end's, the lower die ID wins:
+
+- The winner ignores the far CFG propose (the sideband still acknowledges
+  it) and waits for CFG accept.
+- The loser withdraws its proposal and drops its staged value. A CFG propose
+  already handed to the sideband is still sent, and the winner ignores it
+  because it is still waiting for CFG accept. The loser then handles the
+  winner's CFG propose as above and holds its own commit, which starts again
+  once it is idle.
+
+An end still draining for its own commit has not proposed yet. It handles a
+far CFG propose as the loser does, whatever the die IDs.
+
+Stack enable and disable
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Enabling a stack is the switch itself. Its credit counts resume from where
+they stood, and its port opens only after its own transmitter has switched,
+so every message of the stack travels under the new epoch.
+
+Disabling a stack drains it in both directions first:
+
+#. The proposer asserts ``quiesce_req`` of every stack that the commit
+   disables and waits for its local drain. Only then does it stage the value
+   and send CFG propose.
+#. The far end, on a CFG propose that disables a stack, stages the value,
+   asserts ``quiesce_req`` of that stack and waits for its own local drain.
+   Only then does it send CFG accept and mark its transmitter.
+#. Both transmitters switch as above. ``quiesce_req`` stays asserted while the
+   stack is disabled.
+
+The local drain of a set of stacks is done when, for every stack of the set:
+
+- the quiesce handshake has completed at the port (``quiesce_ack`` from the
+  stack and nothing held in the port),
+- the transmit queues of its VCs are empty,
+- every credit of its VCs has been returned, so the far receive buffers hold
+  none of its messages and every flit that carried one has been accepted,
+- for the AXI stack, the subordinate has no transaction outstanding and the
+  manager has none at its fabric.
+
+A stack whose far end holds its credits therefore drains later. A message that
+still arrives for a stack disabled at the receiver is dropped and logged
+(``disabled_drop``).
+
+Drain timeout
+~~~~~~~~~~~~~
+
+Each end times its own local drain, the proposer before CFG propose and the
+far end before CFG accept. After 65,536 clocks without the drain completing,
+the end raises ``drain_timeout`` in IRQ_STATUS once. The disable stays
+pending and the end keeps waiting with ``quiesce_req`` asserted. Only a link
+reset or a reset ends the wait.
+
+Link reset
+~~~~~~~~~~
+
+A link reset sets the epoch to 0 and both sets of enables to all ones at each
+end. A reconfiguration in flight, a held commit, a drain in progress and a
+CFG message not yet acknowledged are dropped, and ``quiesce_req`` from the
+controller is released. Software commits again if it still wants the change.
+
+Remote register access
+~~~~~~~~~~~~~~~~~~~~~~
+
+An APB access to 0x800 to 0xFFC reaches the far adapter's register at offset
+``paddr - 0x800``. The local end sends register read (type 7) or register
+write (type 8) and holds PREADY low until the far end's register response
+(type 9) arrives. The far end performs the access between its own APB
+accesses, with its APB write first when both fall in one cycle, and answers
+with the read data (zero for a write) and an error flag. An APB read returns
+the response data, and the error flag gives PSLVERR.
+
+The three messages carry a 4-bit access number in payload bits 51:48. The
+requester increments it for each access, and the far end copies it into its
+response. A response whose number does not match the access waiting is
+dropped.
+
+- At most one remote access is in flight in each direction. An end serves
+  one far request at a time, and a far request that arrives while an earlier
+  one is still being answered is dropped without a response.
+- The far end answers with the error flag set and data 0 when the address is
+  unmapped, and when it falls in its own REMOTE window (accesses are not
+  chained).
+- An end sends its own responses ahead of its own requests.
+
+A remote access ends with PSLVERR and no effect seen locally in these cases:
+
+- No response has arrived 4 x SB_CFG ``timeout`` clocks (6,400 by default)
+  after the access was taken from APB. This also raises ``remote_timeout`` in
+  IRQ_STATUS. At the default sideband settings the sideband marks itself
+  failed after about 19,800 clocks, so the access ends well before that.
+- The sideband has failed. An access waiting then ends at once, and every
+  later one ends in the cycle after it is taken, without a message.
+- A link reset cancels the access, whether its message is still in flight or
+  already acknowledged. It ends in the cycle of the cancel.
+
+A write that timed out may still have been performed at the far end. A
+response that arrives after its access ended is dropped by the access number.
 
 Sideband
 --------
@@ -1004,19 +1150,19 @@ with a bad CRC or a bad stop bit is dropped.
      - ``mask`` 39:0 (physical lanes), ``width`` 41:40 (0 x8, 1 x16, 2 x32), ``epoch`` 45:42
    * - 5
      - CFG propose
-     - ``epoch`` 1:0, ``value`` 33:2
+     - ``epoch`` 1:0, ``value`` 33:2, ``die_id`` 37:34
    * - 6
      - CFG accept
      - ``epoch`` 1:0, ``value`` 33:2 as staged
    * - 7
      - register read
-     - ``addr`` 15:0
+     - ``addr`` 15:0, ``access`` 51:48
    * - 8
      - register write
-     - ``addr`` 15:0, ``data`` 47:16
+     - ``addr`` 15:0, ``data`` 47:16, ``access`` 51:48
    * - 9
      - register response
-     - ``data`` 31:0, ``error`` 32
+     - ``data`` 31:0, ``error`` 32, ``access`` 51:48
    * - 10
      - ACK
      - ``acked_tag`` 3:0, ``acked_hello`` 4
@@ -1272,3 +1418,7 @@ Where two requests can meet on one resource, the outcome is:
 - An ACK and a NAK for the same flit: the later trailer wins.
 - A register write from APB and a remote write from the far end in the same
   cycle: the APB write goes first, the order is otherwise free.
+- Both ends start a remote access at once: each direction proceeds on its
+  own, and each end sends its response ahead of its own request.
+- A commit and a far CFG propose in the same cycle: the far CFG propose is
+  handled first and the commit is held.
