@@ -32,4 +32,6 @@ rtl/agd_packer_xbar.sv
 rtl/agd_packer.sv
 rtl/agd_str_port.sv
 rtl/agd_coh_port.sv
+rtl/agd_reconfig.sv
+rtl/agd_remote.sv
 rtl/agd_adapter.sv
