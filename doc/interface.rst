@@ -1095,10 +1095,11 @@ A remote access ends with PSLVERR and no effect seen locally in these cases:
   after the access was taken from APB. This also raises ``remote_timeout`` in
   IRQ_STATUS. At the default sideband settings the sideband marks itself
   failed after about 19,800 clocks, so the access ends well before that.
-- The sideband has failed. An access waiting then ends at once, and every
-  later one ends in the cycle after it is taken, without a message.
+- The sideband has failed. An access waiting then ends in the next cycle,
+  and every later one ends in the cycle after it is taken, without a
+  message.
 - A link reset cancels the access, whether its message is still in flight or
-  already acknowledged. It ends in the cycle of the cancel.
+  already acknowledged. It ends in the cycle after the cancel.
 
 A write that timed out may still have been performed at the far end. A
 response that arrives after its access ended is dropped by the access number.
