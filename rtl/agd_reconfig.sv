@@ -450,15 +450,15 @@ module agd_reconfig
   assert property (rx_accept |-> rx_accept_epoch == rx_epoch_q ||
                    (staged_valid_q && rx_accept_epoch == staged_epoch_q));
 
-  // Unexpected CFG messages are ignored, and none occurs between two conforming ends
+  // An unexpected CFG propose is ignored, and none occurs between two conforming ends. A stale
+  // CFG accept can reach an end after a link reset and is ignored.
   assert property (rx_propose && !contest_won |-> propose_expected);
-  assert property (rx_accept_msg |-> take_accept);
   assert property (rx_propose && phase_q == PhaseProposed |-> die_id != rx_die_id);
 
   // The switch flit stays in the window until it is acknowledged
   assert property (!switch_acked_q && $past(
-      !switch_acked_q
-  ) |-> own_switch_seq_q - tx_oldest_seq < tx_unacked);
+      !switch_acked_q && !link_flush
+  ) && !switch_passed && !link_flush |-> own_switch_seq_q - tx_oldest_seq < tx_unacked);
 
   // Drain: a stack is disabled only after its drain, and stays quiesced while disabled
   assert property (switch_start |-> ((tx_enable_q & ~staged_value_q) & ~drain_mask_q) == '0);
