@@ -1013,9 +1013,6 @@ end's, the lower die ID wins:
   winner's CFG propose as above and holds its own commit, which starts again
   once it is idle.
 
-An end still draining for its own commit has not proposed yet. It handles a
-far CFG propose as the loser does, whatever the die IDs.
-
 Stack enable and disable
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1025,14 +1022,22 @@ so every message of the stack travels under the new epoch.
 
 Disabling a stack drains it in both directions first:
 
-#. The proposer asserts ``quiesce_req`` of every stack that the commit
-   disables and waits for its local drain. Only then does it stage the value
-   and send CFG propose.
+#. At commit the proposer asserts ``quiesce_req`` of every stack that the
+   commit disables, stages the value and sends CFG propose at once.
 #. The far end, on a CFG propose that disables a stack, stages the value,
    asserts ``quiesce_req`` of that stack and waits for its own local drain.
    Only then does it send CFG accept and mark its transmitter.
+#. The proposer, on CFG accept, waits for its own local drain and only then
+   marks its transmitter.
 #. Both transmitters switch as above. ``quiesce_req`` stays asserted while the
    stack is disabled.
+
+The proposer drains after CFG accept, not before CFG propose, because its own
+drain depends on the far stack. Its AXI manager answers every request the far
+subordinate sends, and its coherence stack answers far snoops, so under load
+from the far end its queues and credits never settle until the far stack has
+quiesced too. The far end can drain first because the proposer quiesced at
+commit.
 
 The local drain of a set of stacks is done when, for every stack of the set:
 
@@ -1051,8 +1056,8 @@ still arrives for a stack disabled at the receiver is dropped and logged
 Drain timeout
 ~~~~~~~~~~~~~
 
-Each end times its own local drain, the proposer before CFG propose and the
-far end before CFG accept. After 65,536 clocks without the drain completing,
+Each end times its own local drain, the proposer from CFG accept and the far
+end from CFG propose. After 65,536 clocks without the drain completing,
 the end raises ``drain_timeout`` in IRQ_STATUS once. The disable stays
 pending and the end keeps waiting with ``quiesce_req`` asserted. Only a link
 reset or a reset ends the wait.
@@ -1064,6 +1069,8 @@ A link reset sets the epoch to 0 and both sets of enables to all ones at each
 end. A reconfiguration in flight, a held commit, a drain in progress and a
 CFG message not yet acknowledged are dropped, and ``quiesce_req`` from the
 controller is released. Software commits again if it still wants the change.
+A CFG accept that still arrives from before the link reset matches no
+proposal and is ignored.
 
 Remote register access
 ~~~~~~~~~~~~~~~~~~~~~~

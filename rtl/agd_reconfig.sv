@@ -62,8 +62,8 @@ module agd_reconfig
 
   typedef enum logic [1:0] {
     PhaseIdle,
-    PhaseOwnDrain,  // own commit, waiting for the local drain before CFG propose
     PhaseProposed,  // own CFG propose queued or sent, waiting for CFG accept
+    PhaseOwnDrain,  // CFG accept taken, waiting for the local drain before the switch
     PhaseFarDrain   // far CFG propose staged, waiting for the local drain before CFG accept
   } phase_e;
 
@@ -90,7 +90,6 @@ module agd_reconfig
   logic                             staged_valid_q;
   logic        [  CfgEpochBits-1:0] staged_epoch_q;
   logic        [     NumStacks-1:0] staged_value_q;
-  logic        [     NumStacks-1:0] own_value_q;  // value of the own commit while it drains
   logic                             switch_wait_q;  // transmitter marked, switch flit not started
   logic                             empty_acked_q;
   logic                             switch_acked_q;
@@ -160,9 +159,9 @@ module agd_reconfig
   assign idle = phase_q == PhaseIdle && !staged_valid_q && !switch_wait_q && switch_acked_q;
   assign own_disable = tx_enable_q & ~shadow_stack_enable;
   assign start_commit = (commit_held_q || commit) && idle && link_up && !rx_propose;
-  assign own_drain_done = phase_q == PhaseOwnDrain && drained_q && !rx_propose;
+  assign own_drain_done = phase_q == PhaseOwnDrain && drained_q;
   assign far_drain_done = phase_q == PhaseFarDrain && drained_q;
-  assign drain_load = start_commit || take_propose;
+  assign drain_load = take_accept || take_propose;
 
   // SWITCH AND APPLY
   logic                    mark;
@@ -174,8 +173,9 @@ module agd_reconfig
   logic                    switch_passed;
 
   // The far end marks its transmitter as soon as it queues CFG accept.
-  assign mark = take_accept || far_drain_done || (take_propose && far_disable == '0);
-  assign mark_epoch = take_accept ? staged_epoch_q : far_drain_done ? staged_epoch_q : rx_cfg.epoch;
+  assign mark = (take_accept && drain_mask_q == '0) || own_drain_done || far_drain_done ||
+      (take_propose && far_disable == '0);
+  assign mark_epoch = take_propose ? rx_cfg.epoch : staged_epoch_q;
   assign switch_start = switch_wait_q && tx_new_valid && tx_new_epoch == tx_epoch_q;
   assign rx_apply = rx_accept && staged_valid_q && rx_accept_epoch == staged_epoch_q &&
       rx_epoch_q != staged_epoch_q;
@@ -195,7 +195,6 @@ module agd_reconfig
       staged_valid_q <= 1'b0;
       staged_epoch_q <= '0;
       staged_value_q <= '0;
-      own_value_q <= '0;
       drain_mask_q <= '0;
       propose_due_q <= 1'b0;
       accept_due_q <= 1'b0;
@@ -211,34 +210,22 @@ module agd_reconfig
         commit_held_q <= 1'b1;
       end
 
-      // Own commit
+      // Own commit. Stacks it disables are quiesced at once but drained only after CFG accept,
+      // because under load from the far end they cannot drain before the far end quiesces too.
       if (start_commit) begin
         commit_held_q <= 1'b0;
-        if (own_disable != '0) begin
-          phase_q <= PhaseOwnDrain;
-          own_value_q <= shadow_stack_enable;
-          drain_mask_q <= own_disable;
-        end else begin
-          phase_q <= PhaseProposed;
-          staged_valid_q <= 1'b1;
-          staged_epoch_q <= epoch_next(tx_epoch_q);
-          staged_value_q <= shadow_stack_enable;
-          propose_due_q <= 1'b1;
-        end
-      end
-
-      if (own_drain_done) begin
         phase_q <= PhaseProposed;
         staged_valid_q <= 1'b1;
         staged_epoch_q <= epoch_next(tx_epoch_q);
-        staged_value_q <= own_value_q;
+        staged_value_q <= shadow_stack_enable;
+        drain_mask_q <= own_disable;
         propose_due_q <= 1'b1;
       end
 
-      // Far proposal. An own commit still draining or losing the contest is held and starts
-      // again once the end is idle.
+      // Far proposal. An own commit that loses the contest is held and starts again once the
+      // end is idle.
       if (take_propose) begin
-        if (phase_q == PhaseOwnDrain || phase_q == PhaseProposed) begin
+        if (phase_q == PhaseProposed) begin
           commit_held_q <= 1'b1;
         end
         propose_due_q  <= 1'b0;
@@ -260,6 +247,10 @@ module agd_reconfig
       end
 
       if (take_accept) begin
+        phase_q <= (drain_mask_q != '0) ? PhaseOwnDrain : PhaseIdle;
+      end
+
+      if (own_drain_done) begin
         phase_q <= PhaseIdle;
       end
 
@@ -443,8 +434,8 @@ module agd_reconfig
       tx_epoch_q
   ));
   assert property (switch_wait_q |-> staged_valid_q && tx_epoch_q == staged_epoch_q);
-  assert property (phase_q inside {PhaseProposed, PhaseFarDrain} |-> staged_valid_q);
-  assert property (phase_q == PhaseOwnDrain |-> !staged_valid_q);
+  assert property (phase_q != PhaseIdle |-> staged_valid_q);
+  assert property (phase_q == PhaseOwnDrain |-> tx_epoch_q != staged_epoch_q);
 
   // A received flit carries the applied or the staged epoch
   assert property (rx_accept |-> rx_accept_epoch == rx_epoch_q ||

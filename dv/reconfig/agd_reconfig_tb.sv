@@ -4,12 +4,12 @@ module agd_reconfig_tb
 #(
     parameter agd_cfg_t Cfg = AgdDefaultCfg
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic [1:0][      DieIdBits-1:0] die_id,
-    input logic [                    15:0] sb_timeout,
-    input logic [                     3:0] sb_retry_max,
-    input logic [                     1:0] wire_cut,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [ 1:0][DieIdBits-1:0] die_id,
+    input logic [15:0]                sb_timeout,
+    input logic [ 3:0]                sb_retry_max,
+    input logic [ 1:0]                wire_cut,
 
     // Link manager client, cancel and link state
     input  logic        [1:0] link_req_valid,
@@ -69,8 +69,7 @@ module agd_reconfig_tb
 
     // Observed sideband traffic
     output logic        [1:0] sb_rx_valid,
-    output agd_sb_msg_t [1:0] sb_rx_msg,
-    output logic        [1:0] sb_line
+    output agd_sb_msg_t [1:0] sb_rx_msg
 );
 
   agd_ctrl_t ctrl;
@@ -82,8 +81,6 @@ module agd_reconfig_tb
   end
 
   logic [1:0] sb_tx;
-
-  assign sb_line = sb_tx;
 
   for (genvar e = 0; e < 2; e++) begin : g_end
     logic        [SbClients-1:0] client_valid;

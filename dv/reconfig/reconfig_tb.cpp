@@ -364,8 +364,6 @@ void ObserveEnd(int e) {
   End& far = g_end[1 - e];
 
   if (Get(top.link_req_done, e, 1)) end.hello_done = true;
-  if (std::getenv("RECONFIG_TRACE") && Get(top.sb_rx_valid, e, 1)) std::printf("cyc %llu end %d rx %016llx\n", (unsigned long long)g_cycle, e, (unsigned long long)GetMsg(top.sb_rx_msg, e));
-  if (std::getenv("RECONFIG_TRACE") && Get(top.link_req_done, e, 1)) std::printf("cyc %llu end %d link done\n", (unsigned long long)g_cycle, e);
 
   // The flit presented to the far receiver this cycle has now been accepted.
   if (!end.flits.empty() && end.flits.front().arrive <= g_cycle - 1) {
@@ -410,7 +408,6 @@ void ObserveEnd(int e) {
 
 void Step() {
   Vagd_reconfig_tb& top = *g_top;
-  if (std::getenv("RECONFIG_TRACE") && (g_cycle % 50) == 0 && g_cycle < 3000) std::printf("cyc %llu line %x lv %x lr %x\n", (unsigned long long)g_cycle, top.sb_line, top.link_req_valid, top.link_req_ready);
   top.rx_accept = 0;
   for (int e = 0; e < 2; ++e) DriveEnd(e);
 
@@ -569,10 +566,30 @@ void TestFarHoldsCredits(uint64_t seed) {
   g_expected[1] = 3;
   Commit(0, 3);
   Run(8000);
-  Check(Get(g_top->tx_stack_enable, 0, 3) == 7 && Pending(0), "stream disabled while the far end held its credits");
-  Check(g_propose_count[1] == 0, "CFG propose sent before the local drain was done");
+  Check(Get(g_top->tx_stack_enable, 0, 3) == 7 && Get(g_top->rx_stack_enable, 1, 3) == 7 && Pending(0),
+        "stream disabled while the far end held its credits");
+  Check(g_propose_count[1] == 1 && (Get(g_top->quiesce, 0, 3) & 4), "stream not quiesced with CFG propose sent");
   g_end[1].sink_stall[kStackStream] = false;
   ExpectSettled(1, 20000);
+  DrainAndCount();
+  Finish();
+}
+
+// The far end keeps its own AXI and coherence traffic at full rate while this end disables them.
+// The far stack stops only when CFG propose quiesces it, so the local drain must not be needed
+// before CFG propose.
+void TestFarLoad(uint64_t seed) {
+  Start("far_load", seed);
+  g_end[1].load = {1.0, 1.0, 1.0};
+  g_end[1].other_load = 1.0;
+  g_end[0].load = {0.3, 0.3, 0.3};
+  Run(1000);
+  g_expected[1] = 4;
+  Commit(0, 4);
+  ExpectSettled(1, 30000);
+  g_expected[2] = 7;
+  Commit(0, 7);
+  ExpectSettled(2, 30000);
   DrainAndCount();
   Finish();
 }
@@ -886,6 +903,7 @@ int main(int argc, char** argv) {
       {"quiet_switch", TestQuietSwitch},
       {"under_load", TestUnderLoad},
       {"far_holds_credits", TestFarHoldsCredits},
+      {"far_load", TestFarLoad},
       {"contest", [](uint64_t s) { TestContest(s, true); }},
       {"contest_swapped", [](uint64_t s) { TestContest(s, false); }},
       {"commit_held", TestCommitHeld},
