@@ -160,6 +160,7 @@ std::map<int, int> g_expected;  // epoch -> agreed stack_enable, written by each
 bool g_link_up = false;
 std::array<uint64_t, 2> g_propose_seen{};  // cycle a CFG propose reached each end
 std::array<int, 2> g_propose_count{};
+std::array<uint64_t, 2> g_accept_seen{};  // cycle a CFG accept reached each end
 std::array<int, 2> g_drain_timeouts{};
 std::array<uint64_t, 2> g_drain_timeout_cycle{};
 
@@ -179,6 +180,7 @@ void Reset() {
   g_link_up = false;
   g_propose_seen = {};
   g_propose_count = {};
+  g_accept_seen = {};
   g_drain_timeouts = {};
   g_drain_timeout_cycle = {};
 
@@ -386,6 +388,7 @@ void ObserveEnd(int e) {
       g_propose_seen[e] = g_cycle;
       ++g_propose_count[e];
     }
+    if ((msg & 0xF) == kTypeCfgAccept) g_accept_seen[e] = g_cycle;
   }
 
   if (Get(top.drain_timeout, e, 1)) {
@@ -686,23 +689,21 @@ void TestDrainTimeout(uint64_t seed, bool far_end) {
   g_end[stuck].stack_acks[kStackAxi] = false;
   g_expected[1] = 6;
   Commit(0, 6);
-  Step();
-  const uint64_t start = g_cycle;
-  uint64_t far_start = 0;
-  if (far_end) {
-    Check(RunUntil([] { return g_propose_count[1] > 0; }, 5000), "CFG propose did not arrive");
-    far_start = g_propose_seen[1];
-  }
+
+  // The proposer times its drain from CFG accept, the far end from CFG propose.
+  Check(RunUntil([&] { return far_end ? g_propose_count[1] > 0 : g_accept_seen[0] > 0; }, 5000),
+        "CFG %s did not arrive", far_end ? "propose" : "accept");
+  const uint64_t from = far_end ? g_propose_seen[1] : g_accept_seen[0];
   Run(kDrainTimeout + 3000);
-  const uint64_t from = far_end ? far_start : start;
   Check(g_drain_timeouts[stuck] == 1, "end %d raised %d drain timeouts", stuck, g_drain_timeouts[stuck]);
   Check(g_drain_timeouts[1 - stuck] == 0, "end %d raised a drain timeout", 1 - stuck);
-  Check(g_drain_timeout_cycle[stuck] >= from + kDrainTimeout - 2 && g_drain_timeout_cycle[stuck] <= from + kDrainTimeout + 4,
+  Check(g_drain_timeout_cycle[stuck] >= from + kDrainTimeout - 2 &&
+            g_drain_timeout_cycle[stuck] <= from + kDrainTimeout + 4,
         "drain timeout after %lld cycles", static_cast<long long>(g_drain_timeout_cycle[stuck] - from));
   Check(Pending(0) && Epoch(0) == 0 && Get(g_top->tx_stack_enable, 0, 3) == 7 &&
             (Get(g_top->quiesce, stuck, 3) & 1),
         "disable did not stay pending with the stack quiesced");
-  Check(g_propose_count[1] == (far_end ? 1 : 0), "unexpected CFG propose count %d", g_propose_count[1]);
+  Check(g_propose_count[1] == 1, "CFG propose count %d", g_propose_count[1]);
   LinkReset();
   Run(10);
   ExpectResetState();
