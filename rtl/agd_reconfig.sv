@@ -115,6 +115,7 @@ module agd_reconfig
   logic                             rx_accept_msg;
   logic                             contest_won;
   logic                             propose_expected;
+  logic                             epoch_follows;
   logic                             take_propose;
   logic                             take_accept;
   logic        [     NumStacks-1:0] far_value;
@@ -131,9 +132,9 @@ module agd_reconfig
   assign contest_won = phase_q == PhaseProposed && die_id < rx_die_id;
 
   // A propose is taken when nothing else is staged, apart from a proposal the contest withdraws.
-  assign propose_expected = rx_cfg.epoch == epoch_next(
-      tx_epoch_q
-  ) && rx_epoch_q == tx_epoch_q && !switch_wait_q && (phase_q == PhaseProposed || !staged_valid_q);
+  assign epoch_follows = rx_cfg.epoch == epoch_next(tx_epoch_q) && rx_epoch_q == tx_epoch_q;
+  assign propose_expected = epoch_follows && !switch_wait_q &&
+      (phase_q == PhaseProposed || !staged_valid_q);
   assign take_propose = rx_propose && !contest_won && propose_expected;
   assign take_accept = rx_accept_msg && phase_q == PhaseProposed &&
       rx_cfg.epoch == staged_epoch_q && rx_cfg.value[NumStacks-1:0] == staged_value_q;
