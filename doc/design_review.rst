@@ -49,7 +49,9 @@ built yet, and the rule it checks is already in the specification.
      - high
      - A sequenced empty flit carries the switch. One reconfiguration is in
        flight at a time.
-     - planned with the reconfiguration controller
+     - ``reconfig:quiet_switch``, ``reconfig:under_load`` (pass); Murphi
+       reconfiguration model (``make model``); ``link:enable_idle_link``
+       planned
    * - 5
      - The replay timer runs while the forward direction retrains, escalates
        four times, and each new retrain outlasts the timer.
@@ -120,8 +122,9 @@ built yet, and the rule it checks is already in the specification.
      - high
      - Drain also waits, in both directions, until every credit of the
        stack's VCs has been returned.
-     - planned with the reconfiguration controller; unpacker bench checks the
-       ``returned`` flag
+     - ``reconfig:far_holds_credits`` (passes); Murphi reconfiguration model
+       (``make model``); unpacker bench checks the ``returned`` flag;
+       ``link:drain_far_buffer`` planned
    * - 14
      - The marker had one epoch field. With the two directions on different
        epochs and both changing maps at once, neither end can report ready for

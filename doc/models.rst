@@ -313,19 +313,29 @@ the wire, which stands for a CRC drop. Duplicates come from retransmission.
 
 Each end keeps its transmit epoch and configuration, its receive epoch and
 configuration, and the values staged for the next epoch. A configuration is
-named by the die that proposed it (or the reset default), which is enough to
-tell two proposals for one epoch apart. Sequenced flits carry the epoch they
-were packed under and a ghost of the configuration used. The replay layer
-under them is taken as delivering flits in order and exactly once, which the
-replay model checks.
+named by the die that proposed it (or the reset default) and holds the enable
+of one stack. Every commit toggles that enable, so the model disables and
+enables the stack in turn. Sequenced flits carry the epoch they were packed
+under and a ghost of the configuration used. The replay layer under them is
+taken as delivering flits in order and exactly once, which the replay model
+checks.
+
+Die 1's stack sends messages to die 0. A message travels in a sequenced flit,
+needs the one credit (one receive buffer entry at die 0) and waits in die 0's
+receive buffer until die 0's stack takes it, which may be at any later time.
+Die 1's port is open while its transmitter runs a configuration that enables
+the stack and its stack is not quiesced.
 
 Normal operation:
 
 #. Software commits at an idle end. It stages its values for the next epoch
-   and sends CFG propose.
+   and sends CFG propose. If the commit disables the stack, the stack is
+   quiesced at once.
 #. The far end stages the values, marks its transmitter to switch at its next
-   sequenced flit and sends CFG accept.
-#. The proposer marks its transmitter to switch on CFG accept.
+   sequenced flit and sends CFG accept. If the proposal disables the stack, it
+   first quiesces the stack and waits for its local drain.
+#. The proposer marks its transmitter to switch on CFG accept, after its own
+   local drain if the stack is being disabled.
 #. Each receiver applies the staged values on accepting the first flit of the
    new epoch. The staged values are retired once the end's own transmitter
    and receiver both run under them.
@@ -333,7 +343,10 @@ Normal operation:
    own switch flit has been acknowledged. Only then may it commit again.
 
 The acknowledgment of the switch flit (the seq both ends record) is a rule
-that may fire once the far receiver has applied that epoch.
+that may fire once the far receiver has applied that epoch. The local drain
+is done when the stack is quiesced, no flit with a stack message from this
+end is in flight and the far receive buffer holds none (every credit
+returned).
 
 Contest: when both ends have proposed, die 0 drops die 1's CFG propose (it is
 still acknowledged on the sideband). Die 1, on die 0's propose, withdraws its
@@ -369,6 +382,12 @@ PARAM.
    * - sequenced flits in flight per direction
      - 1
      - about 100
+   * - stacks, and ends whose stack sends
+     - 1, die 1 only
+     - 3, both
+   * - stack messages in flight or buffered (credits)
+     - 1
+     - receive buffer depth per VC
    * - adapter resets
      - 1
      - unbounded
@@ -393,6 +412,10 @@ Checks:
   only in the session it was sent in.
 - A CFG propose while values are staged, for an unexpected epoch, or a CFG
   accept without a matching proposal, is an error. None happens.
+- No stack message is sent under a configuration that disables the stack, none
+  is accepted by a receiver whose configuration disables it, and none is left
+  in a receive buffer when the receiver disables the stack. A message never
+  arrives at a full buffer.
 - Deadlock, and the liveness property that from every state both ends can
   reach epoch 2 idle with the link up.
 
@@ -410,6 +433,11 @@ Decisions:
   because the HELLO that follows resets it.
 - After a link reset the configuration restarts at epoch 0 with the reset
   values at both ends. Software commits again.
+- A disable is drained at the far end before CFG accept and at the proposer
+  after CFG accept. The proposer quiesces at commit, so the far drain can
+  complete. Each transmitter switches only after its own end has drained, and
+  each receiver applies the disable only on the far end's switch flit, which
+  follows the far end's drain.
 
 Counterexample 1, pre-reset message acted on after the reset:
 
@@ -464,13 +492,35 @@ Tests: sideband bench and link bench.
 Deliberate faults that the checks caught: without contest handling (``CFG
 propose while values are staged``), with both ends treating themselves as
 winner (liveness fails), and with a commit that does not wait for the switch
-flit's acknowledgment (one-in-flight invariant). A run with 2-bit ghost
+flit's acknowledgment (one-in-flight invariant). On a variant limited to one stack
+message per run, three faults in the drain were caught as well: the far end
+accepting a disable without draining (``stack message under a configuration
+that disables it``), the proposer switching on CFG accept without draining,
+and a drain that does not wait for the credit held in the far receive buffer
+(both ``message of a disabled stack left in the receive buffer``). A run with 2-bit ghost
 message numbers instead of 1-bit was clean (12,232,462 states, 228 s). It is
 left out of ``make model`` for its run time.
 
+Drain order found in the unit bench. We first had the proposer drain before
+CFG propose. The model cannot show what goes wrong with that order, because
+its stack only sends. The reconfiguration unit bench found it with random
+load (``reconfig:under_load`` at seed 2): end 0 disabled the AXI stack while
+end 1 kept issuing AXI requests, so end 0's manager always had transactions
+outstanding, its local drain never completed, and CFG propose never went out.
+The fix is the order above. Test: ``reconfig:far_load`` (the far end issues
+AXI and coherence traffic at full rate while this end disables both stacks;
+the disable must complete and every message must be delivered once). The
+top-level test ``enable_idle_link`` under full load covers it again.
+
 Left out:
 
-- The contents of the configuration, stack enable and disable, and drain.
+- Every stack but one, the configuration values other than its enable, and
+  request and response traffic between the stacks (the order above rests on
+  it and is argued, not model-checked).
+- Stack messages from die 0, and more than one stack message in flight or
+  buffered at a time. A message enters a flit as the stack issues it, so the
+  transmit queue is left out, and its rule (empty before the switch) is
+  covered by the quiesce check on the flit.
 - A second reset in one run. In particular, a second reset of the same end
   before its HELLO is acknowledged is not checked. A HELLO ACK from the first
   HELLO could then open the gate for the second.
