@@ -8,6 +8,7 @@ const
   WIRE_DEPTH: 1;         -- a frame outlasts the wire delay
   FLIT_DEPTH: 1;         -- sequenced flits in flight, per direction
   RESET_BUDGET: 1;       -- adapter resets, either end
+  TRAFFIC_END: 1;        -- the one end whose stack sends messages
 
 type
   end_t: 0..END_COUNT-1;
@@ -16,8 +17,9 @@ type
   id_t: 0..ID_COUNT-1;
   session_t: 0..RESET_BUDGET;
 
-  -- A configuration is named by the die that proposed it, or DEFAULT after reset.
-  cfg_t: 0..END_COUNT;
+  -- A configuration is named by the die that proposed it (or END_COUNT for the reset
+  -- default) and holds the enable of one stack: cfg = owner * 2 + enable.
+  cfg_t: 0..2*END_COUNT+1;
 
   kind_t: enum { HELLO, PARAM, PROPOSE, ACCEPT };
 
@@ -39,6 +41,7 @@ type
   flit_t: record
     epoch: epoch_t;
     cfg: cfg_t;          -- ghost: configuration the flit was packed under
+    stack_msg: boolean;  -- carries a message of the stack
   end;
 
   node_t: record
@@ -53,6 +56,12 @@ type
     switch_acked: boolean;       -- far receiver took our first flit of tx_epoch
     proposing: boolean;          -- own CFG propose not yet accepted
     retry: boolean;              -- own proposal withdrawn, to be sent again
+    own_drain: boolean;          -- own proposal disables the stack, draining after CFG accept
+    far_drain: boolean;          -- far proposal disables the stack, draining before CFG accept
+
+    -- stack traffic
+    quiesce: boolean;            -- stack told to stop issuing
+    rx_buffer_msg: boolean;      -- a stack message waits in the receive buffer
 
     -- sideband transmit
     out_valid: boolean;
@@ -104,9 +113,40 @@ begin
   return a = b | a = epoch_next(b) | b = epoch_next(a);
 end;
 
+function cfg_enabled(c: cfg_t): boolean;
+begin
+  return c % 2 = 1;
+end;
+
+function cfg_make(owner: 0..END_COUNT; enable: boolean): cfg_t;
+begin
+  if enable then
+    return owner * 2 + 1;
+  else
+    return owner * 2;
+  end;
+end;
+
+function stack_flit_in_flight(e: end_t): boolean;
+begin
+  return exists i: 0..FLIT_DEPTH-1 do i < flit_count[e] & flits[e][i].stack_msg end;
+end;
+
+-- Local drain: stack quiesced and every credit returned (nothing in flight to the far end
+-- or held in its receive buffer). A message enters a flit as the stack issues it, so the
+-- transmit queue is left out.
+function drained(e: end_t): boolean;
+begin
+  return node[e].quiesce
+       & !stack_flit_in_flight(e)
+       & !node[far(e)].rx_buffer_msg;
+end;
+
 function idle(e: end_t): boolean;
 begin
   return !node[e].proposing
+       & !node[e].own_drain
+       & !node[e].far_drain
        & isundefined(node[e].staged_epoch)
        & !node[e].switch_pending
        & node[e].switch_acked;
@@ -251,15 +291,18 @@ end;
 procedure clear_epochs(e: end_t);
 begin
   node[e].tx_epoch := 0;
-  node[e].tx_cfg := END_COUNT;
+  node[e].tx_cfg := cfg_make(END_COUNT, true);
   node[e].rx_epoch := 0;
-  node[e].rx_cfg := END_COUNT;
+  node[e].rx_cfg := cfg_make(END_COUNT, true);
   undefine node[e].staged_epoch;
   undefine node[e].staged_cfg;
   node[e].switch_pending := false;
   node[e].switch_acked := true;
   node[e].proposing := false;
   node[e].retry := false;
+  node[e].own_drain := false;
+  node[e].far_drain := false;
+  node[e].quiesce := false;
 end;
 
 procedure link_down();
@@ -300,14 +343,44 @@ begin
   end;
 end;
 
+function disabling(e: end_t): boolean;
+begin
+  return cfg_enabled(node[e].tx_cfg) & !cfg_enabled(node[e].staged_cfg);
+end;
+
+-- Every commit toggles the stack. A disable quiesces the stack at once and drains it after
+-- CFG accept, once the far end has quiesced and drained its own side.
 procedure propose(e: end_t);
 var g: epoch_t;
+    c: cfg_t;
 begin
   g := epoch_next(node[e].tx_epoch);
+  c := cfg_make(e, !cfg_enabled(node[e].tx_cfg));
   node[e].staged_epoch := g;
-  node[e].staged_cfg := e;
+  node[e].staged_cfg := c;
   node[e].proposing := true;
-  queue_message(e, PROPOSE, g, e);
+  if disabling(e) then
+    node[e].quiesce := true;
+  end;
+  queue_message(e, PROPOSE, g, c);
+end;
+
+-- A sequenced flit, switching first if a switch is due
+procedure send_flit(e: end_t; stack_msg: boolean);
+begin
+  if node[e].switch_pending then
+    node[e].tx_epoch := node[e].staged_epoch;
+    node[e].tx_cfg := node[e].staged_cfg;
+    node[e].switch_pending := false;
+    node[e].switch_acked := false;
+    node[e].quiesce := !cfg_enabled(node[e].tx_cfg);
+    retire_staged(e);
+  end;
+  assert !stack_msg | cfg_enabled(node[e].tx_cfg) "stack message under a configuration that disables it";
+  flits[e][flit_count[e]].epoch := node[e].tx_epoch;
+  flits[e][flit_count[e]].cfg := node[e].tx_cfg;
+  flits[e][flit_count[e]].stack_msg := stack_msg;
+  flit_count[e] := flit_count[e] + 1;
 end;
 
 -- CFG PROPOSE, ACCEPT and PARAM at the receiving end
@@ -326,6 +399,7 @@ begin
       -- contest lost: withdraw, queued or already sent
       node[e].proposing := false;
       node[e].retry := true;
+      node[e].quiesce := !cfg_enabled(node[e].tx_cfg);
       undefine node[e].staged_epoch;
       undefine node[e].staged_cfg;
       queue_drop_propose(e);
@@ -339,8 +413,13 @@ begin
     end;
     node[e].staged_epoch := m.epoch;
     node[e].staged_cfg := m.cfg;
-    node[e].switch_pending := true;
-    queue_message(e, ACCEPT, m.epoch, 0);
+    if cfg_enabled(node[e].tx_cfg) & !cfg_enabled(m.cfg) then
+      node[e].far_drain := true;
+      node[e].quiesce := true;
+    else
+      node[e].switch_pending := true;
+      queue_message(e, ACCEPT, m.epoch, 0);
+    end;
 
   case ACCEPT:
     if !node[e].proposing then
@@ -350,7 +429,11 @@ begin
       error "CFG accept for another epoch";
     end;
     node[e].proposing := false;
-    node[e].switch_pending := true;
+    if disabling(e) then
+      node[e].own_drain := true;
+    else
+      node[e].switch_pending := true;
+    end;
 
   case HELLO:
     error "HELLO reached act";
@@ -374,6 +457,7 @@ begin
     node[e].session := 0;
     node[e].gated := false;
     node[e].param_rx := true;
+    node[e].rx_buffer_msg := false;
   end;
   undefine wire;
   undefine flits;
@@ -408,16 +492,45 @@ ruleset e: end_t do
     link_up & flit_count[e] < FLIT_DEPTH
   ==>
   begin
-    if node[e].switch_pending then
-      node[e].tx_epoch := node[e].staged_epoch;
-      node[e].tx_cfg := node[e].staged_cfg;
-      node[e].switch_pending := false;
-      node[e].switch_acked := false;
-      retire_staged(e);
-    end;
-    flits[e][flit_count[e]].epoch := node[e].tx_epoch;
-    flits[e][flit_count[e]].cfg := node[e].tx_cfg;
-    flit_count[e] := flit_count[e] + 1;
+    send_flit(e, false);
+  end;
+
+  -- STACK TRAFFIC
+  -- The port is open while the transmitter runs a configuration that enables the stack, and
+  -- a message needs the one credit (one receive buffer entry).
+  rule "send stack message"
+    e = TRAFFIC_END & link_up & flit_count[e] < FLIT_DEPTH
+    & !node[e].quiesce & cfg_enabled(node[e].tx_cfg)
+    & !stack_flit_in_flight(e) & !node[far(e)].rx_buffer_msg
+  ==>
+  begin
+    send_flit(e, true);
+  end;
+
+  rule "stack takes a message"
+    node[e].rx_buffer_msg
+  ==>
+  begin
+    assert cfg_enabled(node[e].rx_cfg) "message of a disabled stack left in the receive buffer";
+    node[e].rx_buffer_msg := false;
+  end;
+
+  -- DRAIN
+  rule "own drain done"
+    node[e].own_drain & drained(e)
+  ==>
+  begin
+    node[e].own_drain := false;
+    node[e].switch_pending := true;
+  end;
+
+  rule "far drain done"
+    node[e].far_drain & drained(e)
+  ==>
+  begin
+    node[e].far_drain := false;
+    node[e].switch_pending := true;
+    queue_message(e, ACCEPT, node[e].staged_epoch, 0);
   end;
 
   -- FLIT RECEIVE (from the far end)
@@ -441,6 +554,11 @@ ruleset e: end_t do
       error "flit under an epoch the receiver has not staged";
     end;
     assert f.cfg = node[e].rx_cfg "ends disagree on the configuration of an epoch";
+    if f.stack_msg then
+      assert cfg_enabled(node[e].rx_cfg) "message for a disabled stack";
+      assert !node[e].rx_buffer_msg "credit overrun";
+      node[e].rx_buffer_msg := true;
+    end;
   end;
 
   -- The replay ACK of the switch flit, abstracted: it comes back some time after
@@ -573,6 +691,7 @@ ruleset e: end_t do
     node[e].session := node[e].session + 1;
     node[e].gated := true;
     node[e].param_rx := false;
+    node[e].rx_buffer_msg := false;
     queue_message(e, HELLO, 0, 0);
   end;
 
