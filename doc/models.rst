@@ -16,10 +16,15 @@ checkers and logs are placed in ``build/model``. The target is not part of CI.
 Results
 -------
 
-Measured by four runs of ``make model`` on an 8-core machine that was running
-other builds at the same time (load average 7 to 17), so the times vary
-between runs. The state counts do not vary. Pinned to two cores, the
-reconfiguration checker took 94 s.
+The replay figures were measured by four runs of ``make model`` on an 8-core
+machine that was running other builds at the same time (load average 7 to
+17), so the times vary between runs. The state counts do not vary. The
+reconfiguration model grew when stack traffic and drain were added, and its
+figures come from one later run of ``make model`` at load average 27 to 40.
+In that run ``agd_replay`` took 130 s and ``agd_replay_pipe`` 33 s, three to
+five times their earlier times, so the reconfiguration checker should take
+about 100 to 190 s at the earlier load. Its state count is 1.7 times that of
+the model without traffic (3,364,199 states, 65 to 99 s at the earlier load).
 
 .. list-table::
    :header-rows: 1
@@ -35,9 +40,9 @@ reconfiguration checker took 94 s.
      - 24 to 52 s
      - no error, liveness holds
    * - ``agd_reconfig``
-     - 3,364,199
-     - 19,929,884
-     - 65 to 99 s
+     - 5,659,134
+     - 35,616,914
+     - 468 s at load 27 to 40
      - no error, liveness holds
    * - ``agd_replay_pipe``
      - 540,620
