@@ -497,14 +497,17 @@ Tests: sideband bench and link bench.
 Deliberate faults that the checks caught: without contest handling (``CFG
 propose while values are staged``), with both ends treating themselves as
 winner (liveness fails), and with a commit that does not wait for the switch
-flit's acknowledgment (one-in-flight invariant). On a variant limited to one stack
-message per run, three faults in the drain were caught as well: the far end
-accepting a disable without draining (``stack message under a configuration
-that disables it``), the proposer switching on CFG accept without draining,
-and a drain that does not wait for the credit held in the far receive buffer
-(both ``message of a disabled stack left in the receive buffer``). A run with 2-bit ghost
-message numbers instead of 1-bit was clean (12,232,462 states, 228 s). It is
-left out of ``make model`` for its run time.
+flit's acknowledgment (one-in-flight invariant). On a variant limited to one
+stack message per run, three faults in the drain were caught as well: the far
+end accepting a disable without draining (``stack message under a
+configuration that disables it``), the proposer switching on CFG accept
+without draining, and a drain that does not wait for the credit held in the
+far receive buffer (both ``message of a disabled stack left in the receive
+buffer``).
+
+Before stack traffic was added, a run with 2-bit ghost message numbers instead
+of 1-bit was clean (12,232,462 states, 228 s). It is left out of ``make
+model`` for its run time.
 
 Drain order found in the unit bench. We first had the proposer drain before
 CFG propose. The model cannot show what goes wrong with that order, because
@@ -512,10 +515,12 @@ its stack only sends. The reconfiguration unit bench found it with random
 load (``reconfig:under_load`` at seed 2): end 0 disabled the AXI stack while
 end 1 kept issuing AXI requests, so end 0's manager always had transactions
 outstanding, its local drain never completed, and CFG propose never went out.
-The fix is the order above. Test: ``reconfig:far_load`` (the far end issues
-AXI and coherence traffic at full rate while this end disables both stacks;
-the disable must complete and every message must be delivered once). The
-top-level test ``enable_idle_link`` under full load covers it again.
+The fix is the order above. Tests: ``reconfig:far_load``, in which the far
+end issues AXI and coherence traffic at full rate while this end disables both
+stacks, and the same case at the top level, where the far AXI manager and
+coherence stack must keep answering until the far end quiesces. The disable
+must complete without a drain timeout, and every message must be delivered
+exactly once.
 
 Left out:
 
