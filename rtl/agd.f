@@ -46,4 +46,6 @@ rtl/agd_axi_sub_rd.sv
 rtl/agd_axi_sub_wdata.sv
 rtl/agd_axi_sub_wresp.sv
 rtl/agd_axi_sub.sv
+rtl/agd_reconfig.sv
+rtl/agd_remote.sv
 rtl/agd_adapter.sv
