@@ -637,37 +637,48 @@ module agd_adapter
   logic [SeqBits-1:0] switch_seq;
   logic drain_timeout;
 
-  // The reconfiguration controller is not in place yet, so every stack stays enabled.
-  assign tx_stack_enable = '1;
-  assign rx_stack_enable = '1;
-  assign quiesce = '0;
-  assign cfg_pending = 1'b0;
-  assign cfg_epoch_status = '0;
-  assign switch_seq = '0;
-  assign drain_timeout = 1'b0;
-  assign tx_cfg_epoch = '0;
-  assign seq_empty_req = 1'b0;
-  assign sb_req_valid[SbClientConfig] = 1'b0;
-  assign sb_req_msg[SbClientConfig] = '0;
-
-  logic unused_reconfig;
-  assign unused_reconfig = ^{
-      shadow_stack_enable,
-      commit,
-      stack_quiesced,
-      queue_empty,
-      credit_returned,
-      axi_sub_idle,
-      axi_mgr_idle,
-      tx_new_seq,
-      tx_new_epoch,
-      tx_oldest_seq,
-      rx_accept_seq,
-      rx_accept_epoch,
-      seq_empty_ack,
-      sb_req_ready[SbClientConfig],
-      sb_req_done[SbClientConfig]
-  };
+  agd_reconfig #(
+      .Cfg(Cfg)
+  ) u_reconfig (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .die_id             (die_id),
+      .link_flush         (link_flush),
+      .link_up            (link_up),
+      .tx_active          (tx_active),
+      .shadow_stack_enable(shadow_stack_enable),
+      .commit             (commit),
+      .tx_stack_enable    (tx_stack_enable),
+      .rx_stack_enable    (rx_stack_enable),
+      .cfg_pending        (cfg_pending),
+      .cfg_epoch_status   (cfg_epoch_status),
+      .switch_seq         (switch_seq),
+      .drain_timeout      (drain_timeout),
+      .drain_limit        (ctrl.drain_timeout),
+      .sb_tx_valid        (sb_req_valid[SbClientConfig]),
+      .sb_tx_ready        (sb_req_ready[SbClientConfig]),
+      .sb_tx_msg          (sb_req_msg[SbClientConfig]),
+      .sb_tx_done         (sb_req_done[SbClientConfig]),
+      .sb_cancel          (sb_cancel),
+      .sb_rx_valid        (sb_rx_valid),
+      .sb_rx_msg          (sb_rx_msg),
+      .tx_cfg_epoch       (tx_cfg_epoch),
+      .seq_empty_req      (seq_empty_req),
+      .seq_empty_ack      (seq_empty_ack),
+      .tx_new_valid       (tx_new_valid),
+      .tx_new_seq         (tx_new_seq),
+      .tx_new_epoch       (tx_new_epoch),
+      .tx_oldest_seq      (tx_oldest_seq),
+      .tx_unacked         (tx_unacked),
+      .rx_accept          (rx_accept),
+      .rx_accept_seq      (rx_accept_seq),
+      .rx_accept_epoch    (rx_accept_epoch),
+      .quiesce            (quiesce),
+      .quiesced           (stack_quiesced),
+      .queue_empty        (queue_empty),
+      .credit_returned    (credit_returned),
+      .axi_idle           (axi_sub_idle & axi_mgr_idle)
+  );
 
   // REMOTE REGISTER ACCESS
   logic remote_req_valid;
@@ -688,31 +699,39 @@ module agd_adapter
   logic [31:0] far_rsp_rdata;
   logic far_rsp_error;
 
-  // Until remote access is in place, a REMOTE window access ends at once with PSLVERR.
-  assign remote_req_ready = 1'b1;
-  assign remote_rsp_valid = remote_req_valid;
-  assign remote_rsp_rdata = '0;
-  assign remote_rsp_error = 1'b1;
-  assign remote_timeout = 1'b0;
-  assign far_req_valid = 1'b0;
-  assign far_req_write = 1'b0;
-  assign far_req_addr = '0;
-  assign far_req_wdata = '0;
-  assign sb_req_valid[SbClientRegs] = 1'b0;
-  assign sb_req_msg[SbClientRegs] = '0;
-
-  logic unused_remote;
-  assign unused_remote = ^{
-      remote_req_write,
-      remote_req_addr,
-      remote_req_wdata,
-      far_req_ready,
-      far_rsp_valid,
-      far_rsp_rdata,
-      far_rsp_error,
-      sb_req_ready[SbClientRegs],
-      sb_req_done[SbClientRegs]
-  };
+  agd_remote #(
+      .Cfg(Cfg)
+  ) u_remote (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .ctrl         (ctrl),
+      .link_flush   (link_flush),
+      .sb_failed    (sb_failed),
+      .req_valid    (remote_req_valid),
+      .req_ready    (remote_req_ready),
+      .req_write    (remote_req_write),
+      .req_addr     (remote_req_addr),
+      .req_wdata    (remote_req_wdata),
+      .rsp_valid    (remote_rsp_valid),
+      .rsp_rdata    (remote_rsp_rdata),
+      .rsp_error    (remote_rsp_error),
+      .timeout      (remote_timeout),
+      .far_req_valid(far_req_valid),
+      .far_req_ready(far_req_ready),
+      .far_req_write(far_req_write),
+      .far_req_addr (far_req_addr),
+      .far_req_wdata(far_req_wdata),
+      .far_rsp_valid(far_rsp_valid),
+      .far_rsp_rdata(far_rsp_rdata),
+      .far_rsp_error(far_rsp_error),
+      .sb_tx_valid  (sb_req_valid[SbClientRegs]),
+      .sb_tx_ready  (sb_req_ready[SbClientRegs]),
+      .sb_tx_msg    (sb_req_msg[SbClientRegs]),
+      .sb_tx_done   (sb_req_done[SbClientRegs]),
+      .sb_cancel    (sb_cancel),
+      .sb_rx_valid  (sb_rx_valid),
+      .sb_rx_msg    (sb_rx_msg)
+  );
 
   // STATUS AND EVENTS
   // Level changes become one-cycle events: LINK_DOWN entered and lanes newly marked failed.
