@@ -59,8 +59,9 @@ Units
      - ``agd_coh_port``
      - four coherence VCs to and from messages, quiesce handshake
    * - AXI4 bridge
-     - ``agd_axi_sub``, ``agd_axi_mgr``
-     - not in the top yet; the AXI VCs stay idle
+     - ``agd_axi_sub``, ``agd_axi_mgr`` and submodules
+     - local subordinate (tags, VCs 0 and 1 out, R and B in), remote manager
+       (VCs 0 and 1 in, R and B out under the VC 2 credit gate)
    * - packer
      - ``agd_packer`` and submodules
      - per-VC transmit queues, credit check, allocation of a flit at a time,
@@ -96,8 +97,8 @@ Units
        control and takes the status and event pulses of the other units
    * - reconfiguration and remote access
      - ``agd_reconfig``, ``agd_remote``
-     - not in the top yet; every stack stays enabled and a REMOTE access ends
-       with PSLVERR
+     - CFG handshake on sideband client 1, stack drain and enable, epoch
+       switch at a flit seq; register access to the far end on client 2
 
 Shared primitives sit behind wrappers: ``agd_ram_1p`` and ``agd_ram_1r1w``
 (behavioural in simulation, ASAP7 macros in synthesis for arrays over 4,096
