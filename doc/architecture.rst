@@ -12,12 +12,13 @@ Block diagram
 
 ::
 
-        stream     coherence    AXI4 (later)         APB4 (later)
+        stream     coherence    AXI4                 APB4
           |            |            |                     |
     +-----v------------v------------v------+      +-------v--------+
     | agd_str_port  agd_coh_port  agd_axi_* |      | agd_regs       |
     +-----+------------+------------+-------+      | agd_reconfig   |
-          |  per-VC messages        ^              +-------+--------+
+          |  per-VC messages        ^              | agd_remote     |
+          |                         |              +-------+--------+
     +-----v---------------------+   |                      |
     | agd_packer                |   |              +-------v--------+
     |  queues, credit check,    |<--+--------------| agd_credit     |
