@@ -484,6 +484,7 @@ module agd_adapter
   logic [NumVcs-1:0] overrun;
   logic [NumVcs-1:0] disabled_drop;
   logic [NumVcs-1:0] credit_returned;
+  logic [NumVcs-1:0][CreditBits-1:0] credit_limit;
   // verilator lint_off UNUSEDSIGNAL
   // No register counts over-grants. The credit unit drops them and checks them by assertion.
   logic tx_overgrant;
@@ -533,6 +534,7 @@ module agd_adapter
       .avail           (credit_avail),
       .returned        (credit_returned),
       .limit_held      (credit_held),
+      .limit           (credit_limit),
       .tx_overgrant    (tx_overgrant)
   );
 
@@ -767,8 +769,7 @@ module agd_adapter
     status.switch_seq = switch_seq;
     status.lane_failed = MaxPhysLanes'(lane_failed);
     status.credit_advertised = adv_counts;
-    // The far counts as taken stay inside the credit unit, so CREDIT[v].limit reads 0.
-    status.credit_limit = '0;
+    status.credit_limit = credit_limit;
 
     events = '0;
     events.crc_error = ev_crc_error;

@@ -22,6 +22,7 @@ module agd_credit
     output logic [    NumVcs-1:0][           4:0] avail,
     output logic [    NumVcs-1:0]                 returned,
     output logic [    NumVcs-1:0]                 limit_held,        // a far count has arrived
+    output logic [    NumVcs-1:0][CreditBits-1:0] limit,             // far counts as taken
     output logic                                  tx_overgrant
 );
 
@@ -110,6 +111,7 @@ module agd_credit
   logic   [NumVcs-1:0] limit_valid_q;
 
   assign limit_held = limit_valid_q;
+  assign limit = limit_q;
   count_t [NumVcs-1:0]      consumed_q;
   logic   [NumVcs-1:0][4:0] avail_q;
   logic   [NumVcs-1:0]      returned_q;
