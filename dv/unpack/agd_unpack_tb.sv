@@ -97,9 +97,8 @@ module agd_unpack_tb
       .avail           (credit_avail),
       .returned        (returned),
       .limit_held      (peek_limit_valid),
+      .limit           (peek_limit),
       .tx_overgrant    (tx_overgrant)
   );
-
-  assign peek_limit       = u_credit.limit_q;
 
 endmodule
