@@ -115,7 +115,8 @@ Every port is synchronous to ``clk``, except ``rst_n`` and ``sb_rx``.
    * - ``rst_n``
      - in
      - 1
-     - asynchronous reset, active low, released synchronously inside
+     - asynchronous reset, active low; the logic leaves reset on the second
+       rising edge of ``clk`` after ``rst_n`` rises (two-flop release)
    * - ``paddr``
      - in
      - 16
@@ -585,8 +586,12 @@ lane's logical number.
 - A flush in the middle of a flit completes the flit with zero beats marked
   bad, so everything downstream sees whole flits and the flit fails its CRC.
 - PRBS errors on a lane count only while its checker was locked before the
-  word. A checker loses its lock while the lane's valid is low, and a word of
-  all zeros is an error, so a cut or stuck lane never passes the PRBS test.
+  word. A checker locks after 8 clean words in a row and unlocks after 8
+  errored words in a row or while the lane's valid is low. A word of all
+  zeros is an error, so a cut or stuck lane never passes the PRBS test. A
+  lane outside the map that goes stuck or dead therefore adds the errors of
+  at most 8 words to its counter and then stops counting until it locks
+  again.
 
 Link states
 -----------
@@ -1786,8 +1791,10 @@ An APB access is taken in the first cycle of its access phase. Every local
 access takes two wait states, so PREADY is asserted in the third cycle of the
 access phase, with PRDATA and PSLVERR. PRDATA is 0 on a write
 and on an error, and PSLVERR and PRDATA are 0 while PREADY is low. PREADY is
-low while the adapter is in reset. An access phase that starts in the first
-cycle after reset is taken at once and completes two cycles later.
+low while the adapter is in reset, which lasts two cycles beyond the rise of
+``rst_n`` (see Ports). An access phase that starts in the first cycle after
+the adapter leaves reset is taken at once and completes two cycles later. An
+access phase that starts earlier waits with PREADY low until then.
 
 A write updates only the bytes whose PSTRB bit is set. This applies to RW
 fields, W1C bits and the command bits of CMD and COMMIT, so a write with
