@@ -45,7 +45,7 @@ make_tree() {
   local dir=$1 bench=$2
   rm -rf "$dir"
   mkdir -p "$dir/tree/build/$bench"
-  cp -r Makefile rtl dv syn "$dir/tree/"
+  cp -r Makefile rtl dv syn sw "$dir/tree/"
 }
 
 build_bench() {
