@@ -42,7 +42,7 @@ module agd_packer
   logic [NumVcs-1:0][Depth-1:0][2:0] entry_len;
   logic [NumVcs-1:0][Depth-1:0] entry_free;
   logic [NumVcs-1:0] release_msg;
-  logic [BeatSlots-1:0][EntryBits-1:0] rd_entry;
+  logic [BeatSlots-1:0] rd_second;
   logic [BeatSlots-1:0][2:0] rd_slot;
   logic [NumVcs-1:0][BeatSlots-1:0][SlotBits-1:0] rd_data;
 
@@ -73,7 +73,7 @@ module agd_packer
         .entry_len  (entry_len[vc]),
         .entry_free (entry_free[vc]),
         .release_msg(release_msg[vc]),
-        .rd_entry   (rd_entry),
+        .rd_second  (rd_second),
         .rd_slot    (rd_slot),
         .rd_data    (rd_data[vc])
     );
@@ -86,7 +86,7 @@ module agd_packer
   logic plan_ready;
   logic [3:0] plan_used;
   logic [MsgSlots-1:0][VcBits-1:0] plan_vc;
-  logic [MsgSlots-1:0][EntryBits-1:0] plan_entry;
+  logic [MsgSlots-1:0] plan_second;
   logic [MsgSlots-1:0][2:0] plan_slot;
   logic [agd_flit_beats(Cfg)-1:0][NumVcs-1:0] plan_ends;
 
@@ -111,7 +111,7 @@ module agd_packer
       .plan_ready  (plan_ready),
       .plan_used   (plan_used),
       .plan_vc     (plan_vc),
-      .plan_entry  (plan_entry),
+      .plan_second (plan_second),
       .plan_slot   (plan_slot),
       .plan_ends   (plan_ends)
   );
@@ -127,10 +127,10 @@ module agd_packer
       .plan_ready (plan_ready),
       .plan_used  (plan_used),
       .plan_vc    (plan_vc),
-      .plan_entry (plan_entry),
+      .plan_second(plan_second),
       .plan_slot  (plan_slot),
       .plan_ends  (plan_ends),
-      .rd_entry   (rd_entry),
+      .rd_second  (rd_second),
       .rd_slot    (rd_slot),
       .rd_data    (rd_data),
       .release_msg(release_msg),

@@ -27,13 +27,13 @@ module agd_packer_alloc
     output logic [NumVcs-1:0][3:0] credit_take,
 
     // Closed flit to the crossbar
-    output logic                                          plan_valid,
-    input  logic                                          plan_ready,
-    output logic [                    3:0]                plan_used,
-    output logic [           MsgSlots-1:0][   VcBits-1:0] plan_vc,
-    output logic [           MsgSlots-1:0][EntryBits-1:0] plan_entry,
-    output logic [           MsgSlots-1:0][          2:0] plan_slot,
-    output logic [agd_flit_beats(Cfg)-1:0][   NumVcs-1:0] plan_ends
+    output logic                                       plan_valid,
+    input  logic                                       plan_ready,
+    output logic [                    3:0]             plan_used,
+    output logic [           MsgSlots-1:0][VcBits-1:0] plan_vc,
+    output logic [           MsgSlots-1:0]             plan_second,
+    output logic [           MsgSlots-1:0][       2:0] plan_slot,
+    output logic [agd_flit_beats(Cfg)-1:0][NumVcs-1:0] plan_ends
 );
 
   localparam int unsigned BeatSlots = agd_beat_slots(Cfg);
@@ -64,20 +64,6 @@ module agd_packer_alloc
     endcase
   endfunction
 
-  function automatic logic [RingBits-1:0] ring_add(logic [RingBits-1:0] base,
-                                                   logic [RingBits:0] offset);
-    logic [RingBits:0] sum;
-    sum = {1'b0, base} + offset;
-    return (sum >= (RingBits + 1)'(RingSize)) ? RingBits'(sum - (RingBits + 1)'(RingSize)) :
-        RingBits'(sum);
-  endfunction
-
-  function automatic take_t sat_add(take_t a, take_t b, take_t limit);
-    logic [4:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return (sum > {1'b0, limit}) ? limit : sum[3:0];
-  endfunction
-
   function automatic take_t min_take(take_t a, take_t b);
     return (a < b) ? a : b;
   endfunction
@@ -101,22 +87,90 @@ module agd_packer_alloc
     return rest;
   endfunction
 
+  // THERMOMETER COUNTS
+  // Slot counts within a beat are thermometers, bit k set when the count exceeds k, saturating
+  // at ThermBits. A saturating add is then two gate levels, a minimum is an AND and a range
+  // check is one bit, which keeps the beat fill short. Saturating one above the beat is exact
+  // wherever a count is compared with the cap.
+  localparam int unsigned ThermBits = BeatSlots + 1;
+
+  typedef logic [ThermBits-1:0] therm_t;
+  typedef logic [ThermBits:0] count_hot_t;  // one-hot count, 0 to ThermBits
+
+  function automatic therm_t to_therm(take_t value);
+    therm_t therm;
+    for (int k = 0; k < int'(ThermBits); k++) begin
+      therm[k] = value > take_t'(k);
+    end
+    return therm;
+  endfunction
+
+  function automatic therm_t therm_add(therm_t a, therm_t b);
+    therm_t sum;
+    for (int k = 0; k < int'(ThermBits); k++) begin
+      sum[k] = a[k] | b[k];
+      for (int i = 1; i <= k; i++) begin
+        sum[k] = sum[k] | (a[i-1] & b[k-i]);
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic count_hot_t therm_hot(therm_t therm);
+    count_hot_t hot;
+    hot[0] = !therm[0];
+    for (int k = 1; k < int'(ThermBits); k++) begin
+      hot[k] = therm[k-1] && !therm[k];
+    end
+    hot[ThermBits] = therm[ThermBits-1];
+    return hot;
+  endfunction
+
+  function automatic take_t hot_value(count_hot_t hot);
+    take_t value;
+    value = '0;
+    for (int k = 1; k <= int'(ThermBits); k++) begin
+      value = value | (hot[k] ? take_t'(k) : '0);
+    end
+    return value;
+  endfunction
+
+  // Requests of one VC for the next beat, from its legal take and its weight
+  typedef struct packed {
+    therm_t legal;
+    therm_t ask;    // legal take within the weight
+    therm_t extra;  // legal take beyond the weight
+  } request_t;
+
+  function automatic request_t make_request(take_t legal, take_t weight);
+    request_t request;
+    request.legal = to_therm(legal);
+    request.ask   = to_therm(min_take(legal, weight));
+    request.extra = to_therm((legal > weight) ? legal - weight : '0);
+    return request;
+  endfunction
+
   // CONTROLS
   // Weights and the fast-path cap are registered so that the register file's output timing
   // does not add to the fill path. A weight of 0 is held as 1.
   localparam agd_ctrl_t CtrlReset = agd_ctrl_default(Cfg);
 
+  take_t [NumVcs-1:0] weight_next;
   take_t [NumVcs-1:0] weight_q;
   take_t fast_cap_q;
+
+  always_comb begin
+    for (int vc = 0; vc < int'(NumVcs); vc++) begin
+      weight_next[vc] = (wrr_weight[vc] == '0) ? take_t'(1) : wrr_weight[vc];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       weight_q   <= CtrlReset.wrr_weight;
       fast_cap_q <= CtrlReset.fast_cap;
     end else begin
-      for (int vc = 0; vc < int'(NumVcs); vc++) begin
-        weight_q[vc] <= (wrr_weight[vc] == '0) ? take_t'(1) : wrr_weight[vc];
-      end
+      weight_q   <= weight_next;
       fast_cap_q <= fast_cap;
     end
   end
@@ -124,9 +178,9 @@ module agd_packer_alloc
   // REGISTERED STATE
   logic [NumVcs-1:0][PtrBits-1:0] alloc_ptr_q;
   logic [NumVcs-1:0][2:0] head_done_q;
-  take_t [NumVcs-1:0] legal_q;
+  request_t [NumVcs-1:0] request_q;
   logic [NumVcs-1:0][3:0] take_q;
-  logic [RingBits-1:0] holder_q;
+  logic [RingSize-1:0] holder_q;  // one-hot ring index
   take_t quota_q;
   take_t fast_used_q;
   logic fast_first_q;  // 1: VC 5 goes before VC 4
@@ -136,18 +190,19 @@ module agd_packer_alloc
   logic closed_q;
   logic [3:0] used_q;
   logic [MsgSlots-1:0][VcBits-1:0] vc_q;
-  logic [MsgSlots-1:0][EntryBits-1:0] entry_q;
+  logic [MsgSlots-1:0] second_q;  // the slot belongs to the message after the head
   logic [MsgSlots-1:0][2:0] slot_q;
   logic [FlitBeats-1:0][NumVcs-1:0] ends_q;
 
   // PER-VC TABLES
   // Indexed by the slots k taken in this beat: the head position, the messages ended, the
-  // credited messages started, and the legal take of the next beat. All come from registered state and the
-  // push of this cycle, in parallel with the beat fill.
+  // credited messages started, and the requests of the next beat. All come from registered
+  // state and the push of this cycle, in parallel with the beat fill.
   logic [NumVcs-1:0][BeatSlots:0] ends_tab;
   logic [NumVcs-1:0][BeatSlots:0][2:0] done_tab;
   logic [NumVcs-1:0][BeatSlots:0][1:0] starts_tab;
   take_t [NumVcs-1:0][BeatSlots:0] legal_tab;
+  request_t [NumVcs-1:0][BeatSlots:0] request_tab;
   take_t [NumVcs-1:0] second_end_tab;
 
   always_comb begin
@@ -203,149 +258,282 @@ module agd_packer_alloc
           ended ? free[2] : free[1],
           credit_left
         );
+        request_tab[vc][k] = make_request(legal_tab[vc][k], weight_next[vc]);
       end
+    end
+  end
+
+  // Requests of this beat
+  request_t [NumVcs-1:0] request_now;
+
+  always_comb begin
+    for (int vc = 0; vc < int'(NumVcs); vc++) begin
+      request_now[vc] = LegalBypass ? make_request(legal_tab[vc][0], weight_q[vc]) : request_q[vc];
+    end
+  end
+
+  // CANDIDATES
+  // Two fast-path candidates, then the six ring positions from the turn holder on, then the
+  // fill. A ring position reaches its VC through the one-hot holder in one AND-OR level.
+  logic step;
+  logic cap_short;  // last beat, whose last slot is the trailer
+  therm_t cap_mask;
+  logic [NumCands-1:0][VcBits-1:0] cand_vc;
+  logic [1:0][VcBits-1:0] fast_vc;
+  logic [RingSize-1:0][VcBits-1:0] ring_cand_vc;
+  logic [VcBits-1:0] fill_vc;
+  therm_t [RingCands-1:0] cand_take;
+  therm_t [RingSize-1:0] ring_extra;
+  logic [RingCands-1:0][BeatSlots:0] cand_ends;
+  logic [RingCands-1:0][BeatSlots:0][2:0] cand_done;
+  take_t [RingSize-1:0] ring_weight;
+  take_t fast_left;
+
+  // A flush overrides every register the fill writes, so the fill does not wait for it.
+  assign step = !closed_q && !flush_hold_q;
+  assign cap_short = beat_q == BeatIdxBits'(FlitBeats - 1);
+  assign cap_mask = cap_short ? therm_t'((1 << (BeatSlots - 1)) - 1) : therm_t'((1 << BeatSlots) - 1);
+  assign fast_left = (fast_cap_q > fast_used_q) ? fast_cap_q - fast_used_q : '0;
+  assign fast_vc[0] = fast_first_q ? VcCohRsp : VcCohSnp;
+  assign fast_vc[1] = fast_first_q ? VcCohSnp : VcCohRsp;
+  assign cand_vc = {fill_vc, ring_cand_vc, fast_vc};
+
+  always_comb begin
+    therm_t holder_legal;
+    therm_t quota_therm;
+    logic [ThermBits-1:0] quota_hot;
+    logic fast_take;
+
+    // Fast path, one slot each
+    fast_take = step && request_now[fast_vc[0]].legal[0] && fast_left != '0;
+    cand_take[0] = therm_t'(fast_take);
+    cand_take[1] = therm_t'(step && request_now[fast_vc[1]].legal[0] &&
+                            fast_left > take_t'(fast_take));
+    for (int cand = 0; cand < 2; cand++) begin
+      cand_ends[cand] = ends_tab[fast_vc[cand]];
+      cand_done[cand] = done_tab[fast_vc[cand]];
+    end
+
+    // Ring positions
+    for (int pos = 0; pos < int'(RingSize); pos++) begin
+      ring_cand_vc[pos] = '0;
+      cand_take[2+pos]  = '0;
+      cand_ends[2+pos]  = '0;
+      cand_done[2+pos]  = '0;
+      ring_extra[pos]   = '0;
+      ring_weight[pos]  = '0;
+      for (int holder = 0; holder < int'(RingSize); holder++) begin
+        logic [VcBits-1:0] vc;
+        vc = ring_vc(RingBits'((holder + pos) % RingSize));
+        if (holder_q[holder]) begin
+          ring_cand_vc[pos] = ring_cand_vc[pos] | vc;
+          cand_take[2+pos]  = cand_take[2+pos] | request_now[vc].ask;
+          cand_ends[2+pos]  = cand_ends[2+pos] | ends_tab[vc];
+          cand_done[2+pos]  = cand_done[2+pos] | done_tab[vc];
+          ring_extra[pos]   = ring_extra[pos] | request_now[vc].extra;
+          ring_weight[pos]  = ring_weight[pos] | weight_q[vc];
+        end
+      end
+    end
+
+    // The holder asks for the rest of its quota instead of its weight.
+    holder_legal = '0;
+    for (int holder = 0; holder < int'(RingSize); holder++) begin
+      if (holder_q[holder]) begin
+        holder_legal = holder_legal | request_now[ring_vc(RingBits'(holder))].legal;
+      end
+    end
+    quota_therm = to_therm(quota_q);
+    for (int quota = 0; quota < int'(ThermBits); quota++) begin
+      quota_hot[quota] = quota_q == take_t'(quota);
+    end
+    cand_take[2]  = holder_legal & quota_therm;
+    ring_extra[0] = '0;
+    for (int k = 0; k < int'(ThermBits); k++) begin
+      for (int quota = 0; quota + k < int'(ThermBits); quota++) begin
+        ring_extra[0][k] = ring_extra[0][k] | (quota_hot[quota] & holder_legal[quota+k]);
+      end
+    end
+
+    for (int cand = 0; cand < int'(RingCands); cand++) begin
+      cand_take[cand] = step ? cand_take[cand] : '0;
     end
   end
 
   // BEAT FILL
-  take_t [NumVcs-1:0] legal_now;
-  logic step;
-  take_t cap;
-  logic [NumCands-1:0][VcBits-1:0] cand_vc;
-  take_t [NumCands-1:0] cand_take;
-  take_t [NumCands-1:0] cand_offset;
-  take_t [NumCands-1:0] cand_start;
-  take_t [NumCands-1:0] cand_grant;
+  // Five VCs per beat: the candidates after the fifth with slots are held back. Those can
+  // only be the last three, so the prefix sums run on every take and the held-back ones are
+  // dropped after it.
   logic [RingCands-1:0] cand_allowed;
-  take_t [NumVcs-1:0] vc_grant;
-  take_t beat_total;
-  logic beat_full;
-  logic closing;
-  logic [3:0] used_next;
+  therm_t [RingCands-1:0] cand_sum;  // running total up to this candidate, before the cap
+  therm_t [RingCands-1:0] cand_start;
+  therm_t [RingCands-1:0] cand_end;
+  therm_t pass_total;
+  logic [RingSize-1:0] fill_pick;
+  therm_t fill_end;
+  count_hot_t fill_take_hot;
+  logic [NumCands-1:0][BeatSlots-1:0] owner;
 
   always_comb begin
-    for (int vc = 0; vc < int'(NumVcs); vc++) begin
-      legal_now[vc] = LegalBypass ? legal_tab[vc][0] : legal_q[vc];
-    end
-  end
-
-  // A flush overrides every register the fill writes, so the fill does not wait for it.
-  assign step = !closed_q && !flush_hold_q;
-  assign cap  = (beat_q == BeatIdxBits'(FlitBeats - 1)) ? take_t'(BeatSlots - 1) :
-      take_t'(BeatSlots);
-
-  always_comb begin
-    take_t fast_left;
-    take_t [RingCands-1:0] prefix;
+    therm_t [RingCands-1:0] prefix;
+    therm_t [RingCands-1:0] kept;
+    therm_t running;
     logic [2:0] rank;
-    logic fill_found;
-    take_t pass_total;
-    logic excluded_seen;
+    logic picked;
+    therm_t fill_extra;
 
-    // Candidates in priority order
-    fast_left = (fast_cap_q > fast_used_q) ? fast_cap_q - fast_used_q : '0;
-    cand_vc[0] = fast_first_q ? VcCohRsp : VcCohSnp;
-    cand_vc[1] = fast_first_q ? VcCohSnp : VcCohRsp;
-    cand_take[0] = take_t'(step && legal_now[cand_vc[0]] != '0 && fast_left != '0);
-    cand_take[1] = take_t'(step && legal_now[cand_vc[1]] != '0 && fast_left > cand_take[0]);
-    for (int pos = 0; pos < int'(RingSize); pos++) begin
-      logic [VcBits-1:0] vc;
-      take_t quota;
-      vc = ring_vc(ring_add(holder_q, (RingBits + 1)'(pos)));
-      quota = (pos == 0) ? quota_q : weight_q[vc];
-      cand_vc[2+pos] = vc;
-      cand_take[2+pos] = step ? min_take(legal_now[vc], quota) : '0;
-    end
-
-    // Five VCs per beat: candidates after the fifth with slots are held back
     rank = '0;
     for (int cand = 0; cand < int'(RingCands); cand++) begin
       cand_allowed[cand] = rank < 3'(MaxBeatVcs);
-      rank = rank + 3'(cand_take[cand] != '0);
+      rank = rank + 3'(cand_take[cand][0]);
     end
 
-    // Saturating prefix sum, log depth
-    for (int cand = 0; cand < int'(RingCands); cand++) begin
-      prefix[cand] = min_take(cand_take[cand], cap);
-    end
+    prefix = cand_take;
     for (int span = 1; span < int'(RingCands); span = span * 2) begin
-      take_t [RingCands-1:0] level;
+      therm_t [RingCands-1:0] level;
       level = prefix;
       for (int cand = span; cand < int'(RingCands); cand++) begin
-        level[cand] = sat_add(prefix[cand], prefix[cand-span], cap);
+        level[cand] = therm_add(prefix[cand], prefix[cand-span]);
       end
       prefix = level;
     end
 
-    pass_total = prefix[RingCands-1];
-    excluded_seen = 1'b0;
+    running = '0;
     for (int cand = 0; cand < int'(RingCands); cand++) begin
-      cand_start[cand] = (cand == 0) ? '0 : prefix[cand-1];
-      cand_offset[cand] = '0;
-      cand_grant[cand] = cand_allowed[cand] ? min_take(cand_take[cand], cap - cand_start[cand]) :
-          '0;
-      if (!cand_allowed[cand] && !excluded_seen) begin
-        excluded_seen = 1'b1;
-        pass_total = cand_start[cand];
+      cand_start[cand] = running & cap_mask;
+      if (cand_allowed[cand]) begin
+        running = prefix[cand];
       end
+      kept[cand] = running;
+      cand_end[cand] = running & cap_mask;
     end
+    cand_sum = kept;
+    pass_total = cand_end[RingCands-1];
 
     // Fill: the first ring VC in the beat that could take more than its quota gets the room
     // left, so that a beat is only short when no VC in it can legally take more.
-    fill_found = 1'b0;
-    cand_vc[FillCand] = '0;
-    cand_take[FillCand] = '0;
-    cand_offset[FillCand] = '0;
+    picked = 1'b0;
+    fill_extra = '0;
+    fill_take_hot = '0;
     for (int pos = 0; pos < int'(RingSize); pos++) begin
-      logic [VcBits-1:0] vc;
-      vc = cand_vc[2+pos];
-      if (!fill_found && step && cand_allowed[2+pos] && legal_now[vc] > cand_take[2+pos]) begin
-        fill_found = 1'b1;
-        cand_vc[FillCand] = vc;
-        cand_take[FillCand] = legal_now[vc] - cand_take[2+pos];
-        cand_offset[FillCand] = cand_take[2+pos];
+      fill_pick[pos] = !picked && cand_allowed[2+pos] && ring_extra[pos][0] && step;
+      picked = picked || fill_pick[pos];
+      if (fill_pick[pos]) begin
+        fill_extra = ring_extra[pos];
+        fill_take_hot = therm_hot(cand_take[2+pos]);
       end
     end
-    cand_start[FillCand] = pass_total;
-    cand_grant[FillCand] = min_take(cand_take[FillCand], cap - pass_total);
-    beat_total = pass_total + cand_grant[FillCand];
+    fill_end = therm_add(pass_total, fill_extra) & cap_mask;
+
+    for (int pos = 0; pos < int'(BeatSlots); pos++) begin
+      for (int cand = 0; cand < int'(RingCands); cand++) begin
+        owner[cand][pos] = cand_end[cand][pos] && !cand_start[cand][pos];
+      end
+      owner[FillCand][pos] = fill_end[pos] && !pass_total[pos];
+    end
   end
 
-  assign beat_full = beat_total == cap;
-  assign used_next = used_q + beat_total;
-  assign closing = step && used_next != '0 && (!beat_full || beat_q == BeatIdxBits'(FlitBeats - 1));
-
-  // Every VC has one candidate before the fill, so its grant is selected, not summed, and
-  // only the fill piece is added.
   always_comb begin
-    vc_grant = '0;
-    for (int cand = 0; cand < int'(RingCands); cand++) begin
-      vc_grant[cand_vc[cand]] = vc_grant[cand_vc[cand]] | cand_grant[cand];
+    fill_vc = '0;
+    for (int pos = 0; pos < int'(RingSize); pos++) begin
+      fill_vc = fill_vc | (fill_pick[pos] ? ring_cand_vc[pos] : '0);
     end
-    vc_grant[cand_vc[FillCand]] = vc_grant[cand_vc[FillCand]] + cand_grant[FillCand];
+  end
+
+  logic beat_full;
+  logic closing;
+  logic [3:0] used_next;
+
+  assign beat_full = cap_short ? fill_end[BeatSlots-2] : fill_end[BeatSlots-1];
+  assign used_next = used_q + hot_value(therm_hot(fill_end));
+  assign closing   = step && (used_q != '0 || fill_end[0]) && (!beat_full || cap_short);
+
+  // GRANTS
+  // One-hot slot counts per VC. A VC's fill piece continues its own candidate's piece.
+  count_hot_t [NumCands-1:0] cand_grant;
+  count_hot_t [  NumVcs-1:0] vc_grant;
+
+  always_comb begin
+    count_hot_t start_hot;
+    count_hot_t end_hot;
+    count_hot_t own_grant;
+    for (int cand = 0; cand < int'(NumCands); cand++) begin
+      start_hot = therm_hot((cand == FillCand) ? pass_total : cand_start[cand]);
+      end_hot = therm_hot((cand == FillCand) ? fill_end : cand_end[cand]);
+      cand_grant[cand] = '0;
+      for (int k = 0; k <= int'(ThermBits); k++) begin
+        for (int start = 0; start + k <= int'(ThermBits); start++) begin
+          cand_grant[cand][k] = cand_grant[cand][k] | (start_hot[start] & end_hot[start+k]);
+        end
+      end
+    end
+
+    for (int vc = 0; vc < int'(NumVcs); vc++) begin
+      own_grant = '0;
+      for (int cand = 0; cand < int'(RingCands); cand++) begin
+        if (cand_vc[cand] == VcBits'(vc)) begin
+          own_grant = own_grant | cand_grant[cand];
+        end
+      end
+      if (cand_vc[FillCand] == VcBits'(vc) && fill_pick != '0) begin
+        vc_grant[vc] = '0;
+        for (int k = 0; k <= int'(ThermBits); k++) begin
+          for (int own = 0; own <= k; own++) begin
+            vc_grant[vc][k] = vc_grant[vc][k] | (own_grant[own] & cand_grant[FillCand][k-own]);
+          end
+        end
+      end else begin
+        vc_grant[vc] = own_grant;
+      end
+    end
   end
 
   // SLOT SOURCES OF THIS BEAT
+  // Slot k of a candidate's piece sits at position start + k, so the table index of a
+  // position is a one-hot shift of the piece's start.
   logic [BeatSlots-1:0][VcBits-1:0] beat_vc;
-  logic [BeatSlots-1:0][EntryBits-1:0] beat_entry;
+  logic [BeatSlots-1:0] beat_second;
   logic [BeatSlots-1:0][2:0] beat_slot;
 
   always_comb begin
+    logic [NumCands-1:0][BeatSlots:0] piece_ends;
+    logic [NumCands-1:0][BeatSlots:0][2:0] piece_done;
+    count_hot_t [NumCands-1:0] piece_start;  // position of table index 0
+
+    for (int cand = 0; cand < int'(RingCands); cand++) begin
+      piece_ends[cand]  = cand_ends[cand];
+      piece_done[cand]  = cand_done[cand];
+      piece_start[cand] = therm_hot(cand_start[cand]);
+    end
+    piece_ends[FillCand] = '0;
+    piece_done[FillCand] = '0;
+    for (int pos = 0; pos < int'(RingSize); pos++) begin
+      piece_ends[FillCand] = piece_ends[FillCand] | (fill_pick[pos] ? cand_ends[2+pos] : '0);
+      piece_done[FillCand] = piece_done[FillCand] | (fill_pick[pos] ? cand_done[2+pos] : '0);
+    end
+
+    // The fill piece starts at the pass total with table index take.
+    piece_start[FillCand] = '0;
+    for (int start = 0; start <= int'(ThermBits); start++) begin
+      for (int take = 0; take <= start; take++) begin
+        piece_start[FillCand][start-take] = piece_start[FillCand][start-take] |
+            (therm_hot(pass_total) [start] & fill_take_hot[take]);
+      end
+    end
+
     for (int pos = 0; pos < int'(BeatSlots); pos++) begin
       beat_vc[pos] = '0;
-      beat_entry[pos] = '0;
+      beat_second[pos] = 1'b0;
       beat_slot[pos] = '0;
       for (int cand = 0; cand < int'(NumCands); cand++) begin
-        logic [TabBits-1:0] index;
-        logic [ VcBits-1:0] vc;
-        vc = cand_vc[cand];
-        index = TabBits'(cand_offset[cand] + take_t'(pos) - cand_start[cand]);
-        if (take_t'(pos) >= cand_start[cand] &&
-            take_t'(pos) < cand_start[cand] + cand_grant[cand]) begin
-          beat_vc[pos] = beat_vc[pos] | vc;
-          beat_entry[pos] = beat_entry[pos] |
-              EntryBits'(alloc_ptr_q[vc] + PtrBits'(ends_tab[vc][index]));
-          beat_slot[pos] = beat_slot[pos] | done_tab[vc][index];
+        if (owner[cand][pos]) begin
+          beat_vc[pos] = beat_vc[pos] | cand_vc[cand];
+        end
+        for (int index = 0; index <= pos; index++) begin
+          if (owner[cand][pos] && piece_start[cand][pos-index]) begin
+            beat_second[pos] = beat_second[pos] | piece_ends[cand][index];
+            beat_slot[pos]   = beat_slot[pos] | piece_done[cand][index];
+          end
         end
       end
     end
@@ -355,45 +543,79 @@ module agd_packer_alloc
   // The first ring VC that got less than it asked for holds the turn with the rest of its
   // quota. If every VC got what it asked for, the turn passes to the VC after the last one
   // served, so a VC that can take no more in a beat ends its turn early.
-  logic [RingBits-1:0] holder_next;
+  logic [RingSize-1:0] holder_next;
   take_t quota_next;
 
   always_comb begin
-    logic cut_found;
-    logic served_found;
-    logic [RingBits:0] last_served;
-    holder_next = holder_q;
-    quota_next = quota_q;
-    cut_found = 1'b0;
-    served_found = 1'b0;
-    last_served = '0;
+    logic [RingSize-1:0] cut;
+    logic [RingSize-1:0] served;
+    logic [RingSize-1:0] first_cut;
+    logic [RingSize:0] after_served;  // one-hot: last served position plus one
+    logic found;
+    take_t base;
+
+    // A held-back candidate with slots is cut, and so is one whose piece runs past the cap.
     for (int pos = 0; pos < int'(RingSize); pos++) begin
-      if (cand_grant[2+pos] != '0) begin
-        served_found = 1'b1;
-        last_served  = (RingBits + 1)'(pos);
-      end
+      cut[pos] = cand_take[2+pos][0] && (!cand_allowed[2+pos] ||
+          (cap_short ? cand_sum[2+pos][BeatSlots-1] : cand_sum[2+pos][BeatSlots]));
+      served[pos] = cand_end[2+pos] != cand_start[2+pos];
     end
+
+    base  = '0;
+    found = 1'b0;
+    for (int pos = 0; pos < int'(RingSize); pos++) begin
+      first_cut[pos] = cut[pos] && !found;
+      found = found || cut[pos];
+    end
+    found = 1'b0;
+    after_served = '0;
     for (int pos = int'(RingSize) - 1; pos >= 0; pos--) begin
-      if (cand_grant[2+pos] < cand_take[2+pos]) begin
-        cut_found   = 1'b1;
-        holder_next = ring_add(holder_q, (RingBits + 1)'(pos));
-        quota_next  = ((pos == 0) ? quota_q : weight_q[cand_vc[2+pos]]) - cand_grant[2+pos];
-      end
+      after_served[pos+1] = served[pos] && !found;
+      found = found || served[pos];
     end
-    if (!cut_found && served_found) begin
-      holder_next = ring_add(holder_q, last_served + 1'b1);
-      quota_next  = weight_q[ring_vc(holder_next)];
+
+    holder_next = holder_q;
+    quota_next  = quota_q;
+    if (cut != '0) begin
+      holder_next = '0;
+      quota_next  = '0;
+      for (int pos = 0; pos < int'(RingSize); pos++) begin
+        base = (pos == 0) ? quota_q : ring_weight[pos];
+        for (int holder = 0; holder < int'(RingSize); holder++) begin
+          holder_next[(holder+pos)%RingSize] = holder_next[(holder+pos)%RingSize] |
+              (first_cut[pos] & holder_q[holder]);
+        end
+        for (int k = 0; k <= int'(ThermBits); k++) begin
+          quota_next = quota_next | ((first_cut[pos] && cand_grant[2+pos][k]) ?
+              base - take_t'(k) : '0);
+        end
+      end
+    end else if (served != '0) begin
+      holder_next = '0;
+      quota_next  = '0;
+      for (int pos = 1; pos <= int'(RingSize); pos++) begin
+        for (int holder = 0; holder < int'(RingSize); holder++) begin
+          holder_next[(holder+pos)%RingSize] = holder_next[(holder+pos)%RingSize] |
+              (after_served[pos] & holder_q[holder]);
+        end
+        quota_next = quota_next | (after_served[pos] ? ring_weight[pos%RingSize] : '0);
+      end
     end
   end
 
   // STATE
+  logic [1:0] fast_served;
+
+  assign fast_served[0] = !cand_grant[0][0];
+  assign fast_served[1] = !cand_grant[1][0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_ptr_q  <= '0;
       head_done_q  <= '0;
-      legal_q      <= '0;
+      request_q    <= '0;
       take_q       <= '0;
-      holder_q     <= '0;
+      holder_q     <= RingSize'(1);
       quota_q      <= take_t'(1);
       fast_used_q  <= '0;
       fast_first_q <= 1'b0;
@@ -406,21 +628,38 @@ module agd_packer_alloc
               wr_ptr[vc] + PtrBits'(push[vc]) : rd_ptr[vc];
         end
         head_done_q <= '0;
-        legal_q     <= '0;
+        request_q   <= '0;
         take_q      <= '0;
         fast_used_q <= '0;
       end else begin
         for (int vc = 0; vc < int'(NumVcs); vc++) begin
-          alloc_ptr_q[vc] <= alloc_ptr_q[vc] + PtrBits'(ends_tab[vc][TabBits'(vc_grant[vc])]);
-          head_done_q[vc] <= done_tab[vc][TabBits'(vc_grant[vc])];
-          legal_q[vc]     <= legal_tab[vc][TabBits'(vc_grant[vc])];
-          take_q[vc]      <= 4'(starts_tab[vc][TabBits'(vc_grant[vc])]);
+          logic [PtrBits-1:0] ptr_step;
+          logic [2:0] done;
+          request_t request;
+          logic [3:0] starts;
+          ptr_step = '0;
+          done = '0;
+          request = '0;
+          starts = '0;
+          for (int k = 0; k <= int'(BeatSlots); k++) begin
+            if (vc_grant[vc][k]) begin
+              ptr_step = ptr_step | PtrBits'(ends_tab[vc][k]);
+              done = done | done_tab[vc][k];
+              request = request | request_tab[vc][k];
+              starts = starts | 4'(starts_tab[vc][k]);
+            end
+          end
+          alloc_ptr_q[vc] <= alloc_ptr_q[vc] + ptr_step;
+          head_done_q[vc] <= done;
+          request_q[vc]   <= request;
+          take_q[vc]      <= starts;
         end
         if (step) begin
           holder_q <= holder_next;
           quota_q <= quota_next;
-          fast_used_q <= closing ? '0 : fast_used_q + cand_grant[0] + cand_grant[1];
-          if (cand_grant[0] != '0 && cand_grant[1] == '0) begin
+          fast_used_q <= closing ? '0 : fast_used_q + take_t'(fast_served[0]) +
+              take_t'(fast_served[1]);
+          if (fast_served[0] && !fast_served[1]) begin
             fast_first_q <= !fast_first_q;
           end
         end
@@ -435,14 +674,14 @@ module agd_packer_alloc
   // and the fill stops until it has left.
   logic [3:0] merged_used;
   logic [MsgSlots-1:0][VcBits-1:0] merged_vc;
-  logic [MsgSlots-1:0][EntryBits-1:0] merged_entry;
+  logic [MsgSlots-1:0] merged_second;
   logic [MsgSlots-1:0][2:0] merged_slot;
   logic [FlitBeats-1:0][NumVcs-1:0] merged_ends;
 
   always_comb begin
     merged_used = used_q;
     merged_vc = vc_q;
-    merged_entry = entry_q;
+    merged_second = second_q;
     merged_slot = slot_q;
     merged_ends = ends_q;
     if (step) begin
@@ -450,12 +689,12 @@ module agd_packer_alloc
       for (int slot = 0; slot < int'(MsgSlots); slot++) begin
         if (slot / int'(BeatSlots) == int'(beat_q)) begin
           merged_vc[slot] = beat_vc[slot%BeatSlots];
-          merged_entry[slot] = beat_entry[slot%BeatSlots];
+          merged_second[slot] = beat_second[slot%BeatSlots];
           merged_slot[slot] = beat_slot[slot%BeatSlots];
         end
       end
       for (int vc = 0; vc < int'(NumVcs); vc++) begin
-        merged_ends[beat_q][vc] = ends_tab[vc][TabBits'(vc_grant[vc])];
+        merged_ends[beat_q][vc] = (vc_grant[vc][BeatSlots:0] & ends_tab[vc]) != '0;
       end
     end
   end
@@ -463,7 +702,7 @@ module agd_packer_alloc
   assign plan_valid = closed_q || closing;
   assign plan_used = merged_used;
   assign plan_vc = merged_vc;
-  assign plan_entry = merged_entry;
+  assign plan_second = merged_second;
   assign plan_slot = merged_slot;
   assign plan_ends = merged_ends;
 
@@ -473,7 +712,7 @@ module agd_packer_alloc
       closed_q <= 1'b0;
       used_q   <= '0;
       vc_q     <= '0;
-      entry_q  <= '0;
+      second_q <= '0;
       slot_q   <= '0;
       ends_q   <= '0;
     end else if (flush || (plan_valid && plan_ready)) begin
@@ -481,14 +720,14 @@ module agd_packer_alloc
       closed_q <= 1'b0;
       used_q   <= '0;
       vc_q     <= '0;
-      entry_q  <= '0;
+      second_q <= '0;
       slot_q   <= '0;
       ends_q   <= '0;
     end else if (step) begin
       closed_q <= closing;
       used_q   <= merged_used;
       vc_q     <= merged_vc;
-      entry_q  <= merged_entry;
+      second_q <= merged_second;
       slot_q   <= merged_slot;
       ends_q   <= merged_ends;
       if (beat_full && !closing) begin
@@ -503,11 +742,15 @@ module agd_packer_alloc
   endclocking
   default disable iff (!rst_n);
 
+  take_t [NumVcs-1:0] vc_grant_count;
+  take_t [NumVcs-1:0] legal_now;
   logic [3:0] beat_vcs;
   always_comb begin
     beat_vcs = '0;
     for (int vc = 0; vc < int'(NumVcs); vc++) begin
-      beat_vcs = beat_vcs + 4'(vc_grant[vc] != '0);
+      vc_grant_count[vc] = hot_value(vc_grant[vc]);
+      legal_now[vc] = hot_value(therm_hot(request_now[vc].legal));
+      beat_vcs = beat_vcs + 4'(vc_grant_count[vc] != '0);
     end
   end
 
@@ -517,7 +760,7 @@ module agd_packer_alloc
   ) && $stable(
       plan_vc
   ) && $stable(
-      plan_entry
+      plan_second
   ) && $stable(
       plan_slot
   ) && $stable(
@@ -527,26 +770,31 @@ module agd_packer_alloc
   a_plan_not_empty :
   assert property (plan_valid |-> plan_used != '0);
 
-  a_beat_within_cap :
-  assert property (beat_total <= cap);
+  a_holder_onehot :
+  assert property ($onehot(holder_q));
+
+  a_fast_cap :
+  assert property (step |-> fast_used_q + take_t'(fast_served[0]) + take_t'(fast_served[1]) <=
+      fast_cap_q);
 
   a_five_vcs_per_beat :
   assert property (beat_vcs <= 4'(MaxBeatVcs));
 
-  a_fast_cap :
-  assert property (step |-> fast_used_q + cand_grant[0] + cand_grant[1] <= fast_cap_q);
-
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc_assert
+    a_grant_onehot :
+    assert property ($onehot(vc_grant[vc]) && !vc_grant[vc][ThermBits]);
+
     // Taking at most the legal take means at most one message end and only credited starts.
+    // A saturated legal take exceeds every grant, so the check stays exact.
     a_legal :
-    assert property (vc_grant[vc] <= legal_now[vc]);
+    assert property (vc_grant_count[vc] <= legal_now[vc]);
 
     a_one_end_per_beat :
-    assert property (vc_grant[vc] < second_end_tab[vc]);
+    assert property (vc_grant_count[vc] < second_end_tab[vc]);
 
     a_credit_for_starts :
-    assert property (5'(starts_tab[vc][TabBits'(vc_grant[vc])]) + 5'(take_q[vc]) <=
-        credit_avail[vc] || vc_grant[vc] == '0);
+    assert property (5'(starts_tab[vc][TabBits'(vc_grant_count[vc])]) + 5'(take_q[vc]) <=
+        credit_avail[vc] || vc_grant_count[vc] == '0);
 
     a_take_within_avail :
     assert property (5'(credit_take[vc]) <= credit_avail[vc]);
@@ -559,7 +807,7 @@ module agd_packer_alloc
   for (genvar slot = 0; slot < MsgSlots; slot++) begin : g_slot_assert
     a_unused_slot_clear :
     assert property (plan_valid && 4'(slot) >= plan_used |-> plan_vc[slot] == '0 &&
-        plan_entry[slot] == '0 && plan_slot[slot] == '0);
+        !plan_second[slot] && plan_slot[slot] == '0);
   end
 `endif
 

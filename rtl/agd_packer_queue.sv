@@ -28,10 +28,10 @@ module agd_packer_queue
     output logic [  Depth-1:0]      entry_free,
     input  logic                    release_msg,
 
-    // Crossbar reads, one per slot of a beat
-    input  logic [BeatSlots-1:0][EntryBits-1:0] rd_entry,
-    input  logic [BeatSlots-1:0][          2:0] rd_slot,
-    output logic [BeatSlots-1:0][ SlotBits-1:0] rd_data
+    // Crossbar reads, one per slot of a beat, from the head message or the one after it
+    input  logic [BeatSlots-1:0]               rd_second,
+    input  logic [BeatSlots-1:0][         2:0] rd_slot,
+    output logic [BeatSlots-1:0][SlotBits-1:0] rd_data
 );
 
   localparam int unsigned StoredSlots = int'(agd_msg_len(VcBits'(Vc), '0));
@@ -118,12 +118,52 @@ module agd_packer_queue
   end
 
   // SLOT READS
-  always_comb begin
-    for (int pos = 0; pos < int'(BeatSlots); pos++) begin
-      rd_data[pos] = '0;
+  // The beat on the output holds slots of the head message and the one after it only,
+  // because every message that ended in an earlier beat has been released. A one-slot VC
+  // puts at most one slot in a beat, so all its read ports share one read of the head.
+  logic [EntryBits-1:0] head_entry;
+  logic [EntryBits-1:0] next_entry;
+
+  assign head_entry = rd_ptr_q[EntryBits-1:0];
+  assign next_entry = head_entry + 1'b1;
+
+  if (StoredSlots == 1) begin : g_read_head
+    always_comb begin
+      for (int pos = 0; pos < int'(BeatSlots); pos++) begin
+        rd_data[pos] = store_q[head_entry][0];
+      end
+    end
+
+    logic unused_read;
+    assign unused_read = ^{rd_second, rd_slot, next_entry};
+  end else if (BeatSlots >= 4) begin : g_read_window
+    // From four ports on, the two messages are selected once and shared.
+    logic [1:0][StoredSlots-1:0][SlotBits-1:0] window;
+
+    always_comb begin
       for (int slot = 0; slot < int'(StoredSlots); slot++) begin
-        if (rd_slot[pos] == 3'(slot)) begin
-          rd_data[pos] = store_q[rd_entry[pos]][slot];
+        window[0][slot] = store_q[head_entry][slot];
+        window[1][slot] = store_q[next_entry][slot];
+      end
+      for (int pos = 0; pos < int'(BeatSlots); pos++) begin
+        rd_data[pos] = '0;
+        for (int slot = 0; slot < int'(StoredSlots); slot++) begin
+          if (rd_slot[pos] == 3'(slot)) begin
+            rd_data[pos] = window[rd_second[pos]][slot];
+          end
+        end
+      end
+    end
+  end else begin : g_read_direct
+    always_comb begin
+      for (int pos = 0; pos < int'(BeatSlots); pos++) begin
+        logic [EntryBits-1:0] entry;
+        entry = rd_second[pos] ? next_entry : head_entry;
+        rd_data[pos] = '0;
+        for (int slot = 0; slot < int'(StoredSlots); slot++) begin
+          if (rd_slot[pos] == 3'(slot)) begin
+            rd_data[pos] = store_q[entry][slot];
+          end
         end
       end
     end

@@ -3,8 +3,6 @@ module agd_packer_xbar
   import agd_pkg::*;
 #(
     parameter agd_cfg_t Cfg = AgdDefaultCfg,
-    localparam int unsigned Depth = Cfg.TxQueueDepth,
-    localparam int unsigned EntryBits = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned BeatSlots = agd_beat_slots(Cfg),
     localparam int unsigned BeatBits = agd_beat_bits(Cfg)
 ) (
@@ -13,16 +11,16 @@ module agd_packer_xbar
     input logic flush,
 
     // Closed flit from the allocator
-    input  logic                                          plan_valid,
-    output logic                                          plan_ready,
-    input  logic [                    3:0]                plan_used,
-    input  logic [           MsgSlots-1:0][   VcBits-1:0] plan_vc,
-    input  logic [           MsgSlots-1:0][EntryBits-1:0] plan_entry,
-    input  logic [           MsgSlots-1:0][          2:0] plan_slot,
-    input  logic [agd_flit_beats(Cfg)-1:0][   NumVcs-1:0] plan_ends,
+    input  logic                                       plan_valid,
+    output logic                                       plan_ready,
+    input  logic [                    3:0]             plan_used,
+    input  logic [           MsgSlots-1:0][VcBits-1:0] plan_vc,
+    input  logic [           MsgSlots-1:0]             plan_second,
+    input  logic [           MsgSlots-1:0][       2:0] plan_slot,
+    input  logic [agd_flit_beats(Cfg)-1:0][NumVcs-1:0] plan_ends,
 
     // Queue reads and releases
-    output logic [BeatSlots-1:0][EntryBits-1:0]               rd_entry,
+    output logic [BeatSlots-1:0]                              rd_second,
     output logic [BeatSlots-1:0][          2:0]               rd_slot,
     input  logic [   NumVcs-1:0][BeatSlots-1:0][SlotBits-1:0] rd_data,
     output logic [   NumVcs-1:0]                              release_msg,
@@ -42,7 +40,7 @@ module agd_packer_xbar
   logic [BeatIdxBits-1:0] beat_q;
   logic [3:0] used_q;
   logic [FlitSlots-1:0][VcBits-1:0] vc_q;
-  logic [FlitSlots-1:0][EntryBits-1:0] entry_q;
+  logic [FlitSlots-1:0] second_q;
   logic [FlitSlots-1:0][2:0] slot_q;
   logic [FlitBeats-1:0][NumVcs-1:0] ends_q;
   logic last_beat;
@@ -58,7 +56,7 @@ module agd_packer_xbar
       beat_q  <= '0;
       used_q  <= '0;
       vc_q    <= '0;
-      entry_q <= '0;
+      second_q <= '0;
       slot_q  <= '0;
       ends_q  <= '0;
     end else if (flush) begin
@@ -69,7 +67,7 @@ module agd_packer_xbar
       beat_q  <= '0;
       used_q  <= plan_used;
       vc_q    <= {VcBits'(0), plan_vc};
-      entry_q <= {EntryBits'(0), plan_entry};
+      second_q <= {1'b0, plan_second};
       slot_q  <= {3'd0, plan_slot};
       ends_q  <= plan_ends;
     end else if (valid_q && out_ready) begin
@@ -85,8 +83,8 @@ module agd_packer_xbar
   // SLOT CROSSBAR
   always_comb begin
     for (int pos = 0; pos < int'(BeatSlots); pos++) begin
-      rd_entry[pos] = entry_q[int'(beat_q)*BeatSlots+pos];
-      rd_slot[pos]  = slot_q[int'(beat_q)*BeatSlots+pos];
+      rd_second[pos] = second_q[int'(beat_q)*BeatSlots+pos];
+      rd_slot[pos]   = slot_q[int'(beat_q)*BeatSlots+pos];
     end
   end
 
