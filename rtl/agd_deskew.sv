@@ -331,9 +331,23 @@ module agd_deskew
   logic [NumLanes-1:0][31:0] lane_data;
   logic [NumLanes-1:0][31:0] descrambled;
 
+  // Logical lane i is the i-th lane of the map in ascending order, so it sits on a physical
+  // lane from i to i + PhysLanes - W, W being the narrowest width that has lane i. The
+  // concentrator only looks there.
+  function automatic int unsigned lane_span(int unsigned lane);
+    if (lane < agd_width_lanes(Width8)) return PhysLanes - agd_width_lanes(Width8);
+    if (lane < agd_width_lanes(Width16)) return PhysLanes - agd_width_lanes(Width16);
+    return PhysLanes - agd_width_lanes(Width32);
+  endfunction
+
   always_comb begin
     for (int i = 0; i < int'(NumLanes); i++) begin
-      lane_data[i] = row_word_q[logical_lane[i]];
+      lane_data[i] = '0;
+      for (int offset = 0; offset <= int'(lane_span(i)); offset++) begin
+        if (logical_lane[i] == LaneIdBits'(i + offset)) begin
+          lane_data[i] = row_word_q[i+offset];
+        end
+      end
     end
   end
 
@@ -536,6 +550,19 @@ module agd_deskew
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // A map that fills its width keeps every logical lane in its span. Unsigned, so a lane
+  // below i wraps past the span.
+  logic [NumLanes-1:0] lane_in_span;
+  always_comb begin
+    for (int i = 0; i < int'(NumLanes); i++) begin
+      lane_in_span[i] = $countones(in_map) != int'(agd_width_lanes(width)) ||
+          i >= int'(agd_width_lanes(width)) || 7'(logical_lane[i]) - 7'(i) <= 7'(lane_span(i));
+    end
+  end
+
+  a_lanes_in_span :
+  assert property (table_valid |-> &lane_in_span);
 
   // Every map lane is released in the same cycle
   assert property (pop_all |-> ((holding | ~in_map) == '1) || align_q == AlignLocked);
