@@ -108,6 +108,23 @@ state. Snoops and responses go first up to the fast-path cap, then the other
 VCs by weighted round-robin. At 32 lanes the packer has two cycles per flit,
 so the allocation of the next flit overlaps the crossbar of the current one.
 
+The allocation of one beat is a single-cycle loop through the turn holder,
+the legal takes and the beat count, so we keep it shallow:
+
+- each VC's legal take, its take within the weight and its take beyond the
+  weight are registered as thermometer counts, computed from the tables of
+  the beat before, so a saturating sum is an AND-OR and a minimum is an AND;
+- the turn holder is one-hot, so a ring position reaches its VC in one
+  AND-OR level;
+- the five-VC limit can only hold back the last three candidates, so it is
+  applied after the prefix sums instead of before them.
+
+A beat on the packer output holds slots of the head message of each VC and
+of the message after it only, because every message that ended in an earlier
+beat has been released. The queues therefore read from those two entries,
+and a one-slot VC, which puts at most one slot in a beat, serves all its read
+ports from one read of its head.
+
 The replay engine decides at each flit boundary between a replayed flit, a new
 flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is
 written into the replay buffer as it passes. Every flit gets a fresh trailer
@@ -126,6 +143,11 @@ Receive path
 
 Each physical lane enters a 16-word FIFO. The deskew unit aligns the lanes on
 marker rows, maps physical to logical lanes, descrambles and assembles beats.
+Logical lane ``i`` is the ``i``-th lane of the map, so it can only sit on a
+physical lane from ``i`` to ``i`` plus the physical lane count minus the
+narrowest width that has lane ``i``. The lane concentrator selects from that
+span only (27 lanes for logical lanes 0 to 7, 19 for 8 to 15 and 3 above, at
+34 physical lanes).
 The CRC checker marks the last beat good or bad. The replay engine's receive
 side checks the seq and passes ACK, NAK, credit and status fields to the local
 transmitter. The unpacker holds the beats of a flit until its verdict, then
