@@ -68,6 +68,14 @@ whose report is missing or cannot be parsed fails. ``make synth-units`` goes on
 past a unit that fails, lists it at the end and then fails. The flow runs on 4
 cores (``SYN_CORES``).
 
+``SYNTH_HIERARCHICAL=1`` on the command line of a synthesis target is passed
+to the flow and keeps every module as its own level, so the synthesis report
+(``synth_stat.txt`` next to the timing report) lists the cells of each
+sub-block. Nothing is optimized across a module boundary then, so a unit comes
+out a few percent larger and with less slack than in a flat run. The figures
+of ``agd_packer``, ``agd_unpacker`` and ``agd_deskew`` below come from such
+runs.
+
 Timing before placement
 -----------------------
 
@@ -89,8 +97,9 @@ Results
 -------
 
 Every unit elaborated and met 2,500 ps before placement in both
-configurations. The numbers move as the RTL changes. Rerun the target
-before relying on one of them.
+configurations. The rows of ``agd_packer``, ``agd_deskew`` and ``agd_unpacker``
+come from hierarchical runs, the others from flat ones. The numbers move as the
+RTL changes. Rerun the target before relying on one of them.
 
 .. list-table::
    :header-rows: 1
@@ -122,9 +131,9 @@ before relying on one of them.
      - ``make synth-units``
    * - ``agd_packer``
      - default
-     - 491.9
-     - 237,911
-     - ``make synth-units``
+     - 530.8
+     - 191,437
+     - ``make synth-unit UNIT=agd_packer SYNTH_HIERARCHICAL=1``
    * - ``agd_replay``
      - default
      - 307.5
@@ -137,14 +146,14 @@ before relying on one of them.
      - ``make synth-units``
    * - ``agd_deskew``
      - default
-     - 1062.2
-     - 207,477
-     - ``make synth-units``
+     - 475.5
+     - 162,197
+     - ``make synth-unit UNIT=agd_deskew SYNTH_HIERARCHICAL=1``
    * - ``agd_unpacker``
      - default
-     - 1324.6
-     - 118,363
-     - ``make synth-units``
+     - 1354.7
+     - 132,623
+     - ``make synth-unit UNIT=agd_unpacker SYNTH_HIERARCHICAL=1``
    * - ``agd_credit``
      - default
      - 836.8
@@ -172,9 +181,9 @@ before relying on one of them.
      - ``make synth-units SYN_CFG=small``
    * - ``agd_packer``
      - small
-     - 440.2
-     - 94,825
-     - ``make synth-units SYN_CFG=small``
+     - 296.7
+     - 85,167
+     - ``make synth-unit UNIT=agd_packer SYN_CFG=small SYNTH_HIERARCHICAL=1``
    * - ``agd_replay``
      - small
      - 1026.6
@@ -187,14 +196,14 @@ before relying on one of them.
      - ``make synth-units SYN_CFG=small``
    * - ``agd_deskew``
      - small
-     - 1311.0
-     - 40,564
-     - ``make synth-units SYN_CFG=small``
+     - 1082.6
+     - 37,116
+     - ``make synth-unit UNIT=agd_deskew SYN_CFG=small SYNTH_HIERARCHICAL=1``
    * - ``agd_unpacker``
      - small
-     - 1208.2
-     - 78,784
-     - ``make synth-units SYN_CFG=small``
+     - 1375.4
+     - 87,717
+     - ``make synth-unit UNIT=agd_unpacker SYN_CFG=small SYNTH_HIERARCHICAL=1``
    * - ``agd_credit``
      - small
      - 1003.9
@@ -215,7 +224,8 @@ Worst paths
 -----------
 
 The worst setup path of each design in the default configuration is listed
-below. Register names are given without the cell suffix that synthesis adds.
+below, for the packer, the deskew unit and the unpacker from the hierarchical
+runs. Register names are given without the cell suffix that synthesis adds.
 
 .. list-table::
    :header-rows: 1
@@ -237,9 +247,9 @@ below. Register names are given without the cell suffix that synthesis adds.
      - ``u_core.partial_q[8]``
      - 13
    * - ``agd_packer``
-     - ``u_alloc.holder_q[2]``
-     - ``u_alloc.beat_q``
-     - 41
+     - ``msg_valid[1] (port)``
+     - ``u_alloc.request_now[27]`` (the registered requests)
+     - 31
    * - ``agd_replay``
      - ``below_beats[0] (port)``
      - ``u_tx.g_bank[1]...u_macro/addr_in[6]``
@@ -249,13 +259,13 @@ below. Register names are given without the cell suffix that synthesis adds.
      - ``in_ready (port)``
      - 15
    * - ``agd_deskew``
-     - ``u_lane_map.map_q[7]``
-     - ``u_lane_map.lane_logical[200]``
+     - ``align_q[1]``
+     - ``g_lane[7].u_lane.count_q[4]``
      - 26
    * - ``agd_unpacker``
-     - ``in_data[896] (port)``
-     - ``beat_above_q[20]``
-     - 14
+     - ``msg_ready[7] (port)``
+     - ``g_vc[7].u_rxbuf...u_macro/ren_in``
+     - 8
    * - ``agd_credit``
      - ``far_count[2] (port)``
      - ``avail[10]``
@@ -269,15 +279,136 @@ below. Register names are given without the cell suffix that synthesis adds.
      - ``own_retries[3]``
      - 17
 
-Two paths are likely to fail once wires are added:
+One path is likely to fail once wires are added. In the full top, the replay
+transmit bank enable comes from ``oldest_q`` through a carry chain. Its last two
+nets each drive 16 or more macro pins unbuffered (80 fF, 1.1 ns slew).
+Placement will buffer them, but the wires to the macros are long. A register in
+front of the macro enables removes the risk.
 
-- In the full top, the replay transmit bank enable comes from ``oldest_q``
-  through a carry chain. Its last two nets each drive 16 or more macro pins
-  unbuffered (80 fF, 1.1 ns slew). Placement will buffer them, but the wires to
-  the macros are long. A register in front of the macro enables removes the
-  risk.
-- ``agd_packer`` has 41 cells between ``u_alloc.holder_q`` and
-  ``u_alloc.beat_q`` with 492 ps left before wire delay.
+The packer's allocation loop used to be the other one, with 41 cells from
+``u_alloc.holder_q`` to ``u_alloc.beat_q`` and 492 ps left in a flat run. The
+loop now works on thermometer counts, a one-hot turn holder and registered
+requests (see the architecture note), and hands out the same slots in the same
+cycles as before. Its longest path from ``u_alloc.holder_q`` has 30 cells and
+909 ps left in the hierarchical run, and the stream latency at x8 in the small
+configuration still measures 40 cycles. The worst path of the packer now runs
+from the ``msg_valid`` port, with its 500 ps input delay, through the push
+bypass of the per-VC tables into the registered requests (31 cells, 531 ps
+left). In the small configuration the legal takes are not registered, so the
+same port reaches the crossbar's plan registers through the whole fill (37
+cells, 297 ps left).
+
+Area
+----
+
+The tables below give the cells of each sub-block after synthesis, before the
+floorplan adds buffers, from ``make synth-unit UNIT=<unit> SYNTH_HIERARCHICAL=1``
+in the default configuration and with ``SYN_CFG=small`` added in the small one.
+A figure in parentheses is the one before the change described below the
+tables. The flow merges small modules into their parent: the one-slot queues
+into the packer's own level, which has no logic of its own, and at small size
+the one-slot assemblers into the unpacker's own level.
+
+.. list-table:: ``agd_packer``
+   :header-rows: 1
+
+   * - Sub-block
+     - Default
+     - Small
+   * - allocator (``agd_packer_alloc``)
+     - 21,606 (15,238)
+     - 6,170
+   * - crossbar (``agd_packer_xbar``)
+     - 14,103 (14,174)
+     - 4,691
+   * - queues with their read ports, one-slot VCs (0, 3, 4, 5), all four
+     - 10,349 (40,287)
+     - 10,349
+   * - queue with its read ports, five-slot VC (1, 2, 6, 7), each
+     - 35,753 to 36,315 (43,498 to 44,053)
+     - 15,464 to 16,065
+   * - total
+     - 190,586 (244,624)
+     - 84,386
+
+.. list-table:: ``agd_unpacker``
+   :header-rows: 1
+
+   * - Sub-block
+     - Default
+     - Small
+   * - own level: flit hold, slot decode, routing
+     - 16,606
+     - 15,372
+   * - assembler, one-slot VC, each
+     - 1,041
+     - in the own level
+   * - assembler, VC 1, 6 or 7, each
+     - 11,511
+     - 5,029
+   * - assembler, VC 2 (R and B)
+     - 16,126
+     - 5,203
+   * - receive buffer without its RAM, one-slot VC, each
+     - 1,762 to 1,781
+     - 1,723 to 1,750
+   * - receive buffer without its RAM, five-slot VC, each
+     - 7,377 to 7,401
+     - 7,357 to 7,361
+   * - RAM wrapper around the macros, one-slot / five-slot VC
+     - 712 / 3,515
+     - 417 / 2,074
+   * - total
+     - 124,982
+     - 81,985
+
+.. list-table:: ``agd_deskew``
+   :header-rows: 1
+
+   * - Sub-block
+     - Default
+     - Small
+   * - own level: alignment, framing, lane concentrator, descramblers, beat
+       assembly
+     - 36,429 (84,241)
+     - 4,214
+   * - lane: input register, FIFO, marker check, PRBS checker, each
+     - 3,475 to 3,550
+     - 3,496 to 3,524
+   * - lane map
+     - 3,601
+     - 508
+   * - total
+     - 159,466 (207,315)
+     - 36,352
+
+We made two kinds of block smaller without touching their throughput:
+
+- A one-slot VC puts at most one slot in a beat, and a beat on the packer
+  output only holds slots of each VC's head message and of the message after
+  it, because every message that ended in an earlier beat has been released.
+  A one-slot queue therefore serves all its read ports from one read of its
+  head entry, and a five-slot queue picks the head entry and the next one
+  once and then selects a slot per port. The plan names the entry by one bit
+  (head or next) instead of an entry number. At two slots per beat the direct
+  select is smaller, so the small configuration keeps it.
+- The lane concentrator selected each logical lane from all 34 physical
+  lanes at the default size. Logical
+  lane ``i`` is the ``i``-th lane of the map, so it can only be on physical
+  lanes ``i`` to ``i + PhysLanes - W``, with ``W`` the narrowest width that has
+  lane ``i``. The concentrator selects from that span only, and an assertion
+  checks it for every map that fills its width.
+
+The allocator grew by about 6,400 cells, because the requests of every VC are
+now computed for every possible grant of the beat before and registered, which
+takes the minimum and the excess over the weight out of the allocation loop.
+
+Two reductions were left out. Each five-slot receive buffer holds a 640-bit
+entry three times in flops (two output registers and the read hold of the RAM
+wrapper), and merging the second output register with the read hold would save
+about 1,300 flops per VC. The deskew FIFOs are 16 words deep as the
+specification states, while the hunt never lets a lane hold more than
+``SkewMax + 2`` words.
 
 Layout
 ------
@@ -290,9 +421,46 @@ check reads the extracted parasitics of the final design
 The small top has about 196,000 cells. It cannot be laid out whole on our
 24 GB machines, because a layout of 60,000 cells on ASAP7 already needs about
 18 GB, and it has not been run. ``PNR_TOP=<module>`` lays out one unit in the
-small configuration instead. Three units stay above 40,000 cells even there
-(``agd_packer``, ``agd_unpacker`` and ``agd_deskew``) and need reduced sizes
-before they can be laid out.
+small configuration instead, and every unit must stay under 40,000 cells. The
+three largest are laid out as follows (cells from the small hierarchical runs
+above):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Laid out as
+     - Cells
+   * - ``agd_deskew``
+     - whole, ``PNR_TOP=agd_deskew``
+     - 37,116
+   * - ``agd_packer``
+     - unit by unit: ``agd_packer_alloc``, ``agd_packer_xbar``,
+       ``agd_packer_queue``
+     - 6,170, 4,691, about 2,600 (one-slot queue) and 15,464 to 16,065
+       (five-slot queue)
+   * - ``agd_unpacker``
+     - unit by unit: ``agd_unpacker_asm``, ``agd_unpacker_rxbuf``; the own
+       level has no layout yet
+     - 5,203 (VC 2), 9,435 (five-slot VC with its RAM wrapper); own level
+       15,372
+
+The deskew unit fits whole since the lane concentrator shrank, so nothing of
+it is left out.
+
+The packer's allocation loop, the only deep logic of the packer, lies entirely
+inside ``agd_packer_alloc``. Laid out alone it keeps every path that matters,
+and its plan outputs see the 500 ps output delay of the constraints in place
+of the crossbar's input flops. The queues and the crossbar are wide but
+shallow selects from flops. ``PNR_TOP=agd_packer_queue`` builds a one-slot
+queue (``Vc`` 0). A five-slot queue also needs ``Vc`` in the top parameters,
+which ``syn/config.mk`` does not pass yet.
+
+The unpacker's assemblers and receive buffers are laid out on their own, and
+its deepest path (the slot decode from ``in_data`` to the rank registers) is in
+its own level. That level cannot be laid out alone, because ``PNR_TOP`` always
+brings every child. It needs the flit hold, slot decode and routing moved into
+a module of their own, which has not been done.
 
 So far only ``agd_sideband`` has been laid out, to prove the flow. The cell
 count of a layout includes tap and filler cells.
