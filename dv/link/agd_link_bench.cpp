@@ -16,6 +16,11 @@ constexpr int kCohDataPort = 3;
 
 }  // namespace
 
+std::map<std::string, LinkTest>& extra_tests() {
+  static std::map<std::string, LinkTest> table;
+  return table;
+}
+
 Bench::Bench(const BenchOptions& options) : options_(options), rng_(options.seed * 0x9E3779B97F4A7C15ull + 12345) {
   report_.quiet = !options.verbose;
   context_ = std::make_unique<VerilatedContext>();
@@ -412,7 +417,7 @@ void Bench::drive_ports() {
     dut_->pwrite[end] = apb_[end].write;
     dut_->paddr[end] = apb_[end].address;
     dut_->pwdata[end] = apb_[end].data;
-    dut_->pstrb[end] = apb_[end].write ? 0xf : 0;
+    dut_->pstrb[end] = apb_[end].write ? apb_[end].strobe : 0;
   }
 }
 
@@ -423,7 +428,7 @@ void Bench::sample_ports() {
       continue;
     }
     if (released_[end]) first_cycle_after_reset(end);
-    if (dut_->phy_loopback[end]) report_.error(time_, "end %d asks the PHY for loopback", end);
+    if (dut_->phy_loopback[end] && !loopback_allowed) report_.error(time_, "end %d asks the PHY for loopback", end);
 
     for (int port = 0; port < kPortVcs; port++) {
       Source& source = source_[end][port];
@@ -483,6 +488,9 @@ void Bench::check_in_reset(int end) {
   }
   if (dut_->axi_ready[end]) report_.error(time_, "end %d AXI readies %02x during reset", end, dut_->axi_ready[end]);
   if (dut_->axi_valid[end]) report_.error(time_, "end %d AXI valids %02x during reset", end, dut_->axi_valid[end]);
+  if (apb_[end].select && apb_[end].enable && dut_->pready[end]) {
+    report_.error(time_, "end %d APB transfer completed during reset", end);
+  }
 }
 
 void Bench::first_cycle_after_reset(int end) {
@@ -561,6 +569,8 @@ bool Bench::apb_write(int end, uint32_t address, uint32_t data) {
   uint32_t unused = 0;
   return apb_transfer(end, address, true, data, unused);
 }
+
+bool Bench::irq(int end) const { return dut_->irq[end] & 1u; }
 
 bool Bench::apb_read(int end, uint32_t address, uint32_t& data) { return apb_transfer(end, address, false, 0, data); }
 

@@ -3,8 +3,10 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "agd_link_check.h"
@@ -75,6 +77,14 @@ struct FirstAccess {
   bool delivered = false;
 };
 
+// Tests kept in files of their own add themselves to this table at static initialization
+using LinkTest = std::function<int(BenchOptions&)>;
+std::map<std::string, LinkTest>& extra_tests();
+
+struct LinkTestEntry {
+  LinkTestEntry(const char* name, LinkTest test) { extra_tests()[name] = std::move(test); }
+};
+
 class Bench {
  public:
   explicit Bench(const BenchOptions& options);
@@ -109,8 +119,23 @@ class Bench {
   std::vector<std::function<void()>> on_cycle;
 
   // APB
+  struct Apb {
+    bool select = false;
+    bool enable = false;
+    bool write = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    uint32_t strobe = 0xf;
+    bool done = false;
+    bool error = false;
+    uint32_t read_data = 0;
+  };
   bool apb_write(int end, uint32_t address, uint32_t data);
   bool apb_read(int end, uint32_t address, uint32_t& data);
+  Apb& apb(int end) { return apb_[end]; }
+  bool in_reset(int end) const { return in_reset_[end]; }
+  bool irq(int end) const;
+  bool loopback_allowed = false;
 
   // MEASUREMENTS
   double payload_fraction(uint64_t slots, uint64_t cycles) const;
@@ -125,17 +150,6 @@ class Bench {
   const BenchOptions& options() const { return options_; }
 
  private:
-  struct Apb {
-    bool select = false;
-    bool enable = false;
-    bool write = false;
-    uint32_t address = 0;
-    uint32_t data = 0;
-    bool done = false;
-    bool error = false;
-    uint32_t read_data = 0;
-  };
-
   bool apb_transfer(int end, uint32_t address, bool write, uint32_t data, uint32_t& read_data);
   void drive_ports();
   void sample_ports();

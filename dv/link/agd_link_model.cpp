@@ -106,6 +106,10 @@ void RefModel::must_deliver(int source, int vc, int64_t up_to_index) {
   }
 }
 
+void RefModel::may_lose(int source, int vc) {
+  for (auto& expected : queue_[source][vc]) expected.lossy = true;
+}
+
 uint64_t RefModel::delivered_total(int end) const {
   uint64_t total = 0;
   for (uint64_t count : delivered[end]) total += count;

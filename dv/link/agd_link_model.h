@@ -47,6 +47,9 @@ class RefModel {
   void session_up(uint64_t time);
   // Messages the far end acknowledged before a reset sit in its receive buffer and must still arrive
   void must_deliver(int source, int vc, int64_t up_to_index);
+  // Messages of a disabled stack are dropped at the far end, so what a source still has queued on
+  // that VC may be lost
+  void may_lose(int source, int vc);
   bool loss_window_open() const { return loss_window_[0] || loss_window_[1]; }
 
   void final_check(uint64_t time);

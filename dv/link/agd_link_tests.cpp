@@ -336,13 +336,13 @@ int test_reset_repeat(BenchOptions& options) {
 }
 
 int run_cut(Bench& bench, const std::vector<std::vector<int>>& cuts, LaneFault fault, int expected_width[2],
-            const char* name) {
+            const char* name, bool reset_first = true) {
   std::array<RepairWatch, kEnds> watch;
   for (int end = 0; end < kEnds; end++) {
     watch[end].lanes = cuts[end];
     watch_repair(bench, end, watch[end]);
   }
-  if (!bring_up(bench)) return result(bench, name);
+  if (reset_first ? !bring_up(bench) : !bench.wait_link_up(kBringUpCycles)) return result(bench, name);
   bench.run(3000);
 
   for (int end = 0; end < kEnds; end++) {
@@ -1006,7 +1006,7 @@ int test_repair_min_timer(BenchOptions& options) {
   // Smallest timeout above the 200-cycle round trip and the pipelines, escalation 4, CRC retrain 8
   for (int end = 0; end < kEnds; end++) bench.apb_write(end, kRegReplayCfg, 0x00840000u | 320u);
   int width[2] = {32, 32};
-  return run_cut(bench, {{7}, {}}, LaneFault::kCutLow, width, "repair_min_timer");
+  return run_cut(bench, {{7}, {}}, LaneFault::kCutLow, width, "repair_min_timer", false);
 }
 
 int test_width_change_marker_error(BenchOptions& options) {
@@ -1091,6 +1091,12 @@ const std::map<std::string, Test>& tests() {
   return table;
 }
 
+std::map<std::string, Test> all_tests() {
+  std::map<std::string, Test> table = tests();
+  table.insert(extra_tests().begin(), extra_tests().end());
+  return table;
+}
+
 const char* plus_arg(int argc, char** argv, const char* name) {
   size_t length = std::strlen(name);
   for (int i = 1; i < argc; i++) {
@@ -1108,7 +1114,7 @@ int main(int argc, char** argv) {
   const char* seed = plus_arg(argc, argv, "+seed=");
   if (!name) {
     std::printf("usage: %s +test=NAME [+seed=N] [+verbose]; tests: format", argv[0]);
-    for (const auto& entry : tests()) std::printf(" %s", entry.first.c_str());
+    for (const auto& entry : all_tests()) std::printf(" %s", entry.first.c_str());
     std::printf("\n");
     return 1;
   }
@@ -1117,8 +1123,9 @@ int main(int argc, char** argv) {
   if (std::strcmp(name, "format") == 0) {
     code = run_format_test(argc, argv);
   } else {
-    auto entry = tests().find(name);
-    if (entry == tests().end()) {
+    std::map<std::string, Test> table = all_tests();
+    auto entry = table.find(name);
+    if (entry == table.end()) {
       std::printf("unknown test %s\n", name);
       return 1;
     }

@@ -7,16 +7,22 @@ LINK_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zer
   cut_during_replay slip skew_over_bound sideband_errors marginal_lane payload_x32 payload_ber \
   latency_x32 latency_x16 latency_x8 credit_start poison stack_toggle repair_min_timer \
   width_change_marker_error
+LINK_TESTS += reg_map irq counters errlog_wrap reconfig_stall drain_far_buffer drain_timeout enable_idle_link \
+  commit_back_to_back commit_both_ends lane_disable_both width_cycle remote_access remote_sideband_errors \
+  remote_far_reset reset_remote_pending apb_after_reset
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 
 # AgdSmallCfg, the configuration make pnr builds
 LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero reset_a reset_b \
   reset_both slip lane_cut marginal_lane payload_x8 latency_x8 credit_start
+LINK_SMALL_TESTS += reg_map irq counters drain_far_buffer enable_idle_link commit_both_ends lane_disable_both \
+  remote_access apb_after_reset
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 
 LINK_RTL ?= $(RTL_FILES)
 LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_format.cpp \
   agd_link_format_test.cpp agd_link_model.cpp agd_link_monitor.cpp agd_link_phy.cpp agd_link_tests.cpp)
+LINK_CPP += dv/link/agd_link_regs.cpp dv/link/agd_link_reg_tests.cpp
 LINK_HEADERS := $(wildcard dv/link/*.h)
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
