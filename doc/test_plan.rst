@@ -50,8 +50,11 @@ as bench ``link_small``.
    * - Reference model
      - ``agd_link_model.*``
      - expected delivery per source end and VC, scoreboard, latency
+   * - Registers
+     - ``agd_link_regs.*``
+     - APB requester per end, the register table of the specification, stack tracker, delivery gaps
    * - Tests
-     - ``agd_link_tests.cpp``, ``agd_link_format_test.cpp``
+     - ``agd_link_tests.cpp``, ``agd_link_reg_tests.cpp``, ``agd_link_format_test.cpp``
      - one test per ``+test=`` name
 
 ``make test ONLY=link`` builds the default bench and runs its tests, and
@@ -115,6 +118,32 @@ flit the test poisons on purpose.
 
 We watch the transmit pins rather than the receive pins, so bit errors and
 cuts in the channel never reach the monitor and need no exemption.
+
+APB and stack tracker
+~~~~~~~~~~~~~~~~~~~~~
+
+Each end has an APB requester that puts the setup phase on the pins for one
+cycle and holds the access phase until PREADY, within a bound of 64 cycles
+for a local access and 120,000 for one in the REMOTE window. A local access
+must complete exactly three cycles after its setup phase (two wait states),
+and PRDATA must be 0 on a write and on PSLVERR. An access whose setup phase
+falls in reset, or in the first cycle after it, is run on purpose by
+``apb_after_reset``, and no access may complete while its end is in reset.
+The register table of the specification (address, access type, reset value
+at both configurations, defined bits) is typed into the bench.
+
+The stack tracker follows the ``cfg_epoch`` field of every sequenced flit at
+both ends' transmit pins, together with the stack enables the test committed
+for each epoch. It checks that:
+
+- every switch goes to the next epoch, modulo 4, and an end never switches
+  while the other still sends the epoch before its current one;
+- a port of a stack that the own transmitter has switched off never shows
+  ready, and a port of a stack being enabled shows ready at most 48 cycles
+  before its transmitter's switch reaches the pins;
+- a flit whose epoch disables a stack carries none of its messages. Such a
+  message would be dropped at the far end, so the reference model stops
+  expecting what its source still has queued on that VC.
 
 Checks
 ------
@@ -281,23 +310,123 @@ Default configuration
    * - ``poison``
      - CMD.poison under traffic: one bad CRC at the pins, its replay, one CRC error counted at the far end
      - poison
-     - not runnable yet
+     - fails, no register file
    * - ``stack_toggle``
      - stream stack disabled and enabled on an idle link and under load, and disabled while the far sink holds its credits
      - corner case stack disable with credits held, design review 4 and 13
-     - not runnable yet
+     - fails, no register file
    * - ``repair_min_timer``
-     - ``lane_cut`` with the replay timeout at 320 cycles
+     - ``lane_cut`` with the replay timeout at 320 cycles, set between reset and bring-up
      - design review 5
-     - not runnable yet
+     - fails, no register file
    * - ``width_change_marker_error``
      - CTRL.max_width to x16 and a software retrain, with a bit error in the first marker of the new map
      - corner case marker error during a width change, design review 3
-     - not runnable yet
+     - fails, no register file
+   * - ``reg_map``
+     - every register of the table at both ends: reset value straight after reset (STATUS excepted), no bit set
+       outside the fields; RW registers written with two patterns and restored; a write to an RO or RC register
+       ends with PSLVERR and changes nothing; WO registers read 0; PSTRB 0x1 and 0 on WRR; CTRL.max_width 3
+       ignored; paddr bits 1:0 ignored; unmapped addresses, LANE_ERR past the physical lanes included, end with
+       PSLVERR both ways
+     - register map, access types
+     - fails, no register file
+   * - ``irq``
+     - CMD.retrain sets IRQ_STATUS.retrain with ``irq`` low while disabled, high once enabled; a written 0
+       clears nothing, a written 1 clears the bit and ``irq``; a reset of B under saturated traffic sets
+       ``lost_flits`` and LOST_FLITS at A
+     - interrupts
+     - fails, no register file
+   * - ``counters``
+     - bit errors at 1e-5 one way for 20,000 cycles: CRC_ERRORS between 1 and the bits injected, NAKS equal
+       to the NAK episodes at the pins, REPLAYS above 0, each 0 on the next read; a write to a counter ends
+       with PSLVERR and keeps the count; a cut spare saturates its LANE_ERR at 0xFFFF in 70,000 cycles and
+       reads at most 64 right after the clearing read; the spare is marked failed with ``lane_failed`` and
+       CMD.clear_failed clears the mark
+     - counters clear on read and saturation, lane failure
+     - fails, no register file
+   * - ``errlog_wrap``
+     - 17 software retrains at B: ERRLOG_PTR moves by 17 from 0 and sets ``wrapped``; the 16 entries read
+       oldest first all hold code 4 alone, each stamped within 400 cycles after the cycle-counter value at
+       which its retrain was commanded
+     - error log
+     - fails, no register file
+   * - ``reconfig_stall``
+     - all stacks saturated both ways; each stack disabled and enabled again from A; the stall of the other
+       stacks (see Measurements) against 64 cycles
+     - stack reconfiguration target, design review 4
+     - fails, no register file
+   * - ``drain_far_buffer``
+     - 100 stream beats wait in B's receive buffer with its sink held when A disables the stream stack; no
+       switch at either end's pins and CFG_STATUS.pending held for 4,000 cycles; once the sink opens every
+       beat arrives exactly once and both switches reach the pins after the last delivery
+     - design review 13, corner case stack disabled while the far end holds its credits
+     - fails, no register file
+   * - ``drain_timeout``
+     - as ``drain_far_buffer`` with DRAIN_CFG at 10,000 and the sink held: ``drain_timeout`` and ``irq``
+       within 16 cycles after 10,000, a log entry with code 6, no switch, not raised a second time in 20,000
+       more cycles; the disable completes once the sink opens
+     - drain timeout
+     - fails, no register file
+   * - ``enable_idle_link``
+     - no traffic; each stack disabled and enabled again from A; every switch at both ends' pins rides a
+       sequenced empty flit; CFG_STATUS epoch follows the commits, ``switch_seq`` equals the seq of the far
+       end's switch flit and CTRL.stack_enable the committed value
+     - design review 4
+     - fails, no register file
+   * - ``commit_back_to_back``
+     - traffic both ways; three COMMIT writes at A back to back give exactly two switches, then one COMMIT at
+       each end back to back gives two more, so the epoch wraps to 0; the tracker checks every switch
+     - one reconfiguration in flight, epoch wrap
+     - fails, no register file
+   * - ``commit_both_ends``
+     - with coherence and stream disabled, A commits coherence on and B stream on in the same cycle: A's
+       proposal switches first, B's follows, and both ends end at epoch 3 with AXI and stream enabled
+     - both ends commit at once
+     - fails, no register file
+   * - ``lane_disable_both``
+     - traffic both ways; A disables lane 5 and B lane 9 in the same cycle, then both set CMD.retrain in the
+       same cycle; each end's receive map leaves its lane out and stays x32 on the lowest usable lanes
+     - software lane disable at both ends
+     - fails, no register file
+   * - ``width_cycle``
+     - saturated both ways; CTRL.max_width at both ends to x16, x8 and back to x32, each with a software
+       retrain; both maps at the width on the lowest lanes, nothing lost
+     - width change under load
+     - fails, no register file
+   * - ``remote_access``
+     - from each end: remote reads of ID, FAST_CAP, WRR and RETRAINS and remote writes of FAST_CAP, checked
+       against the far end's local reads; PSLVERR for an unmapped far address, a far RO write and the far
+       REMOTE window, and at once for a REMOTE write with PSTRB 0x1, which has no effect
+     - remote window
+     - fails, no register file
+   * - ``remote_sideband_errors``
+     - ``remote_access`` with one sideband bit flipped at a random point of every access; every access must
+       still succeed
+     - remote access with sideband retransmission
+     - fails, no register file
+   * - ``remote_far_reset``
+     - B held in reset while A reads B's ID: PSLVERR 6,400 to 6,408 cycles after the setup phase,
+       ``remote_timeout`` and a log entry with code 8; after a reset of both, ``remote_access``
+     - remote timeout
+     - fails, no register file
+   * - ``reset_remote_pending``
+     - A's remote read in flight for 300 and for 1,000 cycles when A or B is reset for 50 cycles; a reset of
+       B ends the access with PSLVERR before the remote timeout and without ``remote_timeout``; afterwards a
+       remote read of FAST_CAP returns its own value
+     - reset with a remote access outstanding
+     - fails, no register file
+   * - ``apb_after_reset``
+     - at each end, ID read and IRQ_ENABLE write with the setup phase in the last cycle of reset and in the
+       first cycle after it, each completing three cycles after setup; a read held through reset completes
+       after it with the reset value; ID reads at both ends after a reset of both
+     - reset requirement for APB
+     - fails, no register file
 
-A test that is not runnable yet first reads the ID register and stops with
-``TEST NOT RUNNABLE`` while the adapter answers PSLVERR. It runs as written
-once the register file exists.
+The first four tests above read the ID register after bring-up and stop with
+``TEST NOT RUNNABLE`` while the adapter answers PSLVERR. The tests after them
+fail at their first register access with the same message when the register
+file does not answer.
 
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -374,6 +503,27 @@ expected at x8.
      - as in the default bench, with 64-entry buffers
      - credits at session start, latency target
      - passes
+   * - ``reg_map``
+     - as in the default bench, with the small reset values (CTRL 0x0000_0007, CREDIT 0x0000_0040) and 9
+       physical lanes
+     - register map, access types
+     - fails, no register file
+   * - ``irq``, ``counters``
+     - as in the default bench; the cut spare is lane 8
+     - interrupts, counters
+     - fails, no register file
+   * - ``drain_far_buffer``
+     - as in the default bench, with 64 beats in the 64-entry buffer
+     - design review 13
+     - fails, no register file
+   * - ``enable_idle_link``, ``commit_both_ends``, ``remote_access``, ``apb_after_reset``
+     - as in the default bench
+     - reconfiguration, remote window, reset
+     - fails, no register file
+   * - ``lane_disable_both``
+     - lanes 5 and 2; the one spare replaces each
+     - software lane disable at both ends
+     - fails, no register file
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -415,6 +565,15 @@ before a count from B arrives. Repair time
 is counted from the cut to the arrival at the far pins of the first sequenced
 flit striped without the cut lane.
 
+The stall of a stack reconfiguration is measured per receiving end and per
+saturated stack other than the one reconfigured (the bench drives no AXI
+traffic, so these are the coherence and stream stacks). For each we take the
+longest run of cycles in which none of the stack's VCs delivers a message at
+that end's ports, from the COMMIT write to 1,000 cycles after both ends have
+switched. The stall is the largest of these runs less the longest run of the
+same end and stack over 6,000 cycles of the same test without a
+reconfiguration. Sinks are always ready, so a gap comes from the link alone.
+
 .. list-table::
    :header-rows: 1
 
@@ -454,6 +613,10 @@ flit striped without the cut lane.
      - at most 5,000 cycles
      - 3,218
      - ``cut_during_replay``
+   * - stall of the other stacks when each stack is disabled and enabled under full load
+     - at most 64 cycles
+     - not measured yet
+     - ``reconfig_stall``
    * - small configuration: payload, no errors, A to B and B to A
      - none
      - 93.71% and 93.71%
@@ -490,7 +653,8 @@ first idle flit of the new session and is measured from the take.
 Known failures
 --------------
 
-None, apart from the tests that are not runnable yet.
+Every test that needs the register file fails until it is merged. They are
+listed in the known-issues file.
 
 Planned tests
 -------------
@@ -520,16 +684,6 @@ already in the specification.
      - 1,024 read beats are requested with RREADY held low and 64 writes are
        outstanding. Every B response still arrives and frees its write tag.
      - design review 15
-   * - ``drain_far_buffer``
-     - 100 stream beats wait in the far receive buffer with its TREADY low when
-       the stream stack is disabled. The disable completes only after all 100
-       are delivered, each exactly once.
-     - design review 13
-   * - ``enable_idle_link``
-     - A stack is enabled and disabled on an otherwise idle link and under full
-       load. A sequenced empty flit carries the switch on the idle link, and
-       the other stacks stall for at most 64 cycles.
-     - design review 4
 
 Not covered yet
 ---------------
