@@ -242,9 +242,11 @@ int stack_of_vc(int vc) {
 
 StackTracker::StackTracker(Bench& bench) : bench_(bench) {
   commits_.push_back(kStacksAll);
-  for (int end = 0; end < kEnds; end++) {
-    bench.monitor(end).on_flit.push_back([this](const FlitSeen& seen) { flit(seen); });
-  }
+  // First transmissions only, because a replay of a flit packed before the switch carries the old epoch
+  bench.checker().on_sequenced = [this, previous = bench.checker().on_sequenced](const FlitSeen& seen, bool first) {
+    if (previous) previous(seen, first);
+    if (first) flit(seen);
+  };
   bench.on_cycle.push_back([this] { ports(); });
 }
 
