@@ -8,6 +8,7 @@
 
 #include "agd_link_bench.h"
 #include "agd_link_regs.h"
+#include "agd_regs.h"
 
 using namespace agd;
 
@@ -21,31 +22,30 @@ constexpr int kStallTarget = 64;
 
 // REGISTER ADDRESSES
 namespace reg {
-constexpr uint32_t kId = 0x000;
-constexpr uint32_t kCtrl = 0x004;
-constexpr uint32_t kCmd = 0x008;
-constexpr uint32_t kStatus = 0x00C;
-constexpr uint32_t kIrqStatus = 0x010;
-constexpr uint32_t kIrqEnable = 0x014;
-constexpr uint32_t kReplayCfg = 0x018;
-constexpr uint32_t kTrainCfg = 0x01C;
-constexpr uint32_t kWrr = 0x020;
-constexpr uint32_t kFastCap = 0x024;
-constexpr uint32_t kLaneDisableLo = 0x02C;
-constexpr uint32_t kLaneFailedLo = 0x034;
-constexpr uint32_t kLaneFailedHi = 0x038;
-constexpr uint32_t kCrcErrors = 0x060;
-constexpr uint32_t kNaks = 0x064;
-constexpr uint32_t kReplays = 0x068;
-constexpr uint32_t kRetrains = 0x070;
-constexpr uint32_t kLostFlits = 0x074;
-constexpr uint32_t kLaneErr0 = 0x100;
-constexpr uint32_t kErrlog0 = 0x200;
-constexpr uint32_t kErrlogPtr = 0x280;
-constexpr uint32_t kShadowCtrl = 0x300;
-constexpr uint32_t kCommit = 0x304;
-constexpr uint32_t kCfgStatus = 0x308;
-constexpr uint32_t kDrainCfg = 0x30C;
+constexpr uint32_t kId = AGD_ID;
+constexpr uint32_t kCtrl = AGD_CTRL;
+constexpr uint32_t kCmd = AGD_CMD;
+constexpr uint32_t kStatus = AGD_STATUS;
+constexpr uint32_t kIrqStatus = AGD_IRQ_STATUS;
+constexpr uint32_t kIrqEnable = AGD_IRQ_ENABLE;
+constexpr uint32_t kTrainCfg = AGD_TRAIN_CFG;
+constexpr uint32_t kWrr = AGD_WRR;
+constexpr uint32_t kFastCap = AGD_FAST_CAP;
+constexpr uint32_t kLaneDisableLo = AGD_LANE_DISABLE_LO;
+constexpr uint32_t kLaneFailedLo = AGD_LANE_FAILED_LO;
+constexpr uint32_t kLaneFailedHi = AGD_LANE_FAILED_HI;
+constexpr uint32_t kCrcErrors = AGD_CRC_ERRORS;
+constexpr uint32_t kNaks = AGD_NAKS;
+constexpr uint32_t kReplays = AGD_REPLAYS;
+constexpr uint32_t kRetrains = AGD_RETRAINS;
+constexpr uint32_t kLostFlits = AGD_LOST_FLITS;
+constexpr uint32_t kLaneErr0 = AGD_LANE_ERR(0);
+constexpr uint32_t kErrlog0 = AGD_ERRLOG_CODE(0);
+constexpr uint32_t kErrlogPtr = AGD_ERRLOG_PTR;
+constexpr uint32_t kShadowCtrl = AGD_SHADOW_CTRL;
+constexpr uint32_t kCommit = AGD_COMMIT;
+constexpr uint32_t kCfgStatus = AGD_CFG_STATUS;
+constexpr uint32_t kDrainCfg = AGD_DRAIN_CFG;
 }  // namespace reg
 
 constexpr uint32_t kLogRetrain = 4;
@@ -195,11 +195,99 @@ bool steady(const RegSpec& spec) {
          std::string(spec.name).find("LANE_FAILED") != std::string::npos || spec.address == reg::kCfgStatus;
 }
 
+// The register header names every register at the address, reset value and fields of the table
+struct HeaderName {
+  const char* name;
+  uint32_t address;
+  uint32_t reset;
+  uint32_t fields;
+};
+
+void check_header(Bench& bench) {
+  constexpr uint32_t none = 0xdeadbeefu;  // no such macro in the header
+  uint32_t wrr_fields = 0;
+  for (int v = 0; v < kNumVcs; v++) wrr_fields |= AGD_WRR_WEIGHT_MASK(v);
+  const std::vector<HeaderName> names = {
+      {"ID", AGD_ID, AGD_ID_VALUE, none},
+      {"CTRL", AGD_CTRL, kSmall ? AGD_CTRL_RESET_SMALL : AGD_CTRL_RESET,
+       AGD_CTRL_STACK_ENABLE_MASK | AGD_CTRL_MAX_WIDTH_MASK | AGD_CTRL_LOOPBACK_MASK},
+      {"CMD", AGD_CMD, none, AGD_CMD_RETRAIN | AGD_CMD_POISON | AGD_CMD_CLEAR_FAILED},
+      {"STATUS", AGD_STATUS, AGD_STATUS_RESET,
+       AGD_STATUS_TX_STATE_MASK | AGD_STATUS_RX_STATE_MASK | AGD_STATUS_LINK_UP_MASK | AGD_STATUS_DOWN_CAUSE_MASK |
+           AGD_STATUS_TX_WIDTH_MASK | AGD_STATUS_RX_WIDTH_MASK | AGD_STATUS_TX_EPOCH_MASK | AGD_STATUS_RX_EPOCH_MASK |
+           AGD_STATUS_CFG_EPOCH_MASK},
+      {"IRQ_STATUS", AGD_IRQ_STATUS, AGD_IRQ_STATUS_RESET, AGD_IRQ_ALL},
+      {"IRQ_ENABLE", AGD_IRQ_ENABLE, AGD_IRQ_ENABLE_RESET, AGD_IRQ_ALL},
+      {"REPLAY_CFG", AGD_REPLAY_CFG, AGD_REPLAY_CFG_RESET,
+       AGD_REPLAY_CFG_TIMEOUT_MASK | AGD_REPLAY_CFG_ESCALATE_MASK | AGD_REPLAY_CFG_CRC_FAIL_RETRAIN_MASK},
+      {"TRAIN_CFG", AGD_TRAIN_CFG, AGD_TRAIN_CFG_RESET,
+       AGD_TRAIN_CFG_PRBS_CLOCKS_MASK | AGD_TRAIN_CFG_LANE_THRESHOLD_MASK},
+      {"WRR", AGD_WRR, AGD_WRR_RESET, wrr_fields},
+      {"FAST_CAP", AGD_FAST_CAP, AGD_FAST_CAP_RESET, AGD_FAST_CAP_MASK},
+      {"SB_CFG", AGD_SB_CFG, AGD_SB_CFG_RESET, AGD_SB_CFG_TIMEOUT_MASK | AGD_SB_CFG_RETRY_MAX_MASK},
+      {"LANE_DISABLE_LO", AGD_LANE_DISABLE_LO, none, kSmall ? AGD_LANE_LO_MASK_SMALL : AGD_LANE_LO_MASK},
+      {"LANE_DISABLE_HI", AGD_LANE_DISABLE_HI, none, kSmall ? AGD_LANE_HI_MASK_SMALL : AGD_LANE_HI_MASK},
+      {"LANE_FAILED_LO", AGD_LANE_FAILED_LO, none, kSmall ? AGD_LANE_LO_MASK_SMALL : AGD_LANE_LO_MASK},
+      {"LANE_FAILED_HI", AGD_LANE_FAILED_HI, none, kSmall ? AGD_LANE_HI_MASK_SMALL : AGD_LANE_HI_MASK},
+      {"TX_MAP_LO", AGD_TX_MAP_LO, none, none},
+      {"TX_MAP_HI", AGD_TX_MAP_HI, none, AGD_MAP_HI_MASK_MASK | AGD_MAP_HI_WIDTH_MASK | AGD_MAP_HI_EPOCH_MASK},
+      {"RX_MAP_LO", AGD_RX_MAP_LO, none, none},
+      {"RX_MAP_HI", AGD_RX_MAP_HI, none, AGD_MAP_HI_MASK_MASK | AGD_MAP_HI_WIDTH_MASK | AGD_MAP_HI_EPOCH_MASK},
+      {"CRC_ERRORS", AGD_CRC_ERRORS, none, AGD_COUNTER_MAX},
+      {"NAKS", AGD_NAKS, none, AGD_COUNTER_MAX},
+      {"REPLAYS", AGD_REPLAYS, none, AGD_COUNTER_MAX},
+      {"DUPLICATES", AGD_DUPLICATES, none, AGD_COUNTER_MAX},
+      {"RETRAINS", AGD_RETRAINS, none, AGD_COUNTER_MAX},
+      {"LOST_FLITS", AGD_LOST_FLITS, none, AGD_COUNTER_MAX},
+      {"ACK_OUT_OF_WINDOW", AGD_ACK_OUT_OF_WINDOW, none, AGD_COUNTER_MAX},
+      {"OVERRUNS", AGD_OVERRUNS, none, AGD_COUNTER_MAX},
+      {"ERRLOG_PTR", AGD_ERRLOG_PTR, none, AGD_ERRLOG_PTR_NEXT_MASK | AGD_ERRLOG_PTR_WRAPPED_MASK},
+      {"SHADOW_CTRL", AGD_SHADOW_CTRL, AGD_SHADOW_CTRL_RESET, AGD_SHADOW_CTRL_STACK_ENABLE_MASK},
+      {"COMMIT", AGD_COMMIT, none, AGD_COMMIT_GO},
+      {"CFG_STATUS", AGD_CFG_STATUS, none,
+       AGD_CFG_STATUS_PENDING_MASK | AGD_CFG_STATUS_EPOCH_MASK | AGD_CFG_STATUS_SWITCH_SEQ_MASK},
+      {"DRAIN_CFG", AGD_DRAIN_CFG, AGD_DRAIN_CFG_RESET, AGD_DRAIN_CFG_TIMEOUT_MASK},
+  };
+  for (const HeaderName& header : names) {
+    const RegSpec* spec = spec_register(header.name);
+    if (!spec || spec->address != header.address || (header.reset != none && spec->reset != header.reset) ||
+        (header.fields != none && spec->fields != header.fields)) {
+      bench.report().error(0, "header %s: address 0x%03x, reset 0x%08x, fields 0x%08x disagree with the table",
+                           header.name, header.address, header.reset, header.fields);
+    }
+  }
+  for (int v = 0; v < kNumVcs; v++) {
+    if (AGD_CREDIT(v) != 0x080u + 4u * v) bench.report().error(0, "header CREDIT(%d) at 0x%03x", v, AGD_CREDIT(v));
+  }
+  if ((kSmall ? AGD_CREDIT_RESET_SMALL : AGD_CREDIT_RESET) != static_cast<uint32_t>(kRxBufDepth)) {
+    bench.report().error(0, "header CREDIT reset disagrees with the receive buffer depth");
+  }
+  if ((kSmall ? AGD_PHYS_LANES_SMALL : AGD_PHYS_LANES) != static_cast<uint32_t>(kPhysLanes)) {
+    bench.report().error(0, "header physical lane count disagrees with the build");
+  }
+  for (int i = 0; i < static_cast<int>(AGD_ERRLOG_ENTRIES); i++) {
+    if (AGD_ERRLOG_CODE(i) != 0x200u + 8u * i || AGD_ERRLOG_TIME(i) != 0x204u + 8u * i) {
+      bench.report().error(0, "header ERRLOG entry %d at 0x%03x and 0x%03x", i, AGD_ERRLOG_CODE(i), AGD_ERRLOG_TIME(i));
+    }
+  }
+  if (AGD_LANE_ERR(33) != 0x184u || AGD_REMOTE(0x24) != 0x824u || AGD_ERRLOG_ENTRIES != 16u) {
+    bench.report().error(0, "header LANE_ERR, REMOTE or ERRLOG_ENTRIES wrong");
+  }
+  if (AGD_IRQ_RETRAIN != kIrqRetrain || AGD_IRQ_LOST_FLITS != kIrqLostFlits || AGD_IRQ_DRAIN_TIMEOUT != kIrqDrainTimeout ||
+      AGD_IRQ_LANE_FAILED != kIrqLaneFailed || AGD_IRQ_REMOTE_TIMEOUT != kIrqRemoteTimeout ||
+      AGD_ERR_RETRAIN != kLogRetrain || AGD_ERR_DRAIN_TIMEOUT != kLogDrainTimeout ||
+      AGD_ERR_REMOTE_TIMEOUT != kLogRemoteTimeout || AGD_CMD_RETRAIN != kCmdRetrain ||
+      AGD_CMD_CLEAR_FAILED != kCmdClearFailed || AGD_STACK_STREAM != kStackStream || AGD_ID_VALUE != kIdValue) {
+    bench.report().error(0, "header field values disagree with the specification");
+  }
+}
+
 int test_reg_map(BenchOptions& options) {
   Bench bench(options);
   bench.loopback_allowed = true;
   all_sources(bench, true, 0.7);
   Apb apb(bench);
+  check_header(bench);
   bench.reset_both(20);
 
   // Reset values, read before bring-up has moved anything but the link state

@@ -23,7 +23,7 @@ LINK_RTL ?= $(RTL_FILES)
 LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_format.cpp \
   agd_link_format_test.cpp agd_link_model.cpp agd_link_monitor.cpp agd_link_phy.cpp agd_link_tests.cpp)
 LINK_CPP += dv/link/agd_link_regs.cpp dv/link/agd_link_reg_tests.cpp
-LINK_HEADERS := $(wildcard dv/link/*.h)
+LINK_HEADERS := $(wildcard dv/link/*.h) sw/agd_regs.h
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
 
@@ -38,5 +38,5 @@ $(BIN_link) $(BIN_link_small): build/%/Vagd_link_tb: $(LINK_RTL) dv/link/agd_lin
   build/%/pkg/Vagd_link_pkg_vectors__ALL.a $(LINT_WAIVERS) dv/link/bench.mk
 	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_link_tb -Mdir build/$* \
 	  $(if $(filter link_small,$*),$(LINK_SMALL_FLAGS)) \
-	  -CFLAGS -Ipkg -LDFLAGS pkg/Vagd_link_pkg_vectors__ALL.a -LDFLAGS -lz \
+	  -CFLAGS -Ipkg -CFLAGS -I$(CURDIR)/sw -LDFLAGS pkg/Vagd_link_pkg_vectors__ALL.a -LDFLAGS -lz \
 	  $(LINK_RTL) dv/link/agd_link_tb.sv $(LINK_CPP)
