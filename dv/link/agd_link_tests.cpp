@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "agd_link_bench.h"
+#include "agd_regs.h"
 
 using namespace agd;
 
@@ -20,14 +21,14 @@ constexpr bool kSmall = kNumLanes == kSmallConfig.num_lanes;
 constexpr int kLaneThreshold = 64;  // TRAIN_CFG.lane_threshold at reset
 
 // REGISTERS
-constexpr uint32_t kRegId = 0x000;
-constexpr uint32_t kRegCtrl = 0x004;
-constexpr uint32_t kRegCmd = 0x008;
-constexpr uint32_t kRegReplayCfg = 0x018;
-constexpr uint32_t kRegCrcErrors = 0x060;
-constexpr uint32_t kRegShadowCtrl = 0x300;
-constexpr uint32_t kRegCommit = 0x304;
-constexpr uint32_t kRegCfgStatus = 0x308;
+constexpr uint32_t kRegId = AGD_ID;
+constexpr uint32_t kRegCtrl = AGD_CTRL;
+constexpr uint32_t kRegCmd = AGD_CMD;
+constexpr uint32_t kRegReplayCfg = AGD_REPLAY_CFG;
+constexpr uint32_t kRegCrcErrors = AGD_CRC_ERRORS;
+constexpr uint32_t kRegShadowCtrl = AGD_SHADOW_CTRL;
+constexpr uint32_t kRegCommit = AGD_COMMIT;
+constexpr uint32_t kRegCfgStatus = AGD_CFG_STATUS;
 constexpr uint32_t kIdValue = 0x41440001;
 
 using Test = std::function<int(BenchOptions&)>;
