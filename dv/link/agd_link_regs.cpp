@@ -274,11 +274,11 @@ void StackTracker::flit(const FlitSeen& seen) {
     } else if (next >= commits_.size()) {
       epoch_errors_++;
       bench_.report().error(seen.time, "end %d switched to epoch %d with no commit outstanding", end, epoch);
-    } else if (count_[other] + 1 < next) {
-      // The far end must have reached the previous epoch before this end leaves it
+    } else if (count_[other] + 1 < next || count_[other] > next) {
+      // Live epochs never differ by more than one step
       epoch_errors_++;
-      bench_.report().error(seen.time, "end %d switched to epoch %d while end %d still sends epoch %d", end, epoch,
-                            other, epoch_[other]);
+      bench_.report().error(seen.time, "end %d switched to epoch %d while end %d sends epoch %d", end, epoch, other,
+                            epoch_[other]);
     }
     count_[end] = next;
     epoch_[end] = epoch;
