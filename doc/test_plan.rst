@@ -691,6 +691,12 @@ Not covered yet
 - AXI traffic, far-end reset during AXI bursts and LINK_DOWN recovery
   (design review 6, 11 and 15), until the AXI bridge exists. Until then the
   bench checks only that the AXI4 readies and valids stay low in reset.
-- Tests of the small configuration that need the register file, and the
-  width tests (``degrade_*``, ``latency_x16``, ``latency_x32``), which have
-  no counterpart at x8 with one spare.
+- At the small configuration, the register tests that need two spares or
+  three widths (``poison``, ``stack_toggle``, ``repair_min_timer``,
+  ``width_change_marker_error``, ``width_cycle``), the long ones
+  (``errlog_wrap``, ``drain_timeout``, ``reconfig_stall``), the remote
+  error and reset tests, and the width tests (``degrade_*``, ``latency_x16``,
+  ``latency_x32``), which have no counterpart at x8 with one spare.
+- AXI load during ``reconfig_stall``, because the bench drives no AXI
+  traffic, and the 32-bit saturation of the flit counters, which would take
+  2^32 events. Saturation is checked on a 16-bit LANE_ERR counter only.
