@@ -691,12 +691,13 @@ Not covered yet
 - AXI traffic, far-end reset during AXI bursts and LINK_DOWN recovery
   (design review 6, 11 and 15), until the AXI bridge exists. Until then the
   bench checks only that the AXI4 readies and valids stay low in reset.
-- At the small configuration, the register tests that need two spares or
-  three widths (``poison``, ``stack_toggle``, ``repair_min_timer``,
-  ``width_change_marker_error``, ``width_cycle``), the long ones
-  (``errlog_wrap``, ``drain_timeout``, ``reconfig_stall``), the remote
-  error and reset tests, and the width tests (``degrade_*``, ``latency_x16``,
-  ``latency_x32``), which have no counterpart at x8 with one spare.
+- At the small configuration: ``poison``, ``stack_toggle``,
+  ``repair_min_timer``, the long register tests (``errlog_wrap``,
+  ``drain_timeout``, ``reconfig_stall``) and the remote error and reset
+  tests, which run in the default bench only; and the width tests
+  (``degrade_*``, ``latency_x16``, ``latency_x32``,
+  ``width_change_marker_error``, ``width_cycle``), which have no counterpart
+  at x8 with one spare.
 - AXI load during ``reconfig_stall``, because the bench drives no AXI
   traffic, and the 32-bit saturation of the flit counters, which would take
   2^32 events. Saturation is checked on a 16-bit LANE_ERR counter only.
