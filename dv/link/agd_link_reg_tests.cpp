@@ -53,6 +53,8 @@ constexpr uint32_t kLogDrainTimeout = 6;
 constexpr uint32_t kLogRemoteTimeout = 8;
 constexpr uint32_t kCtrlStackEnable = 0x7;
 constexpr uint32_t kRemoteTimeout = 4 * 1600;  // 4 x SB_CFG.timeout at reset
+constexpr uint64_t kTwoFrames = 2 * 592;        // sideband frames, clocks
+constexpr uint64_t kSixSlots = 6 * 600;
 
 constexpr uint32_t kMaxWidthShift = 4;
 constexpr uint32_t kMaxWidthMask = 0x3u << kMaxWidthShift;
@@ -668,15 +670,12 @@ int test_drain_far_buffer(BenchOptions& options) {
   };
   DrainSetup setup = fill_far_stream(bench, apb, tracker);
 
-  // Held far sink: the disable must wait
+  // Held far sink: the proposer must not switch. The far end may, once its own side has drained.
   bench.run(4000);
   CfgStatus status = cfg_status(apb[0]);
-  if (!status.pending || tracker.switches(0) || tracker.switches(1)) {
-    bench.report().error(bench.time(), "stream disable switched (pending %d, switches %llu and %llu) with %llu beats "
-                         "held in the far buffer", status.pending,
-                         static_cast<unsigned long long>(tracker.switches(0)),
-                         static_cast<unsigned long long>(tracker.switches(1)),
-                         static_cast<unsigned long long>(setup.beats));
+  if (!status.pending || tracker.switches(0)) {
+    bench.report().error(bench.time(), "end 0 switched its stream disable (pending %d) with %llu beats held in the far "
+                         "buffer", status.pending, static_cast<unsigned long long>(setup.beats));
   }
 
   bench.sink(1, kStream).hold = false;
@@ -690,12 +689,11 @@ int test_drain_far_buffer(BenchOptions& options) {
     bench.report().error(bench.time(), "%llu of %llu stream beats delivered", static_cast<unsigned long long>(delivered),
                          static_cast<unsigned long long>(setup.beats));
   }
-  for (int end = 0; end < kEnds; end++) {
-    if (!tracker.switches(end) || tracker.switch_time(end) < last_delivery) {
-      bench.report().error(bench.time(), "end %d switched at cycle %llu, the far buffer drained at %llu", end,
-                           static_cast<unsigned long long>(tracker.switch_time(end)),
-                           static_cast<unsigned long long>(last_delivery));
-    }
+  if (!tracker.switches(0) || !tracker.switches(1) || tracker.switch_time(0) < last_delivery) {
+    bench.report().error(bench.time(), "end 0 switched at cycle %llu (%llu switches), the far buffer drained at %llu",
+                         static_cast<unsigned long long>(tracker.switch_time(0)),
+                         static_cast<unsigned long long>(tracker.switches(0)),
+                         static_cast<unsigned long long>(last_delivery));
   }
   if (!wait_switched(bench, apb, kSwitchTimeout)) bench.report().error(bench.time(), "CFG_STATUS still pending");
 
@@ -724,7 +722,9 @@ int test_drain_timeout(BenchOptions& options) {
   uint64_t after = bench.time() - committed;
   std::printf("drain timeout interrupt %s %llu cycles after the COMMIT write\n", raised ? "raised" : "not raised",
               static_cast<unsigned long long>(after));
-  if (raised && (after < timeout || after > timeout + 16)) {
+
+  // The proposer times its drain from CFG accept, so CFG propose and CFG accept cross the sideband first
+  if (raised && (after < timeout + kTwoFrames || after > timeout + kSixSlots)) {
     bench.report().error(bench.time(), "drain timeout raised %llu cycles after the commit, DRAIN_CFG %u",
                          static_cast<unsigned long long>(after), timeout);
   }
@@ -733,10 +733,9 @@ int test_drain_timeout(BenchOptions& options) {
   if (!raised || !(irq_status & kIrqDrainTimeout)) {
     bench.report().error(bench.time(), "no drain timeout interrupt (IRQ_STATUS 0x%02x)", irq_status);
   }
-  if (!status.pending || tracker.switches(0) || tracker.switches(1)) {
-    bench.report().error(bench.time(), "disable no longer pending after the drain timeout (pending %d, switches %llu "
-                         "and %llu)", status.pending, static_cast<unsigned long long>(tracker.switches(0)),
-                         static_cast<unsigned long long>(tracker.switches(1)));
+  if (!status.pending || tracker.switches(0)) {
+    bench.report().error(bench.time(), "end 0 no longer pending after the drain timeout (pending %d, %llu switches)",
+                         status.pending, static_cast<unsigned long long>(tracker.switches(0)));
   }
   if (bench.model().delivered[1][kVcStream] != 0) bench.report().error(bench.time(), "beats left a held sink");
   bool logged = false;
@@ -752,7 +751,8 @@ int test_drain_timeout(BenchOptions& options) {
 
   // Once the sink lets go the pending disable completes
   bench.sink(1, kStream).hold = false;
-  if (!wait_switched(bench, apb, kSwitchTimeout) || !tracker.switches(0) || !tracker.switches(1)) {
+  bool done = bench.run_until([&] { return tracker.switches(0) && tracker.switches(1); }, kSwitchTimeout);
+  if (!done || !wait_switched(bench, apb, kSwitchTimeout)) {
     bench.report().error(bench.time(), "the pending disable did not complete after the far sink drained");
   }
   commit_and_wait(bench, apb, tracker, 0, kStacksAll);
