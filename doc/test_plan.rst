@@ -358,14 +358,16 @@ Default configuration
      - fails, no register file
    * - ``drain_far_buffer``
      - 100 stream beats wait in B's receive buffer with its sink held when A disables the stream stack; no
-       switch at either end's pins and CFG_STATUS.pending held for 4,000 cycles; once the sink opens every
-       beat arrives exactly once and both switches reach the pins after the last delivery
+       switch at A's pins and CFG_STATUS.pending held at A for 4,000 cycles (B may switch once its own side
+       has drained); once the sink opens every beat arrives exactly once, and A's switch reaches its pins
+       after the last delivery
      - design review 13, corner case stack disabled while the far end holds its credits
      - fails, no register file
    * - ``drain_timeout``
      - as ``drain_far_buffer`` with DRAIN_CFG at 10,000 and the sink held: ``drain_timeout`` and ``irq``
-       within 16 cycles after 10,000, a log entry with code 6, no switch, not raised a second time in 20,000
-       more cycles; the disable completes once the sink opens
+       at A between 1,184 and 3,600 cycles after DRAIN_CFG from the COMMIT write (A times its drain from
+       CFG accept, so two sideband frames come first), a log entry with code 6, no switch at A, not raised
+       a second time in 20,000 more cycles; the disable completes once the sink opens
      - drain timeout
      - fails, no register file
    * - ``enable_idle_link``
