@@ -136,14 +136,15 @@ The stack tracker follows the ``cfg_epoch`` field of every sequenced flit at
 both ends' transmit pins, together with the stack enables the test committed
 for each epoch. It checks that:
 
-- every switch goes to the next epoch, modulo 4, and an end never switches
-  while the other still sends the epoch before its current one;
+- every switch, seen on the first transmission of a flit, goes to the next
+  epoch modulo 4, and the two ends are never more than one switch apart;
 - a port of a stack that the own transmitter has switched off never shows
   ready, and a port of a stack being enabled shows ready at most 48 cycles
   before its transmitter's switch reaches the pins;
-- a flit whose epoch disables a stack carries none of its messages. Such a
-  message would be dropped at the far end, so the reference model stops
-  expecting what its source still has queued on that VC.
+- a flit whose epoch disables a stack carries none of its messages. The far
+  end would drop such a message, so the reference model stops expecting
+  what its source still has queued on that VC, and the flit is an error in
+  every test that does not provoke the drop on purpose.
 
 Checks
 ------
