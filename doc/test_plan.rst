@@ -143,8 +143,8 @@ for each epoch. It checks that:
   before its transmitter's switch reaches the pins;
 - a flit whose epoch disables a stack carries none of its messages. The far
   end would drop such a message, so the reference model stops expecting
-  what its source still has queued on that VC, and the flit is an error in
-  every test that does not provoke the drop on purpose.
+  what its source still has queued on that VC, and the flit is an error
+  because a drained stack never leaves one behind.
 
 Checks
 ------

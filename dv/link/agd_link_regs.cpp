@@ -311,13 +311,8 @@ void StackTracker::flit(const FlitSeen& seen) {
     disabled_messages_[end]++;
     bench_.model().may_lose(end, vc);
     if (disabled_messages_[end] > 1) continue;
-    if (drops_allowed) {
-      bench_.report().note(seen.time, "end %d flit seq %d epoch %d carries %s, whose stack the epoch disables", end,
-                           seen.trailer.seq, epoch, vc_name(vc));
-    } else {
-      bench_.report().error(seen.time, "end %d flit seq %d epoch %d carries %s, whose stack the epoch disables, so the "
-                            "far end drops it", end, seen.trailer.seq, epoch, vc_name(vc));
-    }
+    bench_.report().error(seen.time, "end %d flit seq %d epoch %d carries %s, whose stack the epoch disables, so the far "
+                          "end drops it", end, seen.trailer.seq, epoch, vc_name(vc));
   }
 }
 

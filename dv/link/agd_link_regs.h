@@ -127,8 +127,8 @@ struct CfgStatus {
 // stack enables each epoch stands for as the test committed them. Ports of a stack that the own
 // transmitter has switched off must not take a message, and no flit of an epoch that disables a
 // stack may carry one of its messages. Such a message is dropped at the far end, so the model
-// marks what its source still has queued on that VC as possibly lost, and unless the test allows
-// drops the flit is an error.
+// marks what its source still has queued on that VC as possibly lost, and the flit is an error
+// because a drained stack never leaves one behind.
 class StackTracker {
  public:
   explicit StackTracker(Bench& bench);
@@ -149,7 +149,6 @@ class StackTracker {
   uint64_t epoch_errors() const { return epoch_errors_; }
 
   std::vector<std::function<void(int end, int epoch, const FlitSeen&)>> on_switch;
-  bool drops_allowed = false;  // a test that provokes drops for a disabled stack sets this
 
  private:
   void flit(const FlitSeen& seen);
