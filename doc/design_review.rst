@@ -49,7 +49,9 @@ built yet, and the rule it checks is already in the specification.
      - high
      - A sequenced empty flit carries the switch. One reconfiguration is in
        flight at a time.
-     - planned with the reconfiguration controller
+     - ``reconfig:quiet_switch``, ``reconfig:under_load`` (pass); Murphi
+       reconfiguration model (``make model``); ``link:enable_idle_link``
+       planned
    * - 5
      - The replay timer runs while the forward direction retrains, escalates
        four times, and each new retrain outlasts the timer.
@@ -66,7 +68,8 @@ built yet, and the rule it checks is already in the specification.
      - The manager closes partial bursts with WSTRB 0 and WLAST, drains the
        responses of older transactions and reports drained before new
        requests flow.
-     - planned with the AXI bridge
+     - ``axi_mgr:flush_write``, ``axi_mgr:flush_read`` (manager alone,
+       pass); ``link:axi_far_reset`` planned
    * - 7
      - Link reset restarts the credit counts at the full buffer size while the
        far buffer still holds 200 messages, so 200 are dropped.
@@ -120,8 +123,9 @@ built yet, and the rule it checks is already in the specification.
      - high
      - Drain also waits, in both directions, until every credit of the
        stack's VCs has been returned.
-     - planned with the reconfiguration controller; unpacker bench checks the
-       ``returned`` flag
+     - ``reconfig:far_holds_credits`` (passes); Murphi reconfiguration model
+       (``make model``); unpacker bench checks the ``returned`` flag;
+       ``link:drain_far_buffer`` planned
    * - 14
      - The marker had one epoch field. With the two directions on different
        epochs and both changing maps at once, neither end can report ready for
@@ -136,7 +140,8 @@ built yet, and the rule it checks is already in the specification.
      - high
      - B responses have their own transmit queue and a 64-entry receive
        store, bounded by the write tags, and take no VC 2 credit.
-     - planned with the AXI bridge
+     - ``axi_mgr:b_under_r_stall`` (manager alone, pass);
+       ``link:axi_b_under_r_stall`` planned
    * - 16
      - A lane with a bit-error rate of 1e-5 crosses its marker error threshold
        but passes the 512-clock PRBS test about 85% of the time, so the

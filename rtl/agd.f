@@ -35,4 +35,17 @@ rtl/agd_coh_port.sv
 rtl/agd_regs_count.sv
 rtl/agd_regs_log.sv
 rtl/agd_regs.sv
+rtl/agd_axi_mgr_skid.sv
+rtl/agd_axi_mgr_tags.sv
+rtl/agd_axi_mgr_rsp.sv
+rtl/agd_axi_mgr.sv
+rtl/agd_axi_sub_first.sv
+rtl/agd_axi_sub_tags.sv
+rtl/agd_axi_sub_order.sv
+rtl/agd_axi_sub_rd.sv
+rtl/agd_axi_sub_wdata.sv
+rtl/agd_axi_sub_wresp.sv
+rtl/agd_axi_sub.sv
+rtl/agd_reconfig.sv
+rtl/agd_remote.sv
 rtl/agd_adapter.sv
