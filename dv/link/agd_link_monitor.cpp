@@ -203,6 +203,7 @@ void LaneMonitor::complete_flit(uint64_t time, const Flit& flit) {
     crc_errors++;
     if (bad_crc_allowed > 0) {
       bad_crc_allowed--;
+      seen.poisoned = true;
     } else {
       report_.error(time, "end %d flit at the transmit pins has CRC %08x, expected %08x", end_, flit[63],
                     flit_crc(flit));

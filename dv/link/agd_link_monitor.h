@@ -37,6 +37,7 @@ struct FlitSeen {
   Flit flit{};
   Trailer trailer;
   bool crc_ok = false;
+  bool poisoned = false;  // bad CRC the test asked for; the far receiver drops it
   LaneMap map;
   int rows = 0;
 };

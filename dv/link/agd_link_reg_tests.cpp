@@ -491,11 +491,12 @@ int test_counters(BenchOptions& options) {
   }
   if (apb[0].read_ok(reg::kReplays)) bench.report().error(bench.time(), "end 0 REPLAYS not cleared by its read");
 
-  // A cut spare is checked on every word, so its 16-bit lane error counter saturates. The lane
-  // threshold is raised out of reach meanwhile, so the spare is not marked failed before.
+  // A spare stuck at zero keeps its PRBS checker locked, since zeros follow the recurrence, and
+  // every all-zero word counts, so its 16-bit lane error counter saturates. The lane threshold is
+  // raised out of reach meanwhile, so the spare is not marked failed before.
   int spare = kPhysLanes - 1;
   apb[1].write_ok(reg::kTrainCfg, 0xffff0200u);
-  bench.channel(0).lane(spare).set_fault(LaneFault::kCutGarbage);
+  bench.channel(0).lane(spare).set_fault(LaneFault::kStuck, 0);
   apb[1].read_ok(reg::kLaneErr0 + 4u * spare);
   bench.run(70000);
   uint32_t saturated = apb[1].read_ok(reg::kLaneErr0 + 4u * spare);
@@ -916,9 +917,10 @@ int test_lane_disable_both(BenchOptions& options) {
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "lane_disable_both");
   bench.run(2000);
 
-  // Each end takes one lane of the direction it receives out of service
-  int lane_a = kSmall ? 5 : 5;
-  int lane_b = kSmall ? 2 : 9;
+  // Every map leaves out the lanes either end disables. The small build has one spare, so both
+  // ends disable the same lane there.
+  int lane_a = 5;
+  int lane_b = kSmall ? 5 : 9;
   int epoch[2] = {bench.monitor(0).map().epoch, bench.monitor(1).map().epoch};
   apb[0].start(reg::kLaneDisableLo, true, 1u << lane_a);
   apb[1].start(reg::kLaneDisableLo, true, 1u << lane_b);
@@ -931,12 +933,13 @@ int test_lane_disable_both(BenchOptions& options) {
       [&] {
         return bench.monitor(0).carrying_flits() && bench.monitor(1).carrying_flits() &&
                bench.monitor(0).map().epoch != epoch[0] && bench.monitor(1).map().epoch != epoch[1] &&
-               !bench.monitor(1).map().contains(lane_a) && !bench.monitor(0).map().contains(lane_b);
+               !bench.monitor(0).map().contains(lane_a) && !bench.monitor(0).map().contains(lane_b) &&
+               !bench.monitor(1).map().contains(lane_a) && !bench.monitor(1).map().contains(lane_b);
       },
       40000);
   if (!done) bench.report().error(bench.time(), "maps still carry the disabled lanes after the retrain");
-  check_map(bench, 1, kNumLanes, {lane_a});
-  check_map(bench, 0, kNumLanes, {lane_b});
+  check_map(bench, 0, kNumLanes, {lane_a, lane_b});
+  check_map(bench, 1, kNumLanes, {lane_a, lane_b});
   bench.run(5000);
   return result(bench, "lane_disable_both");
 }

@@ -261,7 +261,7 @@ void StackTracker::link_reset() {
 }
 
 void StackTracker::flit(const FlitSeen& seen) {
-  if (!seen.crc_ok || !seen.trailer.sequenced()) return;
+  if ((!seen.crc_ok && !seen.poisoned) || !seen.trailer.sequenced()) return;
   int end = seen.end;
   int epoch = seen.trailer.cfg_epoch;
   if (epoch != epoch_[end]) {
