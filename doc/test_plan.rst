@@ -309,7 +309,8 @@ Default configuration
      - credits at session start, latency target
      - passes
    * - ``poison``
-     - CMD.poison under traffic: one bad CRC at the pins, its replay, one CRC error counted at the far end
+     - CMD.poison under traffic: one bad CRC at the pins, its replay, one CRC error counted at the far end;
+       the checker takes the poisoned flit as sent but not its trailer
      - poison
      - fails, no register file
    * - ``stack_toggle``
@@ -341,9 +342,10 @@ Default configuration
    * - ``counters``
      - bit errors at 1e-5 one way for 20,000 cycles: CRC_ERRORS between 1 and the bits injected, NAKS equal
        to the NAK episodes at the pins, REPLAYS above 0, each 0 on the next read; a write to a counter ends
-       with PSLVERR and keeps the count; a cut spare saturates its LANE_ERR at 0xFFFF in 70,000 cycles and
-       reads at most 64 right after the clearing read; the spare is marked failed with ``lane_failed`` and
-       CMD.clear_failed clears the mark
+       with PSLVERR and keeps the count; a spare stuck at zero (its checker stays locked, and every
+       all-zero word is an error) saturates its LANE_ERR at 0xFFFF in 70,000 cycles with the lane
+       threshold at 0xFFFF, and reads at most 64 right after the clearing read; back at threshold 64 the
+       spare is marked failed with ``lane_failed``, and CMD.clear_failed clears the mark
      - counters clear on read and saturation, lane failure
      - fails, no register file
    * - ``errlog_wrap``
@@ -389,7 +391,7 @@ Default configuration
      - fails, no register file
    * - ``lane_disable_both``
      - traffic both ways; A disables lane 5 and B lane 9 in the same cycle, then both set CMD.retrain in the
-       same cycle; each end's receive map leaves its lane out and stays x32 on the lowest usable lanes
+       same cycle; both maps leave both lanes out and stay x32 on the lowest usable lanes
      - software lane disable at both ends
      - fails, no register file
    * - ``width_cycle``
@@ -524,7 +526,7 @@ expected at x8.
      - reconfiguration, remote window, reset
      - fails, no register file
    * - ``lane_disable_both``
-     - lanes 5 and 2; the one spare replaces each
+     - both ends disable lane 5, and the one spare replaces it in both maps
      - software lane disable at both ends
      - fails, no register file
 
