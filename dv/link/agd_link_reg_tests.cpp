@@ -634,24 +634,38 @@ int test_reconfig_stall(BenchOptions& options) {
 // Fills the far stream buffer with the far sink held, then disables the stream stack at end 0
 struct DrainSetup {
   uint64_t beats = 0;
+  uint64_t delivered_before = 0;
   uint64_t commit_time = 0;
 };
 
 DrainSetup fill_far_stream(Bench& bench, Apb& apb, StackTracker& tracker) {
   DrainSetup setup;
   all_sources(bench, false, 1.0);
+  bench.run_until(
+      [&] {
+        for (int end = 0; end < kEnds; end++) {
+          for (int port = 0; port < kPortVcs; port++) {
+            if (bench.source(end, port).valid) return false;
+          }
+        }
+        return bench.model().pending_total() == 0;
+      },
+      20000);
+
   bench.sink(1, kStream).hold = true;
+  uint64_t accepted_before = bench.model().accepted[0][kVcStream];
+  setup.delivered_before = bench.model().delivered[1][kVcStream];
   uint64_t target = std::min(100, kRxBufDepth);
   bench.source(0, kStream).enabled = true;
   bench.source(0, kStream).gap = 0.0;
-  bench.run_until([&] { return bench.model().accepted[0][kVcStream] >= target; }, 20000);
+  bench.run_until([&] { return bench.model().accepted[0][kVcStream] - accepted_before >= target; }, 20000);
   bench.source(0, kStream).enabled = false;
   bench.run(2000);
-  setup.beats = bench.model().accepted[0][kVcStream];
-  if (bench.model().delivered[1][kVcStream] != 0 || setup.beats < target) {
+  setup.beats = bench.model().accepted[0][kVcStream] - accepted_before;
+  uint64_t delivered = bench.model().delivered[1][kVcStream] - setup.delivered_before;
+  if (delivered != 0 || setup.beats < target) {
     bench.report().error(bench.time(), "setup: %llu stream beats taken, %llu delivered with the sink held",
-                         static_cast<unsigned long long>(setup.beats),
-                         static_cast<unsigned long long>(bench.model().delivered[1][kVcStream]));
+                         static_cast<unsigned long long>(setup.beats), static_cast<unsigned long long>(delivered));
   }
   setup.commit_time = bench.time();
   commit(apb, tracker, 0, kStackAxi | kStackCoh);
@@ -681,7 +695,7 @@ int test_drain_far_buffer(BenchOptions& options) {
 
   bench.sink(1, kStream).hold = false;
   bench.run_until([&] { return tracker.switches(0) && tracker.switches(1); }, kSwitchTimeout);
-  uint64_t delivered = bench.model().delivered[1][kVcStream];
+  uint64_t delivered = bench.model().delivered[1][kVcStream] - setup.delivered_before;
   std::printf("%llu beats delivered, the last at cycle %llu; switches at %llu and %llu\n",
               static_cast<unsigned long long>(delivered), static_cast<unsigned long long>(last_delivery),
               static_cast<unsigned long long>(tracker.switch_time(0)),
@@ -717,7 +731,7 @@ int test_drain_timeout(BenchOptions& options) {
   apb[0].write_ok(reg::kIrqStatus, kIrqAll);
   apb[0].write_ok(reg::kIrqEnable, kIrqDrainTimeout);
 
-  fill_far_stream(bench, apb, tracker);
+  DrainSetup setup = fill_far_stream(bench, apb, tracker);
   uint64_t committed = bench.time();
   bool raised = bench.run_until([&] { return bench.irq(0); }, 4 * timeout);
   uint64_t after = bench.time() - committed;
@@ -738,7 +752,9 @@ int test_drain_timeout(BenchOptions& options) {
     bench.report().error(bench.time(), "end 0 no longer pending after the drain timeout (pending %d, %llu switches)",
                          status.pending, static_cast<unsigned long long>(tracker.switches(0)));
   }
-  if (bench.model().delivered[1][kVcStream] != 0) bench.report().error(bench.time(), "beats left a held sink");
+  if (bench.model().delivered[1][kVcStream] != setup.delivered_before) {
+    bench.report().error(bench.time(), "beats left a held sink");
+  }
   bool logged = false;
   for (int entry = 0; entry < 16; entry++) logged = logged || (apb[0].read_ok(reg::kErrlog0 + 8u * entry) & 0xff) == kLogDrainTimeout;
   if (!logged) bench.report().error(bench.time(), "no drain timeout entry in the error log");
