@@ -12,12 +12,13 @@ Block diagram
 
 ::
 
-        stream     coherence    AXI4 (later)         APB4 (later)
+        stream     coherence    AXI4                 APB4
           |            |            |                     |
     +-----v------------v------------v------+      +-------v--------+
     | agd_str_port  agd_coh_port  agd_axi_* |      | agd_regs       |
     +-----+------------+------------+-------+      | agd_reconfig   |
-          |  per-VC messages        ^              +-------+--------+
+          |  per-VC messages        ^              | agd_remote     |
+          |                         |              +-------+--------+
     +-----v---------------------+   |                      |
     | agd_packer                |   |              +-------v--------+
     |  queues, credit check,    |<--+--------------| agd_credit     |
@@ -59,8 +60,9 @@ Units
      - ``agd_coh_port``
      - four coherence VCs to and from messages, quiesce handshake
    * - AXI4 bridge
-     - ``agd_axi_sub``, ``agd_axi_mgr``
-     - not built yet
+     - ``agd_axi_sub``, ``agd_axi_mgr`` and submodules
+     - local subordinate (tags, VCs 0 and 1 out, R and B in), remote manager
+       (VCs 0 and 1 in, R and B out under the VC 2 credit gate)
    * - packer
      - ``agd_packer`` and submodules
      - per-VC transmit queues, credit check, allocation of a flit at a time,
@@ -90,9 +92,14 @@ Units
    * - sideband
      - ``agd_sideband``
      - serial frames, tags, acknowledge and retransmit
-   * - registers and reconfiguration
-     - ``agd_regs``, ``agd_reconfig``
-     - not built yet; the top drives the default controls
+   * - registers
+     - ``agd_regs`` and submodules
+     - APB4 register file, counters, interrupts, error log; drives every
+       control and takes the status and event pulses of the other units
+   * - reconfiguration and remote access
+     - ``agd_reconfig``, ``agd_remote``
+     - CFG handshake on sideband client 1, stack drain and enable, epoch
+       switch at a flit seq; register access to the far end on client 2
 
 Shared primitives sit behind wrappers: ``agd_ram_1p`` and ``agd_ram_1r1w``
 (behavioural in simulation, ASAP7 macros in synthesis for arrays over 4,096

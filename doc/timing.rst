@@ -79,9 +79,10 @@ before placement. Note the following when reading these numbers:
   slower than they will be.
 - The reset tree is unbuffered until placement, so recovery and removal checks
   are switched off and only data pins, macro pins and outputs are timed.
-- A unit on its own sees every port as a free input. In the top, ``ctrl`` is a
-  constant from ``agd_ctrl_default`` and the paths that start at ``ctrl`` in a
-  unit run disappear.
+- A unit on its own sees every port as a free input. In the top, ``ctrl``
+  comes from registers of ``agd_regs``. The full-top rows below were measured
+  while ``ctrl`` was still a constant, so paths that start at ``ctrl`` were
+  missing from them.
 - The logic depth counts the cells on the path, buffers included, without the
   launching register.
 
@@ -90,7 +91,9 @@ Results
 
 Every unit elaborated and met 2,500 ps before placement in both
 configurations. The numbers move as the RTL changes. Rerun the target
-before relying on one of them.
+before relying on one of them. The ``agd_replay`` default row was measured
+again after the window count got its own register (307.5 ps before). The
+other rows, the full top included, predate that change.
 
 .. list-table::
    :header-rows: 1
@@ -127,9 +130,9 @@ before relying on one of them.
      - ``make synth-units``
    * - ``agd_replay``
      - default
-     - 307.5
-     - 17,230
-     - ``make synth-units``
+     - 530.9
+     - 17,203
+     - ``make synth-unit UNIT=agd_replay``
    * - ``agd_lane_dist``
      - default
      - 958.1
@@ -243,7 +246,7 @@ below. Register names are given without the cell suffix that synthesis adds.
    * - ``agd_replay``
      - ``below_beats[0] (port)``
      - ``u_tx.g_bank[1]...u_macro/addr_in[6]``
-     - 18
+     - 19
    * - ``agd_lane_dist``
      - ``map[34] (port)``
      - ``in_ready (port)``
@@ -271,11 +274,17 @@ below. Register names are given without the cell suffix that synthesis adds.
 
 Two paths are likely to fail once wires are added:
 
-- In the full top, the replay transmit bank enable comes from ``oldest_q``
-  through a carry chain. Its last two nets each drive 16 or more macro pins
-  unbuffered (80 fF, 1.1 ns slew). Placement will buffer them, but the wires to
-  the macros are long. A register in front of the macro enables removes the
-  risk.
+- In the full top, the replay transmit bank enable came from ``oldest_q``
+  through the window subtract, a carry chain, and its last two nets each drive
+  16 or more macro pins unbuffered (80 fF, 1.1 ns slew). The unacknowledged
+  count now has its own register, loaded from the next-state seqs, so the
+  window full and empty flags are compares on a register and no carry chain
+  is left in front of the enables. The enables are still not registered, and
+  placement must buffer their nets. A register in front of the macro pins
+  would delay every replay read by a cycle. At x32 the distributor takes a
+  beat every cycle, and a replay that starts behind a direct flit would leave
+  it a cycle without a beat. That register therefore needs a prefetch of the
+  first replayed beats, which is not built.
 - ``agd_packer`` has 41 cells between ``u_alloc.holder_q`` and
   ``u_alloc.beat_q`` with 492 ps left before wire delay.
 
