@@ -312,19 +312,19 @@ Default configuration
      - CMD.poison under traffic: one bad CRC at the pins, its replay, one CRC error counted at the far end;
        the checker takes the poisoned flit as sent but not its trailer
      - poison
-     - fails, no register file
+     - passes
    * - ``stack_toggle``
      - stream stack disabled and enabled on an idle link and under load, and disabled while the far sink holds its credits
      - corner case stack disable with credits held, design review 4 and 13
-     - fails, no register file
+     - passes
    * - ``repair_min_timer``
      - ``lane_cut`` with the replay timeout at 320 cycles, set between reset and bring-up
      - design review 5
-     - fails, no register file
+     - passes
    * - ``width_change_marker_error``
      - CTRL.max_width to x16 and a software retrain, with a bit error in the first marker of the new map
      - corner case marker error during a width change, design review 3
-     - fails, no register file
+     - passes
    * - ``reg_map``
      - every register of the table at both ends: reset value straight after reset (STATUS excepted), no bit set
        outside the fields; RW registers written with two patterns and restored; a write to an RO or RC register
@@ -332,13 +332,13 @@ Default configuration
        ignored; paddr bits 1:0 ignored; unmapped addresses, LANE_ERR past the physical lanes included, end with
        PSLVERR both ways
      - register map, access types
-     - fails, no register file
+     - fails, first access after reset late
    * - ``irq``
      - CMD.retrain sets IRQ_STATUS.retrain with ``irq`` low while disabled, high once enabled; a written 0
        clears nothing, a written 1 clears the bit and ``irq``; a reset of B under saturated traffic sets
        ``lost_flits`` and LOST_FLITS at A
      - interrupts
-     - fails, no register file
+     - passes
    * - ``counters``
      - bit errors at 1e-5 one way for 20,000 cycles: CRC_ERRORS between 1 and the bits injected, NAKS equal
        to the NAK episodes at the pins, REPLAYS above 0, each 0 on the next read; a write to a counter ends
@@ -347,91 +347,93 @@ Default configuration
        threshold at 0xFFFF, and reads at most 64 right after the clearing read; back at threshold 64 the
        spare is marked failed with ``lane_failed``, and CMD.clear_failed clears the mark
      - counters clear on read and saturation, lane failure
-     - fails, no register file
+     - fails, LANE_ERR stops at 8
    * - ``errlog_wrap``
      - 17 software retrains at B: ERRLOG_PTR moves by 17 from 0 and sets ``wrapped``; the 16 entries read
        oldest first all hold code 4 alone, each stamped within 400 cycles after the cycle-counter value at
        which its retrain was commanded
      - error log
-     - fails, no register file
+     - passes
    * - ``reconfig_stall``
      - all stacks saturated both ways; each stack disabled and enabled again from A; the stall of the other
        stacks (see Measurements) against 64 cycles
      - stack reconfiguration target, design review 4
-     - fails, no register file
+     - fails, no switch under full load
    * - ``drain_far_buffer``
      - 100 stream beats wait in B's receive buffer with its sink held when A disables the stream stack; no
        switch at A's pins and CFG_STATUS.pending held at A for 4,000 cycles (B may switch once its own side
        has drained); once the sink opens every beat arrives exactly once, and A's switch reaches its pins
        after the last delivery
      - design review 13, corner case stack disabled while the far end holds its credits
-     - fails, no register file
+     - passes
    * - ``drain_timeout``
      - as ``drain_far_buffer`` with DRAIN_CFG at 10,000 and the sink held: ``drain_timeout`` and ``irq``
        at A between 1,184 and 3,600 cycles after DRAIN_CFG from the COMMIT write (A times its drain from
        CFG accept, so two sideband frames come first), a log entry with code 6, no switch at A, not raised
        a second time in 20,000 more cycles; the disable completes once the sink opens
      - drain timeout
-     - fails, no register file
+     - fails, no interrupt
    * - ``enable_idle_link``
      - no traffic; each stack disabled and enabled again from A; every switch at both ends' pins rides a
        sequenced empty flit; CFG_STATUS epoch follows the commits, ``switch_seq`` equals the seq of the far
        end's switch flit and CTRL.stack_enable the committed value
      - design review 4
-     - fails, no register file
+     - passes
    * - ``commit_back_to_back``
      - traffic both ways; three COMMIT writes at A back to back give exactly two switches, then one COMMIT at
        each end back to back gives two more, so the epoch wraps to 0; the tracker checks every switch
      - one reconfiguration in flight, epoch wrap
-     - fails, no register file
+     - passes
    * - ``commit_both_ends``
      - with coherence and stream disabled, A commits coherence on and B stream on in the same cycle: A's
        proposal switches first, B's follows, and both ends end at epoch 3 with AXI and stream enabled
      - both ends commit at once
-     - fails, no register file
+     - fails, second commit lost
    * - ``lane_disable_both``
      - traffic both ways; A disables lane 5 and B lane 9 in the same cycle, then both set CMD.retrain in the
        same cycle; both maps leave both lanes out and stay x32 on the lowest usable lanes
      - software lane disable at both ends
-     - fails, no register file
+     - passes
    * - ``width_cycle``
      - saturated both ways; CTRL.max_width at both ends to x16, x8 and back to x32, each with a software
        retrain; both maps at the width on the lowest lanes, nothing lost
      - width change under load
-     - fails, no register file
+     - passes
    * - ``remote_access``
      - from each end: remote reads of ID, FAST_CAP, WRR and RETRAINS and remote writes of FAST_CAP, checked
        against the far end's local reads; PSLVERR for an unmapped far address, a far RO write and the far
        REMOTE window, and at once for a REMOTE write with PSTRB 0x1, which has no effect
      - remote window
-     - fails, no register file
+     - passes
    * - ``remote_sideband_errors``
      - ``remote_access`` with one sideband bit flipped at a random point of every access; every access must
        still succeed
      - remote access with sideband retransmission
-     - fails, no register file
+     - passes
    * - ``remote_far_reset``
      - B held in reset while A reads B's ID: PSLVERR 6,400 to 6,408 cycles after the setup phase,
        ``remote_timeout`` and a log entry with code 8; after a reset of both, ``remote_access``
      - remote timeout
-     - fails, no register file
+     - passes
    * - ``reset_remote_pending``
      - A's remote read in flight for 300 and for 1,000 cycles when A or B is reset for 50 cycles; a reset of
        B ends the access with PSLVERR before the remote timeout and without ``remote_timeout``; afterwards a
        remote read of FAST_CAP returns its own value
      - reset with a remote access outstanding
-     - fails, no register file
+     - passes
    * - ``apb_after_reset``
      - at each end, ID read and IRQ_ENABLE write with the setup phase in the last cycle of reset and in the
        first cycle after it, each completing three cycles after setup; a read held through reset completes
        after it with the reset value; ID reads at both ends after a reset of both
      - reset requirement for APB
-     - fails, no register file
+     - fails, first access after reset late
 
 The first four tests above read the ID register after bring-up and stop with
-``TEST NOT RUNNABLE`` while the adapter answers PSLVERR. The tests after them
-fail at their first register access with the same message when the register
-file does not answer.
+``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The tests after them
+fail at their first register access when the register file does not answer.
+The status of these rows comes from one run at seed 1 with the register file,
+the reconfiguration controller and the remote access controller in the
+adapter. The small bench was not run with them.
 
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -512,23 +514,23 @@ expected at x8.
      - as in the default bench, with the small reset values (CTRL 0x0000_0007, CREDIT 0x0000_0040) and 9
        physical lanes
      - register map, access types
-     - fails, no register file
+     - not run yet
    * - ``irq``, ``counters``
      - as in the default bench; the cut spare is lane 8
      - interrupts, counters
-     - fails, no register file
+     - not run yet
    * - ``drain_far_buffer``
      - as in the default bench, with 64 beats in the 64-entry buffer
      - design review 13
-     - fails, no register file
+     - not run yet
    * - ``enable_idle_link``, ``commit_both_ends``, ``remote_access``, ``apb_after_reset``
      - as in the default bench
      - reconfiguration, remote window, reset
-     - fails, no register file
+     - not run yet
    * - ``lane_disable_both``
      - both ends disable lane 5, and the one spare replaces it in both maps
      - software lane disable at both ends
-     - fails, no register file
+     - not run yet
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -620,7 +622,7 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``cut_during_replay``
    * - stall of the other stacks when each stack is disabled and enabled under full load
      - at most 64 cycles
-     - not measured yet
+     - 0 for the AXI stack; the coherence and stream switches did not complete
      - ``reconfig_stall``
    * - small configuration: payload, no errors, A to B and B to A
      - none
@@ -658,8 +660,10 @@ first idle flit of the new session and is measured from the take.
 Known failures
 --------------
 
-Every test that needs the register file fails until it is merged. They are
-listed in the known-issues file.
+Six register tests fail at seed 1 (``reg_map``, ``apb_after_reset``,
+``counters``, ``drain_timeout``, ``commit_both_ends``, ``reconfig_stall``),
+and the small bench has not been run with the register file. Each is listed
+with its reason in the known-issues file.
 
 Planned tests
 -------------
