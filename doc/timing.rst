@@ -92,8 +92,10 @@ Results
 Every unit elaborated and met 2,500 ps before placement in both
 configurations. The numbers move as the RTL changes. Rerun the target
 before relying on one of them. The ``agd_replay`` default row was measured
-again after the window count got its own register (307.5 ps before). The
-other rows, the full top included, predate that change.
+again after its bank pins were moved onto registers (530.9 ps and 17,203 cells
+before, and 307.5 ps before the window count got its own register). The other
+rows, the full top and the small ``agd_replay`` row included, predate these
+changes.
 
 .. list-table::
    :header-rows: 1
@@ -130,8 +132,8 @@ other rows, the full top included, predate that change.
      - ``make synth-units``
    * - ``agd_replay``
      - default
-     - 530.9
-     - 17,203
+     - 260.7
+     - 72,471
      - ``make synth-unit UNIT=agd_replay``
    * - ``agd_lane_dist``
      - default
@@ -244,9 +246,9 @@ below. Register names are given without the cell suffix that synthesis adds.
      - ``u_alloc.beat_q``
      - 41
    * - ``agd_replay``
-     - ``below_beats[0] (port)``
-     - ``u_tx.g_bank[1]...u_macro/addr_in[6]``
-     - 19
+     - ``beat_rows[1] (port)``
+     - ``u_tx.bank_addr_q[2]``
+     - 34
    * - ``agd_lane_dist``
      - ``map[34] (port)``
      - ``in_ready (port)``
@@ -272,19 +274,23 @@ below. Register names are given without the cell suffix that synthesis adds.
      - ``own_retries[3]``
      - 17
 
-Two paths are likely to fail once wires are added:
+Two paths need attention once wires are added:
 
 - In the full top, the replay transmit bank enable came from ``oldest_q``
-  through the window subtract, a carry chain, and its last two nets each drive
-  16 or more macro pins unbuffered (80 fF, 1.1 ns slew). The unacknowledged
-  count now has its own register, loaded from the next-state seqs, so the
-  window full and empty flags are compares on a register and no carry chain
-  is left in front of the enables. The enables are still not registered, and
-  placement must buffer their nets. A register in front of the macro pins
-  would delay every replay read by a cycle. At x32 the distributor takes a
-  beat every cycle, and a replay that starts behind a direct flit would leave
-  it a cycle without a beat. That register therefore needs a prefetch of the
-  first replayed beats, which is not built.
+  through the window subtract, and its last two nets each drove 16 or more
+  macro pins unbuffered (80 fF, 1.1 ns slew). The enables, write enables,
+  addresses and write data of both banks in ``agd_replay_tx`` now come
+  straight from registers, so placement only has to buffer a register output
+  in front of the macros. Writes wait in a two-entry queue per bank. The
+  beats a replay may take in the next cycle are planned from next-state
+  values, and a beat not taken at once stays in a three-entry cache. The
+  replay bench and both link benches pass as before, with the same latency
+  and payload figures. The worst path of ``agd_replay`` now runs from the
+  distributor lookahead through the flit start decision and the tag compares
+  of the cache and queues into ``u_tx.bank_addr_q``, with 34 cells and
+  260.7 ps left (``make synth-unit UNIT=agd_replay``). It ends at a register
+  with ordinary fanout. The cache, queues and read mux cost about 55,000
+  cells, mostly 1,024-bit flops and multiplexers.
 - ``agd_packer`` has 41 cells between ``u_alloc.holder_q`` and
   ``u_alloc.beat_q`` with 492 ps left before wire delay.
 
