@@ -100,9 +100,11 @@ Results
 Every unit elaborated and met 2,500 ps before placement in both
 configurations. The rows of ``agd_packer``, ``agd_deskew`` and ``agd_unpacker``
 come from hierarchical runs, the others from flat ones. The ``agd_replay``
-default row was measured again after the window count got its own register
-(307.5 ps before). The numbers move as the RTL changes. Rerun the target
-before relying on one of them.
+default row was measured again after its bank pins were moved onto registers
+(530.9 ps and 17,203 cells before, and 307.5 ps before the window count got
+its own register). The full top and the small ``agd_replay`` row predate
+these changes. The numbers move as the RTL changes. Rerun the target before
+relying on one of them.
 
 .. list-table::
    :header-rows: 1
@@ -139,8 +141,8 @@ before relying on one of them.
      - ``make synth-unit UNIT=agd_packer SYNTH_HIERARCHICAL=1``
    * - ``agd_replay``
      - default
-     - 530.9
-     - 17,203
+     - 260.7
+     - 72,471
      - ``make synth-unit UNIT=agd_replay``
    * - ``agd_lane_dist``
      - default
@@ -254,9 +256,9 @@ runs. Register names are given without the cell suffix that synthesis adds.
      - ``u_alloc.request_now[27]`` (the registered requests)
      - 31
    * - ``agd_replay``
-     - ``below_beats[0] (port)``
-     - ``u_tx.g_bank[1]...u_macro/addr_in[6]``
-     - 19
+     - ``beat_rows[1] (port)``
+     - ``u_tx.bank_addr_q[2]``
+     - 34
    * - ``agd_lane_dist``
      - ``map[34] (port)``
      - ``in_ready (port)``
@@ -283,16 +285,20 @@ runs. Register names are given without the cell suffix that synthesis adds.
      - 17
 
 In the full top, the replay transmit bank enable came from ``oldest_q``
-through the window subtract, a carry chain, and its last two nets each drive
-16 or more macro pins unbuffered (80 fF, 1.1 ns slew). The unacknowledged
-count now has its own register, loaded from the next-state seqs, so the
-window full and empty flags are compares on a register and no carry chain
-is left in front of the enables. The enables are still not registered, and
-placement must buffer their nets. A register in front of the macro pins
-would delay every replay read by a cycle. At x32 the distributor takes a
-beat every cycle, and a replay that starts behind a direct flit would leave
-it a cycle without a beat. That register therefore needs a prefetch of the
-first replayed beats, which is not built.
+through the window subtract, and its last two nets each drove 16 or more
+macro pins unbuffered (80 fF, 1.1 ns slew). The enables, write enables,
+addresses and write data of both banks in ``agd_replay_tx`` now come
+straight from registers, so placement only has to buffer a register output
+in front of the macros. Writes wait in a two-entry queue per bank. The
+beats a replay may take in the next cycle are planned from next-state
+values, and a beat not taken at once stays in a three-entry cache. The
+replay bench and both link benches pass as before, with the same latency
+and payload figures. The worst path of ``agd_replay`` now runs from the
+distributor lookahead through the flit start decision and the tag compares
+of the cache and queues into ``u_tx.bank_addr_q``, with 34 cells and
+260.7 ps left (``make synth-unit UNIT=agd_replay``). It ends at a register
+with ordinary fanout. The cache, queues and read mux cost about 55,000
+cells, mostly 1,024-bit flops and multiplexers.
 
 The packer's allocation loop used to be the other one, with 41 cells from
 ``u_alloc.holder_q`` to ``u_alloc.beat_q`` and 492 ps left in a flat run. The
