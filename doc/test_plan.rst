@@ -5,7 +5,7 @@ The link bench runs two complete adapters back to back, A with die ID 0 and B
 with die ID 1, on one clock with a reset each. Every lane of each direction
 and both sideband wires pass through a PHY model in C++, so the bench can
 delay, skew, slip, cut, stick and corrupt them. Traffic enters and leaves at
-the coherence and stream ports of both ends. A transaction-level reference
+the AXI4, coherence and stream ports of both ends. A transaction-level reference
 model predicts what each receive port delivers, and a monitor at the transmit
 pins of each end decodes the lanes on its own and checks the flit layer. The
 tests are written from the interface specification and the top-level ports
@@ -31,7 +31,7 @@ as bench ``link_small``.
      - Job
    * - Top
      - ``agd_link_tb.sv``
-     - two ``agd_adapter`` instances with flat ports; AXI inputs tied off, AXI readies and valids brought out for the reset checks
+     - two ``agd_adapter`` instances with flat ports, the AXI4 channels as one port per field
    * - Configuration
      - ``agd_link_config.h``
      - lane count, spare count and receive buffer depth of the build
@@ -41,6 +41,9 @@ as bench ``link_small``.
    * - Drivers
      - ``agd_link_bench.*``
      - four coherence VCs and the stream at both ends, random gaps and backpressure, saturating mode, APB
+   * - AXI4
+     - ``agd_link_axi.*``
+     - a manager driver on each subordinate, a memory behind each manager, a shadow of each memory, the AXI scoreboard and the AXI messages at the transmit pins
    * - Monitor
      - ``agd_link_monitor.*``, ``agd_link_format.*``
      - markers, map, descrambler, flit framing at x32, x16 and x8, CRC-32
@@ -51,7 +54,7 @@ as bench ``link_small``.
      - ``agd_link_model.*``
      - expected delivery per source end and VC, scoreboard, latency
    * - Tests
-     - ``agd_link_tests.cpp``, ``agd_link_format_test.cpp``
+     - ``agd_link_tests.cpp``, ``agd_link_axi_tests.cpp``, ``agd_link_format_test.cpp``
      - one test per ``+test=`` name
 
 ``make test ONLY=link`` builds the default bench and runs its tests, and
@@ -99,6 +102,65 @@ Every enabled source presents a message in the first cycle after its end
 leaves reset. The bench records these messages and fails the test if any of
 them never reaches the far port, whether it was taken in that cycle or waited.
 
+AXI4 traffic
+~~~~~~~~~~~~
+
+AXI4 traffic is off unless a test turns it on, so the tests of the other
+stacks drive the AXI4 inputs low. When it is on, a manager driver at each end
+issues transactions into the local subordinate, and a memory model answers
+the remote manager of each end. A's driver therefore reaches B's memory and
+B's driver reaches A's.
+
+The driver draws FIXED (1 to 16 beats), INCR (1 to 256 beats, never across a
+4 KB page) and WRAP (2, 4, 8 or 16 beats) bursts at every size from 1 to 64
+bytes, with all 16 IDs, random cache, protection, QoS, region and user
+fields, unaligned INCR and FIXED starts, narrow strobes and exclusive
+accesses. The upper address word is one of three values, so all 64 address
+bits travel. A fifth of the writes present their first W beat before the AW.
+BREADY and RREADY drop at random and stall for 20 to 300 cycles.
+
+Address bits 29:28 choose the response, so that pass-through of every code is
+checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits 29:28
+     - Response
+     - Contents
+   * - 0, 3
+     - OKAY, or EXOKAY when AxLOCK is set
+     - memory
+   * - 1
+     - SLVERR
+     - writes are dropped, reads return filler
+   * - 2
+     - DECERR
+     - writes are dropped, reads return filler
+
+Memory starts from a hash of the byte address. Byte lanes that a read beat
+does not carry hold filler, a hash of the beat address and the lane. The
+memory takes AW, W and AR with random ready and stalls, answers each
+transaction after 2 to 60 cycles, keeps the order within an ID and reorders
+across IDs, and interleaves R beats of different IDs. It can hold every
+response for a test.
+
+The driver keeps a shadow of the far memory. A write is applied to the shadow
+when its B arrives with the expected response. A read is expected to return
+the shadow bytes on the lanes it carries and filler elsewhere. AXI orders
+nothing between a read and a write to the same bytes, so the driver never has
+a write in flight that overlaps another transaction. Every outcome is then
+fixed by the specification alone.
+
+A reset or LINK_DOWN can cut a transaction. A transaction outstanding at a
+reset of the far end, or taken before the new session carries flits both
+ways, may end in SLVERR with any data. The same holds for a transaction
+outstanding at LINK_DOWN or taken before the software retrain brings the link
+up. Every byte such a write could touch becomes unknown in the shadow until
+it is written again. A reset of an end drops every transaction of its own
+driver, because its fabric is reset with it, and clears the in-flight state
+of its memory.
+
 Monitor
 ~~~~~~~
 
@@ -129,7 +191,7 @@ Checks
    * - Loss at reset
      - only messages in flight when an end is reset may be lost; a message the far end had acknowledged before the reset, and every message accepted after it, must arrive
    * - Credits
-     - messages started per VC in new flits never pass the last count the far end advertised, in a trailer or in slot 0 of a CRC-good idle flit; a count never goes back and never exceeds consumed plus the receive buffer depth
+     - messages started per VC in new flits (an AXI B on VC 2 takes no credit and is not counted) never pass the last count the far end advertised, in a trailer or in slot 0 of a CRC-good idle flit; a count never goes back and never exceeds consumed plus the receive buffer depth
    * - Map agreement
      - a flit goes out only under the epoch the far receiver last reported ready on; a receiver never reports an older epoch after reporting ready on a newer one; marker rows carry one epoch on every map lane
    * - Replay
@@ -139,7 +201,13 @@ Checks
    * - Slots
      - unused slots and their VC fields are zero, except slot 0 of an idle flit, whose bits 127:96 are zero; at most five VCs per beat and one message end per VC per beat; an idle flit carries seq 0
    * - Port protocol
-     - valid and payload held until ready
+     - valid and payload held until ready, at every AXI4 channel too
+   * - AXI4 transactions
+     - every transaction taken at a subordinate completes exactly once, a B only after all its W beats; R beats and B belong to the oldest outstanding transaction of their ID; data, RLAST and response codes as the shadow and the address map give them; at most 64 reads and 64 writes outstanding
+   * - AXI4 at the far manager
+     - AW and AR issued in the order the far subordinate took them, with every field unchanged; W only after its AW, WLAST on the last beat of the burst, each beat equal to the one taken at the far subordinate or, for a cut burst, with WSTRB 0
+   * - AXI4 messages
+     - VC 0 headers carry the fields taken at the subordinate in order of each kind, and a tag not held by another outstanding transaction; VC 1 beats carry the tag of their burst, the data taken at the port, in AW order; VC 2 R and B name an allocated tag, one B per write and at most its burst length of R beats, with last on the final beat
    * - Reset
      - in every cycle of reset, no coherence, stream or AXI4 ready is high and no valid is presented; a message presented in the first cycle after reset is taken then or later, and arrives
 
@@ -156,7 +224,12 @@ which the reset end does at once and the far end does at its link reset.
 The reset checks apply to every reset of every test, the bring-up reset
 included. The five AXI4 readies are AW, W and AR of the subordinate and B and
 R of the manager, and the valids are B and R of the subordinate and AW, W and
-AR of the manager. The first sampled cycle of a run is not checked, because
+AR of the manager.
+
+The AXI4 scoreboard takes no value from the design. The request fields and
+W beats at the far manager are compared with what the driver presented, read
+data with the shadow and the filler, and response codes with the address
+map. The first sampled cycle of a run is not checked, because
 an internal reset net can start at 0 from random initial state. The simulator
 then sees no falling edge on it, and its asynchronous-reset flops clear only
 at the first clock edge. Every later reset is checked from its first cycle.
@@ -263,13 +336,13 @@ Default configuration
      - design review 16
      - passes
    * - ``payload_x32``
-     - all stacks saturated both ways, no errors, 200-cycle round trip, 50,000-cycle window
+     - all three stacks saturated both ways, AXI4 with 64 reads and 64 writes in flight and no response delay beyond 8 cycles, no errors, 200-cycle round trip, 50,000-cycle window; AXI4 slots delivered count as payload
      - payload target
-     - passes
+     - fails until the AXI bridge is integrated
    * - ``payload_ber``
      - as above at 1e-7 per lane, 150,000-cycle window
      - payload target, design review 1
-     - passes
+     - fails until the AXI bridge is integrated
    * - ``latency_x32``, ``latency_x16``, ``latency_x8``
      - single stream beats through a zero-delay, zero-skew channel; x16 and x8 from dead lanes at bring-up
      - latency target, design review 9
@@ -278,6 +351,34 @@ Default configuration
      - one stream beat held at A before the ports open, at bring-up, after a reset of A and after a reset of B, through a zero-delay, zero-skew channel; B sends nothing else, so slot 0 of each of its idle flits must give every VC the buffer depth, and the stream VC at most that plus the beats delivered; the beat must arrive within 40 cycles of B's first idle flit after link up; traffic both ways between the rounds
      - credits at session start, latency target
      - passes
+   * - ``axi_random``
+     - random AXI4 traffic both ways with backpressure on all five channels at both ends, coherence and stream traffic, 15,000 cycles at 1e-5 per lane and lane 7 cut; every burst type, all 16 IDs, a 256-beat burst, every response code of reads and writes, a W before its AW, narrow strobes, an exclusive access and interleaved R beats must have occurred
+     - AXI4 bridge, invariants 1 to 3
+     - fails until the AXI bridge is integrated
+   * - ``axi_outstanding``
+     - A issues while B's memory holds every response; 64 reads and 64 writes must be outstanding at A and at B's memory at once, the 65th of each kind waits (printed as ``MEASURE``), then all complete
+     - 64 reads and 64 writes outstanding, tags exhausted
+     - fails until the AXI bridge is integrated
+   * - ``axi_b_under_r_stall``
+     - four reads of 256 beats (1,024 beats) with RREADY held low at A, then writes with 64 outstanding; 128 writes must complete while RREADY is low, then every read
+     - design review 15
+     - fails until the AXI bridge is integrated
+   * - ``axi_far_reset``
+     - B reset while A has a write burst partly sent and reads outstanding, traffic both ways; every transaction at A completes, at least one with SLVERR, the far manager closes cut bursts with WSTRB 0, and traffic after the reset completes normally
+     - design review 6, reset requirement
+     - fails until the AXI bridge is integrated
+   * - ``axi_reset_local``
+     - A reset under AXI4 traffic both ways, in a write burst, with an AW or AR presented in the first cycle after reset; every transaction of B completes, and everything A takes afterwards completes normally
+     - reset requirement, design review 6
+     - fails until the AXI bridge is integrated
+   * - ``axi_linkdown_retrain``
+     - both sideband wires held idle and lane 7 cut each way while A has a write burst partly sent and reads outstanding, so every MAP goes unanswered and both ends reach LINK_DOWN; transactions complete with SLVERR meanwhile; channel repaired, CMD ``clear_failed`` and ``retrain`` at both ends; new transactions complete normally, so no old response completes a new one and no cut burst takes new data
+     - design review 11
+     - not runnable yet
+   * - ``axi_stack_toggle``
+     - AXI4 stack disabled with transactions outstanding both ways and enabled again, twice; the disable switches only once nothing is outstanding, and no request is taken while the stack is disabled
+     - stack disable with drain
+     - not runnable yet
    * - ``poison``
      - CMD.poison under traffic: one bad CRC at the pins, its replay, one CRC error counted at the far end
      - poison
@@ -363,7 +464,7 @@ expected at x8.
      - design review 16
      - passes
    * - ``payload_x8``
-     - as ``payload_x32``, at x8
+     - as ``payload_x32`` without AXI4 traffic, at x8
      - payload, no target
      - passes
    * - ``latency_x8``
@@ -374,6 +475,10 @@ expected at x8.
      - as in the default bench, with 64-entry buffers
      - credits at session start, latency target
      - passes
+   * - ``axi_random``, ``axi_outstanding``, ``axi_b_under_r_stall``, ``axi_far_reset``, ``axi_reset_local``
+     - as in the default bench, with a 64-entry VC 2 buffer
+     - AXI4 bridge
+     - fail until the AXI bridge is integrated
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -490,7 +595,9 @@ first idle flit of the new session and is measured from the take.
 Known failures
 --------------
 
-None, apart from the tests that are not runnable yet.
+Every AXI4 test, and ``payload_x32`` and ``payload_ber`` with AXI4 saturated,
+fail until the AXI bridge is integrated. The subordinate then never raises a
+ready, and the tests stop with an error 5,000 cycles after link up.
 
 Planned tests
 -------------
@@ -504,22 +611,6 @@ already in the specification.
    * - Test
      - Stimulus and check
      - Covers
-   * - ``axi_linkdown_retrain``
-     - A read with tag 5 is outstanding and a write burst is cut after 3 of 8
-       W beats when the sideband fails. After LINK_DOWN and a software
-       retrain a new read takes tag 5. The old R response is discarded, the
-       new read returns its own data, and the cut burst is closed with WSTRB 0
-       beats, so no later burst's data lands at the old addresses.
-     - design review 11
-   * - ``axi_far_reset``
-     - One adapter is reset in the middle of AXI read and write bursts. No
-       hang, no misrouted response, and every outstanding transaction at the
-       reset end completes with SLVERR.
-     - design review 6
-   * - ``axi_b_under_r_stall``
-     - 1,024 read beats are requested with RREADY held low and 64 writes are
-       outstanding. Every B response still arrives and frees its write tag.
-     - design review 15
    * - ``drain_far_buffer``
      - 100 stream beats wait in the far receive buffer with its TREADY low when
        the stream stack is disabled. The disable completes only after all 100
@@ -534,9 +625,7 @@ already in the specification.
 Not covered yet
 ---------------
 
-- AXI traffic, far-end reset during AXI bursts and LINK_DOWN recovery
-  (design review 6, 11 and 15), until the AXI bridge exists. Until then the
-  bench checks only that the AXI4 readies and valids stay low in reset.
+- AXI4 with the payload target at the small configuration.
 - Tests of the small configuration that need the register file, and the
   width tests (``degrade_*``, ``latency_x16``, ``latency_x32``), which have
   no counterpart at x8 with one spare.

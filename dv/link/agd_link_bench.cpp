@@ -5,6 +5,7 @@
 #include <type_traits>
 
 #include "Vagd_link_tb.h"
+#include "agd_link_axi.h"
 #include "verilated.h"
 
 namespace agd {
@@ -46,6 +47,7 @@ Bench::Bench(const BenchOptions& options) : options_(options), rng_(options.seed
     checker_->set_delay(end, options.delay[end]);
   }
   model_ = std::make_unique<RefModel>(report_);
+  axi_ = std::make_unique<AxiTraffic>(*this, *dut_);
 
   for (int end = 0; end < kEnds; end++) {
     dut_->rst_n[end] = 0;
@@ -89,10 +91,12 @@ void Bench::step() {
   dut_->clk = 0;
   drive_phy();
   drive_ports();
+  axi_->drive();
   for (int end = 0; end < kEnds; end++) dut_->rst_n[end] = in_reset_[end] ? 0 : 1;
   dut_->eval();
 
   sample_ports();
+  axi_->sample();
   checker_->tick(time_);
   if (model_->loss_window_open() && checker_->session_fresh(0) && checker_->session_fresh(1) &&
       monitor_[0]->carrying_flits() && monitor_[1]->carrying_flits()) {
@@ -142,6 +146,7 @@ bool Bench::wait_link_up(uint64_t timeout) {
 
 bool Bench::drain(uint64_t timeout) {
   traffic(false);
+  axi_->traffic(false);
   for (int end = 0; end < kEnds; end++) sinks_open(end);
   bool done = run_until(
       [this] {
@@ -150,7 +155,7 @@ bool Bench::drain(uint64_t timeout) {
             if (source.valid) return false;
           }
         }
-        return model_->pending_total() == 0;
+        return model_->pending_total() == 0 && axi_->idle();
       },
       timeout);
   if (!done) {
@@ -158,9 +163,9 @@ bool Bench::drain(uint64_t timeout) {
     for (const auto& sources : source_) {
       for (const auto& source : sources) presenting += source.valid;
     }
-    report_.error(time_, "drain: %llu messages undelivered and %d sources never taken after %llu cycles",
+    report_.error(time_, "drain: %llu messages undelivered and %d sources never taken after %llu cycles%s",
                   static_cast<unsigned long long>(model_->pending_total()), presenting,
-                  static_cast<unsigned long long>(timeout));
+                  static_cast<unsigned long long>(timeout), axi_->idle() ? "" : ", AXI transactions left");
   }
   run(500);
   return done;
@@ -171,6 +176,7 @@ void Bench::set_reset(int end, bool asserted) {
     model_->reset_event(time_, end, false);
     for (int vc = 0; vc < kNumVcs; vc++) model_->must_deliver(end, vc, checker_->acked_index(end, vc));
     checker_->reset_event(time_, end, false);
+    axi_->reset(end, true, false);
 
     // From here the model decides what may be lost. A message still held by a source of the reset
     // end is recorded again when the end leaves reset.
@@ -180,7 +186,10 @@ void Bench::set_reset(int end, bool asserted) {
     }
     first_access_.swap(kept);
   }
-  if (!asserted && in_reset_[end]) release(end);
+  if (!asserted && in_reset_[end]) {
+    release(end);
+    axi_->reset(end, false, false);
+  }
   in_reset_[end] = asserted;
   if (asserted) {
     reset_cycles_[end] = 0;
@@ -200,6 +209,7 @@ void Bench::reset_both(int cycles) {
   }
   first_access_.swap(kept);
   for (int end = 0; end < kEnds; end++) {
+    axi_->reset(end, true, true);
     in_reset_[end] = true;
     reset_cycles_[end] = 0;
     ready_seen_[end] = false;
@@ -208,6 +218,7 @@ void Bench::reset_both(int cycles) {
   run(cycles);
   for (int end = 0; end < kEnds; end++) {
     release(end);
+    axi_->reset(end, false, true);
     in_reset_[end] = false;
   }
 }
@@ -224,6 +235,8 @@ int Bench::finish(const char* test) {
     report_.error(time_, "link down at the end of the test, nothing drained");
   }
   model_->final_check(time_);
+  axi_->final_check();
+  axi_->summary();
 
   uint64_t taken_at_once = 0;
   for (const auto& access : first_access_) {

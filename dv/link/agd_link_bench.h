@@ -20,6 +20,8 @@ class VerilatedContext;
 
 namespace agd {
 
+class AxiTraffic;
+
 constexpr int kEnds = 2;
 constexpr int kPortVcs = 5;  // coherence request, snoop, response, data, then stream
 constexpr int kPhysLanes = kConfig.phys_lanes();
@@ -119,6 +121,7 @@ class Bench {
   SidebandWire& sideband(int transmitter) { return *sideband_[transmitter]; }
   LaneMonitor& monitor(int transmitter) { return *monitor_[transmitter]; }
   LinkChecker& checker() { return *checker_; }
+  AxiTraffic& axi() { return *axi_; }
   RefModel& model() { return *model_; }
   Report& report() { return report_; }
   std::mt19937_64& rng() { return rng_; }
@@ -158,6 +161,7 @@ class Bench {
   std::array<std::unique_ptr<LaneMonitor>, kEnds> monitor_;
   std::unique_ptr<LinkChecker> checker_;
   std::unique_ptr<RefModel> model_;
+  std::unique_ptr<AxiTraffic> axi_;
   std::array<std::array<Source, kPortVcs>, kEnds> source_;
   std::array<std::array<Sink, kPortVcs>, kEnds> sink_;
   std::array<bool, kEnds> in_reset_{};

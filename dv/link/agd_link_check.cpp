@@ -143,6 +143,7 @@ void LinkChecker::transmitted(const FlitSeen& seen, Direction& direction) {
   if (trailer.seq == seq_add(direction.acked, 1)) direction.quiet_cycles = 0;
   if (direction.resend_pending && trailer.seq == direction.resend_seq) direction.resend_pending = false;
   if (on_sequenced) on_sequenced(seen, first);
+  for (auto& listener : sequenced_listeners) listener(seen, first);
 }
 
 void LinkChecker::new_flit(const FlitSeen& seen, Direction& direction) {
@@ -170,7 +171,9 @@ void LinkChecker::new_flit(const FlitSeen& seen, Direction& direction) {
     int length = direction.remaining[vc] == 0 ? msg_len(vc, flit_slot(seen.flit, k)) : 0;
     if (length) {
       direction.remaining[vc] = length;
-      starts[vc]++;
+
+      // An AXI B response (one slot on VC 2) takes no credit
+      if (vc != kVcAxiRsp || length != 1) starts[vc]++;
     }
 
     // The bench puts a message's index in the first word of its header, or of TDATA for the stream

@@ -39,6 +39,7 @@ class LinkChecker {
 
   // Called for every sequenced flit of a current session, new or replayed
   std::function<void(const FlitSeen&, bool first)> on_sequenced;
+  std::vector<std::function<void(const FlitSeen&, bool first)>> sequenced_listeners;
 
   const DirectionStats& stats(int end) const { return direction_[end].stats; }
   int credit_left(int end, int vc) const;

@@ -54,9 +54,61 @@ module agd_link_tb
     output logic [     CohVcs-1:0] coh_rx_valid[Ends],
     input  logic [     CohVcs-1:0] coh_rx_ready[Ends],
 
-    // AXI4 handshakes, watched during reset
-    output logic [4:0] axi_ready[Ends],  // sub AW, W, AR, then mgr B, R
-    output logic [4:0] axi_valid[Ends],  // sub B, R, then mgr AW, W, AR
+    // AXI4 handshakes, also watched during reset
+    input  logic [4:0] axi_valid_in[Ends],  // sub AW, W, AR, then mgr B, R
+    output logic [4:0] axi_ready   [Ends],  // sub AW, W, AR, then mgr B, R
+    output logic [4:0] axi_valid   [Ends],  // sub B, R, then mgr AW, W, AR
+    input  logic [4:0] axi_ready_in[Ends],  // sub B, R, then mgr AW, W, AR
+
+    // AXI4 subordinate in, address channels AW then AR
+    input logic [  AxiIdBits-1:0] axi_sub_ax_id    [Ends][2],
+    input logic [AxiAddrBits-1:0] axi_sub_ax_addr  [Ends][2],
+    input logic [            7:0] axi_sub_ax_len   [Ends][2],
+    input logic [            2:0] axi_sub_ax_size  [Ends][2],
+    input logic [            1:0] axi_sub_ax_burst [Ends][2],
+    input logic                   axi_sub_ax_lock  [Ends][2],
+    input logic [            3:0] axi_sub_ax_cache [Ends][2],
+    input logic [            2:0] axi_sub_ax_prot  [Ends][2],
+    input logic [            3:0] axi_sub_ax_qos   [Ends][2],
+    input logic [            3:0] axi_sub_ax_region[Ends][2],
+    input logic [AxiUserBits-1:0] axi_sub_ax_user  [Ends][2],
+
+    input logic [  AxiDataBits-1:0] axi_sub_w_data[Ends],
+    input logic [AxiDataBits/8-1:0] axi_sub_w_strb[Ends],
+    input logic                     axi_sub_w_last[Ends],
+
+    // AXI4 subordinate out
+    output logic [  AxiIdBits-1:0] axi_sub_b_id  [Ends],
+    output logic [            1:0] axi_sub_b_resp[Ends],
+    output logic [  AxiIdBits-1:0] axi_sub_r_id  [Ends],
+    output logic [AxiDataBits-1:0] axi_sub_r_data[Ends],
+    output logic [            1:0] axi_sub_r_resp[Ends],
+    output logic                   axi_sub_r_last[Ends],
+
+    // AXI4 manager out, address channels AW then AR
+    output logic [  AxiIdBits-1:0] axi_mgr_ax_id    [Ends][2],
+    output logic [AxiAddrBits-1:0] axi_mgr_ax_addr  [Ends][2],
+    output logic [            7:0] axi_mgr_ax_len   [Ends][2],
+    output logic [            2:0] axi_mgr_ax_size  [Ends][2],
+    output logic [            1:0] axi_mgr_ax_burst [Ends][2],
+    output logic                   axi_mgr_ax_lock  [Ends][2],
+    output logic [            3:0] axi_mgr_ax_cache [Ends][2],
+    output logic [            2:0] axi_mgr_ax_prot  [Ends][2],
+    output logic [            3:0] axi_mgr_ax_qos   [Ends][2],
+    output logic [            3:0] axi_mgr_ax_region[Ends][2],
+    output logic [AxiUserBits-1:0] axi_mgr_ax_user  [Ends][2],
+
+    output logic [  AxiDataBits-1:0] axi_mgr_w_data[Ends],
+    output logic [AxiDataBits/8-1:0] axi_mgr_w_strb[Ends],
+    output logic                     axi_mgr_w_last[Ends],
+
+    // AXI4 manager in
+    input logic [  AxiIdBits-1:0] axi_mgr_b_id  [Ends],
+    input logic [            1:0] axi_mgr_b_resp[Ends],
+    input logic [  AxiIdBits-1:0] axi_mgr_r_id  [Ends],
+    input logic [AxiDataBits-1:0] axi_mgr_r_data[Ends],
+    input logic [            1:0] axi_mgr_r_resp[Ends],
+    input logic                   axi_mgr_r_last[Ends],
 
     // Quiesce
     output logic [NumStacks-1:0] quiesce_req[Ends],
@@ -95,9 +147,73 @@ module agd_link_tb
     logic [PhysLanes-1:0][WordBits-1:0] tx_data;
     logic [PhysLanes-1:0][WordBits-1:0] rx_data;
 
+    // AXI4 STRUCTS
+    agd_axi_ax_t sub_ax[2];
+    agd_axi_ax_t mgr_ax[2];
+
+    for (genvar c = 0; c < 2; c++) begin : g_ax
+      assign sub_ax[c].id = axi_sub_ax_id[e][c];
+      assign sub_ax[c].addr = axi_sub_ax_addr[e][c];
+      assign sub_ax[c].len = axi_sub_ax_len[e][c];
+      assign sub_ax[c].size = axi_sub_ax_size[e][c];
+      assign sub_ax[c].burst = axi_sub_ax_burst[e][c];
+      assign sub_ax[c].lock = axi_sub_ax_lock[e][c];
+      assign sub_ax[c].cache = axi_sub_ax_cache[e][c];
+      assign sub_ax[c].prot = axi_sub_ax_prot[e][c];
+      assign sub_ax[c].qos = axi_sub_ax_qos[e][c];
+      assign sub_ax[c].region = axi_sub_ax_region[e][c];
+      assign sub_ax[c].user = axi_sub_ax_user[e][c];
+
+      assign axi_mgr_ax_id[e][c] = mgr_ax[c].id;
+      assign axi_mgr_ax_addr[e][c] = mgr_ax[c].addr;
+      assign axi_mgr_ax_len[e][c] = mgr_ax[c].len;
+      assign axi_mgr_ax_size[e][c] = mgr_ax[c].size;
+      assign axi_mgr_ax_burst[e][c] = mgr_ax[c].burst;
+      assign axi_mgr_ax_lock[e][c] = mgr_ax[c].lock;
+      assign axi_mgr_ax_cache[e][c] = mgr_ax[c].cache;
+      assign axi_mgr_ax_prot[e][c] = mgr_ax[c].prot;
+      assign axi_mgr_ax_qos[e][c] = mgr_ax[c].qos;
+      assign axi_mgr_ax_region[e][c] = mgr_ax[c].region;
+      assign axi_mgr_ax_user[e][c] = mgr_ax[c].user;
+    end
+
+    assign axi_sub_req.aw = sub_ax[0];
+    assign axi_sub_req.aw_valid = axi_valid_in[e][0];
+    assign axi_sub_req.w.data = axi_sub_w_data[e];
+    assign axi_sub_req.w.strb = axi_sub_w_strb[e];
+    assign axi_sub_req.w.last = axi_sub_w_last[e];
+    assign axi_sub_req.w_valid = axi_valid_in[e][1];
+    assign axi_sub_req.ar = sub_ax[1];
+    assign axi_sub_req.ar_valid = axi_valid_in[e][2];
+    assign axi_sub_req.b_ready = axi_ready_in[e][0];
+    assign axi_sub_req.r_ready = axi_ready_in[e][1];
+
+    assign axi_sub_b_id[e] = axi_sub_rsp.b.id;
+    assign axi_sub_b_resp[e] = axi_sub_rsp.b.resp;
+    assign axi_sub_r_id[e] = axi_sub_rsp.r.id;
+    assign axi_sub_r_data[e] = axi_sub_rsp.r.data;
+    assign axi_sub_r_resp[e] = axi_sub_rsp.r.resp;
+    assign axi_sub_r_last[e] = axi_sub_rsp.r.last;
+
+    assign mgr_ax[0] = axi_mgr_req.aw;
+    assign mgr_ax[1] = axi_mgr_req.ar;
+    assign axi_mgr_w_data[e] = axi_mgr_req.w.data;
+    assign axi_mgr_w_strb[e] = axi_mgr_req.w.strb;
+    assign axi_mgr_w_last[e] = axi_mgr_req.w.last;
+
+    assign axi_mgr_rsp.aw_ready = axi_ready_in[e][2];
+    assign axi_mgr_rsp.w_ready = axi_ready_in[e][3];
+    assign axi_mgr_rsp.ar_ready = axi_ready_in[e][4];
+    assign axi_mgr_rsp.b.id = axi_mgr_b_id[e];
+    assign axi_mgr_rsp.b.resp = axi_mgr_b_resp[e];
+    assign axi_mgr_rsp.b_valid = axi_valid_in[e][3];
+    assign axi_mgr_rsp.r.id = axi_mgr_r_id[e];
+    assign axi_mgr_rsp.r.data = axi_mgr_r_data[e];
+    assign axi_mgr_rsp.r.resp = axi_mgr_r_resp[e];
+    assign axi_mgr_rsp.r.last = axi_mgr_r_last[e];
+    assign axi_mgr_rsp.r_valid = axi_valid_in[e][4];
+
     // PORT STRUCTS
-    assign axi_sub_req = '0;
-    assign axi_mgr_rsp = '0;
     assign axi_ready[e] = {
       axi_mgr_req.r_ready,
       axi_mgr_req.b_ready,

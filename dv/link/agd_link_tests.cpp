@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "agd_link_axi.h"
 #include "agd_link_bench.h"
 
 using namespace agd;
@@ -691,12 +692,13 @@ int test_marginal_lane(BenchOptions& options) {
 
 // MEASUREMENTS
 // A negative target prints the figure with no pass mark
-int measure_payload(BenchOptions& options, double ber, uint64_t window, double target, const char* name) {
+int measure_payload(BenchOptions& options, double ber, uint64_t window, double target, bool axi, const char* name) {
   options.delay = {100, 100};
   options.max_skew = 2;
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
+  if (axi) bench.axi().saturate();
   if (bring_up(bench)) {
     if (ber > 0.0) {
       bench.channel(0).set_ber(ber);
@@ -704,14 +706,15 @@ int measure_payload(BenchOptions& options, double ber, uint64_t window, double t
     }
     bench.run(3000);
     std::array<uint64_t, kEnds> start{};
-    for (int end = 0; end < kEnds; end++) start[end] = bench.model().delivered_slots[end];
+    for (int end = 0; end < kEnds; end++) start[end] = bench.model().delivered_slots[end] + bench.axi().delivered_slots[end];
     bench.run(window);
     char label[64];
     for (int end = 0; end < kEnds; end++) {
       if (bench.monitor(1 - end).map().width != kNumLanes) {
         bench.report().error(bench.time(), "end %d left x%d during the measurement", 1 - end, kNumLanes);
       }
-      double fraction = bench.payload_fraction(bench.model().delivered_slots[end] - start[end], window);
+      uint64_t slots = bench.model().delivered_slots[end] + bench.axi().delivered_slots[end] - start[end];
+      double fraction = bench.payload_fraction(slots, window);
       std::snprintf(label, sizeof label, "%s_%s", name, end ? "a_to_b" : "b_to_a");
       if (target < 0.0) {
         bench.report().figure(label, 100.0 * fraction, "percent");
@@ -1060,15 +1063,15 @@ const std::map<std::string, Test>& tests() {
       {"marginal_lane", test_marginal_lane},
       {"payload_x32",
        [](BenchOptions& o) {
-         return built_for(kDefaultConfig, "payload_x32") ? measure_payload(o, 0.0, 50000, 0.93, "payload_x32") : 1;
+         return built_for(kDefaultConfig, "payload_x32") ? measure_payload(o, 0.0, 50000, 0.93, true, "payload_x32") : 1;
        }},
       {"payload_ber",
        [](BenchOptions& o) {
-         return built_for(kDefaultConfig, "payload_ber") ? measure_payload(o, 1e-7, 150000, 0.88, "payload_ber") : 1;
+         return built_for(kDefaultConfig, "payload_ber") ? measure_payload(o, 1e-7, 150000, 0.88, true, "payload_ber") : 1;
        }},
       {"payload_x8",
        [](BenchOptions& o) {
-         return built_for(kSmallConfig, "payload_x8") ? measure_payload(o, 0.0, 50000, -1.0, "payload_x8") : 1;
+         return built_for(kSmallConfig, "payload_x8") ? measure_payload(o, 0.0, 50000, -1.0, false, "payload_x8") : 1;
        }},
       {"latency_x32",
        [](BenchOptions& o) {
@@ -1109,6 +1112,7 @@ int main(int argc, char** argv) {
   if (!name) {
     std::printf("usage: %s +test=NAME [+seed=N] [+verbose]; tests: format", argv[0]);
     for (const auto& entry : tests()) std::printf(" %s", entry.first.c_str());
+    for (const auto& entry : axi_tests()) std::printf(" %s", entry.first.c_str());
     std::printf("\n");
     return 1;
   }
@@ -1118,7 +1122,9 @@ int main(int argc, char** argv) {
     code = run_format_test(argc, argv);
   } else {
     auto entry = tests().find(name);
-    if (entry == tests().end()) {
+    auto axi_entry = axi_tests().find(name);
+    bool known = entry != tests().end() || axi_entry != axi_tests().end();
+    if (!known) {
       std::printf("unknown test %s\n", name);
       return 1;
     }
@@ -1128,7 +1134,7 @@ int main(int argc, char** argv) {
     options.design_asserts_off = plus_arg(argc, argv, "+design_asserts_off") != nullptr;
     options.argc = argc;
     options.argv = argv;
-    code = entry->second(options);
+    code = entry != tests().end() ? entry->second(options) : axi_entry->second(options);
   }
   std::printf("%s %s\n", code == 0 ? "TEST PASSED" : "TEST FAILED", name);
   return code;

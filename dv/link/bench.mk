@@ -6,17 +6,20 @@ LINK_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zer
   reset_a reset_b reset_both reset_repeat lane_cut lane_cut_both degrade_marker_error \
   cut_during_replay slip skew_over_bound sideband_errors marginal_lane payload_x32 payload_ber \
   latency_x32 latency_x16 latency_x8 credit_start poison stack_toggle repair_min_timer \
-  width_change_marker_error
+  width_change_marker_error axi_model axi_random axi_outstanding axi_b_under_r_stall axi_linkdown_retrain axi_far_reset \
+  axi_reset_local axi_stack_toggle
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 
 # AgdSmallCfg, the configuration make pnr builds
 LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero reset_a reset_b \
-  reset_both slip lane_cut marginal_lane payload_x8 latency_x8 credit_start
+  reset_both slip lane_cut marginal_lane payload_x8 latency_x8 credit_start axi_model axi_random axi_outstanding \
+  axi_b_under_r_stall axi_far_reset axi_reset_local
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 
 LINK_RTL ?= $(RTL_FILES)
 LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_format.cpp \
-  agd_link_format_test.cpp agd_link_model.cpp agd_link_monitor.cpp agd_link_phy.cpp agd_link_tests.cpp)
+  agd_link_format_test.cpp agd_link_model.cpp agd_link_monitor.cpp agd_link_phy.cpp agd_link_tests.cpp \
+  agd_link_axi.cpp agd_link_axi_tests.cpp)
 LINK_HEADERS := $(wildcard dv/link/*.h)
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
