@@ -66,7 +66,8 @@ built yet, and the rule it checks is already in the specification.
      - The manager closes partial bursts with WSTRB 0 and WLAST, drains the
        responses of older transactions and reports drained before new
        requests flow.
-     - planned with the AXI bridge
+     - ``link:axi_far_reset``, ``link:axi_reset_local`` (fail until the AXI
+       bridge is integrated)
    * - 7
      - Link reset restarts the credit counts at the full buffer size while the
        far buffer still holds 200 messages, so 200 are dropped.
@@ -105,7 +106,8 @@ built yet, and the rule it checks is already in the specification.
      - high
      - After LINK_DOWN new AXI requests wait until every older response has
        returned and been discarded. Cut bursts are closed with WSTRB 0 beats.
-     - planned with the AXI bridge
+     - ``link:axi_linkdown_retrain`` (needs the AXI bridge and the register
+       file)
    * - 12
      - MAP carried the receiver's expected seq. It is about 300 flits stale on
        arrival, or wrapped after a resend, and frees live replay entries.
@@ -136,7 +138,8 @@ built yet, and the rule it checks is already in the specification.
      - high
      - B responses have their own transmit queue and a 64-entry receive
        store, bounded by the write tags, and take no VC 2 credit.
-     - planned with the AXI bridge
+     - ``link:axi_b_under_r_stall`` (fails until the AXI bridge is
+       integrated)
    * - 16
      - A lane with a bit-error rate of 1e-5 crosses its marker error threshold
        but passes the 512-clock PRBS test about 85% of the time, so the

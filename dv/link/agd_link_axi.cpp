@@ -126,6 +126,7 @@ bool AxiReady::next(std::mt19937_64& rng) {
 // MEMORY
 void AxiMemory::reset() {
   writes_.clear();
+  write_data_.clear();
   reads_.clear();
   b_valid_ = false;
   r_valid_ = false;
@@ -990,6 +991,13 @@ void AxiTraffic::sequenced(const FlitSeen& seen, bool first) {
     session_restart_[transmitter] = false;
     for (auto& assembly : assembly_[transmitter]) assembly.words.clear();
     for (auto& owners : tag_owner_[transmitter]) owners.fill(0);
+
+    // The link reset emptied the AXI queues, so no W message of a cut write follows
+    AxiDriver& source = *driver_[transmitter];
+    for (uint64_t serial : source.taken_order(kWrite)) {
+      AxiTxn* txn = source.find(serial);
+      if (txn && txn->flagged) txn->link_w = txn->ax.beats();
+    }
   }
   for (int k = 0; k < seen.trailer.used_slots; k++) {
     int vc = seen.trailer.slot_vc[k];
@@ -1075,7 +1083,8 @@ void AxiTraffic::link_message(int transmitter, int vc, const std::vector<uint32_
     size_t& next = link_w_next_[transmitter];
     while (next < order.size()) {
       AxiTxn* txn = source.find(order[next]);
-      if (txn && txn->link_w < txn->ax.beats()) break;
+      bool abandoned = txn && txn->flagged && txn->tag >= 0 && txn->tag != tag;
+      if (txn && txn->link_w < txn->ax.beats() && !abandoned) break;
       next++;
     }
     if (next == order.size()) {
@@ -1084,16 +1093,24 @@ void AxiTraffic::link_message(int transmitter, int vc, const std::vector<uint32_
     }
     AxiTxn& txn = *source.find(order[next]);
     int index = txn.link_w++;
+    if (txn.tag < 0) txn.w_tag = tag;
+
+    // Around a reset or LINK_DOWN a beat may belong to a cut burst, closed with WSTRB 0
+    if (lenient || txn.flagged) {
+      if (!lenient && beat.strb != 0 && index < txn.w_taken && !beat.same_w(txn.w[index])) {
+        report_.error(time, "end %d VC 1 W beat %d of write ID %d carries data it was never given", transmitter, index,
+                      txn.ax.id);
+      }
+      return;
+    }
     if (txn.tag >= 0 && txn.tag != tag) {
       report_.error(time, "end %d VC 1 W beat %d of write ID %d carries tag %d, its request tag %d", transmitter, index,
                     txn.ax.id, tag, txn.tag);
     }
-    if (txn.tag < 0) txn.w_tag = tag;
-    bool closing = beat.strb == 0 && txn.flagged;
-    if (index < txn.w_taken && !beat.same_w(txn.w[index]) && !closing) {
+    if (index < txn.w_taken && !beat.same_w(txn.w[index])) {
       report_.error(time, "end %d VC 1 W beat %d of write ID %d differs from the beat taken at the port", transmitter,
                     index, txn.ax.id);
-    } else if (index >= txn.w_taken && !closing) {
+    } else if (index >= txn.w_taken) {
       report_.error(time, "end %d VC 1 W beat %d of write ID %d sent before the port took it", transmitter, index,
                     txn.ax.id);
     }
