@@ -772,6 +772,11 @@ void AxiTraffic::saturate() {
   }
 }
 
+void AxiTraffic::abandon() {
+  enabled_ = false;
+  for (int end = 0; end < 2; end++) driver_[end]->drop_all(bench_.time());
+}
+
 void AxiTraffic::read_pins(int end, AxiPortOut& out) const {
   uint32_t ready = dut_.axi_ready[end];
   uint32_t valid = dut_.axi_valid[end];

@@ -339,6 +339,7 @@ class AxiTraffic {
   bool enabled() const { return enabled_; }
   void traffic(bool on) { traffic_ = on; }
   void saturate();
+  void abandon();  // drops every transaction, after a failure that ends the test
 
   AxiDriver& driver(int end) { return *driver_[end]; }
   AxiMemory& memory(int end) { return *memory_[end]; }

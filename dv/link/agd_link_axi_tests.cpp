@@ -1,6 +1,7 @@
 #include <cstdio>
 #include <vector>
 
+#include "../../sw/agd_regs.h"
 #include "agd_link_axi.h"
 #include "agd_link_bench.h"
 
@@ -12,17 +13,7 @@ constexpr uint64_t kBringUpCycles = 60000;
 constexpr int kExitNotRunnable = 2;
 constexpr int kCutLane = 7;
 
-// REGISTERS
-constexpr uint32_t kRegId = 0x000;
-constexpr uint32_t kRegCmd = 0x008;
-constexpr uint32_t kRegIrqStatus = 0x010;
-constexpr uint32_t kRegShadowCtrl = 0x300;
-constexpr uint32_t kRegCommit = 0x304;
-constexpr uint32_t kRegCfgStatus = 0x308;
-constexpr uint32_t kIdValue = 0x41440001;
-constexpr uint32_t kCmdRetrain = 1u << 0;
-constexpr uint32_t kCmdClearFailed = 1u << 2;
-constexpr uint32_t kIrqLinkDown = 1u << 0;
+constexpr uint32_t kAxiOff = AGD_STACK_COH | AGD_STACK_STREAM;
 
 bool bring_up(Bench& bench) {
   bench.reset_both(20);
@@ -31,8 +22,8 @@ bool bring_up(Bench& bench) {
 
 bool registers_present(Bench& bench) {
   uint32_t id = 0;
-  bool ok = bench.apb_read(0, kRegId, id);
-  if (!ok || id != kIdValue) {
+  bool ok = bench.apb_read(0, AGD_ID, id);
+  if (!ok || id != AGD_ID_VALUE) {
     std::printf("TEST NOT RUNNABLE: the register file does not answer (ID read %s, %08x)\n", ok ? "ok" : "PSLVERR", id);
     return false;
   }
@@ -43,7 +34,10 @@ bool registers_present(Bench& bench) {
 bool axi_running(Bench& bench) {
   const AxiStats& stats = bench.axi().stats();
   bool taken = bench.run_until([&stats] { return stats.taken[kWrite] + stats.taken[kRead] > 0; }, 5000);
-  if (!taken) bench.report().error(bench.time(), "no AXI request taken within 5000 cycles of link up");
+  if (!taken) {
+    bench.report().error(bench.time(), "no AXI request taken within 5000 cycles of link up");
+    bench.axi().abandon();
+  }
   return taken;
 }
 
@@ -271,8 +265,8 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
   bool down = bench.run_until(
       [&] {
         if (bench.time() % 500 != 0) return false;
-        for (int end = 0; end < kEnds; end++) bench.apb_read(end, kRegIrqStatus, status[end]);
-        return (status[0] & kIrqLinkDown) && (status[1] & kIrqLinkDown);
+        for (int end = 0; end < kEnds; end++) bench.apb_read(end, AGD_IRQ_STATUS, status[end]);
+        return (status[0] & AGD_IRQ_LINK_DOWN) && (status[1] & AGD_IRQ_LINK_DOWN);
       },
       200000);
   if (!down) {
@@ -291,8 +285,8 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
   bench.channel(0).lane(kCutLane).set_fault(LaneFault::kNone);
   bench.channel(1).lane(kCutLane).set_fault(LaneFault::kNone);
   for (int end = 0; end < kEnds; end++) {
-    bench.apb_write(end, kRegIrqStatus, kIrqLinkDown);
-    if (!bench.apb_write(end, kRegCmd, kCmdClearFailed | kCmdRetrain)) {
+    bench.apb_write(end, AGD_IRQ_STATUS, AGD_IRQ_LINK_DOWN);
+    if (!bench.apb_write(end, AGD_CMD, AGD_CMD_CLEAR_FAILED | AGD_CMD_RETRAIN)) {
       bench.report().error(bench.time(), "end %d CMD retrain write failed", end);
     }
   }
@@ -303,14 +297,14 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
 }
 
 bool commit_stacks(Bench& bench, uint32_t enable, uint64_t timeout) {
-  bench.apb_write(0, kRegShadowCtrl, enable);
-  bench.apb_write(0, kRegCommit, 1);
+  bench.apb_write(0, AGD_SHADOW_CTRL, enable);
+  bench.apb_write(0, AGD_COMMIT, AGD_COMMIT_GO);
   uint32_t status = 1;
   return bench.run_until(
       [&] {
         if (bench.time() % 100 != 0) return false;
-        bench.apb_read(0, kRegCfgStatus, status);
-        return (status & 1u) == 0;
+        bench.apb_read(0, AGD_CFG_STATUS, status);
+        return (status & AGD_CFG_STATUS_PENDING_MASK) == 0;
       },
       timeout);
 }
@@ -330,7 +324,7 @@ int test_axi_stack_toggle(BenchOptions& options) {
     axi.traffic(false);
     int outstanding = axi.driver(0).outstanding(kWrite) + axi.driver(0).outstanding(kRead);
     if (outstanding == 0) bench.report().error(bench.time(), "setup: nothing outstanding at the disable");
-    if (!commit_stacks(bench, 0x6u, 40000)) {
+    if (!commit_stacks(bench, kAxiOff, 40000)) {
       bench.report().error(bench.time(), "AXI disable never switched (round %d)", round);
       break;
     }
@@ -348,7 +342,7 @@ int test_axi_stack_toggle(BenchOptions& options) {
     if (stats.taken[kWrite] + stats.taken[kRead] != taken) {
       bench.report().error(bench.time(), "AXI request taken while the stack was disabled");
     }
-    if (!commit_stacks(bench, 0x7u, 40000)) {
+    if (!commit_stacks(bench, AGD_SHADOW_CTRL_RESET, 40000)) {
       bench.report().error(bench.time(), "AXI enable never switched (round %d)", round);
       break;
     }
