@@ -228,12 +228,12 @@ void AxiMemory::sample(const AxiPortOut& out, uint64_t time) {
   if (previous_valid_) {
     const char* names[3] = {"AW", "AR", "W"};
     for (int c = 0; c < 2; c++) {
-      bool waiting = previous_.mgr_ax_valid[c] && !(c == 0 ? ready[0].value : ready[2].value);
+      bool waiting = previous_.mgr_ax_valid[c] && !previous_ready_[c == 0 ? 0 : 2];
       if (waiting && (!out.mgr_ax_valid[c] || !(out.mgr_ax[c] == previous_.mgr_ax[c]))) {
         report_.error(time, "end %d manager %s dropped or changed before ready", end_, names[c]);
       }
     }
-    if (previous_.mgr_w_valid && !ready[1].value && (!out.mgr_w_valid || !out.mgr_w.same_w(previous_.mgr_w))) {
+    if (previous_.mgr_w_valid && !previous_ready_[1] && (!out.mgr_w_valid || !out.mgr_w.same_w(previous_.mgr_w))) {
       report_.error(time, "end %d manager W dropped or changed before ready", end_);
     }
   }
@@ -301,6 +301,7 @@ void AxiMemory::sample(const AxiPortOut& out, uint64_t time) {
 
   previous_ = out;
   previous_valid_ = true;
+  for (int c = 0; c < 3; c++) previous_ready_[c] = ready[c].value;
 }
 
 // DRIVER
@@ -451,27 +452,29 @@ void AxiDriver::drive(AxiPortIn& in, uint64_t time, bool traffic) {
   }
   in.sub_b_ready = ready[0].next(rng_);
   in.sub_r_ready = ready[1].next(rng_);
+  driven_ = in;
 }
 
 void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
   // The subordinate must hold B and R until ready
   if (previous_valid_) {
-    if (previous_.sub_b_valid && !ready[0].value &&
+    if (previous_.sub_b_valid && !previous_ready_[0] &&
         (!out.sub_b_valid || out.sub_b.id != previous_.sub_b.id || out.sub_b.resp != previous_.sub_b.resp)) {
       report_.error(time, "end %d subordinate B dropped or changed before ready", end_);
     }
-    if (previous_.sub_r_valid && !ready[1].value && (!out.sub_r_valid || !out.sub_r.same_r(previous_.sub_r))) {
+    if (previous_.sub_r_valid && !previous_ready_[1] && (!out.sub_r_valid || !out.sub_r.same_r(previous_.sub_r))) {
       report_.error(time, "end %d subordinate R dropped or changed before ready", end_);
     }
   }
   previous_ = out;
   previous_valid_ = true;
+  previous_ready_ = {ready[0].value, ready[1].value};
 
   // Requests and write data taken
   for (int kind : {kWrite, kRead}) {
     auto& queue = kind == kWrite ? aw_queue_ : ar_queue_;
     bool ready_now = kind == kWrite ? out.sub_aw_ready : out.sub_ar_ready;
-    if (queue.empty() || !ready_now) continue;
+    if (!driven_.sub_ax_valid[kind == kWrite ? 0 : 1] || !ready_now) continue;
     AxiTxn* txn = queue.front();
     queue.pop_front();
     txn->ax_taken = true;
@@ -488,15 +491,13 @@ void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
     stats_.locked += txn->ax.lock;
     if (on_taken) on_taken(*txn);
   }
-  if (!w_queue_.empty() && out.sub_w_ready) {
+  if (driven_.sub_w_valid && out.sub_w_ready) {
     AxiTxn* txn = w_queue_.front();
-    if (txn->ax_taken || txn->early_w) {
-      if (!txn->ax_taken && txn->w_taken == 0) stats_.early_w++;
-      txn->w_taken++;
-      txn->flagged = txn->flagged || error_window;
-      stats_.w_beats++;
-      if (txn->w_taken == txn->ax.beats()) w_queue_.pop_front();
-    }
+    if (!txn->ax_taken && txn->w_taken == 0) stats_.early_w++;
+    txn->w_taken++;
+    txn->flagged = txn->flagged || error_window;
+    stats_.w_beats++;
+    if (txn->w_taken == txn->ax.beats()) w_queue_.pop_front();
   }
 
   // Write responses
@@ -627,6 +628,7 @@ void AxiDriver::drop_all(uint64_t time) {
   }
   for (auto& order : taken_order_) order.clear();
   outstanding_.fill(0);
+  driven_ = AxiPortIn();
   previous_valid_ = false;
   last_r_mid_ = false;
 }

@@ -218,6 +218,7 @@ class AxiMemory {
   uint64_t last_response_order_ = 0;
   AxiPortOut previous_{};
   bool previous_valid_ = false;
+  std::array<bool, 3> previous_ready_{};
 
  public:
   uint64_t reordered = 0;
@@ -288,6 +289,8 @@ class AxiDriver {
   uint64_t serial_ = 0;
   AxiPortOut previous_{};
   bool previous_valid_ = false;
+  std::array<bool, 2> previous_ready_{};
+  AxiPortIn driven_{};
   int last_r_id_ = -1;
   bool last_r_mid_ = false;
 };
