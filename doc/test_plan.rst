@@ -351,6 +351,10 @@ Default configuration
      - one stream beat held at A before the ports open, at bring-up, after a reset of A and after a reset of B, through a zero-delay, zero-skew channel; B sends nothing else, so slot 0 of each of its idle flits must give every VC the buffer depth, and the stream VC at most that plus the beats delivered; the beat must arrive within 40 cycles of B's first idle flit after link up; traffic both ways between the rounds
      - credits at session start, latency target
      - passes
+   * - ``axi_model``
+     - the AXI4 drivers and memories run for 40,000 cycles through a C++ stand-in for the two bridges while both adapters stay in reset, and must pass every AXI4 check; then five short runs, each with one fault in the stand-in (an R data bit, a B response, an AW address, a W strobe, an RLAST), must each be caught
+     - AXI4 scoreboard self-check
+     - passes
    * - ``axi_random``
      - random AXI4 traffic both ways with backpressure on all five channels at both ends, coherence and stream traffic, 15,000 cycles at 1e-5 per lane and lane 7 cut; every burst type, all 16 IDs, a 256-beat burst, every response code of reads and writes, a W before its AW, narrow strobes, an exclusive access and interleaved R beats must have occurred
      - AXI4 bridge, invariants 1 to 3
@@ -474,6 +478,10 @@ expected at x8.
    * - ``credit_start``
      - as in the default bench, with 64-entry buffers
      - credits at session start, latency target
+     - passes
+   * - ``axi_model``
+     - as in the default bench
+     - AXI4 scoreboard self-check
      - passes
    * - ``axi_random``, ``axi_outstanding``, ``axi_b_under_r_stall``, ``axi_far_reset``, ``axi_reset_local``
      - as in the default bench, with a 64-entry VC 2 buffer

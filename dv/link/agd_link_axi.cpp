@@ -131,7 +131,6 @@ void AxiMemory::reset() {
   b_valid_ = false;
   r_valid_ = false;
   previous_valid_ = false;
-  last_r_id_ = -1;
 }
 
 bool AxiMemory::head_of_id(const std::deque<Pending>& list, size_t index) const {
@@ -319,7 +318,7 @@ bool AxiDriver::conflicts(const AxiTxn& txn) const {
   return false;
 }
 
-bool AxiDriver::generate(uint64_t time) {
+bool AxiDriver::generate() {
   std::uniform_real_distribution<double> pick(0.0, 1.0);
   std::array<int, 2> present{};
   for (const auto& entry : txns_) present[entry.second->kind]++;
@@ -422,14 +421,13 @@ bool AxiDriver::generate(uint64_t time) {
   } else {
     ar_queue_.push_back(raw);
   }
-  (void)time;
   return true;
 }
 
 void AxiDriver::drive(AxiPortIn& in, uint64_t time, bool traffic) {
   std::uniform_real_distribution<double> pick(0.0, 1.0);
   bool first = released;
-  if (traffic && (first || pick(rng_) >= gap)) generate(time);
+  if (traffic && (first || pick(rng_) >= gap)) generate();
   if (first) {
     first_cycle_presented += !aw_queue_.empty() + !ar_queue_.empty();
     released = false;
@@ -478,7 +476,6 @@ void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
     AxiTxn* txn = queue.front();
     queue.pop_front();
     txn->ax_taken = true;
-    txn->taken_time = time;
     txn->flagged = txn->flagged || error_window;
     by_id_[kind][txn->ax.id].push_back(txn);
     taken_order_[kind].push_back(txn->serial);
@@ -609,7 +606,6 @@ void AxiDriver::complete(AxiTxn& txn, uint64_t time) {
   (void)time;
   outstanding_[txn.kind]--;
   stats_.completed[txn.kind]++;
-  txn.completed = true;
   txns_.erase(txn.serial);
 }
 

@@ -104,8 +104,6 @@ struct AxiTxn {
   int w_taken = 0;
   int r_taken = 0;
   bool flagged = false;       // caught by a reset or LINK_DOWN: SLVERR allowed
-  bool completed = false;
-  uint64_t taken_time = 0;
   int tag = -1;               // seen at the transmit pins
   int link_w = 0;             // W messages seen at the transmit pins
   int link_responses = 0;     // R or B messages seen at the transmit pins
@@ -129,7 +127,6 @@ struct AxiStats {
   uint64_t max_len = 0;
   std::array<int, 2> max_outstanding{};
   uint64_t interleaved_r = 0;  // R beats whose ID differs from the beat before, mid-burst
-  uint64_t mgr_reordered = 0;  // responses the memories sent out of issue order
 };
 
 // Pins of one end as the bench drives and samples them
@@ -186,6 +183,7 @@ class AxiMemory {
 
   uint64_t outstanding() const { return writes_.size() + reads_.size(); }
   std::array<uint64_t, 2> seen{};
+  uint64_t reordered = 0;  // responses sent ahead of an older transaction
 
  private:
   struct Pending {
@@ -214,14 +212,9 @@ class AxiMemory {
   bool r_valid_ = false;
   AxiBeat r_;
   uint64_t r_order_ = 0;
-  int last_r_id_ = -1;
-  uint64_t last_response_order_ = 0;
   AxiPortOut previous_{};
   bool previous_valid_ = false;
   std::array<bool, 3> previous_ready_{};
-
- public:
-  uint64_t reordered = 0;
 };
 
 // Manager driver on the local subordinate of one end, with its shadow of the far memory
@@ -256,7 +249,6 @@ class AxiDriver {
   uint64_t address_window = 1ull << 22;
   std::array<AxiReady, 2> ready;  // B, R
   std::function<void(AxiTxn&)> shape;  // test hook on each new transaction
-  bool accept_any_on_error_window = true;
 
   // Called when the subordinate takes a request or a W beat
   std::function<void(AxiTxn&)> on_taken;
@@ -267,7 +259,7 @@ class AxiDriver {
   bool released = false;
 
  private:
-  bool generate(uint64_t time);
+  bool generate();
   bool conflicts(const AxiTxn& txn) const;
   void complete(AxiTxn& txn, uint64_t time);
   void check_r(AxiTxn& txn, const AxiBeat& beat, uint64_t time);
