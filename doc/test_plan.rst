@@ -376,7 +376,7 @@ Default configuration
      - reset requirement, design review 6
      - fails until the AXI bridge is integrated
    * - ``axi_linkdown_retrain``
-     - both sideband wires held idle and lane 7 cut each way while A has a write burst partly sent and reads outstanding, so every MAP goes unanswered and both ends reach LINK_DOWN; transactions complete with SLVERR meanwhile; channel repaired, CMD ``clear_failed`` and ``retrain`` at both ends; new transactions complete normally, so no old response completes a new one and no cut burst takes new data
+     - every lane from 7 up cut each way while A has a write burst partly sent and reads outstanding, so both directions reach LINK_DOWN with fewer than 8 usable lanes; transactions complete with SLVERR meanwhile; lanes restored, CMD ``clear_failed`` and ``retrain`` at both ends; new transactions complete normally, so no old response completes a new one and no cut burst takes new data. The sideband is left up, because a failed sideband holds until reset and no software retrain can follow it.
      - design review 11
      - not runnable yet
    * - ``axi_stack_toggle``

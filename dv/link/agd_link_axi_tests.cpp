@@ -238,7 +238,8 @@ int test_axi_reset_local(BenchOptions& options) {
   return bench.finish("axi_reset_local");
 }
 
-// Sideband cut during a lane repair: LINK_DOWN at both ends, then a software retrain
+// Fewer than 8 usable lanes each way: LINK_DOWN at both ends, then a software retrain. The
+// sideband stays up, because a failed sideband holds until reset and no retrain could follow it.
 int test_axi_linkdown_retrain(BenchOptions& options) {
   options.max_skew = 2;
   Bench bench(options);
@@ -255,12 +256,13 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
   AxiDriver& driver = axi.driver(0);
   bench.run_until([&driver] { return driver.mid_write() && driver.outstanding(kRead) > 0; }, 20000);
 
-  // Both wires idle, one lane cut each way: every MAP goes unacknowledged
+  // Seven lanes left each way
+  std::vector<int> cut;
+  for (int lane = 7; lane < kPhysLanes; lane++) cut.push_back(lane);
   axi.link_down(true);
-  bench.sideband(0).cut = true;
-  bench.sideband(1).cut = true;
-  bench.channel(0).lane(kCutLane).set_fault(LaneFault::kCutLow);
-  bench.channel(1).lane(kCutLane).set_fault(LaneFault::kCutLow);
+  for (int end = 0; end < kEnds; end++) {
+    for (int lane : cut) bench.channel(end).lane(lane).set_fault(LaneFault::kCutLow);
+  }
   uint32_t status[2] = {0, 0};
   bool down = bench.run_until(
       [&] {
@@ -268,7 +270,7 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
         for (int end = 0; end < kEnds; end++) bench.apb_read(end, AGD_IRQ_STATUS, status[end]);
         return (status[0] & AGD_IRQ_LINK_DOWN) && (status[1] & AGD_IRQ_LINK_DOWN);
       },
-      200000);
+      300000);
   if (!down) {
     bench.report().error(bench.time(), "no LINK_DOWN at both ends (IRQ_STATUS %08x and %08x)", status[0], status[1]);
     return bench.finish("axi_linkdown_retrain");
@@ -279,11 +281,10 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
     bench.report().error(bench.time(), "no AXI transaction completed with SLVERR in LINK_DOWN");
   }
 
-  // Repair the channel and retrain from software
-  bench.sideband(0).cut = false;
-  bench.sideband(1).cut = false;
-  bench.channel(0).lane(kCutLane).set_fault(LaneFault::kNone);
-  bench.channel(1).lane(kCutLane).set_fault(LaneFault::kNone);
+  // Lanes back, failed marks cleared, retrain from software at both ends
+  for (int end = 0; end < kEnds; end++) {
+    for (int lane : cut) bench.channel(end).lane(lane).set_fault(LaneFault::kNone);
+  }
   for (int end = 0; end < kEnds; end++) {
     bench.apb_write(end, AGD_IRQ_STATUS, AGD_IRQ_LINK_DOWN);
     if (!bench.apb_write(end, AGD_CMD, AGD_CMD_CLEAR_FAILED | AGD_CMD_RETRAIN)) {

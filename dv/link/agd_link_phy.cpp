@@ -132,7 +132,7 @@ void PhyChannel::step(const uint32_t* tx_data, const uint8_t* tx_valid, const ui
 
 // SIDEBAND
 uint8_t SidebandWire::step(uint8_t tx) {
-  uint8_t bit = cut ? 1u : tx & 1u;
+  uint8_t bit = tx & 1u;
   if (flip_pending_) {
     bit ^= 1u;
     flip_pending_ = false;

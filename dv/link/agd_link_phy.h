@@ -75,7 +75,6 @@ class SidebandWire {
   explicit SidebandWire(int delay) : line_(delay > 0 ? delay : 0, 1) {}
   uint8_t step(uint8_t tx);
   void flip_next() { flip_pending_ = true; }
-  bool cut = false;  // the far end sees the wire idle
   uint64_t flips = 0;
 
  private:
