@@ -203,7 +203,7 @@ Checks
    * - Port protocol
      - valid and payload held until ready, at every AXI4 channel too
    * - AXI4 transactions
-     - every transaction taken at a subordinate completes exactly once, a B only after all its W beats; R beats and B belong to the oldest outstanding transaction of their ID; data, RLAST and response codes as the shadow and the address map give them; at most 64 reads and 64 writes outstanding
+     - every transaction taken at a subordinate completes exactly once, a B only after all its W beats; R beats and B belong to the oldest outstanding transaction of their ID and leave in the order their messages arrived on VC 2; data, RLAST and response codes as the shadow and the address map give them; at most 64 reads and 64 writes outstanding
    * - AXI4 at the far manager
      - AW and AR issued in the order the far subordinate took them, with every field unchanged; W only after its AW, WLAST on the last beat of the burst, each beat equal to the one taken at the far subordinate or, for a cut burst, with WSTRB 0
    * - AXI4 messages

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <string>
 
 #include "Vagd_link_tb.h"
 #include "agd_link_bench.h"
@@ -515,6 +516,7 @@ void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
                       static_cast<unsigned long long>(txn->ax.addr), resp_name(out.sub_b.resp), resp_name(expected),
                       txn->flagged ? " or SLVERR" : "");
       }
+      if (on_response) on_response(*txn, true);
       stats_.resp[kWrite][out.sub_b.resp & 3]++;
       if (txn->flagged && out.sub_b.resp != expected) stats_.flagged_errors[kWrite]++;
       bool applied = !txn->flagged && out.sub_b.resp == expected;
@@ -534,6 +536,7 @@ void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
       last_r_mid_ = false;
     } else {
       AxiTxn* txn = list.front();
+      if (on_response) on_response(*txn, false);
       check_r(*txn, out.sub_r, time);
       txn->r_taken++;
       last_r_mid_ = txn->r_taken < txn->ax.beats();
@@ -749,6 +752,7 @@ AxiTraffic::AxiTraffic(Bench& bench, Vagd_link_tb& dut) : bench_(bench), dut_(du
       issued.lossy = txn.flagged;
       expected_[1 - end][txn.kind].push_back(issued);
     };
+    driver_[end]->on_response = [this, end](const AxiTxn& txn, bool is_b) { response_order(end, txn, is_b); };
     memory_[end]->on_request = [this, end](int kind, const AxiAx& ax) { mgr_request(end, kind, ax); };
     memory_[end]->on_w = [this, end](const AxiBeat& beat) { mgr_w(end, beat); };
   }
@@ -1135,6 +1139,7 @@ void AxiTraffic::link_message(int transmitter, int vc, const std::vector<uint32_
     }
     return;
   }
+  arrivals_[receiver][is_b].push_back(txn->serial);
   int count = ++txn->link_responses;
   int expected = region_resp(txn->ax.addr, txn->ax.lock);
   if (resp != expected && !txn->flagged) {
@@ -1154,6 +1159,25 @@ void AxiTraffic::link_message(int transmitter, int vc, const std::vector<uint32_
                     txn->ax.beats());
     }
   }
+}
+
+// R beats and B responses leave the subordinate in the order they arrived on VC 2
+void AxiTraffic::response_order(int end, const AxiTxn& txn, bool is_b) {
+  if (ideal_ || txn.flagged || link_down_ || survivor_window_[0] || survivor_window_[1]) return;
+  auto& list = arrivals_[end][is_b];
+  while (!list.empty()) {
+    AxiTxn* front = driver_[end]->find(list.front());
+    if (front && !front->flagged) break;
+    list.pop_front();
+  }
+  if (!list.empty() && list.front() == txn.serial) {
+    list.pop_front();
+    return;
+  }
+  const AxiTxn* expected = list.empty() ? nullptr : driver_[end]->find(list.front());
+  report_.error(bench_.time(), "end %d %s for ID %d at %016llx out of its arrival order%s%s", end, is_b ? "B" : "R beat",
+                txn.ax.id, static_cast<unsigned long long>(txn.ax.addr), expected ? ", expected ID " : " (none arrived)",
+                expected ? std::to_string(expected->ax.id).c_str() : "");
 }
 
 // RESULTS

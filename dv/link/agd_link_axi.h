@@ -250,8 +250,9 @@ class AxiDriver {
   std::array<AxiReady, 2> ready;  // B, R
   std::function<void(AxiTxn&)> shape;  // test hook on each new transaction
 
-  // Called when the subordinate takes a request or a W beat
+  // Called when the subordinate takes a request, and for every R beat and B it returns
   std::function<void(AxiTxn&)> on_taken;
+  std::function<void(const AxiTxn&, bool is_b)> on_response;
 
   AxiTxn* find(uint64_t serial);
   std::deque<uint64_t>& taken_order(int kind) { return taken_order_[kind]; }
@@ -370,6 +371,7 @@ class AxiTraffic {
   void sequenced(const FlitSeen& seen, bool first);
   void link_message(int transmitter, int vc, const std::vector<uint32_t>& words, uint64_t time);
   void mark_lossy(int destination);
+  void response_order(int end, const AxiTxn& txn, bool is_b);
 
   Bench& bench_;
   Vagd_link_tb& dut_;
@@ -383,6 +385,7 @@ class AxiTraffic {
   std::array<std::array<size_t, 2>, 2> link_next_{};          // next request of each kind to meet on VC 0
   std::array<size_t, 2> link_w_next_{};                       // write whose W messages come next on VC 1
   std::array<std::array<std::array<uint64_t, kAxiTags>, 2>, 2> tag_owner_{};  // serial + 1 by end and kind
+  std::array<std::array<std::deque<uint64_t>, 2>, 2> arrivals_;                // R and B on VC 2, by receiving end
   std::array<AxiPortIn, 2> last_in_{};
   std::array<AxiPortOut, 2> last_out_{};
   std::unique_ptr<AxiIdealBridge> ideal_;
