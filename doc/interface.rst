@@ -698,6 +698,35 @@ once on its own and each epoch goes up by 1. When the receiver and the
 transmitter of one direction trigger together, the direction retrains once. The two map changes are independent because the marker carries both
 epochs. When both directions retrain at once, each completes on its own.
 
+Software changes a map through ``max_width`` and ``LANE_DISABLE``, under
+traffic and without a link reset. A change of ``max_width`` retrains the
+receive direction of this end, down or back up, and the new map is computed
+under the new limit. Nothing happens when the effective limit (``max_width``
+capped at the lane count) stays the same. Disabling a lane is a repair
+request, handled per direction:
+
+- A disabled lane in the receive map of this end retrains the receive
+  direction, and the new map leaves the lane out.
+- A disabled lane in the transmit map retrains the transmit direction. The
+  transmitter sends ``SbRetrain`` to the far receiver, as on replay
+  escalation. The lane stays enabled while the direction is ALIGN or ACTIVE
+  and while the distributor still applies ACTIVE, so no flit loses a lane. It
+  is off from RETRAIN on, so it fails the far PRBS test.
+- A disabled lane outside both maps is switched off at once, and no direction
+  retrains.
+
+Enabling a lane again changes no map. The lane comes back at the next retrain
+of each direction. An end that retrains its receive direction for a map change
+sends ``SbRetrain`` with cause 3 (lane error), so the far end retrains only its
+transmit direction. CMD ``retrain`` still retrains both directions, and CMD
+``clear_failed`` drops every failed-lane mark.
+
+A transmit retrain for a disabled lane costs what any retrain started at the
+transmitter costs. Flits that have not started on the lanes are dropped and
+resent by the replay when the direction resumes. No flit is striped over a lane
+that is switched off, because the lane goes off only after the distributor has
+left ACTIVE.
+
 Link reset
 ~~~~~~~~~~
 
@@ -880,8 +909,12 @@ Subordinate
   and ARREADY drop only while no tag of their kind is free, so 64 reads and 64
   writes can be outstanding. A tag returns to its list when the last R beat or
   the B of its transaction has been taken at the port.
-- Write data may come before its address. W beats are sent in AW order, each
-  as one VC 1 message with the tag of its burst.
+- AW and AR share the VC 0 transmit queue, so together they take one request
+  per cycle. When both are presented and both can go, they alternate.
+- Write data may come before its address. Up to 4 W beats are held ahead of
+  their AW while the link is up. W beats are sent in AW order, each as one
+  VC 1 message with the tag of its burst. WREADY stays high while an AW that
+  was taken still owes W beats, whatever the link state.
 - Every W beat and every R beat travels as its own message, so a burst is
   split at flit boundaries like any other message stream.
 - R beats are returned in the order they arrive. The far manager keeps the
@@ -931,10 +964,22 @@ Link down, link reset and stack disable
   LINK_DOWN takes no tag and sends no message. The tags of the outstanding
   ones stay allocated, and their real responses are discarded when they
   arrive. A write burst cut by LINK_DOWN is completed on the link with W
-  messages carrying WSTRB 0.
+  messages carrying WSTRB 0 and zero data. These go out as the VC 1 queue
+  takes them, and the fabric's remaining W beats of the burst are taken and
+  dropped.
+- Responses that have already reached the port are delivered with their own
+  codes: the B responses in the B store and up to two R beats in the R output
+  stage. A read cut in mid-burst therefore returns its first beats as they
+  came and the rest as SLVERR with zero data. Completions of one ID keep
+  request order, and transactions taken in LINK_DOWN complete after every
+  outstanding one.
+- In LINK_DOWN, AW and AR are taken whatever the stack enable. A read waits
+  for room in a 4-entry completion queue and a write for room in the 64-entry
+  queue that orders W beats.
 - After a software retrain out of LINK_DOWN, AWREADY and ARREADY stay low
-  until every tag allocated before has had its response returned and
-  discarded. An old response therefore never completes a new transaction.
+  until every tag allocated before, of either kind, has had its response
+  returned and discarded, and every SLVERR completion has been taken. An old
+  response therefore never completes a new transaction.
 - At a link reset the transmit queues and receive buffers of VCs 0 to 2 and
   the B store are emptied at both ends, including messages that land in the
   credit reload window. A message handed to a transmit queue in the cycle of
@@ -942,7 +987,12 @@ Link down, link reset and stack disable
   that cycle was delivered before the reset, and the buffer reports its full
   depth free from the next cycle on. The subordinate completes every outstanding
   transaction with SLVERR as above and frees every tag at once, because no
-  response of the old session can reach it.
+  response of the old session can reach it. A B already presented on the B
+  channel and the R beats in the R output stage are still delivered. Request
+  and W messages not yet in the transmit queues are dropped, none is offered
+  in the cycle of the link reset, and the rest of a cut write burst's W beats
+  are taken at the port and dropped. AWREADY and ARREADY stay low until every
+  SLVERR completion has been taken.
 - In the link reset cycle the manager takes nothing from VCs 0 and 1 and
   hands nothing to VC 2. It drops every request and W beat it holds that is
   not yet presented at the fabric. An AW or AR already presented stays until
@@ -962,35 +1012,192 @@ Link down, link reset and stack disable
   drain goes on.
 - When the AXI stack is disabled its readies are low, and its disable waits
   until the subordinate has no transaction outstanding and the manager has
-  none at its fabric.
+  none at its fabric. The subordinate is idle when no tag is allocated and no
+  SLVERR completion is pending. It reports quiesced when its stack has
+  acknowledged the quiesce request, it is idle and it holds no message, W
+  beat or response.
 - No AXI channel accepts a transfer while the adapter is in reset, and a
   transfer presented in the first cycle after reset is taken then or later.
 
 Configuration epochs
 --------------------
 
-Software writes the shadow registers and commits. The committing end sends
-CFG propose with the next epoch (2 bits), and the far end stages the values
-and sends CFG accept. Each transmitter then switches at its next sequenced
-flit, which carries the new epoch in ``cfg_epoch``. If no payload flit is
-ready at that boundary, a sequenced empty flit carries the switch, so a quiet
-link switches too. Each receiver applies the staged values on accepting the
-first flit of the new epoch. Both ends record that seq. One reconfiguration is
-in flight at a time, and the next commit waits until both ends have switched,
-so the 2-bit epoch never wraps onto a live one. When both ends commit at once,
-the proposal of the lower die ID wins. The other end withdraws its own
-proposal, accepts, and commits again after the switch.
+The stack enables are the one configuration that both ends switch together.
+Software writes the staged value to SHADOW_CTRL and sets COMMIT. The ends then
+agree on the next configuration epoch (2 bits) over the sideband, and each
+transmitter marks the switch with the epoch in the ``cfg_epoch`` trailer field
+of its sequenced flits. A stack is the AXI bridge (VCs 0 to 2), the coherence
+port (VCs 3 to 6) or the stream port (VC 7).
 
-A stack is the AXI bridge (VCs 0 to 2), the coherence port (VCs 3 to 6) or the
-stream port (VC 7). Disabling a stack with drain waits, in both directions,
-for the quiesce handshake at both ends (AXI also waits for every outstanding
-transaction), for its transmit queues to empty, for every flit holding its
-messages to be acknowledged, and for every credit of its VCs to be returned,
-and only then switches the epoch. A stack whose far end holds its credits
-therefore drains later. A drain timeout raises an interrupt and leaves the
-disable pending. Enabling a stack is the epoch switch. Its credit counts
-resume from where they stood. A port opens only after its own transmitter has
-switched. A message for a disabled stack is dropped and logged.
+Each end holds two sets of enables. The transmit enables decide which ports
+are open, and the receive enables decide which VCs the unpacker delivers.
+Both are all ones after reset and after a link reset, with the epoch at 0.
+
+Commit
+~~~~~~
+
+A commit goes through these steps when no stack is disabled by it:
+
+#. The committing end (the proposer) reads SHADOW_CTRL, stages the value for
+   the next epoch (current epoch plus 1, modulo 4) and sends CFG propose with
+   that epoch and value.
+#. The far end stages the value, sends CFG accept with the same epoch and
+   value, and marks its transmitter to switch.
+#. The proposer marks its transmitter to switch when CFG accept arrives.
+#. A marked transmitter puts the new epoch on its next sequenced flit, payload
+   or sequenced empty. It asks for a sequenced empty flit at once, so a quiet
+   link switches at the next flit boundary, and a payload flit that is ready
+   first carries the switch instead. The transmit enables take the staged
+   value when that flit starts.
+#. A receiver applies the staged value to its receive enables when it accepts
+   the first sequenced flit of the new epoch, and records that flit's seq in
+   CFG_STATUS ``switch_seq``.
+#. An end is idle again once its receiver has applied the new epoch and its
+   own first flit of the new epoch has been acknowledged by the far receiver.
+
+Because the proposer stages at commit, the far end may switch before CFG
+accept has reached the proposer. The proposer's receiver then applies the
+epoch ahead of its own transmitter.
+
+CFG propose and CFG accept carry the epoch and a 32-bit value whose bits 2:0
+are the staged ``stack_enable`` (bit 0 AXI, bit 1 coherence, bit 2 stream)
+and whose other bits are zero. CFG propose also carries the proposer's die ID
+for the contest below. CFG accept repeats the epoch and value it staged.
+
+CFG_STATUS ``pending`` is set from the commit until the end is idle again.
+CFG_STATUS ``epoch`` and STATUS ``cfg_epoch`` give the epoch of the end's
+transmitter.
+
+One reconfiguration in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only one reconfiguration is in flight at a time. A commit while the end is
+not idle is held and starts once the end is idle, with the SHADOW_CTRL value
+read at that moment. A second commit while one is held changes nothing. So
+live epochs never differ by more than one step and the 2-bit epoch never
+wraps onto a live one.
+
+A commit starts only while the link is up. A commit while the link is not up
+is held until it is. A reconfiguration already started carries on through a
+retrain or LINK_DOWN. Its sideband messages go out as usual, and the switch
+flits wait until flits flow again.
+
+An end accepts a CFG propose whenever it has nothing staged, whether or not
+its own last switch flit has been acknowledged. A CFG propose for another
+epoch than the next one, or a CFG accept that matches no proposal, is
+ignored.
+
+Both ends committing
+~~~~~~~~~~~~~~~~~~~~
+
+When an end that has sent or queued its own CFG propose receives the far
+end's, the lower die ID wins:
+
+- The winner ignores the far CFG propose (the sideband still acknowledges
+  it) and waits for CFG accept.
+- The loser withdraws its proposal and drops its staged value. A CFG propose
+  already handed to the sideband is still sent, and the winner ignores it
+  because it is still waiting for CFG accept. The loser then handles the
+  winner's CFG propose as above and holds its own commit, which starts again
+  once it is idle.
+
+Stack enable and disable
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Enabling a stack is the switch itself. Its credit counts resume from where
+they stood, and its port opens only after its own transmitter has switched,
+so every message of the stack travels under the new epoch.
+
+Disabling a stack drains it in both directions first:
+
+#. At commit the proposer asserts ``quiesce_req`` of every stack that the
+   commit disables, stages the value and sends CFG propose at once.
+#. The far end, on a CFG propose that disables a stack, stages the value,
+   asserts ``quiesce_req`` of that stack and waits for its own local drain.
+   Only then does it send CFG accept and mark its transmitter.
+#. The proposer, on CFG accept, waits for its own local drain and only then
+   marks its transmitter.
+#. Both transmitters switch as above. ``quiesce_req`` stays asserted while the
+   stack is disabled.
+
+The proposer drains after CFG accept, not before CFG propose, because its own
+drain depends on the far stack. Its AXI manager answers every request the far
+subordinate sends, and its coherence stack answers far snoops, so under load
+from the far end its queues and credits never settle until the far stack has
+quiesced too. The far end can drain first because the proposer quiesced at
+commit.
+
+The local drain of a set of stacks is done when, for every stack of the set:
+
+- the quiesce handshake has completed at the port (``quiesce_ack`` from the
+  stack and nothing held in the port),
+- the transmit queues of its VCs are empty,
+- every credit of its VCs has been returned, so the far receive buffers hold
+  none of its messages and every flit that carried one has been accepted,
+- for the AXI stack, the subordinate has no transaction outstanding and the
+  manager has none at its fabric.
+
+A stack whose far end holds its credits therefore drains later. A message that
+still arrives for a stack disabled at the receiver is dropped and logged
+(``disabled_drop``).
+
+Drain timeout
+~~~~~~~~~~~~~
+
+Each end times its own local drain, the proposer from CFG accept and the far
+end from CFG propose. After ``DRAIN_CFG.timeout`` clocks (65,536 after
+reset) without the drain completing, the end raises ``drain_timeout`` in IRQ_STATUS once. The disable stays
+pending and the end keeps waiting with ``quiesce_req`` asserted. Only a link
+reset or a reset ends the wait.
+
+Link reset
+~~~~~~~~~~
+
+A link reset sets the epoch to 0 and both sets of enables to all ones at each
+end. A reconfiguration in flight, a held commit, a drain in progress and a
+CFG message not yet acknowledged are dropped, and ``quiesce_req`` from the
+controller is released. Software commits again if it still wants the change.
+A CFG accept that still arrives from before the link reset matches no
+proposal and is ignored.
+
+Remote register access
+~~~~~~~~~~~~~~~~~~~~~~
+
+An APB access to 0x800 to 0xFFC reaches the far adapter's register at offset
+``paddr - 0x800``. The local end sends register read (type 7) or register
+write (type 8) and holds PREADY low until the far end's register response
+(type 9) arrives. The far end performs the access between its own APB
+accesses, with its APB write first when both fall in one cycle, and answers
+with the read data (zero for a write) and an error flag. An APB read returns
+the response data, and the error flag gives PSLVERR.
+
+The three messages carry a 4-bit access number in payload bits 51:48. The
+requester increments it for each access, and the far end copies it into its
+response. A response whose number does not match the access waiting is
+dropped.
+
+- At most one remote access is in flight in each direction. An end serves
+  one far request at a time, and a far request that arrives while an earlier
+  one is still being answered is dropped without a response.
+- The far end answers with the error flag set and data 0 when the address is
+  unmapped, and when it falls in its own REMOTE window (accesses are not
+  chained).
+- An end sends its own responses ahead of its own requests.
+
+A remote access ends with PSLVERR and no effect seen locally in these cases:
+
+- No response has arrived 4 x SB_CFG ``timeout`` clocks (6,400 by default)
+  after the access was taken from APB. This also raises ``remote_timeout`` in
+  IRQ_STATUS. At the default sideband settings the sideband marks itself
+  failed after about 19,800 clocks, so the access ends well before that.
+- The sideband has failed. An access waiting then ends in the next cycle,
+  and every later one ends in the cycle after it is taken, without a
+  message.
+- A link reset cancels the access, whether its message is still in flight or
+  already acknowledged. It ends in the cycle after the cancel.
+
+A write that timed out may still have been performed at the far end. A
+response that arrives after its access ended is dropped by the access number.
 
 Sideband
 --------
@@ -1039,19 +1246,19 @@ with a bad CRC or a bad stop bit is dropped.
      - ``mask`` 39:0 (physical lanes), ``width`` 41:40 (0 x8, 1 x16, 2 x32), ``epoch`` 45:42
    * - 5
      - CFG propose
-     - ``epoch`` 1:0, ``value`` 33:2
+     - ``epoch`` 1:0, ``value`` 33:2, ``die_id`` 37:34
    * - 6
      - CFG accept
      - ``epoch`` 1:0, ``value`` 33:2 as staged
    * - 7
      - register read
-     - ``addr`` 15:0
+     - ``addr`` 15:0, ``access`` 51:48
    * - 8
      - register write
-     - ``addr`` 15:0, ``data`` 47:16
+     - ``addr`` 15:0, ``data`` 47:16, ``access`` 51:48
    * - 9
      - register response
-     - ``data`` 31:0, ``error`` 32
+     - ``data`` 31:0, ``error`` 32, ``access`` 51:48
    * - 10
      - ACK
      - ``acked_tag`` 3:0, ``acked_hello`` 4
@@ -1763,6 +1970,8 @@ Where two requests can meet on one resource, the outcome is:
   own, with its own map and epoch.
 - Both directions retrain at once: independent, the marker carries both
   epochs.
+- A software map change and another retrain trigger of the same direction:
+  the direction retrains once, and the map follows the new settings.
 - Both ends send a sideband frame in the same cycle: both frames go through,
   and each ACK goes out at the next frame boundary.
 - Both ends send HELLO at once after a reset of both: each acts on the other's
@@ -1785,3 +1994,14 @@ Where two requests can meet on one resource, the outcome is:
   the receive buffer until the manager is drained.
 - An AR taken and an RLAST of the same ID in one cycle at the AXI manager:
   both take effect, and the RLAST belongs to the older read.
+- An AW and an AR at the subordinate in the same cycle: they take turns on
+  the VC 0 queue, one request per cycle.
+- A B waiting in the B store and the SLVERR completion of a later write of the
+  same ID after LINK_DOWN: the stored B goes first.
+- The real response of a transaction outstanding at LINK_DOWN, arriving after
+  it, and the SLVERR completion of that transaction: the port sees the
+  completion, whichever comes first, and the response is discarded.
+- Both ends start a remote access at once: each direction proceeds on its
+  own, and each end sends its response ahead of its own request.
+- A commit and a far CFG propose in the same cycle: the far CFG propose is
+  handled first and the commit is held.

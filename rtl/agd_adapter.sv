@@ -66,8 +66,12 @@ module agd_adapter
   localparam int unsigned BeatBits = agd_beat_bits(Cfg);
 
   // RESET AND CONTROL
-  logic      rst_sync_n;
-  agd_ctrl_t ctrl;
+  logic                        rst_sync_n;
+  agd_ctrl_t                   ctrl;
+  logic        [NumStacks-1:0] shadow_stack_enable;
+  logic                        commit;
+  agd_status_t                 status;
+  agd_event_t                  events;
 
   agd_rst_sync u_rst_sync (
       .clk       (clk),
@@ -75,33 +79,39 @@ module agd_adapter
       .sync_rst_n(rst_sync_n)
   );
 
-  assign ctrl = agd_ctrl_default(Cfg);
-
   // LINK STATUS
-  logic link_up;
-  logic link_flush;
-  logic deskew_flush;
-  logic [NumVcs-1:0] credit_held;
-  logic tx_active;
-  logic link_active;
-  logic replay_resume;
-  logic [NumStacks-1:0] stack_enable;
-  logic [NumStacks-1:0] stack_quiesced;
-
-  assign stack_enable = {NumStacks{1'b1}};
+  logic                          link_up;
+  logic                          link_flush;
+  logic                          deskew_flush;
+  logic     [   NumVcs-1:0]      credit_held;
+  logic                          tx_active;
+  logic                          link_active;
+  logic                          replay_resume;
+  logic                          link_down;
+  logic     [NumStacks-1:0]      tx_stack_enable;
+  logic     [NumStacks-1:0]      rx_stack_enable;
+  logic     [NumStacks-1:0]      quiesce;
+  logic     [NumStacks-1:0]      stack_quiesced;
 
   // PORT TO PACKER
-  logic     [NumVcs-1:0] tx_msg_valid;
-  logic     [NumVcs-1:0] tx_msg_ready;
-  agd_msg_t [NumVcs-1:0] tx_msg;
-  logic     [NumVcs-1:0] rx_msg_valid;
-  logic     [NumVcs-1:0] rx_msg_ready;
-  agd_msg_t [NumVcs-1:0] rx_msg;
+  logic     [   NumVcs-1:0]      tx_msg_valid;
+  logic     [   NumVcs-1:0]      tx_msg_ready;
+  agd_msg_t [   NumVcs-1:0]      tx_msg;
+  logic     [   NumVcs-1:0]      rx_msg_valid;
+  logic     [   NumVcs-1:0]      rx_msg_ready;
+  agd_msg_t [   NumVcs-1:0]      rx_msg;
 
-  // AXI VCs stay idle until the bridge is in place
-  assign tx_msg_valid[VcAxiRsp:VcAxiReq] = '0;
-  assign tx_msg[VcAxiRsp:VcAxiReq] = '0;
-  assign rx_msg_ready[VcAxiRsp:VcAxiReq] = '0;
+  // Credits and bridge status
+  logic     [   NumVcs-1:0][4:0] credit_avail;
+  logic     [   NumVcs-1:0][3:0] credit_take;
+  logic                          rx_b_valid;
+  logic     [ SlotBits-1:0]      rx_b_hdr;
+  logic                          axi_sub_idle;
+  logic                          axi_mgr_idle;
+  // verilator lint_off UNUSEDSIGNAL
+  // The manager holds back new requests itself until it has drained.
+  logic                          axi_mgr_drained;
+  // verilator lint_on UNUSEDSIGNAL
 
   agd_str_port #(
       .Cfg      (Cfg),
@@ -110,7 +120,7 @@ module agd_adapter
   ) u_str_port (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .enable           (link_up & stack_enable[StackStream] & credit_held[VcStream]),
+      .enable           (link_up & tx_stack_enable[StackStream] & credit_held[VcStream]),
       .str_tx_req       (str_tx_req),
       .str_tx_rsp       (str_tx_rsp),
       .str_rx_req       (str_rx_req),
@@ -121,7 +131,7 @@ module agd_adapter
       .rx_msg_valid     (rx_msg_valid[VcStream]),
       .rx_msg_ready     (rx_msg_ready[VcStream]),
       .rx_msg           (rx_msg[VcStream]),
-      .quiesce_req      (1'b0),
+      .quiesce_req      (quiesce[StackStream]),
       .stack_quiesce_req(quiesce_req[StackStream]),
       .stack_quiesce_ack(quiesce_ack[StackStream]),
       .quiesced         (stack_quiesced[StackStream])
@@ -134,7 +144,7 @@ module agd_adapter
   ) u_coh_port (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .enable           (link_up & stack_enable[StackCoh] & (&credit_held[VcCohData:VcCohReq])),
+      .enable           (link_up & tx_stack_enable[StackCoh] & (&credit_held[VcCohData:VcCohReq])),
       .coh_tx_req       (coh_tx_req),
       .coh_tx_rsp       (coh_tx_rsp),
       .coh_rx_req       (coh_rx_req),
@@ -145,21 +155,69 @@ module agd_adapter
       .rx_msg_valid     (rx_msg_valid[VcCohData:VcCohReq]),
       .rx_msg_ready     (rx_msg_ready[VcCohData:VcCohReq]),
       .rx_msg           (rx_msg[VcCohData:VcCohReq]),
-      .quiesce_req      (1'b0),
+      .quiesce_req      (quiesce[StackCoh]),
       .stack_quiesce_req(quiesce_req[StackCoh]),
       .stack_quiesce_ack(quiesce_ack[StackCoh]),
       .quiesced         (stack_quiesced[StackCoh])
   );
 
-  // AXI bridge not yet built
-  assign axi_sub_rsp = '0;
-  assign axi_mgr_req = '0;
-  assign quiesce_req[StackAxi] = 1'b0;
-  assign stack_quiesced[StackAxi] = quiesce_ack[StackAxi];
+  // AXI4 BRIDGE
+  agd_axi_sub #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_axi_sub (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .enable           (link_up & tx_stack_enable[StackAxi] & (&credit_held[VcAxiRsp:VcAxiReq])),
+      .link_down        (link_down),
+      .link_flush       (link_flush),
+      .axi_req          (axi_sub_req),
+      .axi_rsp          (axi_sub_rsp),
+      .tx_req_valid     (tx_msg_valid[VcAxiReq]),
+      .tx_req_ready     (tx_msg_ready[VcAxiReq]),
+      .tx_req_msg       (tx_msg[VcAxiReq]),
+      .tx_wr_valid      (tx_msg_valid[VcAxiWr]),
+      .tx_wr_ready      (tx_msg_ready[VcAxiWr]),
+      .tx_wr_msg        (tx_msg[VcAxiWr]),
+      .rx_rsp_valid     (rx_msg_valid[VcAxiRsp]),
+      .rx_rsp_ready     (rx_msg_ready[VcAxiRsp]),
+      .rx_rsp_msg       (rx_msg[VcAxiRsp]),
+      .rx_b_valid       (rx_b_valid),
+      .rx_b_hdr         (rx_b_hdr),
+      .quiesce_req      (quiesce[StackAxi]),
+      .stack_quiesce_req(quiesce_req[StackAxi]),
+      .stack_quiesce_ack(quiesce_ack[StackAxi]),
+      .quiesced         (stack_quiesced[StackAxi]),
+      .idle             (axi_sub_idle)
+  );
+
+  agd_axi_mgr #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_axi_mgr (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .link_flush      (link_flush),
+      .axi_req         (axi_mgr_req),
+      .axi_rsp         (axi_mgr_rsp),
+      .rx_req_valid    (rx_msg_valid[VcAxiReq]),
+      .rx_req_ready    (rx_msg_ready[VcAxiReq]),
+      .rx_req_msg      (rx_msg[VcAxiReq]),
+      .rx_wr_valid     (rx_msg_valid[VcAxiWr]),
+      .rx_wr_ready     (rx_msg_ready[VcAxiWr]),
+      .rx_wr_msg       (rx_msg[VcAxiWr]),
+      .tx_rsp_valid    (tx_msg_valid[VcAxiRsp]),
+      .tx_rsp_ready    (tx_msg_ready[VcAxiRsp]),
+      .tx_rsp_msg      (tx_msg[VcAxiRsp]),
+      .rsp_credit_avail(credit_avail[VcAxiRsp]),
+      .rsp_credit_take (credit_take[VcAxiRsp]),
+      .idle            (axi_mgr_idle),
+      .drained         (axi_mgr_drained)
+  );
 
   // PACKER
-  logic [NumVcs-1:0][4:0] credit_avail;
-  logic [NumVcs-1:0][3:0] credit_take;
   logic [NumVcs-1:0] queue_empty;
   logic pk_valid;
   logic pk_ready;
@@ -207,11 +265,23 @@ module agd_adapter
   logic rx_flit_done;
   logic rx_accept;
   logic far_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The far ACK and NAK are used inside the replay engine. The reconfiguration controller takes
+  // the epoch of accepted flits only, through rx_accept_epoch.
   agd_stamp_t far_stamp;
   logic [CfgEpochBits-1:0] far_cfg_epoch;
   logic far_seq_empty;
+  // verilator lint_on UNUSEDSIGNAL
   logic far_counts_valid;
   logic [NumVcs-1:0][CreditBits-1:0] far_counts;
+  logic [SeqBits-1:0] rx_accept_seq;
+  logic [CfgEpochBits-1:0] rx_accept_epoch;
+  logic tx_new_valid;
+  logic [SeqBits-1:0] tx_new_seq;
+  logic [CfgEpochBits-1:0] tx_new_epoch;
+  logic [SeqBits-1:0] tx_oldest_seq;
+  logic [SeqBits-1:0] tx_unacked;
+  logic [7:0] lost_count;
   logic replay_retrain_req;
   agd_retrain_cause_e replay_retrain_cause;
   logic all_acked;
@@ -221,6 +291,8 @@ module agd_adapter
   logic ev_duplicate;
   logic ev_replay_started;
   logic ev_ack_out_of_window;
+  logic [CfgEpochBits-1:0] tx_cfg_epoch;
+  logic seq_empty_req;
   logic seq_empty_ack;
   logic [1:0] take_wait;
   logic [2:0] beat_rows;
@@ -236,8 +308,8 @@ module agd_adapter
       .link_active      (link_active),
       .flush            (link_flush),
       .resume           (replay_resume),
-      .cfg_epoch        ('0),
-      .seq_empty_req    (1'b0),
+      .cfg_epoch        (tx_cfg_epoch),
+      .seq_empty_req    (seq_empty_req),
       .seq_empty_ack    (seq_empty_ack),
       .pk_valid         (pk_valid),
       .pk_ready         (pk_ready),
@@ -269,12 +341,20 @@ module agd_adapter
       .far_stamp        (far_stamp),
       .far_cfg_epoch    (far_cfg_epoch),
       .far_seq_empty    (far_seq_empty),
+      .rx_accept_seq    (rx_accept_seq),
+      .rx_accept_epoch  (rx_accept_epoch),
       .far_counts_valid (far_counts_valid),
       .far_counts       (far_counts),
+      .tx_new_valid     (tx_new_valid),
+      .tx_new_seq       (tx_new_seq),
+      .tx_new_epoch     (tx_new_epoch),
+      .tx_oldest_seq    (tx_oldest_seq),
+      .tx_unacked       (tx_unacked),
       .retrain_req      (replay_retrain_req),
       .retrain_cause    (replay_retrain_cause),
       .all_acked        (all_acked),
       .lost_flits       (lost_flits),
+      .lost_count       (lost_count),
       .crc_error        (ev_crc_error),
       .nak_sent         (ev_nak_sent),
       .duplicate        (ev_duplicate),
@@ -404,16 +484,18 @@ module agd_adapter
   logic [NumVcs-1:0] overrun;
   logic [NumVcs-1:0] disabled_drop;
   logic [NumVcs-1:0] credit_returned;
+  logic [NumVcs-1:0][CreditBits-1:0] credit_limit;
+  // verilator lint_off UNUSEDSIGNAL
+  // No register counts over-grants. The credit unit drops them and checks them by assertion.
   logic tx_overgrant;
-  logic rx_b_valid;
-  logic [SlotBits-1:0] rx_b_hdr;
+  // verilator lint_on UNUSEDSIGNAL
 
   agd_unpacker #(
       .Cfg(Cfg)
   ) u_unpacker (
       .clk          (clk),
       .rst_n        (rst_sync_n),
-      .stack_enable (stack_enable),
+      .stack_enable (rx_stack_enable),
       .flush        (link_flush),
       .in_valid     (crc_valid),
       .in_data      (crc_data),
@@ -452,6 +534,7 @@ module agd_adapter
       .avail           (credit_avail),
       .returned        (credit_returned),
       .limit_held      (credit_held),
+      .limit           (credit_limit),
       .tx_overgrant    (tx_overgrant)
   );
 
@@ -466,14 +549,13 @@ module agd_adapter
   logic sb_failed;
   agd_link_state_e tx_state;
   agd_link_state_e rx_state;
-  logic link_down;
   logic [3:0] down_cause;
+  // verilator lint_off UNUSEDSIGNAL
+  // The register file counts retrains from the retrain_start events.
   logic [15:0] retrain_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic retrain_start;
   logic [PhysLanes-1:0] lane_failed;
-
-  // Configuration and register clients not yet built
-  assign sb_req_valid[SbClients-1:1] = '0;
-  assign sb_req_msg[SbClients-1:1]   = '0;
 
   agd_link_mgr #(
       .Cfg(Cfg)
@@ -529,8 +611,8 @@ module agd_adapter
       .link_down           (link_down),
       .down_cause          (down_cause),
       .retrain_count       (retrain_count),
-      .lane_failed         (lane_failed),
-      .clear_failed        (1'b0)
+      .retrain_start       (retrain_start),
+      .lane_failed         (lane_failed)
   );
 
   agd_sideband #(
@@ -551,10 +633,329 @@ module agd_adapter
       .failed   (sb_failed)
   );
 
-  // REGISTER FILE NOT YET BUILT
-  assign pready  = 1'b1;
-  assign prdata  = '0;
-  assign pslverr = psel & penable;
-  assign irq     = 1'b0;
+  // RECONFIGURATION
+  logic cfg_pending;
+  logic [CfgEpochBits-1:0] cfg_epoch_status;
+  logic [SeqBits-1:0] switch_seq;
+  logic drain_timeout;
+
+  agd_reconfig #(
+      .Cfg(Cfg)
+  ) u_reconfig (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .die_id             (die_id),
+      .link_flush         (link_flush),
+      .link_up            (link_up),
+      .tx_active          (tx_active),
+      .shadow_stack_enable(shadow_stack_enable),
+      .commit             (commit),
+      .tx_stack_enable    (tx_stack_enable),
+      .rx_stack_enable    (rx_stack_enable),
+      .cfg_pending        (cfg_pending),
+      .cfg_epoch_status   (cfg_epoch_status),
+      .switch_seq         (switch_seq),
+      .drain_timeout      (drain_timeout),
+      .drain_limit        (ctrl.drain_timeout),
+      .sb_tx_valid        (sb_req_valid[SbClientConfig]),
+      .sb_tx_ready        (sb_req_ready[SbClientConfig]),
+      .sb_tx_msg          (sb_req_msg[SbClientConfig]),
+      .sb_tx_done         (sb_req_done[SbClientConfig]),
+      .sb_cancel          (sb_cancel),
+      .sb_rx_valid        (sb_rx_valid),
+      .sb_rx_msg          (sb_rx_msg),
+      .tx_cfg_epoch       (tx_cfg_epoch),
+      .seq_empty_req      (seq_empty_req),
+      .seq_empty_ack      (seq_empty_ack),
+      .tx_new_valid       (tx_new_valid),
+      .tx_new_seq         (tx_new_seq),
+      .tx_new_epoch       (tx_new_epoch),
+      .tx_oldest_seq      (tx_oldest_seq),
+      .tx_unacked         (tx_unacked),
+      .rx_accept          (rx_accept),
+      .rx_accept_seq      (rx_accept_seq),
+      .rx_accept_epoch    (rx_accept_epoch),
+      .quiesce            (quiesce),
+      .quiesced           (stack_quiesced),
+      .queue_empty        (queue_empty),
+      .credit_returned    (credit_returned),
+      .axi_idle           (axi_sub_idle & axi_mgr_idle)
+  );
+
+  // REMOTE REGISTER ACCESS
+  logic remote_req_valid;
+  logic remote_req_ready;
+  logic remote_req_write;
+  logic [15:0] remote_req_addr;
+  logic [31:0] remote_req_wdata;
+  logic remote_rsp_valid;
+  logic [31:0] remote_rsp_rdata;
+  logic remote_rsp_error;
+  logic remote_timeout;
+  logic far_req_valid;
+  logic far_req_ready;
+  logic far_req_write;
+  logic [15:0] far_req_addr;
+  logic [31:0] far_req_wdata;
+  logic far_rsp_valid;
+  logic [31:0] far_rsp_rdata;
+  logic far_rsp_error;
+
+  agd_remote #(
+      .Cfg(Cfg)
+  ) u_remote (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .ctrl         (ctrl),
+      .link_flush   (link_flush),
+      .sb_failed    (sb_failed),
+      .req_valid    (remote_req_valid),
+      .req_ready    (remote_req_ready),
+      .req_write    (remote_req_write),
+      .req_addr     (remote_req_addr),
+      .req_wdata    (remote_req_wdata),
+      .rsp_valid    (remote_rsp_valid),
+      .rsp_rdata    (remote_rsp_rdata),
+      .rsp_error    (remote_rsp_error),
+      .timeout      (remote_timeout),
+      .far_req_valid(far_req_valid),
+      .far_req_ready(far_req_ready),
+      .far_req_write(far_req_write),
+      .far_req_addr (far_req_addr),
+      .far_req_wdata(far_req_wdata),
+      .far_rsp_valid(far_rsp_valid),
+      .far_rsp_rdata(far_rsp_rdata),
+      .far_rsp_error(far_rsp_error),
+      .sb_tx_valid  (sb_req_valid[SbClientRegs]),
+      .sb_tx_ready  (sb_req_ready[SbClientRegs]),
+      .sb_tx_msg    (sb_req_msg[SbClientRegs]),
+      .sb_tx_done   (sb_req_done[SbClientRegs]),
+      .sb_cancel    (sb_cancel),
+      .sb_rx_valid  (sb_rx_valid),
+      .sb_rx_msg    (sb_rx_msg)
+  );
+
+  // STATUS AND EVENTS
+  // Level changes become one-cycle events: LINK_DOWN entered and lanes newly marked failed.
+  logic link_down_q;
+  logic [PhysLanes-1:0] lane_failed_q;
+  logic [PhysLanes-1:0] lane_failed_new;
+  logic [PhysLanes-1:0] lane_error;
+
+  assign lane_failed_new = lane_failed & ~lane_failed_q;
+  assign lane_error = lane_marker_err | lane_prbs_err | lane_valid_drop;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      link_down_q   <= 1'b0;
+      lane_failed_q <= '0;
+    end else begin
+      link_down_q   <= link_down;
+      lane_failed_q <= lane_failed;
+    end
+  end
+
+  always_comb begin
+    status = '0;
+    status.tx_state = tx_state;
+    status.rx_state = rx_state;
+    status.link_up = link_up;
+    status.down_cause = down_cause;
+    status.tx_map = tx_map;
+    status.rx_map = rx_map;
+    status.stack_enable = tx_stack_enable;
+    status.cfg_pending = cfg_pending;
+    status.cfg_epoch = cfg_epoch_status;
+    status.switch_seq = switch_seq;
+    status.lane_failed = MaxPhysLanes'(lane_failed);
+    status.credit_advertised = adv_counts;
+    status.credit_limit = credit_limit;
+
+    events = '0;
+    events.crc_error = ev_crc_error;
+    events.nak_sent = ev_nak_sent;
+    events.replay_started = ev_replay_started;
+    events.duplicate = ev_duplicate;
+    events.retrain = retrain_start;
+    events.lost_flits = lost_flits;
+    events.lost_count = lost_count;
+    events.ack_out_of_window = ev_ack_out_of_window;
+    events.overrun = overrun;
+    events.disabled_drop = disabled_drop;
+    events.link_down = link_down && !link_down_q;
+    events.drain_timeout = drain_timeout;
+    events.lane_failed = MaxPhysLanes'(lane_failed_new);
+    events.remote_timeout = remote_timeout;
+    events.lane_error = MaxPhysLanes'(lane_error);
+  end
+
+  // REGISTER FILE
+  agd_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .paddr              (paddr),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .pwdata             (pwdata),
+      .pstrb              (pstrb),
+      .pready             (pready),
+      .prdata             (prdata),
+      .pslverr            (pslverr),
+      .irq                (irq),
+      .remote_req_valid   (remote_req_valid),
+      .remote_req_ready   (remote_req_ready),
+      .remote_req_write   (remote_req_write),
+      .remote_req_addr    (remote_req_addr),
+      .remote_req_wdata   (remote_req_wdata),
+      .remote_rsp_valid   (remote_rsp_valid),
+      .remote_rsp_rdata   (remote_rsp_rdata),
+      .remote_rsp_error   (remote_rsp_error),
+      .far_req_valid      (far_req_valid),
+      .far_req_ready      (far_req_ready),
+      .far_req_write      (far_req_write),
+      .far_req_addr       (far_req_addr),
+      .far_req_wdata      (far_req_wdata),
+      .far_rsp_valid      (far_rsp_valid),
+      .far_rsp_rdata      (far_rsp_rdata),
+      .far_rsp_error      (far_rsp_error),
+      .ctrl               (ctrl),
+      .shadow_stack_enable(shadow_stack_enable),
+      .commit             (commit),
+      .status             (status),
+      .events             (events)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_sync_n);
+
+  // Nothing is accepted or offered while in reset
+  assert property (disable iff (1'b0) !rst_sync_n |->
+      !str_tx_rsp.tready && !str_rx_req.tvalid &&
+      !coh_tx_rsp.req_ready && !coh_tx_rsp.snp_ready && !coh_tx_rsp.rsp_ready &&
+      !coh_tx_rsp.data_ready &&
+      !coh_rx_req.req_valid && !coh_rx_req.snp_valid && !coh_rx_req.rsp_valid &&
+      !coh_rx_req.data_valid &&
+      !axi_sub_rsp.aw_ready && !axi_sub_rsp.w_ready && !axi_sub_rsp.ar_ready &&
+      !axi_sub_rsp.b_valid && !axi_sub_rsp.r_valid &&
+      !axi_mgr_req.aw_valid && !axi_mgr_req.w_valid && !axi_mgr_req.ar_valid &&
+      !axi_mgr_req.b_ready && !axi_mgr_req.r_ready &&
+      !pready && !irq && quiesce_req == '0 && phy_tx_valid == '0 && sb_tx);
+
+  // Stream
+  assert property (str_tx_req.tvalid && !str_tx_rsp.tready |=> str_tx_req.tvalid && $stable(
+      str_tx_req
+  ));
+  assert property (str_rx_req.tvalid && !str_rx_rsp.tready |=> str_rx_req.tvalid && $stable(
+      str_rx_req
+  ));
+  assert property (str_tx_rsp.tready |-> link_up && tx_stack_enable[StackStream] &&
+                   credit_held[VcStream]);
+
+  // Coherence, one handshake per VC
+  assert property (coh_tx_req.req_valid && !coh_tx_rsp.req_ready |=>
+                   coh_tx_req.req_valid && $stable(
+      coh_tx_req.req
+  ));
+  assert property (coh_tx_req.snp_valid && !coh_tx_rsp.snp_ready |=>
+                   coh_tx_req.snp_valid && $stable(
+      coh_tx_req.snp
+  ));
+  assert property (coh_tx_req.rsp_valid && !coh_tx_rsp.rsp_ready |=>
+                   coh_tx_req.rsp_valid && $stable(
+      coh_tx_req.rsp
+  ));
+  assert property (coh_tx_req.data_valid && !coh_tx_rsp.data_ready |=>
+                   coh_tx_req.data_valid && $stable(
+      {coh_tx_req.data_hdr, coh_tx_req.data}
+  ));
+  assert property (coh_rx_req.req_valid && !coh_rx_rsp.req_ready |=>
+                   coh_rx_req.req_valid && $stable(
+      coh_rx_req.req
+  ));
+  assert property (coh_rx_req.snp_valid && !coh_rx_rsp.snp_ready |=>
+                   coh_rx_req.snp_valid && $stable(
+      coh_rx_req.snp
+  ));
+  assert property (coh_rx_req.rsp_valid && !coh_rx_rsp.rsp_ready |=>
+                   coh_rx_req.rsp_valid && $stable(
+      coh_rx_req.rsp
+  ));
+  assert property (coh_rx_req.data_valid && !coh_rx_rsp.data_ready |=>
+                   coh_rx_req.data_valid && $stable(
+      {coh_rx_req.data_hdr, coh_rx_req.data}
+  ));
+  assert property (coh_tx_rsp != '0 |-> link_up && tx_stack_enable[StackCoh] &&
+                   (&credit_held[VcCohData:VcCohReq]));
+
+  // AXI4 subordinate
+  assert property (axi_sub_req.aw_valid && !axi_sub_rsp.aw_ready |=>
+                   axi_sub_req.aw_valid && $stable(
+      axi_sub_req.aw
+  ));
+  assert property (axi_sub_req.w_valid && !axi_sub_rsp.w_ready |=> axi_sub_req.w_valid && $stable(
+      axi_sub_req.w
+  ));
+  assert property (axi_sub_req.ar_valid && !axi_sub_rsp.ar_ready |=>
+                   axi_sub_req.ar_valid && $stable(
+      axi_sub_req.ar
+  ));
+  assert property (axi_sub_rsp.b_valid && !axi_sub_req.b_ready |=> axi_sub_rsp.b_valid && $stable(
+      axi_sub_rsp.b
+  ));
+  assert property (axi_sub_rsp.r_valid && !axi_sub_req.r_ready |=> axi_sub_rsp.r_valid && $stable(
+      axi_sub_rsp.r
+  ));
+
+  // AXI4 manager
+  assert property (axi_mgr_req.aw_valid && !axi_mgr_rsp.aw_ready |=>
+                   axi_mgr_req.aw_valid && $stable(
+      axi_mgr_req.aw
+  ));
+  assert property (axi_mgr_req.w_valid && !axi_mgr_rsp.w_ready |=> axi_mgr_req.w_valid && $stable(
+      axi_mgr_req.w
+  ));
+  assert property (axi_mgr_req.ar_valid && !axi_mgr_rsp.ar_ready |=>
+                   axi_mgr_req.ar_valid && $stable(
+      axi_mgr_req.ar
+  ));
+  assert property (axi_mgr_rsp.b_valid && !axi_mgr_req.b_ready |=> axi_mgr_rsp.b_valid && $stable(
+      axi_mgr_rsp.b
+  ));
+  assert property (axi_mgr_rsp.r_valid && !axi_mgr_req.r_ready |=> axi_mgr_rsp.r_valid && $stable(
+      axi_mgr_rsp.r
+  ));
+
+  // APB4 setup, access and wait states
+  assert property (penable |-> psel);
+  assert property (psel && !penable |=> psel && penable);
+  assert property (psel && penable && !pready |=> psel && penable && $stable(
+      {paddr, pwrite, pwdata, pstrb, pprot}
+  ));
+  assert property (psel && penable && pready |=> !penable);
+  assert property (psel && !penable |=> $stable({paddr, pwrite, pwdata, pstrb, pprot}));
+  assert property (psel && penable |-> !$isunknown({pready, pslverr}));
+
+  // Credits
+  for (genvar vc = 0; vc < NumVcs; vc++) begin : g_credit_assert
+    assert property (5'(credit_take[vc]) <= credit_avail[vc]);
+    assert property (credit_take[vc] != '0 |-> credit_held[vc]);
+    assert property (free_entries[vc] <= 16'(Cfg.RxBufDepth));
+  end
+  assert property (link_flush |=> credit_held == '0);
+
+  // Replay window
+  assert property (tx_unacked <= SeqBits'(Cfg.ReplayDepth));
+  assert property (all_acked == (tx_unacked == '0));
+  assert property (tx_new_valid |-> $past(tx_active) && tx_unacked != '0);
+  assert property (lost_flits |-> $past(link_flush) && lost_count == 8'($past(tx_unacked)));
+  assert property (rx_accept |-> rx_flit_done && far_valid);
+  assert property (replay_resume |-> tx_active);
+`endif
 
 endmodule
