@@ -128,6 +128,7 @@ bool AxiReady::next(std::mt19937_64& rng) {
 void AxiMemory::reset() {
   writes_.clear();
   write_data_.clear();
+  early_w_.clear();
   reads_.clear();
   b_valid_ = false;
   r_valid_ = false;
@@ -223,6 +224,31 @@ void AxiMemory::drive(AxiPortIn& in, uint64_t time) {
   in.mgr_r_valid = r_valid_;
 }
 
+// W beats wait for their AW, which the manager may present in the same cycle or later
+void AxiMemory::take_w(uint64_t time) {
+  while (!early_w_.empty()) {
+    size_t index = 0;
+    while (index < writes_.size() && writes_[index].data_done) index++;
+    if (index == writes_.size()) return;
+    AxiBeat beat = early_w_.front();
+    early_w_.pop_front();
+    Pending& write = writes_[index];
+    write_data_[index].push_back(beat);
+    write.beats++;
+    bool last = write.beats == write.ax.beats();
+    if (beat.last != last) {
+      report_.error(time, "end %d manager WLAST %d on beat %d of a %d-beat burst (ID %d)", end_, beat.last,
+                    write.beats, write.ax.beats(), write.ax.id);
+    }
+    if (last) {
+      write.data_done = true;
+      write.due = time + std::uniform_int_distribution<int>(delay_min, delay_max)(rng_);
+      apply_write(write, write_data_[index]);
+    }
+    if (on_w) on_w(beat);
+  }
+}
+
 void AxiMemory::sample(const AxiPortOut& out, uint64_t time) {
   // The manager must hold valid and payload until ready
   if (previous_valid_) {
@@ -247,28 +273,8 @@ void AxiMemory::sample(const AxiPortOut& out, uint64_t time) {
     seen[kWrite]++;
     if (on_request) on_request(kWrite, write.ax);
   }
-  if (out.mgr_w_valid && ready[1].value) {
-    size_t index = 0;
-    while (index < writes_.size() && writes_[index].data_done) index++;
-    if (index == writes_.size()) {
-      report_.error(time, "end %d manager W beat before its AW", end_);
-    } else {
-      Pending& write = writes_[index];
-      write_data_[index].push_back(out.mgr_w);
-      write.beats++;
-      bool last = write.beats == write.ax.beats();
-      if (out.mgr_w.last != last) {
-        report_.error(time, "end %d manager WLAST %d on beat %d of a %d-beat burst (ID %d)", end_, out.mgr_w.last,
-                      write.beats, write.ax.beats(), write.ax.id);
-      }
-      if (last) {
-        write.data_done = true;
-        write.due = time + std::uniform_int_distribution<int>(delay_min, delay_max)(rng_);
-        apply_write(write, write_data_[index]);
-      }
-    }
-    if (on_w) on_w(out.mgr_w);
-  }
+  if (out.mgr_w_valid && ready[1].value) early_w_.push_back(out.mgr_w);
+  take_w(time);
   if (out.mgr_ax_valid[1] && ready[2].value) {
     Pending read;
     read.order = order_++;
@@ -576,11 +582,13 @@ void AxiDriver::check_r(AxiTxn& txn, const AxiBeat& beat, uint64_t time) {
   }
   int expected = region_resp(txn.ax.addr, txn.ax.lock);
   stats_.resp[kRead][beat.resp & 3]++;
+
+  // A cut read ends in SLVERR beats with any data, in an SLVERR region too
+  if (txn.flagged && beat.resp == kRespSlvErr) {
+    if (last) stats_.flagged_errors[kRead]++;
+    return;
+  }
   if (beat.resp != expected) {
-    if (txn.flagged && beat.resp == kRespSlvErr) {
-      if (last) stats_.flagged_errors[kRead]++;
-      return;
-    }
     report_.error(time, "end %d read ID %d at %016llx beat %d: %s, expected %s%s", end_, txn.ax.id,
                   static_cast<unsigned long long>(txn.ax.addr), index, resp_name(beat.resp), resp_name(expected),
                   txn.flagged ? " or SLVERR" : "");

@@ -195,6 +195,7 @@ class AxiMemory {
   };
 
   void apply_write(const Pending& write, const std::vector<AxiBeat>& beats);
+  void take_w(uint64_t time);
   AxiBeat read_beat(const Pending& read) const;
   bool head_of_id(const std::deque<Pending>& list, size_t index) const;
 
@@ -204,6 +205,7 @@ class AxiMemory {
   std::unordered_map<uint64_t, uint8_t> bytes_;
   std::deque<Pending> writes_;
   std::deque<std::vector<AxiBeat>> write_data_;
+  std::deque<AxiBeat> early_w_;
   std::deque<Pending> reads_;
   uint64_t order_ = 0;
   bool b_valid_ = false;
