@@ -338,11 +338,11 @@ Default configuration
    * - ``payload_x32``
      - all three stacks saturated both ways, AXI4 with 64 reads and 64 writes in flight and no response delay beyond 8 cycles, no errors, 200-cycle round trip, 50,000-cycle window; AXI4 slots delivered count as payload
      - payload target
-     - fails until the AXI bridge is integrated
+     - passes
    * - ``payload_ber``
      - as above at 1e-7 per lane, 150,000-cycle window
      - payload target, design review 1
-     - fails until the AXI bridge is integrated
+     - passes
    * - ``latency_x32``, ``latency_x16``, ``latency_x8``
      - single stream beats through a zero-delay, zero-skew channel; x16 and x8 from dead lanes at bring-up
      - latency target, design review 9
@@ -358,23 +358,23 @@ Default configuration
    * - ``axi_random``
      - random AXI4 traffic both ways with backpressure on all five channels at both ends, coherence and stream traffic, 15,000 cycles at 1e-5 per lane and lane 7 cut; every burst type, all 16 IDs, a 256-beat burst, every response code of reads and writes, a W before its AW, narrow strobes, an exclusive access and interleaved R beats must have occurred
      - AXI4 bridge, invariants 1 to 3
-     - fails until the AXI bridge is integrated
+     - passes
    * - ``axi_outstanding``
      - A issues while B's memory holds every response; 64 reads and 64 writes must be outstanding at A and at B's memory at once, the 65th of each kind waits (printed as ``MEASURE``), then all complete
      - 64 reads and 64 writes outstanding, tags exhausted
-     - fails until the AXI bridge is integrated
+     - passes
    * - ``axi_b_under_r_stall``
      - four reads of 256 beats (1,024 beats) with RREADY held low at A, then writes with 64 outstanding; 128 writes must complete while RREADY is low, then every read
      - design review 15
-     - fails until the AXI bridge is integrated
+     - passes
    * - ``axi_far_reset``
      - B reset while A has a write burst partly sent and reads outstanding, traffic both ways; every transaction at A completes, at least one with SLVERR, the far manager closes cut bursts with WSTRB 0, and traffic after the reset completes normally
      - design review 6, reset requirement
-     - fails until the AXI bridge is integrated
+     - fails, see Known failures
    * - ``axi_reset_local``
      - A reset under AXI4 traffic both ways, in a write burst, with an AW or AR presented in the first cycle after reset; every transaction of B completes, and everything A takes afterwards completes normally
      - reset requirement, design review 6
-     - fails until the AXI bridge is integrated
+     - fails, see Known failures
    * - ``axi_linkdown_retrain``
      - every lane from 7 up cut each way while A has a write burst partly sent and reads outstanding, so both directions reach LINK_DOWN with fewer than 8 usable lanes; transactions complete with SLVERR meanwhile; lanes restored, CMD ``clear_failed`` and ``retrain`` at both ends; new transactions complete normally, so no old response completes a new one and no cut burst takes new data. The sideband is left up, because a failed sideband holds until reset and no software retrain can follow it.
      - design review 11
@@ -486,7 +486,7 @@ expected at x8.
    * - ``axi_random``, ``axi_outstanding``, ``axi_b_under_r_stall``, ``axi_far_reset``, ``axi_reset_local``
      - as in the default bench, with a 64-entry VC 2 buffer
      - AXI4 bridge
-     - fail until the AXI bridge is integrated
+     - not run against the bridge
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -535,13 +535,17 @@ flit striped without the cut lane.
      - Target
      - Measured
      - Test
-   * - payload, no errors, A to B and B to A
+   * - payload, no errors, A to B and B to A, AXI4 included
      - at least 93%
-     - 93.71% and 93.71%
+     - 93.70% and 93.70%
      - ``payload_x32``
-   * - payload at 1e-7 per lane, A to B and B to A
+   * - payload at 1e-7 per lane, A to B and B to A, AXI4 included
      - at least 88%
      - 91.82% and 91.53%
+   * - AXI4 reads and writes outstanding at once, with every tag taken
+     - 64 and 64
+     - 64 and 64
+     - ``axi_outstanding``
      - ``payload_ber``
    * - stream latency at x32, x16 and x8, worst of about 200 beats
      - at most 40 cycles
@@ -603,9 +607,22 @@ first idle flit of the new session and is measured from the take.
 Known failures
 --------------
 
-Every AXI4 test, and ``payload_x32`` and ``payload_ber`` with AXI4 saturated,
-fail until the AXI bridge is integrated. The subordinate then never raises a
-ready, and the tests stop with an error 5,000 cycles after link up.
+The AXI4 rows were run at seed 1 against the bridge as integrated in the
+top before the reconfiguration controller joined it, with the reconfiguration
+stand-in in its place. These fail:
+
+- ``axi_far_reset`` and ``axi_reset_local``: at the link reset of the
+  surviving end, the packer's input assertions on VC 1 and VC 2
+  (``a_in_stable``, ``a_msg_held``) fire, because a valid message is
+  withdrawn in the flush cycle. Every AXI4 check of the bench passes in both
+  tests apart from this.
+- ``axi_linkdown_retrain``: both ends reach LINK_DOWN, but after the lanes are
+  restored and CMD ``clear_failed`` and ``retrain`` are written at both ends,
+  no flit is sent within 60,000 cycles.
+- ``axi_stack_toggle`` needs the reconfiguration controller and has not been
+  run against it. Against the stand-in the disable switched at once.
+
+The small bench has not been run against the bridge.
 
 Planned tests
 -------------
