@@ -276,6 +276,11 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
     return bench.finish("axi_linkdown_retrain");
   }
   bench.run(3000);
+  for (int end = 0; end < kEnds; end++) {
+    uint32_t state = 0;
+    bench.apb_read(end, AGD_STATUS, state);
+    std::printf("end %d STATUS %08x in LINK_DOWN\n", end, state);
+  }
   const AxiStats& stats = axi.stats();
   if (stats.flagged_errors[kWrite] + stats.flagged_errors[kRead] == 0) {
     bench.report().error(bench.time(), "no AXI transaction completed with SLVERR in LINK_DOWN");
@@ -291,7 +296,13 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
       bench.report().error(bench.time(), "end %d CMD retrain write failed", end);
     }
   }
-  if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("axi_linkdown_retrain");
+  bool up = bench.wait_link_up(kBringUpCycles);
+  for (int end = 0; end < kEnds; end++) {
+    uint32_t state = 0;
+    bench.apb_read(end, AGD_STATUS, state);
+    std::printf("end %d STATUS %08x after the retrain\n", end, state);
+  }
+  if (!up) return bench.finish("axi_linkdown_retrain");
   axi.link_down(false);
   bench.run(15000);
   return bench.finish("axi_linkdown_retrain");
