@@ -136,7 +136,7 @@ int test_axi_outstanding(BenchOptions& options) {
   return bench.finish("axi_outstanding");
 }
 
-// R held at A's port fills VC 2 at A; B responses must still come back and free write tags
+// R held at A's port fills VC 2 at A, and B responses must still come back and free write tags
 int test_axi_b_under_r_stall(BenchOptions& options) {
   constexpr int kReads = 4;
   constexpr int kWritesDone = 2 * kAxiTags;
@@ -216,7 +216,7 @@ int test_axi_far_reset(BenchOptions& options) {
   return bench.finish("axi_far_reset");
 }
 
-// A reset under traffic both ways; A presents a request in its first cycle after reset
+// A reset under traffic both ways, with a request presented in its first cycle after reset
 int test_axi_reset_local(BenchOptions& options) {
   options.max_skew = 2;
   Bench bench(options);
