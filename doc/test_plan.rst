@@ -542,11 +542,11 @@ flit striped without the cut lane.
    * - payload at 1e-7 per lane, A to B and B to A, AXI4 included
      - at least 88%
      - 91.82% and 91.53%
+     - ``payload_ber``
    * - AXI4 reads and writes outstanding at once, with every tag taken
      - 64 and 64
      - 64 and 64
      - ``axi_outstanding``
-     - ``payload_ber``
    * - stream latency at x32, x16 and x8, worst of about 200 beats
      - at most 40 cycles
      - 21, 25 and 35
