@@ -440,9 +440,14 @@ void AxiDriver::drive(AxiPortIn& in, uint64_t time, bool traffic) {
     released = false;
   }
 
+  // An early-W write holds its AW until its first W beat is taken, or for 32 cycles at most
   if (!aw_queue_.empty()) {
-    in.sub_ax[0] = aw_queue_.front()->ax;
-    in.sub_ax_valid[0] = true;
+    AxiTxn* txn = aw_queue_.front();
+    bool hold = txn->early_w && txn->w_taken == 0 && txn->aw_held++ < 32;
+    if (!hold) {
+      in.sub_ax[0] = txn->ax;
+      in.sub_ax_valid[0] = true;
+    }
   }
   if (!ar_queue_.empty()) {
     in.sub_ax[1] = ar_queue_.front()->ax;

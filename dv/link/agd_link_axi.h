@@ -100,6 +100,7 @@ struct AxiTxn {
   AxiAx ax;
   std::vector<AxiBeat> w;
   bool early_w = false;       // W may go before AW is taken
+  int aw_held = 0;
   bool ax_taken = false;
   int w_taken = 0;
   int r_taken = 0;
