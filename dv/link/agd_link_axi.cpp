@@ -431,7 +431,7 @@ bool AxiDriver::generate() {
   return true;
 }
 
-void AxiDriver::drive(AxiPortIn& in, uint64_t time, bool traffic) {
+void AxiDriver::drive(AxiPortIn& in, bool traffic) {
   std::uniform_real_distribution<double> pick(0.0, 1.0);
   bool first = released;
   if (traffic && (first || pick(rng_) >= gap)) generate();
@@ -876,7 +876,7 @@ void AxiTraffic::drive() {
   for (int end = 0; end < 2; end++) {
     AxiPortIn in;
     if (!in_reset_[end]) {
-      driver_[end]->drive(in, time, enabled_ && traffic_);
+      driver_[end]->drive(in, enabled_ && traffic_);
       memory_[end]->drive(in, time);
     }
     last_in_[end] = in;

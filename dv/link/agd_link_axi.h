@@ -226,7 +226,7 @@ class AxiDriver {
   AxiDriver(int end, Report& report, std::mt19937_64& rng, AxiStats& stats)
       : end_(end), report_(report), rng_(rng), stats_(stats) {}
 
-  void drive(AxiPortIn& in, uint64_t time, bool traffic);
+  void drive(AxiPortIn& in, bool traffic);
   void sample(const AxiPortOut& out, uint64_t time);
 
   void drop_all(uint64_t time);          // own end reset: its fabric forgets everything
