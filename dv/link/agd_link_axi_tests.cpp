@@ -1,9 +1,9 @@
 #include <cstdio>
 #include <vector>
 
-#include "../../sw/agd_regs.h"
 #include "agd_link_axi.h"
 #include "agd_link_bench.h"
+#include "agd_regs.h"
 
 namespace agd {
 

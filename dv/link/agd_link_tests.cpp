@@ -9,6 +9,7 @@
 
 #include "agd_link_axi.h"
 #include "agd_link_bench.h"
+#include "agd_regs.h"
 
 using namespace agd;
 
@@ -21,14 +22,14 @@ constexpr bool kSmall = kNumLanes == kSmallConfig.num_lanes;
 constexpr int kLaneThreshold = 64;  // TRAIN_CFG.lane_threshold at reset
 
 // REGISTERS
-constexpr uint32_t kRegId = 0x000;
-constexpr uint32_t kRegCtrl = 0x004;
-constexpr uint32_t kRegCmd = 0x008;
-constexpr uint32_t kRegReplayCfg = 0x018;
-constexpr uint32_t kRegCrcErrors = 0x060;
-constexpr uint32_t kRegShadowCtrl = 0x300;
-constexpr uint32_t kRegCommit = 0x304;
-constexpr uint32_t kRegCfgStatus = 0x308;
+constexpr uint32_t kRegId = AGD_ID;
+constexpr uint32_t kRegCtrl = AGD_CTRL;
+constexpr uint32_t kRegCmd = AGD_CMD;
+constexpr uint32_t kRegReplayCfg = AGD_REPLAY_CFG;
+constexpr uint32_t kRegCrcErrors = AGD_CRC_ERRORS;
+constexpr uint32_t kRegShadowCtrl = AGD_SHADOW_CTRL;
+constexpr uint32_t kRegCommit = AGD_COMMIT;
+constexpr uint32_t kRegCfgStatus = AGD_CFG_STATUS;
 constexpr uint32_t kIdValue = 0x41440001;
 
 using Test = std::function<int(BenchOptions&)>;
@@ -337,13 +338,13 @@ int test_reset_repeat(BenchOptions& options) {
 }
 
 int run_cut(Bench& bench, const std::vector<std::vector<int>>& cuts, LaneFault fault, int expected_width[2],
-            const char* name) {
+            const char* name, bool reset_first = true) {
   std::array<RepairWatch, kEnds> watch;
   for (int end = 0; end < kEnds; end++) {
     watch[end].lanes = cuts[end];
     watch_repair(bench, end, watch[end]);
   }
-  if (!bring_up(bench)) return result(bench, name);
+  if (reset_first ? !bring_up(bench) : !bench.wait_link_up(kBringUpCycles)) return result(bench, name);
   bench.run(3000);
 
   for (int end = 0; end < kEnds; end++) {
@@ -1009,7 +1010,7 @@ int test_repair_min_timer(BenchOptions& options) {
   // Smallest timeout above the 200-cycle round trip and the pipelines, escalation 4, CRC retrain 8
   for (int end = 0; end < kEnds; end++) bench.apb_write(end, kRegReplayCfg, 0x00840000u | 320u);
   int width[2] = {32, 32};
-  return run_cut(bench, {{7}, {}}, LaneFault::kCutLow, width, "repair_min_timer");
+  return run_cut(bench, {{7}, {}}, LaneFault::kCutLow, width, "repair_min_timer", false);
 }
 
 int test_width_change_marker_error(BenchOptions& options) {
@@ -1094,6 +1095,13 @@ const std::map<std::string, Test>& tests() {
   return table;
 }
 
+std::map<std::string, Test> all_tests() {
+  std::map<std::string, Test> table = tests();
+  table.insert(extra_tests().begin(), extra_tests().end());
+  table.insert(axi_tests().begin(), axi_tests().end());
+  return table;
+}
+
 const char* plus_arg(int argc, char** argv, const char* name) {
   size_t length = std::strlen(name);
   for (int i = 1; i < argc; i++) {
@@ -1111,8 +1119,7 @@ int main(int argc, char** argv) {
   const char* seed = plus_arg(argc, argv, "+seed=");
   if (!name) {
     std::printf("usage: %s +test=NAME [+seed=N] [+verbose]; tests: format", argv[0]);
-    for (const auto& entry : tests()) std::printf(" %s", entry.first.c_str());
-    for (const auto& entry : axi_tests()) std::printf(" %s", entry.first.c_str());
+    for (const auto& entry : all_tests()) std::printf(" %s", entry.first.c_str());
     std::printf("\n");
     return 1;
   }
@@ -1121,10 +1128,9 @@ int main(int argc, char** argv) {
   if (std::strcmp(name, "format") == 0) {
     code = run_format_test(argc, argv);
   } else {
-    auto entry = tests().find(name);
-    auto axi_entry = axi_tests().find(name);
-    bool known = entry != tests().end() || axi_entry != axi_tests().end();
-    if (!known) {
+    std::map<std::string, Test> table = all_tests();
+    auto entry = table.find(name);
+    if (entry == table.end()) {
       std::printf("unknown test %s\n", name);
       return 1;
     }
@@ -1134,7 +1140,7 @@ int main(int argc, char** argv) {
     options.design_asserts_off = plus_arg(argc, argv, "+design_asserts_off") != nullptr;
     options.argc = argc;
     options.argv = argv;
-    code = entry != tests().end() ? entry->second(options) : axi_entry->second(options);
+    code = entry->second(options);
   }
   std::printf("%s %s\n", code == 0 ? "TEST PASSED" : "TEST FAILED", name);
   return code;
