@@ -782,9 +782,8 @@ Six register tests fail at seed 1 (``reg_map``, ``apb_after_reset``,
 and the small bench has not been run with the register file. Each is listed
 with its reason in the known-issues file.
 
-The AXI4 rows were run at seed 1 against the bridge as integrated in the
-top before the reconfiguration controller joined it, with the reconfiguration
-stand-in in its place. These fail:
+The AXI4 rows were run at seed 1 on the design with the bridge, the register
+file and the reconfiguration controller in the top. These fail:
 
 - ``axi_far_reset`` and ``axi_reset_local``: at the link reset of the
   surviving end, the packer's input assertions on VC 1 and VC 2
@@ -793,9 +792,11 @@ stand-in in its place. These fail:
   tests apart from this.
 - ``axi_linkdown_retrain``: both ends reach LINK_DOWN, but after the lanes are
   restored and CMD ``clear_failed`` and ``retrain`` are written at both ends,
-  no flit is sent within 60,000 cycles.
-- ``axi_stack_toggle`` needs the reconfiguration controller and has not been
-  run against it. Against the stand-in the disable switched at once.
+  the receive direction stays in LINK_DOWN (STATUS 0x011A2062 at both ends
+  60,000 cycles later).
+- ``axi_stack_toggle``: the first disable and enable pass, then the B store
+  assertion ``a_store_head_in_order`` fires and B responses leave out of
+  their VC 2 arrival order.
 
 The small bench has not been run against the bridge.
 
