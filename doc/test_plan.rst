@@ -408,11 +408,11 @@ Default configuration
    * - ``axi_linkdown_retrain``
      - every lane from 7 up cut each way while A has a write burst partly sent and reads outstanding, so both directions reach LINK_DOWN with fewer than 8 usable lanes; transactions complete with SLVERR meanwhile; lanes restored, CMD ``clear_failed`` and ``retrain`` at both ends; new transactions complete normally, so no old response completes a new one and no cut burst takes new data. The sideband is left up, because a failed sideband holds until reset and no software retrain can follow it.
      - design review 11
-     - not runnable yet
+     - fails, see Known failures
    * - ``axi_stack_toggle``
      - AXI4 stack disabled with transactions outstanding both ways and enabled again, twice; the disable switches only once nothing is outstanding, and no request is taken while the stack is disabled
      - stack disable with drain
-     - not runnable yet
+     - fails, see Known failures
    * - ``poison``
      - CMD.poison under traffic: one bad CRC at the pins, its replay, one CRC error counted at the far end;
        the checker takes the poisoned flit as sent but not its trailer
