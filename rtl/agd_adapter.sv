@@ -834,8 +834,18 @@ module agd_adapter
   endclocking
   default disable iff (!rst_sync_n);
 
+  // The first sampled cycle is skipped. An internal reset net that starts at 0 from random
+  // initial state shows no falling edge, so its flops clear only at the first clock edge.
+  // verilator lint_off PROCASSINIT
+  // A checker flop with a start value, in simulation only; the design never reads it.
+  logic sampled_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk) sampled_q <= 1'b1;
+
   // Nothing is accepted or offered while in reset
-  assert property (disable iff (1'b0) !rst_sync_n |->
+  a_quiet_in_reset :
+  assert property (disable iff (!sampled_q) !rst_sync_n |->
       !str_tx_rsp.tready && !str_rx_req.tvalid &&
       !coh_tx_rsp.req_ready && !coh_tx_rsp.snp_ready && !coh_tx_rsp.rsp_ready &&
       !coh_tx_rsp.data_ready &&
