@@ -1352,7 +1352,9 @@ Errors
    * - message for a disabled stack, credit overrun
      - drop, error log entry, interrupt
 
-LINK_DOWN is left only by a software retrain or by reset. After LINK_DOWN and
+LINK_DOWN is left only by a software retrain (CMD ``retrain``) or by reset.
+A LINK_DOWN of cause 3 (sideband failed) is left only by reset, because the
+failed mark of the sideband holds until reset. After LINK_DOWN and
 a software retrain, new AXI requests are held until every request sent before
 has had its response returned and discarded, and a cut write burst is closed
 with WSTRB 0 beats, so an old response never completes a new transaction. The
