@@ -126,9 +126,12 @@ Each end has an APB requester that puts the setup phase on the pins for one
 cycle and holds the access phase until PREADY, within a bound of 64 cycles
 for a local access and 120,000 for one in the REMOTE window. A local access
 must complete exactly three cycles after its setup phase (two wait states),
-and PRDATA must be 0 on a write and on PSLVERR. An access whose setup phase
-falls in reset, or in the first cycle after it, is run on purpose by
-``apb_after_reset``, and no access may complete while its end is in reset.
+and PRDATA must be 0 on a write and on PSLVERR. The adapter leaves reset on
+the second clock edge after ``rst_n`` rises, so an access phase that starts
+before the cycle after that edge must see PREADY exactly four cycles after
+the first cycle with ``rst_n`` high. The requester checks both rules on every
+local access, and ``apb_after_reset`` places accesses around a reset on
+purpose. No access may complete while its end is in reset.
 The register table of the specification (address, access type, reset value
 at both configurations, defined bits) is typed into the bench.
 
@@ -342,12 +345,13 @@ Default configuration
    * - ``counters``
      - bit errors at 1e-5 one way for 20,000 cycles: CRC_ERRORS between 1 and the bits injected, NAKS equal
        to the NAK episodes at the pins, REPLAYS above 0, each 0 on the next read; a write to a counter ends
-       with PSLVERR and keeps the count; a spare stuck at zero (its checker stays locked, and every
-       all-zero word is an error) saturates its LANE_ERR at 0xFFFF in 70,000 cycles with the lane
-       threshold at 0xFFFF, and reads at most 64 right after the clearing read; back at threshold 64 the
-       spare is marked failed with ``lane_failed``, and CMD.clear_failed clears the mark
-     - counters clear on read and saturation, lane failure
-     - fails, LANE_ERR stops at 8
+       with PSLVERR and keeps the count; a spare stuck at zero adds 1 to 8 to its LANE_ERR in 20,000 cycles
+       (its checker unlocks after 8 errored words), nothing in 5,000 more, and is not marked failed; then
+       every marker word of lane 11 (3 at x8) sent in ACTIVE gets one bit flipped, and the lane must leave
+       the map within 300,000 cycles with LANE_ERR between 65 and the words hit, its LANE_FAILED bit and
+       ``lane_failed`` set; CMD.clear_failed clears the mark
+     - counters clear on read, lane failure
+     - STATUS_COUNTERS
    * - ``errlog_wrap``
      - 17 software retrains at B: ERRLOG_PTR moves by 17 from 0 and sets ``wrapped``; the 16 entries read
        oldest first all hold code 4 alone, each stamped within 400 cycles after the cycle-counter value at
@@ -422,9 +426,10 @@ Default configuration
      - reset with a remote access outstanding
      - passes
    * - ``apb_after_reset``
-     - at each end, ID read and IRQ_ENABLE write with the setup phase in the last cycle of reset and in the
-       first cycle after it, each completing three cycles after setup; a read held through reset completes
-       after it with the reset value; ID reads at both ends after a reset of both
+     - at each end, ID read and IRQ_ENABLE write with the setup phase one cycle before and zero, one and two
+       cycles after the release of ``rst_n``; PREADY comes four cycles after the release, or three after
+       setup when that is later; a read held through reset completes four cycles after the release with the
+       reset value; ID reads at both ends after a reset of both
      - reset requirement for APB
      - fails, first access after reset late
 

@@ -491,31 +491,66 @@ int test_counters(BenchOptions& options) {
   }
   if (apb[0].read_ok(reg::kReplays)) bench.report().error(bench.time(), "end 0 REPLAYS not cleared by its read");
 
-  // A spare stuck at zero keeps its PRBS checker locked, since zeros follow the recurrence, and
-  // every all-zero word counts, so its 16-bit lane error counter saturates. The lane threshold is
-  // raised out of reach meanwhile, so the spare is not marked failed before.
-  int spare = kPhysLanes - 1;
-  apb[1].write_ok(reg::kTrainCfg, 0xffff0200u);
-  bench.channel(0).lane(spare).set_fault(LaneFault::kStuck, 0);
+  // A stuck spare unlocks its PRBS checker after 8 errored words and then stops counting, so its
+  // counter gains at most 8 and the spare is never marked failed by it
+  const int spare = kPhysLanes - 1;
+  const uint32_t spare_failed = spare < 32 ? reg::kLaneFailedLo : reg::kLaneFailedHi;
+  apb[1].write_ok(reg::kIrqStatus, kIrqAll);
   apb[1].read_ok(reg::kLaneErr0 + 4u * spare);
-  bench.run(70000);
-  uint32_t saturated = apb[1].read_ok(reg::kLaneErr0 + 4u * spare);
-  uint32_t next = apb[1].read_ok(reg::kLaneErr0 + 4u * spare);
-  std::printf("LANE_ERR%d 0x%04x, then 0x%04x\n", spare, saturated, next);
-  if (saturated != 0xffff) bench.report().error(bench.time(), "LANE_ERR%d reads 0x%x after 70000 bad words", spare, saturated);
-  if (next >= 0xffff || next > 64) bench.report().error(bench.time(), "LANE_ERR%d reads %u right after a clearing read", spare, next);
-
-  // Back at the default threshold the spare is over it, so it is marked failed
-  apb[1].write_ok(reg::kTrainCfg, 0x00400200u);
+  bench.channel(0).lane(spare).set_fault(LaneFault::kStuck, 0);
   bench.run(20000);
-  uint32_t failed = apb[1].read_ok(spare < 32 ? reg::kLaneFailedLo : reg::kLaneFailedHi);
+  uint32_t stuck = apb[1].read_ok(reg::kLaneErr0 + 4u * spare);
+  bench.run(5000);
+  uint32_t stopped = apb[1].read_ok(reg::kLaneErr0 + 4u * spare);
+  uint32_t failed = apb[1].read_ok(spare_failed);
   uint32_t status = apb[1].read_ok(reg::kIrqStatus);
-  if (!((failed >> (spare % 32)) & 1u) || !(status & kIrqLaneFailed)) {
-    bench.report().error(bench.time(), "cut spare %d: LANE_FAILED 0x%08x, IRQ_STATUS 0x%02x", spare, failed, status);
+  std::printf("stuck spare %d: LANE_ERR %u, then %u; LANE_FAILED 0x%08x, IRQ_STATUS 0x%02x\n", spare, stuck, stopped,
+              failed, status);
+  if (stuck == 0 || stuck > 8) bench.report().error(bench.time(), "stuck spare %d counted %u errors, expected 1 to 8", spare, stuck);
+  if (stopped) bench.report().error(bench.time(), "stuck spare %d still counting, %u more errors", spare, stopped);
+  if (((failed >> (spare % 32)) & 1u) || (status & kIrqLaneFailed)) {
+    bench.report().error(bench.time(), "stuck spare %d marked failed: LANE_FAILED 0x%08x, IRQ_STATUS 0x%02x", spare,
+                         failed, status);
   }
   bench.channel(0).lane(spare).set_fault(LaneFault::kNone);
+  bench.run(2000);
+
+  // A lane of the map whose marker words arrive with a bit error counts a marker error per marker
+  // row. Each error brings a marker request and so another run, and past the threshold of 64 the
+  // lane is marked failed and its direction retrains without it.
+  const int lane = kSmall ? 3 : 11;
+  const uint32_t lane_failed = lane < 32 ? reg::kLaneFailedLo : reg::kLaneFailedHi;
+  int hit_markers = 0;
+  bool aiming = true;
+  bench.monitor(0).on_marker.push_back([&](const MarkerRow& row) {
+    if (!aiming || !row.consistent || !row.map.contains(lane) || !bench.monitor(0).carrying_flits()) return;
+    bench.channel(0).flip[lane] ^= 1u;  // sync bit 0
+    hit_markers++;
+  });
+  apb[1].read_ok(reg::kLaneErr0 + 4u * lane);
+  bool out = bench.run_until([&] { return !bench.monitor(0).map().contains(lane) && bench.monitor(0).carrying_flits(); },
+                             300000);
+  aiming = false;
+  uint32_t count = apb[1].read_ok(reg::kLaneErr0 + 4u * lane);
+  failed = apb[1].read_ok(lane_failed);
+  status = apb[1].read_ok(reg::kIrqStatus);
+  std::printf("lane %d: %d marker words hit, LANE_ERR %u, LANE_FAILED 0x%08x, IRQ_STATUS 0x%02x\n", lane, hit_markers, count,
+              failed, status);
+  if (!out) {
+    bench.report().error(bench.time(), "lane %d still in the map after %d marker words hit", lane, hit_markers);
+  } else {
+    check_map(bench, 0, kNumLanes, {lane});
+  }
+  if (count <= 64 || count > static_cast<uint32_t>(hit_markers)) {
+    bench.report().error(bench.time(), "lane %d LANE_ERR %u for %d marker words hit, expected 65 to %d", lane, count,
+                         hit_markers, hit_markers);
+  }
+  if (!((failed >> (lane % 32)) & 1u) || !(status & kIrqLaneFailed)) {
+    bench.report().error(bench.time(), "lane %d not marked failed: LANE_FAILED 0x%08x, IRQ_STATUS 0x%02x", lane, failed,
+                         status);
+  }
   apb[1].write_ok(reg::kCmd, kCmdClearFailed);
-  failed = apb[1].read_ok(spare < 32 ? reg::kLaneFailedLo : reg::kLaneFailedHi);
+  failed = apb[1].read_ok(lane_failed);
   if (failed) bench.report().error(bench.time(), "LANE_FAILED 0x%08x after CMD.clear_failed", failed);
   bench.run(3000);
   return result(bench, "counters");
@@ -1195,8 +1230,8 @@ int test_reset_remote_pending(BenchOptions& options) {
 }
 
 // RESET
-// Runs one access with its setup phase in the given cycle relative to the end of reset: -1 puts
-// the setup phase in the last cycle of reset and the access phase in the first cycle after it
+// Runs one access with its setup phase in the given cycle relative to the release of rst_n: -1 puts
+// the setup phase in the last cycle with rst_n low. The port checks the cycle PREADY comes in.
 ApbResult access_around_reset(Bench& bench, ApbPort& port, int end, int setup_cycle, uint32_t address, bool write,
                               uint32_t data) {
   bench.set_reset(end, true);
@@ -1223,7 +1258,7 @@ int test_apb_after_reset(BenchOptions& options) {
 
   for (int end = 0; end < kEnds; end++) {
     ApbPort& port = apb[end];
-    for (int setup_cycle : {-1, 0}) {
+    for (int setup_cycle : {-1, 0, 1, 2}) {
       ApbResult read = access_around_reset(bench, port, end, setup_cycle, reg::kId, false, 0);
       if (!read.ok() || read.data != kIdValue) {
         bench.report().error(bench.time(), "end %d ID read, setup in cycle %d after reset: %s, 0x%08x", end,
@@ -1237,16 +1272,14 @@ int test_apb_after_reset(BenchOptions& options) {
       }
     }
 
-    // Held through the reset, the access is not taken before reset ends, and reads the reset value
+    // Held through the reset, the access is taken in the first cycle out of reset and reads the reset value
     bench.set_reset(end, true);
     bench.run(10);
-    port.check_timing = false;
     port.start(reg::kIrqEnable, false);
     bench.run(20);
     if (!port.busy()) bench.report().error(bench.time(), "end %d APB access completed in reset", end);
     bench.set_reset(end, false);
     bench.run_until([&] { return !port.busy(); }, 100);
-    port.check_timing = true;
     const ApbResult& held = port.result();
     if (!held.ok() || held.data != 0) {
       bench.report().error(bench.time(), "end %d read held through reset: %s, 0x%08x", end,

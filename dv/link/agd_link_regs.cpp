@@ -18,11 +18,22 @@ const char* apb_status_name(ApbStatus status) {
 }
 
 // APB4 DRIVER
+// The hook keeps this pointer, so a port is never copied or moved
+ApbPort::ApbPort(Bench& bench, int end, uint64_t limit)
+    : bench_(bench), end_(end), limit_(limit), was_in_reset_(bench.in_reset(end)) {
+  bench.on_cycle.push_back([this] {
+    track_reset();
+    phase();
+  });
+}
+
+void ApbPort::track_reset() {
+  bool in_reset = bench_.in_reset(end_);
+  if (was_in_reset_ && !in_reset) released_at_ = bench_.time() - 1;
+  was_in_reset_ = in_reset;
+}
+
 void ApbPort::start(uint32_t address, bool write, uint32_t data, uint32_t strobe) {
-  if (!registered_) {
-    bench_.on_cycle.push_back([this] { phase(); });
-    registered_ = true;
-  }
   Bench::Apb& pins = bench_.apb(end_);
   pins.address = address;
   pins.write = write;
@@ -66,17 +77,21 @@ void ApbPort::phase() {
   }
 }
 
-// Two wait states on every local access; PRDATA is 0 unless a read completes without error
+// Two wait states on every local access, and PRDATA 0 unless a read completes without error. The
+// adapter leaves reset on the second clock edge with rst_n high, and an access phase that starts
+// before the cycle after that edge is taken in it, so PREADY comes four cycles after the release.
 void ApbPort::check(const Bench::Apb& pins) {
   if ((pins.write || pins.error) && result_.data != 0) {
     bench_.report().error(bench_.time(), "end %d APB %s of 0x%03x ended with PRDATA 0x%08x", end_,
                           pins.write ? "write" : "error read", pins.address, result_.data);
   }
   if (!check_timing || pins.address >= kRemoteBase) return;
-  uint64_t cycles = result_.end - result_.start;
-  if (cycles != 3) {
-    bench_.report().error(bench_.time(), "end %d APB access to 0x%03x took %llu cycles from setup to PREADY, expected "
-                          "3", end_, pins.address, static_cast<unsigned long long>(cycles));
+  uint64_t expected = std::max(result_.start + 3, released_at_ + 4);
+  if (result_.end != expected) {
+    bench_.report().error(bench_.time(), "end %d APB access to 0x%03x with setup in cycle %llu ended in cycle %llu, "
+                          "expected %llu (rst_n released in cycle %llu)", end_, pins.address,
+                          static_cast<unsigned long long>(result_.start), static_cast<unsigned long long>(result_.end),
+                          static_cast<unsigned long long>(expected), static_cast<unsigned long long>(released_at_));
   }
 }
 

@@ -28,7 +28,9 @@ const char* apb_status_name(ApbStatus status);
 // One APB requester per end. The blocking calls advance the bench until PREADY or the cycle bound.
 class ApbPort {
  public:
-  ApbPort(Bench& bench, int end, uint64_t limit = kLocalLimit) : bench_(bench), end_(end), limit_(limit) {}
+  ApbPort(Bench& bench, int end, uint64_t limit = kLocalLimit);
+  ApbPort(const ApbPort&) = delete;
+  ApbPort& operator=(const ApbPort&) = delete;
 
   static constexpr uint64_t kLocalLimit = 64;
   static constexpr uint64_t kRemoteLimit = 120000;
@@ -60,13 +62,15 @@ class ApbPort {
 
  private:
   ApbResult wait();
+  void track_reset();
   void phase();
   void check(const Bench::Apb& pins);
 
   Bench& bench_;
   int end_;
   uint64_t limit_;
-  bool registered_ = false;
+  bool was_in_reset_ = true;
+  uint64_t released_at_ = 0;  // first cycle with rst_n high after the last reset
   bool active_ = false;
   bool setup_done_ = false;
   uint64_t access_cycles_ = 0;
