@@ -335,7 +335,7 @@ Default configuration
        ignored; paddr bits 1:0 ignored; unmapped addresses, LANE_ERR past the physical lanes included, end with
        PSLVERR both ways
      - register map, access types
-     - fails, first access after reset late
+     - passes
    * - ``irq``
      - CMD.retrain sets IRQ_STATUS.retrain with ``irq`` low while disabled, high once enabled; a written 0
        clears nothing, a written 1 clears the bit and ``irq``; a reset of B under saturated traffic sets
@@ -351,7 +351,7 @@ Default configuration
        the map within 300,000 cycles with LANE_ERR between 65 and the words hit, its LANE_FAILED bit and
        ``lane_failed`` set; CMD.clear_failed clears the mark
      - counters clear on read, lane failure
-     - STATUS_COUNTERS
+     - passes
    * - ``errlog_wrap``
      - 17 software retrains at B: ERRLOG_PTR moves by 17 from 0 and sets ``wrapped``; the 16 entries read
        oldest first all hold code 4 alone, each stamped within 400 cycles after the cycle-counter value at
@@ -431,7 +431,7 @@ Default configuration
        setup when that is later; a read held through reset completes four cycles after the release with the
        reset value; ID reads at both ends after a reset of both
      - reset requirement for APB
-     - fails, first access after reset late
+     - passes
 
 The first four tests above read the ID register after bring-up and stop with
 ``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The tests after them
