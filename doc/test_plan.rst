@@ -438,7 +438,7 @@ The first four tests above read the ID register after bring-up and stop with
 fail at their first register access when the register file does not answer.
 The status of these rows comes from one run at seed 1 with the register file,
 the reconfiguration controller and the remote access controller in the
-adapter. The small bench was not run with them.
+adapter, and the same holds for the register rows of the small bench.
 
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -519,23 +519,31 @@ expected at x8.
      - as in the default bench, with the small reset values (CTRL 0x0000_0007, CREDIT 0x0000_0040) and 9
        physical lanes
      - register map, access types
-     - not run yet
-   * - ``irq``, ``counters``
-     - as in the default bench; the cut spare is lane 8
-     - interrupts, counters
-     - not run yet
+     - passes
+   * - ``irq``
+     - as in the default bench
+     - interrupts
+     - passes
+   * - ``counters``
+     - as in the default bench; the stuck spare is lane 8 and the map lane with hit markers is lane 3
+     - counters, lane failure
+     - passes
    * - ``drain_far_buffer``
      - as in the default bench, with 64 beats in the 64-entry buffer
      - design review 13
-     - not run yet
-   * - ``enable_idle_link``, ``commit_both_ends``, ``remote_access``, ``apb_after_reset``
+     - passes
+   * - ``enable_idle_link``, ``remote_access``, ``apb_after_reset``
      - as in the default bench
      - reconfiguration, remote window, reset
-     - not run yet
+     - passes
+   * - ``commit_both_ends``
+     - as in the default bench
+     - both ends commit at once
+     - fails, second commit lost
    * - ``lane_disable_both``
      - both ends disable lane 5, and the one spare replaces it in both maps
      - software lane disable at both ends
-     - not run yet
+     - passes
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -665,10 +673,9 @@ first idle flit of the new session and is measured from the take.
 Known failures
 --------------
 
-Six register tests fail at seed 1 (``reg_map``, ``apb_after_reset``,
-``counters``, ``drain_timeout``, ``commit_both_ends``, ``reconfig_stall``),
-and the small bench has not been run with the register file. Each is listed
-with its reason in the known-issues file.
+Three register tests fail at seed 1 (``drain_timeout``, ``commit_both_ends``,
+``reconfig_stall``), and ``commit_both_ends`` fails in the small bench too.
+Each is listed with its reason in the known-issues file.
 
 Planned tests
 -------------
