@@ -506,7 +506,9 @@ int test_counters(BenchOptions& options) {
   uint32_t status = apb[1].read_ok(reg::kIrqStatus);
   std::printf("stuck spare %d: LANE_ERR %u, then %u; LANE_FAILED 0x%08x, IRQ_STATUS 0x%02x\n", spare, stuck, stopped,
               failed, status);
-  if (stuck == 0 || stuck > 8) bench.report().error(bench.time(), "stuck spare %d counted %u errors, expected 1 to 8", spare, stuck);
+  if (stuck == 0 || stuck > 8) {
+    bench.report().error(bench.time(), "stuck spare %d counted %u errors, expected 1 to 8", spare, stuck);
+  }
   if (stopped) bench.report().error(bench.time(), "stuck spare %d still counting, %u more errors", spare, stopped);
   if (((failed >> (spare % 32)) & 1u) || (status & kIrqLaneFailed)) {
     bench.report().error(bench.time(), "stuck spare %d marked failed: LANE_FAILED 0x%08x, IRQ_STATUS 0x%02x", spare,
@@ -528,14 +530,14 @@ int test_counters(BenchOptions& options) {
     hit_markers++;
   });
   apb[1].read_ok(reg::kLaneErr0 + 4u * lane);
-  bool out = bench.run_until([&] { return !bench.monitor(0).map().contains(lane) && bench.monitor(0).carrying_flits(); },
-                             300000);
+  bool out = bench.run_until(
+      [&] { return !bench.monitor(0).map().contains(lane) && bench.monitor(0).carrying_flits(); }, 300000);
   aiming = false;
   uint32_t count = apb[1].read_ok(reg::kLaneErr0 + 4u * lane);
   failed = apb[1].read_ok(lane_failed);
   status = apb[1].read_ok(reg::kIrqStatus);
-  std::printf("lane %d: %d marker words hit, LANE_ERR %u, LANE_FAILED 0x%08x, IRQ_STATUS 0x%02x\n", lane, hit_markers, count,
-              failed, status);
+  std::printf("lane %d: %d marker words hit, LANE_ERR %u, LANE_FAILED 0x%08x, IRQ_STATUS 0x%02x\n", lane,
+              hit_markers, count, failed, status);
   if (!out) {
     bench.report().error(bench.time(), "lane %d still in the map after %d marker words hit", lane, hit_markers);
   } else {
@@ -1272,7 +1274,7 @@ int test_apb_after_reset(BenchOptions& options) {
       }
     }
 
-    // Held through the reset, the access is taken in the first cycle out of reset and reads the reset value
+    // Held through the reset, the access is taken once the adapter is out of reset and reads the reset value
     bench.set_reset(end, true);
     bench.run(10);
     port.start(reg::kIrqEnable, false);

@@ -85,7 +85,7 @@ void ApbPort::check(const Bench::Apb& pins) {
     bench_.report().error(bench_.time(), "end %d APB %s of 0x%03x ended with PRDATA 0x%08x", end_,
                           pins.write ? "write" : "error read", pins.address, result_.data);
   }
-  if (!check_timing || pins.address >= kRemoteBase) return;
+  if (pins.address >= kRemoteBase) return;
   uint64_t expected = std::max(result_.start + 3, released_at_ + 4);
   if (result_.end != expected) {
     bench_.report().error(bench_.time(), "end %d APB access to 0x%03x with setup in cycle %llu ended in cycle %llu, "

@@ -54,8 +54,6 @@ class ApbPort {
   void abandon();
   const ApbResult& result() const { return result_; }
 
-  bool check_timing = true;  // local accesses complete two cycles into the access phase
-
   void set_limit(uint64_t limit) { limit_ = limit; }
   uint64_t limit() const { return limit_; }
   int end() const { return end_; }
