@@ -438,7 +438,10 @@ The first four tests above read the ID register after bring-up and stop with
 fail at their first register access when the register file does not answer.
 The status of these rows comes from one run at seed 1 with the register file,
 the reconfiguration controller and the remote access controller in the
-adapter, and the same holds for the register rows of the small bench.
+adapter, and the same holds for the register rows of the small bench. No test
+drives a counter to saturation. A stuck spare stops counting after 8 words,
+and a lane of the map counts only marker errors, so 65,535 LANE_ERR events
+would take far too long on one lane.
 
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
