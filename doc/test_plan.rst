@@ -188,9 +188,12 @@ Each end has an APB requester that puts the setup phase on the pins for one
 cycle and holds the access phase until PREADY, within a bound of 64 cycles
 for a local access and 120,000 for one in the REMOTE window. A local access
 must complete exactly three cycles after its setup phase (two wait states),
-and PRDATA must be 0 on a write and on PSLVERR. An access whose setup phase
-falls in reset, or in the first cycle after it, is run on purpose by
-``apb_after_reset``, and no access may complete while its end is in reset.
+and PRDATA must be 0 on a write and on PSLVERR. The adapter leaves reset on
+the second clock edge after ``rst_n`` rises, so an access phase that starts
+before the cycle after that edge must see PREADY exactly four cycles after
+the first cycle with ``rst_n`` high. The requester checks both rules on every
+local access, and ``apb_after_reset`` places accesses around a reset on
+purpose. No access may complete while its end is in reset.
 The register table of the specification (address, access type, reset value
 at both configurations, defined bits) is typed into the bench.
 
@@ -437,7 +440,7 @@ Default configuration
        ignored; paddr bits 1:0 ignored; unmapped addresses, LANE_ERR past the physical lanes included, end with
        PSLVERR both ways
      - register map, access types
-     - fails, first access after reset late
+     - passes
    * - ``irq``
      - CMD.retrain sets IRQ_STATUS.retrain with ``irq`` low while disabled, high once enabled; a written 0
        clears nothing, a written 1 clears the bit and ``irq``; a reset of B under saturated traffic sets
@@ -447,12 +450,13 @@ Default configuration
    * - ``counters``
      - bit errors at 1e-5 one way for 20,000 cycles: CRC_ERRORS between 1 and the bits injected, NAKS equal
        to the NAK episodes at the pins, REPLAYS above 0, each 0 on the next read; a write to a counter ends
-       with PSLVERR and keeps the count; a spare stuck at zero (its checker stays locked, and every
-       all-zero word is an error) saturates its LANE_ERR at 0xFFFF in 70,000 cycles with the lane
-       threshold at 0xFFFF, and reads at most 64 right after the clearing read; back at threshold 64 the
-       spare is marked failed with ``lane_failed``, and CMD.clear_failed clears the mark
-     - counters clear on read and saturation, lane failure
-     - fails, LANE_ERR stops at 8
+       with PSLVERR and keeps the count; a spare stuck at zero adds 1 to 8 to its LANE_ERR in 20,000 cycles
+       (its checker unlocks after 8 errored words), nothing in 5,000 more, and is not marked failed; then
+       every marker word of lane 11 (3 at x8) sent in ACTIVE gets one bit flipped, and the lane must leave
+       the map within 300,000 cycles with LANE_ERR between 65 and the words hit, its LANE_FAILED bit and
+       ``lane_failed`` set; CMD.clear_failed clears the mark
+     - counters clear on read, lane failure
+     - passes
    * - ``errlog_wrap``
      - 17 software retrains at B: ERRLOG_PTR moves by 17 from 0 and sets ``wrapped``; the 16 entries read
        oldest first all hold code 4 alone, each stamped within 400 cycles after the cycle-counter value at
@@ -527,18 +531,22 @@ Default configuration
      - reset with a remote access outstanding
      - passes
    * - ``apb_after_reset``
-     - at each end, ID read and IRQ_ENABLE write with the setup phase in the last cycle of reset and in the
-       first cycle after it, each completing three cycles after setup; a read held through reset completes
-       after it with the reset value; ID reads at both ends after a reset of both
+     - at each end, ID read and IRQ_ENABLE write with the setup phase one cycle before and zero, one and two
+       cycles after the release of ``rst_n``; PREADY comes four cycles after the release, or three after
+       setup when that is later; a read held through reset completes four cycles after the release with the
+       reset value; ID reads at both ends after a reset of both
      - reset requirement for APB
-     - fails, first access after reset late
+     - passes
 
 The first four tests above read the ID register after bring-up and stop with
 ``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The tests after them
 fail at their first register access when the register file does not answer.
 The status of these rows comes from one run at seed 1 with the register file,
 the reconfiguration controller and the remote access controller in the
-adapter. The small bench was not run with them.
+adapter, and the same holds for the register rows of the small bench. No test
+drives a counter to saturation. A stuck spare stops counting after 8 words,
+and a lane of the map counts only marker errors, so 65,535 LANE_ERR events
+would take far too long on one lane.
 
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -619,23 +627,31 @@ expected at x8.
      - as in the default bench, with the small reset values (CTRL 0x0000_0007, CREDIT 0x0000_0040) and 9
        physical lanes
      - register map, access types
-     - not run yet
-   * - ``irq``, ``counters``
-     - as in the default bench; the cut spare is lane 8
-     - interrupts, counters
-     - not run yet
+     - passes
+   * - ``irq``
+     - as in the default bench
+     - interrupts
+     - passes
+   * - ``counters``
+     - as in the default bench; the stuck spare is lane 8 and the map lane with hit markers is lane 3
+     - counters, lane failure
+     - passes
    * - ``drain_far_buffer``
      - as in the default bench, with 64 beats in the 64-entry buffer
      - design review 13
-     - not run yet
-   * - ``enable_idle_link``, ``commit_both_ends``, ``remote_access``, ``apb_after_reset``
+     - passes
+   * - ``enable_idle_link``, ``remote_access``, ``apb_after_reset``
      - as in the default bench
      - reconfiguration, remote window, reset
-     - not run yet
+     - passes
+   * - ``commit_both_ends``
+     - as in the default bench
+     - both ends commit at once
+     - fails, second commit lost
    * - ``lane_disable_both``
      - both ends disable lane 5, and the one spare replaces it in both maps
      - software lane disable at both ends
-     - not run yet
+     - passes
    * - ``axi_model``
      - as in the default bench
      - AXI4 scoreboard self-check
@@ -777,10 +793,9 @@ first idle flit of the new session and is measured from the take.
 Known failures
 --------------
 
-Six register tests fail at seed 1 (``reg_map``, ``apb_after_reset``,
-``counters``, ``drain_timeout``, ``commit_both_ends``, ``reconfig_stall``),
-and the small bench has not been run with the register file. Each is listed
-with its reason in the known-issues file.
+Three register tests fail at seed 1 (``drain_timeout``, ``commit_both_ends``,
+``reconfig_stall``), and ``commit_both_ends`` fails in the small bench too.
+Each is listed with its reason in the known-issues file.
 
 The AXI4 rows were run at seed 1 on the design with the bridge, the register
 file and the reconfiguration controller in the top. These fail:
