@@ -638,6 +638,43 @@ leave at once. A retrain of one
 direction does not close the ports: messages wait in the queues and the
 replay buffer until the direction is ACTIVE again.
 
+Leaving LINK_DOWN
+~~~~~~~~~~~~~~~~~
+
+While either direction of an end is in LINK_DOWN, ``link_up`` of that end is
+low. The coherence and stream readies are therefore low and the AXI
+subordinate completes with SLVERR.
+
+A parameter mismatch and a failed sideband hold until reset, so a LINK_DOWN of
+cause 1 or 3 is left only by reset and CMD ``retrain`` has no effect on it.
+A LINK_DOWN of cause 2 is left by CMD ``retrain`` at the end whose receive
+direction is down:
+
+- The receive direction goes straight to TRAIN. It waits for lock as long as
+  at bring-up (the PRBS test time plus the sideband timeout) and again has 4
+  attempts before it returns to LINK_DOWN with cause 2.
+- This counts as one retrain in ``retrain_count`` and raises the retrain
+  event. No ``SbRetrain`` is sent and the transmit direction of the same end
+  is not retrained.
+- The far transmitter has been in TRAIN since the receiver asked it to
+  retrain, and it follows the new MAP into ALIGN.
+- No link reset takes place. Seqs, the replay buffer and the credit counts
+  are kept as in any retrain, and the map epoch goes up by 1.
+- Failed-lane marks are kept, so software normally writes ``clear_failed``
+  together with ``retrain``.
+
+A transmitter leaves ALIGN only on the far receiver's status, which travels in
+the markers and trailers of the other direction. When both receive directions
+are down, which is the usual case after a cut, a transmitter waits in ALIGN
+until the other end has also left LINK_DOWN. The link comes up only after CMD
+``retrain`` has been written at both ends. ``link_up`` then rises as at
+bring-up, once both directions of the end are ACTIVE.
+
+``down_cause`` keeps the first cause until the receive direction leaves
+LINK_DOWN on CMD ``retrain``, and reads 0 from the next cycle on. A later
+LINK_DOWN, including one at the end of the retrain just started, records its
+own cause.
+
 Bring-up
 ~~~~~~~~
 
@@ -1352,10 +1389,9 @@ Errors
    * - message for a disabled stack, credit overrun
      - drop, error log entry, interrupt
 
-LINK_DOWN is left only by a software retrain (CMD ``retrain``) or by reset.
-A LINK_DOWN of cause 3 (sideband failed) is left only by reset, because the
-failed mark of the sideband holds until reset. After LINK_DOWN and
-a software retrain, new AXI requests are held until every request sent before
+A LINK_DOWN of cause 2 is left by a software retrain (CMD ``retrain``) of
+the receive direction or by reset. Causes 1 and 3 are left only by reset (see
+Leaving LINK_DOWN). After LINK_DOWN and a software retrain, new AXI requests are held until every request sent before
 has had its response returned and discarded, and a cut write burst is closed
 with WSTRB 0 beats, so an old response never completes a new transaction. The
 flit state of the other stacks is kept.

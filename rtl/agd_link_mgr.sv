@@ -509,6 +509,7 @@ module agd_link_mgr
   // OUTPUTS
   logic [16:0] retrain_sum;
   logic link_up_q;
+  logic down_exit;  // receive direction leaves LINK_DOWN on a software retrain
 
   assign retrain_sum = 17'(retrain_count) + 17'(tx_retrain_start) + 17'(rx_retrain_start);
   assign deskew_flush = link_flush || rx_align_flush;
@@ -516,6 +517,7 @@ module agd_link_mgr
   assign link_active = tx_state == LinkActive && rx_state == LinkActive;
   assign link_down = tx_state == LinkDown || rx_state == LinkDown;
   assign link_up = link_up_q && !link_down;
+  assign down_exit = rx_state == LinkDown && ctrl.sw_retrain && !force_down;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -540,7 +542,9 @@ module agd_link_mgr
       marker_req <= rx_state == LinkActive &&
           (|(lane_marker_err & rx_map.mask[PhysLanes-1:0]) || crc_streak);
 
-      if (down_cause == DownNone) begin
+      // The cause is kept until the receive direction leaves LINK_DOWN
+      if (down_exit) down_cause <= DownNone;
+      else if (down_cause == DownNone) begin
         if (sb_failed) down_cause <= DownSideband;
         else if (param_bad) down_cause <= DownParam;
         else if (rx_lanes_down) down_cause <= DownLanes;
@@ -571,7 +575,8 @@ module agd_link_mgr
   assert property (link_flush |-> tx_state inside {LinkParam, LinkDown} &&
                    rx_state inside {LinkParam, LinkDown});
   assert property (link_up |-> !link_down);
-  assert property (link_down |=> down_cause != DownNone);
+  assert property (link_down && !down_exit |=> down_cause != DownNone);
+  assert property (down_exit |=> rx_state == LinkTrain && down_cause == DownNone);
   assert property (replay_resume |-> tx_active);
   assert property (!(crc_error && flit_far_valid));
 

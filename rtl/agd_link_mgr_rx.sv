@@ -37,7 +37,7 @@ module agd_link_mgr_rx
     output logic retrain_req,  // pulse, send SbRetrain for this direction
     output logic retrain_sw_req,  // pulse, send SbRetrain for software
     output agd_retrain_cause_e retrain_cause,
-    output logic retrain_start,  // pulse, entered RETRAIN
+    output logic retrain_start,  // pulse, entered RETRAIN or left LINK_DOWN
     output logic count_clear,
     output logic count_train,
     output logic lanes_down  // pulse, too few usable lanes
@@ -160,14 +160,14 @@ module agd_link_mgr_rx
       LinkRetrain: begin
         if (!wait_done || (wait_sw ? retrain_sw_done : retrain_done)) state_next = LinkTrain;
       end
-      LinkDown: state_next = LinkDown;
+      // A parameter mismatch and a failed sideband hold force_down until reset, so only a
+      // LINK_DOWN for too few lanes is left here.
+      LinkDown: if (sw_retrain) state_next = LinkTrain;
       default: state_next = LinkReset;
     endcase
 
-    if (rx_state != LinkDown) begin
-      if (force_down) state_next = LinkDown;
-      else if (link_reset && rx_state != LinkReset) state_next = LinkParam;
-    end
+    if (force_down) state_next = LinkDown;
+    else if (link_reset && !(rx_state inside {LinkReset, LinkDown})) state_next = LinkParam;
   end
 
   // STATE
@@ -259,9 +259,10 @@ module agd_link_mgr_rx
       if (rx_state != LinkTrain && state_next == LinkTrain) begin
         phase <= TrainLock;
         timer <= '0;
-        long_lock <= rx_state == LinkParam;
-        if (rx_state == LinkParam) attempts <= '0;
+        long_lock <= rx_state inside {LinkParam, LinkDown};
+        attempts <= '0;
       end
+      if (rx_state == LinkDown && state_next == LinkTrain) retrain_start <= 1'b1;
 
       // Entering ALIGN: new map, old one dropped with rx_ready
       if (rx_state == LinkTrain && state_next == LinkAlign) begin
@@ -354,7 +355,8 @@ module agd_link_mgr_rx
   assert property ($past(
       rx_state
   ) == LinkRetrain |-> rx_state inside {LinkRetrain, LinkTrain, LinkParam, LinkDown});
-  assert property ($past(rx_state) == LinkDown |-> rx_state == LinkDown);
+  assert property ($past(rx_state) == LinkDown |-> rx_state inside {LinkDown, LinkTrain});
+  assert property (rx_state == LinkDown && force_down |=> rx_state == LinkDown);
 
   // rx_ready names the map in use, and the map only changes on the way into ALIGN
   assert property (rx_ready |-> rx_map_epoch == rx_map.epoch);

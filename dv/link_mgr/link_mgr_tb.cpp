@@ -383,8 +383,8 @@ void StepChannel(int from) {
     bool report = rx.rx_mode == kRxTrain ||
                   ((rx.rx_mode == kRxAlign || rx.rx_mode == kRxActive) && !(rx.rx_map.mask & bit));
     // Like the deskew checker: scrambled idle rows look like the pattern, and a lane without
-    // valid words keeps whatever lock it had
-    if (!rx_live) {
+    // valid words loses its lock
+    if (!rx_live || !valid) {
       ch.lock_count[p] = 0;
     } else if (valid && ch.lock_count[p] < kLockWords) {
       ++ch.lock_count[p];
@@ -823,6 +823,14 @@ void TestParamMismatch(uint64_t seed) {
     CHECK(down && g_out[e].down_cause == 1 && g_out[e].tx_state == kDown && g_out[e].rx_state == kDown,
           "end %d tx %s rx %s cause %d", e, StateName(g_out[e].tx_state),
           StateName(g_out[e].rx_state), g_out[e].down_cause);
+
+  // A software retrain cannot clear a mismatch
+  Set(g_top->sw_retrain, 0, 2, 3);
+  Run(2000);
+  for (int e = 0; e < 2; ++e)
+    CHECK(g_out[e].down_cause == 1 && g_out[e].tx_state == kDown && g_out[e].rx_state == kDown,
+          "end %d after retrain: tx %s rx %s cause %d", e, StateName(g_out[e].tx_state),
+          StateName(g_out[e].rx_state), g_out[e].down_cause);
   EndTest();
 }
 
@@ -837,6 +845,82 @@ void TestSidebandFail(uint64_t seed) {
         "end 0 tx %s rx %s cause %d", StateName(g_out[0].tx_state), StateName(g_out[0].rx_state),
         g_out[0].down_cause);
   CHECK(!g_out[1].link_up, "end 1 link up without a far end");
+
+  Set(g_top->sw_retrain, 0, 1, 1);
+  Run(2000);
+  CHECK(g_out[0].down_cause == 3 && g_out[0].tx_state == kDown && g_out[0].rx_state == kDown,
+        "end 0 after retrain: tx %s rx %s cause %d", StateName(g_out[0].tx_state),
+        StateName(g_out[0].rx_state), g_out[0].down_cause);
+  EndTest();
+}
+
+// Both receivers lose all but 7 lanes, then software brings each receive direction back
+void TestDownRetrain(uint64_t seed) {
+  StartTest("down_retrain", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int epoch[2] = {g_out[0].rx_map.epoch, g_out[1].rx_map.epoch};
+
+  uint64_t cut = 0;
+  for (int p = 7; p < kPhysLanes; ++p) cut |= 1ULL << p;
+  g_ch[0].cut = cut;
+  g_ch[1].cut = cut;
+  Run(100);
+  for (int e = 0; e < 2; ++e) {
+    g_inject[e].retrain = true;
+    g_inject[e].cause = kCauseCrc;
+  }
+  Run(5);
+  bool down = RunUntil([] { return g_out[0].rx_state == kDown && g_out[1].rx_state == kDown; },
+                       4 * kBringUpLimit);
+  Run(100);
+  int retrains[2] = {g_out[0].retrain_count, g_out[1].retrain_count};
+  for (int e = 0; e < 2; ++e) {
+    CHECK(down && g_out[e].down_cause == 2 && g_out[e].link_down && !g_out[e].link_up,
+          "end %d receiver %s, cause %d, link up %d", e, StateName(g_out[e].rx_state),
+          g_out[e].down_cause, g_out[e].link_up);
+    CHECK(g_out[e].tx_state == kTrain, "end %d transmitter in %s", e, StateName(g_out[e].tx_state));
+  }
+
+  // Lanes back, end 0 retrains alone
+  g_ch[0].cut = 0;
+  g_ch[1].cut = 0;
+  Run(200);
+  Set(g_top->sw_retrain, 0, 1, 1);
+  Set(g_top->clear_failed, 0, 1, 1);
+  Run(3);
+  CHECK(g_out[0].rx_state == kTrain && g_out[0].down_cause == 0 && !g_out[0].link_down,
+        "end 0 receiver %s, cause %d after its retrain", StateName(g_out[0].rx_state),
+        g_out[0].down_cause);
+  CHECK(g_out[0].retrain_count == retrains[0] + 1, "end 0 retrain count %d after %d",
+        g_out[0].retrain_count, retrains[0]);
+  // The transmitter waits in ALIGN for a status that only the dead direction can carry
+  bool half = RunUntil([] { return g_out[0].rx_state == kActive && g_out[1].tx_state == kAlign; },
+                       kBringUpLimit);
+  Run(1000);
+  CHECK(half && g_out[0].rx_state == kActive && g_out[1].tx_state == kAlign,
+        "end 0 receiver %s, end 1 transmitter %s", StateName(g_out[0].rx_state),
+        StateName(g_out[1].tx_state));
+  CHECK(g_out[1].rx_state == kDown && g_out[1].down_cause == 2 && g_out[0].tx_state == kTrain,
+        "end 1 receiver %s cause %d, end 0 transmitter %s before end 1 retrains",
+        StateName(g_out[1].rx_state), g_out[1].down_cause, StateName(g_out[0].tx_state));
+  CHECK(!g_out[0].link_up && !g_out[1].link_up, "link up with one direction down");
+
+  // Then end 1
+  Set(g_top->sw_retrain, 1, 1, 1);
+  Set(g_top->clear_failed, 1, 1, 1);
+  bool up = RunUntil(BothUp, kBringUpLimit);
+  Run(1000);
+  CHECK(up, "link not up after both retrains");
+  CheckMaps("after leaving LINK_DOWN");
+  for (int e = 0; e < 2; ++e) {
+    CHECK(g_out[e].down_cause == 0 && !g_out[e].link_down, "end %d cause %d", e, g_out[e].down_cause);
+    CHECK(g_out[e].rx_map.epoch == ((epoch[e] + 1) & 0xF), "end %d receive epoch %d after %d", e,
+          g_out[e].rx_map.epoch, epoch[e]);
+    CHECK(g_out[e].retrain_count == retrains[e] + 1, "end %d retrain count %d after %d", e,
+          g_out[e].retrain_count, retrains[e]);
+  }
   EndTest();
 }
 
@@ -1452,6 +1536,7 @@ int main(int argc, char** argv) {
       {"too_few_lanes", TestTooFewLanes},
       {"param_mismatch", TestParamMismatch},
       {"sideband_fail", TestSidebandFail},
+      {"down_retrain", TestDownRetrain},
       {"far_reset_a", [](uint64_t s) { TestFarReset(s, 0); }},
       {"far_reset_b", [](uint64_t s) { TestFarReset(s, 1); }},
       {"reset_both", TestResetBoth},
