@@ -638,43 +638,6 @@ leave at once. A retrain of one
 direction does not close the ports: messages wait in the queues and the
 replay buffer until the direction is ACTIVE again.
 
-Leaving LINK_DOWN
-~~~~~~~~~~~~~~~~~
-
-While either direction of an end is in LINK_DOWN, ``link_up`` of that end is
-low. The coherence and stream readies are therefore low and the AXI
-subordinate completes with SLVERR.
-
-A parameter mismatch and a failed sideband hold until reset, so a LINK_DOWN of
-cause 1 or 3 is left only by reset and CMD ``retrain`` has no effect on it.
-A LINK_DOWN of cause 2 is left by CMD ``retrain`` at the end whose receive
-direction is down:
-
-- The receive direction goes straight to TRAIN. It waits for lock as long as
-  at bring-up (the PRBS test time plus the sideband timeout) and again has 4
-  attempts before it returns to LINK_DOWN with cause 2.
-- This counts as one retrain in ``retrain_count`` and raises the retrain
-  event. No ``SbRetrain`` is sent and the transmit direction of the same end
-  is not retrained.
-- The far transmitter has been in TRAIN since the receiver asked it to
-  retrain, and it follows the new MAP into ALIGN.
-- No link reset takes place. Seqs, the replay buffer and the credit counts
-  are kept as in any retrain, and the map epoch goes up by 1.
-- Failed-lane marks are kept, so software normally writes ``clear_failed``
-  together with ``retrain``.
-
-A transmitter leaves ALIGN only on the far receiver's status, which travels in
-the markers and trailers of the other direction. When both receive directions
-are down, which is the usual case after a cut, a transmitter waits in ALIGN
-until the other end has also left LINK_DOWN. The link comes up only after CMD
-``retrain`` has been written at both ends. ``link_up`` then rises as at
-bring-up, once both directions of the end are ACTIVE.
-
-``down_cause`` keeps the first cause until the receive direction leaves
-LINK_DOWN on CMD ``retrain``, and reads 0 from the next cycle on. A later
-LINK_DOWN, including one at the end of the retrain just started, records its
-own cause.
-
 Bring-up
 ~~~~~~~~
 
@@ -768,6 +731,43 @@ transmitter costs. Flits that have not started on the lanes are dropped and
 resent by the replay when the direction resumes. No flit is striped over a lane
 that is switched off, because the lane goes off only after the distributor has
 left ACTIVE.
+
+Leaving LINK_DOWN
+~~~~~~~~~~~~~~~~~
+
+While either direction of an end is in LINK_DOWN, ``link_up`` of that end is
+low. The coherence and stream readies are therefore low and the AXI
+subordinate completes with SLVERR.
+
+A parameter mismatch and a failed sideband hold until reset, so a LINK_DOWN of
+cause 1 or 3 is left only by reset and CMD ``retrain`` has no effect on it.
+A LINK_DOWN of cause 2 is left by CMD ``retrain`` at the end whose receive
+direction is down:
+
+- The receive direction goes straight to TRAIN. It waits for lock as long as
+  at bring-up (the PRBS test time plus the sideband timeout) and again has 4
+  attempts before it returns to LINK_DOWN with cause 2.
+- This counts as one retrain in ``retrain_count`` and raises the retrain
+  event. No ``SbRetrain`` is sent and the transmit direction of the same end
+  is not retrained.
+- The far transmitter has been in TRAIN since the receiver asked it to
+  retrain, and it follows the new MAP into ALIGN.
+- No link reset takes place. Seqs, the replay buffer and the credit counts
+  are kept as in any retrain, and the map epoch goes up by 1.
+- Failed-lane marks are kept, so software normally writes ``clear_failed``
+  together with ``retrain``.
+
+A transmitter leaves ALIGN only on the far receiver's status, which travels in
+the markers and trailers of the other direction. When both receive directions
+are down, which is the usual case after a cut, a transmitter waits in ALIGN
+until the other end has also left LINK_DOWN, so CMD ``retrain`` must be
+written at both ends. ``link_up`` rises as at bring-up, once both directions of
+the end are ACTIVE.
+
+``down_cause`` keeps the first cause until the receive direction leaves
+LINK_DOWN on CMD ``retrain``, and reads 0 from the next cycle on. A later
+LINK_DOWN, including one at the end of the retrain just started, records its
+own cause.
 
 Link reset
 ~~~~~~~~~~
