@@ -1391,10 +1391,11 @@ Errors
 
 A LINK_DOWN of cause 2 is left by a software retrain (CMD ``retrain``) of
 the receive direction or by reset. Causes 1 and 3 are left only by reset (see
-Leaving LINK_DOWN). After LINK_DOWN and a software retrain, new AXI requests are held until every request sent before
-has had its response returned and discarded, and a cut write burst is closed
-with WSTRB 0 beats, so an old response never completes a new transaction. The
-flit state of the other stacks is kept.
+Leaving LINK_DOWN). After LINK_DOWN and a software retrain, new AXI requests
+are held until every request sent before has had its response returned and
+discarded, and a cut write burst is closed with WSTRB 0 beats, so an old
+response never completes a new transaction. The flit state of the other stacks
+is kept.
 
 Registers
 ---------
