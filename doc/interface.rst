@@ -221,10 +221,11 @@ moves one message per cycle in each direction.
 
 Every ready output (``str_tx_rsp.tready``, the four coherence readies, the
 AXI4 readies) is low while the adapter is in reset, while its stack is
-disabled, while the link is not up and while the transmit queue behind it is
-full. Every valid output is low while the adapter is in reset. The first cycle
-after ``rst_n`` rises may carry a valid input, and the adapter must not lose
-it: it is either accepted (ready high) or left waiting.
+disabled or quiesced for a disable, while the link is not up and while the
+transmit queue behind it is full. Every valid output is low while the adapter
+is in reset. The first cycle after ``rst_n`` rises may carry a valid input,
+and the adapter must not lose it: it is either accepted (ready high) or left
+waiting.
 
 Flits
 -----
@@ -1135,12 +1136,19 @@ commit.
 The local drain of a set of stacks is done when, for every stack of the set:
 
 - the quiesce handshake has completed at the port (``quiesce_ack`` from the
-  stack and nothing held in the port),
+  stack and nothing held in the port's transmit path),
 - the transmit queues of its VCs are empty,
 - every credit of its VCs has been returned, so the far receive buffers hold
   none of its messages and every flit that carried one has been accepted,
 - for the AXI stack, the subordinate has no transaction outstanding and the
   manager has none at its fabric.
+
+A port takes nothing from its stack from the cycle before it asserts
+``quiesce_req``, so a stack may acknowledge with a message still waiting and
+its valid held high. That message is taken once the stack is enabled again.
+Messages that the stream or coherence port holds for its own stack's sink do
+not delay the drain, because their credits have already been returned to the
+far end.
 
 A stack whose far end holds its credits therefore drains later. A message that
 still arrives for a stack disabled at the receiver is dropped and logged

@@ -188,9 +188,10 @@ module agd_coh_port
       quiesce_q  <= 1'b0;
       quiesced_q <= 1'b0;
     end else begin
-      quiesce_q <= quiesce_req;
-      quiesced_q <= quiesce_q && stack_quiesce_ack && tx_valid_q == '0 && tx_take == '0 &&
-          rx_out_valid == '0 && rx_in_ready == '1 && rx_msg_valid == '0;
+      quiesce_q  <= quiesce_req;
+      // Only the transmit path counts. What the port holds for the local sink has already
+      // returned its credit, and a held sink must not block the drain of the far end.
+      quiesced_q <= quiesce_q && stack_quiesce_ack && tx_valid_q == '0 && tx_take == '0;
     end
   end
 

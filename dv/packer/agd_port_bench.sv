@@ -396,7 +396,7 @@ module agd_port_bench
     if ((str_quiesced && !str_quiesce_ack) || (coh_quiesced && !coh_quiesce_ack)) begin
       error("quiesced without the stack acknowledge");
     end
-    if (str_quiesced && (str_msg_valid || str_rx_req.tvalid)) begin
+    if (str_quiesced && str_msg_valid) begin
       error("stream port quiesced while holding a beat");
     end
     if (coh_quiesced && (coh_msg_valid != '0)) begin
