@@ -92,7 +92,6 @@ module agd_adapter
   logic     [NumStacks-1:0]      rx_stack_enable;
   logic     [NumStacks-1:0]      quiesce;
   logic     [NumStacks-1:0]      stack_quiesced;
-  logic     [NumStacks-1:0]      port_open;
 
   // PORT TO PACKER
   logic     [   NumVcs-1:0]      tx_msg_valid;
@@ -114,10 +113,6 @@ module agd_adapter
   logic                          axi_mgr_drained;
   // verilator lint_on UNUSEDSIGNAL
 
-  // A port stops taking from its stack as soon as the controller quiesces it, because the stack
-  // may keep a message waiting after it acknowledges.
-  assign port_open = {NumStacks{link_up}} & tx_stack_enable & ~quiesce;
-
   agd_str_port #(
       .Cfg      (Cfg),
       .str_req_t(str_req_t),
@@ -125,7 +120,7 @@ module agd_adapter
   ) u_str_port (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .enable           (port_open[StackStream] & credit_held[VcStream]),
+      .enable           (link_up & tx_stack_enable[StackStream] & credit_held[VcStream]),
       .str_tx_req       (str_tx_req),
       .str_tx_rsp       (str_tx_rsp),
       .str_rx_req       (str_rx_req),
@@ -149,7 +144,7 @@ module agd_adapter
   ) u_coh_port (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .enable           (port_open[StackCoh] & (&credit_held[VcCohData:VcCohReq])),
+      .enable           (link_up & tx_stack_enable[StackCoh] & (&credit_held[VcCohData:VcCohReq])),
       .coh_tx_req       (coh_tx_req),
       .coh_tx_rsp       (coh_tx_rsp),
       .coh_rx_req       (coh_rx_req),
@@ -174,7 +169,7 @@ module agd_adapter
   ) u_axi_sub (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .enable           (port_open[StackAxi] & (&credit_held[VcAxiRsp:VcAxiReq])),
+      .enable           (link_up & tx_stack_enable[StackAxi] & (&credit_held[VcAxiRsp:VcAxiReq])),
       .link_down        (link_down),
       .link_flush       (link_flush),
       .axi_req          (axi_sub_req),
@@ -870,7 +865,7 @@ module agd_adapter
       str_rx_req
   ));
   assert property (str_tx_rsp.tready |-> link_up && tx_stack_enable[StackStream] &&
-                   !quiesce[StackStream] && credit_held[VcStream]);
+                   credit_held[VcStream]);
 
   // Coherence, one handshake per VC
   assert property (coh_tx_req.req_valid && !coh_tx_rsp.req_ready |=>
@@ -906,7 +901,7 @@ module agd_adapter
       {coh_rx_req.data_hdr, coh_rx_req.data}
   ));
   assert property (coh_tx_rsp != '0 |-> link_up && tx_stack_enable[StackCoh] &&
-                   !quiesce[StackCoh] && (&credit_held[VcCohData:VcCohReq]));
+                   (&credit_held[VcCohData:VcCohReq]));
 
   // AXI4 subordinate
   assert property (axi_sub_req.aw_valid && !axi_sub_rsp.aw_ready |=>

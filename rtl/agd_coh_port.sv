@@ -78,7 +78,20 @@ module agd_coh_port
     end
   end
 
-  assign tx_ready = (active_q && enable) ? tx_msg_ready : '0;
+  // A message already waiting when the quiesce request rises is still taken, and nothing after it.
+  logic [CohChannels-1:0] owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '1;
+    end else if (!quiesce_req) begin
+      owed_q <= '1;
+    end else begin
+      owed_q <= owed_q & tx_in_valid & ~tx_take;
+    end
+  end
+
+  assign tx_ready = (active_q && enable) ? tx_msg_ready & (quiesce_req ? owed_q : '1) : '0;
   assign tx_take  = tx_in_valid & tx_ready;
 
   always_comb begin
@@ -188,10 +201,11 @@ module agd_coh_port
       quiesce_q  <= 1'b0;
       quiesced_q <= 1'b0;
     end else begin
-      quiesce_q  <= quiesce_req;
+      quiesce_q <= quiesce_req;
       // Only the transmit path counts. What the port holds for the local sink has already
       // returned its credit, and a held sink must not block the drain of the far end.
-      quiesced_q <= quiesce_q && stack_quiesce_ack && tx_valid_q == '0 && tx_take == '0;
+      quiesced_q <= quiesce_q && stack_quiesce_ack && owed_q == '0 && tx_valid_q == '0 &&
+          tx_take == '0;
     end
   end
 

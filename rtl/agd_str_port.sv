@@ -55,7 +55,20 @@ module agd_str_port
   agd_msg_t tx_msg_q;
   agd_str_hdr_t tx_hdr;
 
-  assign tx_ready = active_q && enable && tx_msg_ready;
+  // A beat already waiting when the quiesce request rises is still taken, and nothing after it.
+  logic owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= 1'b1;
+    end else if (!quiesce_req) begin
+      owed_q <= 1'b1;
+    end else if (!str_tx_req.tvalid || tx_take) begin
+      owed_q <= 1'b0;
+    end
+  end
+
+  assign tx_ready = active_q && enable && (!quiesce_req || owed_q) && tx_msg_ready;
   assign tx_take  = str_tx_req.tvalid && tx_ready;
 
   always_comb begin
@@ -148,7 +161,7 @@ module agd_str_port
       quiesce_q  <= quiesce_req;
       // Only the transmit path counts. What the port holds for the local sink has already
       // returned its credit, and a held sink must not block the drain of the far end.
-      quiesced_q <= quiesce_q && stack_quiesce_ack && !tx_valid_q && !tx_take;
+      quiesced_q <= quiesce_q && stack_quiesce_ack && !owed_q && !tx_valid_q && !tx_take;
     end
   end
 
