@@ -221,11 +221,11 @@ moves one message per cycle in each direction.
 
 Every ready output (``str_tx_rsp.tready``, the four coherence readies, the
 AXI4 readies) is low while the adapter is in reset, while its stack is
-disabled or quiesced for a disable, while the link is not up and while the
-transmit queue behind it is full. Every valid output is low while the adapter
-is in reset. The first cycle after ``rst_n`` rises may carry a valid input,
-and the adapter must not lose it: it is either accepted (ready high) or left
-waiting.
+disabled, while the link is not up and while the transmit queue behind it is
+full. The stream and coherence readies also follow the quiesce rule under
+Stack enable and disable. Every valid output is low while the adapter is in
+reset. The first cycle after ``rst_n`` rises may carry a valid input, and the
+adapter must not lose it: it is either accepted (ready high) or left waiting.
 
 Flits
 -----
@@ -1143,12 +1143,13 @@ The local drain of a set of stacks is done when, for every stack of the set:
 - for the AXI stack, the subordinate has no transaction outstanding and the
   manager has none at its fabric.
 
-A port takes nothing from its stack from the cycle before it asserts
-``quiesce_req``, so a stack may acknowledge with a message still waiting and
-its valid held high. That message is taken once the stack is enabled again.
-Messages that the stream or coherence port holds for its own stack's sink do
-not delay the drain, because their credits have already been returned to the
-far end.
+A stream or coherence port stops taking from its stack when the controller
+quiesces it, one cycle before ``quiesce_req`` rises. A message that is already
+waiting then is still taken, and the drain waits for it. The stack may
+acknowledge with a later message waiting and its valid held high, and that
+message is taken once the stack is enabled again. Messages that the port holds
+for its own stack's sink do not delay the drain, because their credits have
+already been returned to the far end.
 
 A stack whose far end holds its credits therefore drains later. A message that
 still arrives for a stack disabled at the receiver is dropped and logged
