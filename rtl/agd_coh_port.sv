@@ -78,20 +78,21 @@ module agd_coh_port
     end
   end
 
-  // A message already waiting when the quiesce request rises is still taken, and nothing after it.
+  // A message waiting when the stack sees quiesce_req is still taken, and nothing after it.
+  logic quiesce_q;
   logic [CohChannels-1:0] owed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= '1;
-    end else if (!quiesce_req) begin
+    end else if (!quiesce_q) begin
       owed_q <= '1;
     end else begin
       owed_q <= owed_q & tx_in_valid & ~tx_take;
     end
   end
 
-  assign tx_ready = (active_q && enable) ? tx_msg_ready & (quiesce_req ? owed_q : '1) : '0;
+  assign tx_ready = (active_q && enable) ? tx_msg_ready & (quiesce_q ? owed_q : '1) : '0;
   assign tx_take  = tx_in_valid & tx_ready;
 
   always_comb begin
@@ -193,7 +194,6 @@ module agd_coh_port
   end
 
   // QUIESCE
-  logic quiesce_q;
   logic quiesced_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -55,20 +55,21 @@ module agd_str_port
   agd_msg_t tx_msg_q;
   agd_str_hdr_t tx_hdr;
 
-  // A beat already waiting when the quiesce request rises is still taken, and nothing after it.
+  // A beat waiting when the stack sees quiesce_req is still taken, and nothing after it.
+  logic quiesce_q;
   logic owed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= 1'b1;
-    end else if (!quiesce_req) begin
+    end else if (!quiesce_q) begin
       owed_q <= 1'b1;
     end else if (!str_tx_req.tvalid || tx_take) begin
       owed_q <= 1'b0;
     end
   end
 
-  assign tx_ready = active_q && enable && (!quiesce_req || owed_q) && tx_msg_ready;
+  assign tx_ready = active_q && enable && (!quiesce_q || owed_q) && tx_msg_ready;
   assign tx_take  = str_tx_req.tvalid && tx_ready;
 
   always_comb begin
@@ -150,7 +151,6 @@ module agd_str_port
   end
 
   // QUIESCE
-  logic quiesce_q;
   logic quiesced_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
