@@ -1143,9 +1143,9 @@ The local drain of a set of stacks is done when, for every stack of the set:
 - for the AXI stack, the subordinate has no transaction outstanding and the
   manager has none at its fabric.
 
-A stream or coherence port stops taking from its stack when the controller
-quiesces it, one cycle before ``quiesce_req`` rises. A message that is already
-waiting then is still taken, and the drain waits for it. The stack may
+A stream or coherence port stops taking from its stack when it raises
+``quiesce_req``. A message that is waiting in that cycle is still taken, and
+the drain waits for it. The stack may
 acknowledge with a later message waiting and its valid held high, and that
 message is taken once the stack is enabled again. Messages that the port holds
 for its own stack's sink do not delay the drain, because their credits have
