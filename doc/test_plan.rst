@@ -463,7 +463,7 @@ Default configuration
      - all stacks saturated both ways; each stack disabled and enabled again from A; the stall of the other
        stacks (see Measurements) against 64 cycles
      - stack reconfiguration target, design review 4
-     - fails, no switch under full load
+     - fails, every switch completes but the stream stalls 244 cycles around the coherence disable and enable
    * - ``drain_far_buffer``
      - 100 stream beats wait in B's receive buffer with its sink held when A disables the stream stack; no
        switch at A's pins and CFG_STATUS.pending held at A for 4,000 cycles (B may switch once its own side
@@ -477,7 +477,7 @@ Default configuration
        CFG accept, so two sideband frames come first), a log entry with code 6, no switch at A, not raised
        a second time in 20,000 more cycles; the disable completes once the sink opens
      - drain timeout
-     - fails, no interrupt
+     - passes
    * - ``enable_idle_link``
      - no traffic; each stack disabled and enabled again from A; every switch at both ends' pins rides a
        sequenced empty flit; CFG_STATUS epoch follows the commits, ``switch_seq`` equals the seq of the far
@@ -493,7 +493,7 @@ Default configuration
      - with coherence and stream disabled, A commits coherence on and B stream on in the same cycle: A's
        proposal switches first, B's follows, and both ends end at epoch 3 with AXI and stream enabled
      - both ends commit at once
-     - fails, second commit lost
+     - passes
    * - ``lane_disable_both``
      - traffic both ways; A disables lane 5 and B lane 9 in the same cycle, then both set CMD.retrain in the
        same cycle; both maps leave both lanes out and stay x32 on the lowest usable lanes
@@ -777,9 +777,8 @@ first idle flit of the new session and is measured from the take.
 Known failures
 --------------
 
-Six register tests fail at seed 1 (``reg_map``, ``apb_after_reset``,
-``counters``, ``drain_timeout``, ``commit_both_ends``, ``reconfig_stall``),
-and the small bench has not been run with the register file. Each is listed
+Four register tests fail at seed 1 (``reg_map``, ``apb_after_reset``,
+``counters``, ``reconfig_stall``), and the small bench has not been run with the register file. Each is listed
 with its reason in the known-issues file.
 
 The AXI4 rows were run at seed 1 on the design with the bridge, the register
