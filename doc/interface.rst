@@ -222,9 +222,10 @@ moves one message per cycle in each direction.
 Every ready output (``str_tx_rsp.tready``, the four coherence readies, the
 AXI4 readies) is low while the adapter is in reset, while its stack is
 disabled, while the link is not up and while the transmit queue behind it is
-full. Every valid output is low while the adapter is in reset. The first cycle
-after ``rst_n`` rises may carry a valid input, and the adapter must not lose
-it: it is either accepted (ready high) or left waiting.
+full. The stream and coherence readies also follow the quiesce rule under
+Stack enable and disable. Every valid output is low while the adapter is in
+reset. The first cycle after ``rst_n`` rises may carry a valid input, and the
+adapter must not lose it: it is either accepted (ready high) or left waiting.
 
 Flits
 -----
@@ -1172,12 +1173,20 @@ commit.
 The local drain of a set of stacks is done when, for every stack of the set:
 
 - the quiesce handshake has completed at the port (``quiesce_ack`` from the
-  stack and nothing held in the port),
+  stack and nothing held in the port's transmit path),
 - the transmit queues of its VCs are empty,
 - every credit of its VCs has been returned, so the far receive buffers hold
   none of its messages and every flit that carried one has been accepted,
 - for the AXI stack, the subordinate has no transaction outstanding and the
   manager has none at its fabric.
+
+A stream or coherence port stops taking from its stack when it raises
+``quiesce_req``. A message that is waiting in that cycle is still taken, and
+the drain waits for it. The stack may
+acknowledge with a later message waiting and its valid held high, and that
+message is taken once the stack is enabled again. Messages that the port holds
+for its own stack's sink do not delay the drain, because their credits have
+already been returned to the far end.
 
 A stack whose far end holds its credits therefore drains later. A message that
 still arrives for a stack disabled at the receiver is dropped and logged
