@@ -157,6 +157,7 @@ module agd_axi_sub_tb;
   bit                far_read_busy        [Tags];
   agd_msg_t          early_w              [Tags] [$];
   agd_msg_t          far_rsp_q            [   $];
+  int unsigned       b_arrivals           [   $];
   int unsigned       far_rsp_seq          [   $];
 
   // TEST CONTROLS
@@ -198,6 +199,7 @@ module agd_axi_sub_tb;
   int unsigned       quiesced_seen = 0;
   int unsigned       reset_countdown = 5;
   bit                reset_request = 1'b0;
+  bit                arrival_check = 1'b1;  // off once a cut allows SLVERR completions
 
   task automatic error(string text);
     errors++;
@@ -319,6 +321,9 @@ module agd_axi_sub_tb;
       return;
     end
     seq = write_expect[axi_rsp.b.id].pop_front();
+    if (arrival_check && (b_arrivals.size() == 0 || b_arrivals.pop_front() != seq)) begin
+      error($sformatf("write %0d: B out of its arrival order", seq));
+    end
     if (txns[seq].port_beats != int'(txns[seq].ax.len) + 1) begin
       error($sformatf("write %0d: B before its %0d W beats", seq, txns[seq].ax.len + 1));
     end
@@ -470,6 +475,7 @@ module agd_axi_sub_tb;
           rx_b_valid <= 1'b1;
           rx_b_hdr   <= SlotBits'(hdr);
           txns[seq].rsp_delivered = 1'b1;
+          b_arrivals.push_back(seq);
           void'(far_writes[id].pop_front());
           far_write_known[tag] = 1'b0;
           return;
@@ -480,6 +486,7 @@ module agd_axi_sub_tb;
 
   // CYCLE MODEL
   task automatic reset_state();
+    arrival_check = 1'b0;
     foreach (txns[seq]) begin
       if (txns[seq].taken && !txns[seq].done) begin
         txns[seq].done = 1'b1;
@@ -739,6 +746,7 @@ module agd_axi_sub_tb;
 
   // The B store and the R channel hold responses when LINK_DOWN comes.
   task automatic link_down_episode(int unsigned length);
+    arrival_check = 1'b0;
     b_stall = 1'b1;
     r_stall = 1'b1;
     wait_cycles(60);
@@ -759,6 +767,7 @@ module agd_axi_sub_tb;
   endtask
 
   task automatic link_reset_episode();
+    arrival_check = 1'b0;
     b_stall = 1'b1;
     r_stall = 1'b1;
     wait_cycles(60);
@@ -806,6 +815,40 @@ module agd_axi_sub_tb;
     quiesce_req <= 1'b0;
     stack_quiesce_ack <= 1'b0;
     gen_pct = 60;
+    wait_done(MaxCycles);
+  endtask
+
+  // Disable and enable again with B responses in flight and BREADY stalled
+  task automatic run_toggle();
+    int unsigned taken;
+    total = 1200;
+    count_check = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      wait_cycles(300 + rand32() % 200);
+      gen_pct = 0;
+      b_stall = 1'b1;
+      quiesce_req <= 1'b1;
+      stack_quiesce_ack <= 1'b1;
+      wait_cycles(40);
+      b_stall = 1'b0;
+      while (reads_out + writes_out != 0 || ar_pending.size() + aw_pending.size() != 0) begin
+        @(posedge clk);
+        if (cycle >= MaxCycles) return;
+      end
+      wait_cycles(10);
+      if (!quiesced) error($sformatf("round %0d: not quiesced with nothing outstanding", round));
+      enable <= 1'b0;
+      gen_pct = 60;
+      @(posedge clk);
+      taken = issued - ar_pending.size() - aw_pending.size();
+      wait_cycles(200);
+      if (issued - ar_pending.size() - aw_pending.size() != taken) begin
+        error($sformatf("round %0d: request taken while disabled", round));
+      end
+      enable <= 1'b1;
+      quiesce_req <= 1'b0;
+      stack_quiesce_ack <= 1'b0;
+    end
     wait_done(MaxCycles);
   endtask
 
@@ -918,6 +961,7 @@ module agd_axi_sub_tb;
     case (test_name)
       "random": run_random();
       "quiesce": run_quiesce();
+      "toggle": run_toggle();
       "tags": run_tags();
       "bstall": run_bstall();
       "rate": run_rate();
