@@ -169,7 +169,8 @@ module agd_adapter
   ) u_axi_sub (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .enable           (link_up & tx_stack_enable[StackAxi] & (&credit_held[VcAxiRsp:VcAxiReq])),
+      .enable           (link_up & tx_stack_enable[StackAxi] & rx_stack_enable[StackAxi] &
+                         (&credit_held[VcAxiRsp:VcAxiReq])),
       .link_down        (link_down),
       .link_flush       (link_flush),
       .axi_req          (axi_sub_req),
