@@ -1075,6 +1075,9 @@ port (VCs 3 to 6) or the stream port (VC 7).
 Each end holds two sets of enables. The transmit enables decide which ports
 are open, and the receive enables decide which VCs the unpacker delivers.
 Both are all ones after reset and after a link reset, with the epoch at 0.
+The AXI subordinate opens only when the stack is enabled in both sets. Its
+responses come back from the far manager, which may still send under the old
+epoch, and the own receiver drops them until it has applied the new one.
 
 Commit
 ~~~~~~
