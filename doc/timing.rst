@@ -103,8 +103,18 @@ come from hierarchical runs, the others from flat ones. The ``agd_replay``
 default row was measured again after its bank pins were moved onto registers
 (530.9 ps and 17,203 cells before, and 307.5 ps before the window count got
 its own register). The full top and the small ``agd_replay`` row predate
-these changes. The numbers move as the RTL changes. Rerun the target before
-relying on one of them.
+these changes. The register file, the reconfiguration controller, the remote
+access unit and the two AXI units were measured once each at the default
+configuration, with ``make synth-unit``, as they were first integrated. Their
+small-configuration rows and a full-top run with every unit in place
+(``make synth``, ``make synth-units``, both configurations) have not been run
+yet. The numbers move as the RTL changes. Rerun the target before relying on
+one of them.
+
+``agd_axi_sub`` has 56,843 cells at either configuration, because its tag
+tables, B store and per-ID lists do not scale with the lane count. It is
+above the 40,000 cells that one layout run can take here and needs a reduced
+size (fewer tags) or a split before ``make pnr`` can lay it out.
 
 .. list-table::
    :header-rows: 1
@@ -174,6 +184,31 @@ relying on one of them.
      - 1301.3
      - 2,535
      - ``make synth-units``
+   * - ``agd_regs``
+     - default
+     - 1221.0
+     - 14,048
+     - ``make synth-unit UNIT=agd_regs``
+   * - ``agd_reconfig``
+     - default
+     - 1472.9
+     - 850
+     - ``make synth-unit UNIT=agd_reconfig``
+   * - ``agd_remote``
+     - default
+     - 1594.5
+     - 1,420
+     - ``make synth-unit UNIT=agd_remote``
+   * - ``agd_axi_sub``
+     - default
+     - 1020.2
+     - 56,843
+     - ``make synth-unit UNIT=agd_axi_sub``
+   * - ``agd_axi_mgr``
+     - default
+     - 1309.7
+     - 26,455
+     - ``make synth-unit UNIT=agd_axi_mgr``
    * - ``agd_crc_gen``
      - small
      - 1347.8
