@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. Each finding below was
 shown with a failing case and the plan was fixed. A second reading of the plan
-later added findings 11 to 16. The last column names the test or run that
+later added findings 11 to 16, and the AXI bridge and reconfiguration plans
+added findings 17 to 19 before their RTL was written or while it was tested. The last column names the test or run that
 covers each finding. A test marked planned belongs to a unit that is not
 built yet, and the rule it checks is already in the specification.
 
@@ -49,9 +50,10 @@ built yet, and the rule it checks is already in the specification.
      - high
      - A sequenced empty flit carries the switch. One reconfiguration is in
        flight at a time.
-     - ``reconfig:quiet_switch``, ``reconfig:under_load`` (pass); Murphi
-       reconfiguration model (``make model``); ``link:enable_idle_link``
-       planned
+     - ``link:enable_idle_link``, ``link:commit_back_to_back``,
+       ``link:commit_both_ends``, ``reconfig:quiet_switch`` (pass); Murphi
+       reconfiguration model (``make model``)
+
    * - 5
      - The replay timer runs while the forward direction retrains, escalates
        four times, and each new retrain outlasts the timer.
@@ -125,9 +127,10 @@ built yet, and the rule it checks is already in the specification.
      - high
      - Drain also waits, in both directions, until every credit of the
        stack's VCs has been returned.
-     - ``reconfig:far_holds_credits`` (passes); Murphi reconfiguration model
-       (``make model``); unpacker bench checks the ``returned`` flag;
-       ``link:drain_far_buffer`` planned
+     - ``link:drain_far_buffer``, ``link:drain_timeout``,
+       ``reconfig:far_holds_credits`` (pass); Murphi reconfiguration model
+       (``make model``); unpacker bench checks the ``returned`` flag
+
    * - 14
      - The marker had one epoch field. With the two directions on different
        epochs and both changing maps at once, neither end can report ready for
@@ -140,11 +143,12 @@ built yet, and the rule it checks is already in the specification.
      - R and B responses share VC 2. Stalled read data fills the VC 2 buffer,
        B responses wait behind it, no write tag is freed, and AXI deadlocks.
      - high
-     - B responses have their own transmit queue and a 64-entry receive
-       store, bounded by the write tags, and take no VC 2 credit.
-     - ``axi_mgr:b_under_r_stall`` (manager alone, pass);
-       ``link:axi_b_under_r_stall`` (fails until the AXI bridge is
-       integrated)
+     - B responses take no VC 2 credit and land in a 64-entry B store at the
+       subordinate, bounded by the write tags. The manager hands an R beat
+       to the VC 2 queue only with a credit reserved for it, so a B never
+       waits behind an R without credit.
+     - ``link:axi_b_under_r_stall``, ``axi_mgr:b_under_r_stall`` (pass)
+
    * - 16
      - A lane with a bit-error rate of 1e-5 crosses its marker error threshold
        but passes the 512-clock PRBS test about 85% of the time, so the
@@ -154,3 +158,35 @@ built yet, and the rule it checks is already in the specification.
        and stays out of every map until software or reset clears it.
      - ``link:marginal_lane``, ``link_small:marginal_lane``,
        ``link_mgr:lane_fail`` (pass)
+
+   * - 17
+     - At a link reset the surviving end's AXI requests still queued restart
+       from their first slot, reach the reset end's manager after it came
+       back, and their responses complete new transactions that reused the
+       tags.
+     - high
+     - At a link reset the transmit queues and receive buffers of VCs 0 to 2
+       and the B store are emptied at both ends. The subordinate completes
+       its transactions with SLVERR, and the manager drains the old ones
+       before it takes a new request.
+     - ``link:axi_far_reset``, ``link:axi_reset_local``,
+       ``axi_mgr:flush_write``, ``axi_sub:flush``
+
+   * - 18
+     - A disable commits at an end whose own manager keeps answering
+       requests from the far end. With the drain done before CFG propose,
+       the proposer's drain never completes under far-end load.
+     - high
+     - The proposer quiesces at commit and sends CFG propose at once. The
+       far end drains before CFG accept, the proposer after it.
+     - ``reconfig:far_load``, ``reconfig:under_load`` (pass); Murphi
+       reconfiguration model
+
+   * - 19
+     - After an AXI stack enable, the subordinate sends requests at once,
+       and the far manager answers under the old epoch, which the own
+       receiver still treats as disabled, so the responses are dropped.
+     - high
+     - The AXI subordinate opens only when the stack is enabled in both the
+       transmit and the receive enables.
+     - ``link:axi_stack_toggle`` (passes)
