@@ -313,7 +313,20 @@ void AxiMemory::sample(const AxiPortOut& out, uint64_t time) {
 // DRIVER
 AxiTxn* AxiDriver::find(uint64_t serial) {
   auto found = txns_.find(serial);
-  return found == txns_.end() ? nullptr : found->second.get();
+  if (found != txns_.end()) return found->second.get();
+  auto retired = retired_.find(serial);
+  return retired == retired_.end() ? nullptr : retired->second.get();
+}
+
+int AxiDriver::waiting_zombies() const {
+  int count = 0;
+  for (const auto& entry : txns_) count += entry.second->awaiting_response();
+  for (const auto& entry : retired_) count += entry.second->awaiting_response();
+  return count;
+}
+
+void AxiDriver::release(uint64_t serial) {
+  if (retired_.erase(serial)) stats_.zombies_released++;
 }
 
 bool AxiDriver::conflicts(const AxiTxn& txn) const {
@@ -485,10 +498,18 @@ void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
     auto& queue = kind == kWrite ? aw_queue_ : ar_queue_;
     bool ready_now = kind == kWrite ? out.sub_aw_ready : out.sub_ar_ready;
     if (!driven_.sub_ax_valid[kind == kWrite ? 0 : 1] || !ready_now) continue;
+    if (hold_check) {
+      int waiting = waiting_zombies();
+      if (waiting > 0) {
+        report_.error(time, "end %d subordinate took %s ID %d while %d transactions from before LINK_DOWN still await "
+                      "their response", end_, kind == kWrite ? "AW" : "AR", queue.front()->ax.id, waiting);
+      }
+    }
     AxiTxn* txn = queue.front();
     queue.pop_front();
     txn->ax_taken = true;
     txn->flagged = txn->flagged || error_window;
+    txn->zombie = txn->zombie || zombie_window;
     by_id_[kind][txn->ax.id].push_back(txn);
     taken_order_[kind].push_back(txn->serial);
     outstanding_[kind]++;
@@ -622,6 +643,15 @@ void AxiDriver::complete(AxiTxn& txn, uint64_t time) {
   (void)time;
   outstanding_[txn.kind]--;
   stats_.completed[txn.kind]++;
+
+  // A request still queued has no tag yet, so it may carry one after the retrain
+  bool response_due = txn.link_responses < txn.responses_due();
+  if (txn.zombie && response_due) {
+    auto found = txns_.find(txn.serial);
+    retired_[txn.serial] = std::move(found->second);
+    txns_.erase(found);
+    return;
+  }
   txns_.erase(txn.serial);
 }
 
@@ -632,6 +662,7 @@ void AxiDriver::drop_all(uint64_t time) {
     if (txn.kind == kWrite && (txn.ax_taken || txn.w_taken > 0)) shadow_write(txn, true);
   }
   txns_.clear();
+  retired_.clear();
   aw_queue_.clear();
   w_queue_.clear();
   ar_queue_.clear();
@@ -645,11 +676,12 @@ void AxiDriver::drop_all(uint64_t time) {
   last_r_mid_ = false;
 }
 
-void AxiDriver::flag_outstanding(uint64_t time) {
+void AxiDriver::flag_outstanding(uint64_t time, bool zombie) {
   (void)time;
   for (auto& entry : txns_) {
     AxiTxn& txn = *entry.second;
     if (txn.ax_taken || txn.w_taken > 0) txn.flagged = true;
+    if (txn.ax_taken && zombie) txn.zombie = true;
   }
 }
 
@@ -661,6 +693,14 @@ void AxiDriver::final_check(uint64_t time) {
     report_.error(time, "end %d %s ID %d at %016llx %s", end_, txn.kind == kWrite ? "write" : "read", txn.ax.id,
                   static_cast<unsigned long long>(txn.ax.addr),
                   txn.ax_taken ? "taken but never completed" : "never taken by the subordinate");
+  }
+  for (const auto& entry : retired_) {
+    const AxiTxn& txn = *entry.second;
+    if (!txn.awaiting_response()) continue;
+    if (shown++ == 6) break;
+    report_.error(time, "end %d %s ID %d at %016llx from before LINK_DOWN: %d of %d responses went by on the link", end_,
+                  txn.kind == kWrite ? "write" : "read", txn.ax.id, static_cast<unsigned long long>(txn.ax.addr),
+                  txn.link_responses, txn.responses_due());
   }
 }
 
@@ -897,6 +937,7 @@ void AxiTraffic::sample() {
       survivor_window_[end] = false;
       driver_[end]->error_window = link_down_;
     }
+    driver_[end]->hold_check = !link_down_;
     if (in_reset_[end]) continue;
     AxiPortOut out = last_out_[end];
     if (!ideal_) read_pins(end, out);
@@ -934,9 +975,15 @@ void AxiTraffic::reset(int end, bool asserted, bool both) {
   link_next_[end].fill(0);
   link_w_next_[end] = 0;
   session_restart_.fill(true);
+
+  // A link reset frees every tag, so no zombie survives it
+  for (int side = 0; side < 2; side++) {
+    driver_[side]->forget_zombies();
+    driver_[side]->zombie_window = false;
+  }
   if (!both) {
     int survivor = 1 - end;
-    driver_[survivor]->flag_outstanding(time);
+    driver_[survivor]->flag_outstanding(time, false);
     driver_[survivor]->error_window = true;
     survivor_window_[survivor] = true;
   }
@@ -946,10 +993,11 @@ void AxiTraffic::link_down(bool down) {
   link_down_ = down;
   for (int end = 0; end < 2; end++) {
     if (down) {
-      driver_[end]->flag_outstanding(bench_.time());
+      driver_[end]->flag_outstanding(bench_.time(), true);
       mark_lossy(end);
     }
     driver_[end]->error_window = down || survivor_window_[end];
+    driver_[end]->zombie_window = down;
   }
 }
 
@@ -1080,7 +1128,10 @@ void AxiTraffic::link_message(int transmitter, int vc, const std::vector<uint32_
     }
     uint64_t owner = tag_owner_[transmitter][kind][tag];
     AxiTxn* holder = owner ? source.find(owner - 1) : nullptr;
-    if (holder && holder != txn && !holder->flagged) {
+    if (holder && holder != txn && holder->awaiting_response()) {
+      report_.error(time, "end %d VC 0 request ID %d reuses %s tag %d before the response of ID %d from before "
+                    "LINK_DOWN went by", transmitter, ax.id, kind == kWrite ? "write" : "read", tag, holder->ax.id);
+    } else if (holder && holder != txn && !holder->flagged) {
       report_.error(time, "end %d VC 0 request uses %s tag %d, still held by ID %d at %016llx", transmitter,
                     kind == kWrite ? "write" : "read", tag, holder->ax.id,
                     static_cast<unsigned long long>(holder->ax.addr));
@@ -1104,7 +1155,11 @@ void AxiTraffic::link_message(int transmitter, int vc, const std::vector<uint32_
     while (next < order.size()) {
       AxiTxn* txn = source.find(order[next]);
       bool abandoned = txn && txn->flagged && txn->tag >= 0 && txn->tag != tag;
-      if (txn && txn->link_w < txn->ax.beats() && !abandoned) break;
+
+      // A write taken in LINK_DOWN completes without a tag and sends nothing
+      bool silent = txn && txn->zombie && txn->tag < 0 && txn->ax_taken && txn->w_taken == txn->ax.beats() &&
+                    txn->link_w == 0 && source.retired(order[next]);
+      if (txn && txn->link_w < txn->ax.beats() && !abandoned && !silent) break;
       next++;
     }
     if (next == order.size()) {
@@ -1115,7 +1170,30 @@ void AxiTraffic::link_message(int transmitter, int vc, const std::vector<uint32_
     int index = txn.link_w++;
     if (txn.tag < 0) txn.w_tag = tag;
 
-    // Around a reset or LINK_DOWN a beat may belong to a cut burst, closed with WSTRB 0
+    // A burst cut by LINK_DOWN goes on with its own beats, then WSTRB 0 beats up to its full length
+    if (txn.zombie) {
+      bool own = index < static_cast<int>(txn.w.size()) && beat.same_w(txn.w[index]);
+      bool blank = beat.strb == 0 && beat.data == AxiBeat().data;
+      if (blank && !own) txn.closing = true;
+      if (blank) stats_.closing_w += !own;
+      if (txn.tag >= 0 && txn.tag != tag) {
+        report_.error(time, "end %d VC 1 W beat %d of cut write ID %d carries tag %d, its request tag %d", transmitter,
+                      index, txn.ax.id, tag, txn.tag);
+      }
+      if (beat.last != (index == txn.ax.len)) {
+        report_.error(time, "end %d VC 1 W beat %d of cut write ID %d (%d beats) has WLAST %d", transmitter, index,
+                      txn.ax.id, txn.ax.beats(), beat.last);
+      } else if (txn.closing && !blank) {
+        report_.error(time, "end %d VC 1 W beat %d of cut write ID %d follows its closing beats and is not WSTRB 0",
+                      transmitter, index, txn.ax.id);
+      } else if (!own && !blank) {
+        report_.error(time, "end %d VC 1 W beat %d of cut write ID %d is neither its own beat nor a WSTRB 0 beat",
+                      transmitter, index, txn.ax.id);
+      }
+      return;
+    }
+
+    // Around a reset a beat may belong to a cut burst, closed with WSTRB 0
     if (lenient || txn.flagged) {
       if (!lenient && beat.strb != 0 && index < txn.w_taken && !beat.same_w(txn.w[index])) {
         report_.error(time, "end %d VC 1 W beat %d of write ID %d carries data it was never given", transmitter, index,
@@ -1159,6 +1237,10 @@ void AxiTraffic::link_message(int transmitter, int vc, const std::vector<uint32_
     report_.error(time, "end %d VC 2 %s for tag %d carries %s, expected %s", transmitter, is_b ? "B" : "R", tag,
                   resp_name(resp), resp_name(expected));
   }
+  if (is_b && txn->zombie && txn->link_w != txn->ax.beats()) {
+    report_.error(time, "end %d VC 2 B for cut write tag %d after %d of its %d W messages", transmitter, tag,
+                  txn->link_w, txn->ax.beats());
+  }
   if (is_b) {
     if (count > 1) report_.error(time, "end %d second VC 2 B for write tag %d", transmitter, tag);
     if (field(header, 9, 119) != 0) report_.error(time, "end %d VC 2 B for tag %d has bits set above 8", transmitter, tag);
@@ -1172,6 +1254,7 @@ void AxiTraffic::link_message(int transmitter, int vc, const std::vector<uint32_
                     txn->ax.beats());
     }
   }
+  if (txn->zombie && count == txn->responses_due()) driver_[receiver]->release(txn->serial);
 }
 
 // R beats and B responses leave the subordinate in the order they arrived on VC 2

@@ -105,10 +105,14 @@ struct AxiTxn {
   int w_taken = 0;
   int r_taken = 0;
   bool flagged = false;       // caught by a reset or LINK_DOWN: SLVERR allowed
+  bool zombie = false;        // taken before LINK_DOWN: keeps its tag until its real response goes by
+  bool closing = false;       // WSTRB 0 closing beats have started on the link
   int tag = -1;               // seen at the transmit pins
   int link_w = 0;             // W messages seen at the transmit pins
   int link_responses = 0;     // R or B messages seen at the transmit pins
   int w_tag = -1;             // tag of W messages seen before the request
+  int responses_due() const { return kind == kWrite ? 1 : ax.beats(); }
+  bool awaiting_response() const { return zombie && tag >= 0 && link_responses < responses_due(); }
   uint64_t low = 0;
   uint64_t high = 0;
 };
@@ -128,6 +132,8 @@ struct AxiStats {
   uint64_t max_len = 0;
   std::array<int, 2> max_outstanding{};
   uint64_t interleaved_r = 0;  // R beats whose ID differs from the beat before, mid-burst
+  uint64_t closing_w = 0;
+  uint64_t zombies_released = 0;
 };
 
 // Pins of one end as the bench drives and samples them
@@ -230,8 +236,14 @@ class AxiDriver {
   void sample(const AxiPortOut& out, uint64_t time);
 
   void drop_all(uint64_t time);          // own end reset: its fabric forgets everything
-  void flag_outstanding(uint64_t time);  // far reset or LINK_DOWN
+  void flag_outstanding(uint64_t time, bool zombie);  // far reset or LINK_DOWN
   bool error_window = false;             // transactions taken now may end in SLVERR
+  bool zombie_window = false;            // transactions taken now may hold a tag through LINK_DOWN
+  bool hold_check = false;               // no AW or AR may be taken while a zombie waits
+  int waiting_zombies() const;
+  void release(uint64_t serial);
+  void forget_zombies() { retired_.clear(); }
+  bool retired(uint64_t serial) const { return retired_.count(serial) != 0; }
   bool idle() const { return txns_.empty(); }
   int outstanding(int kind) const { return outstanding_[kind]; }
   bool mid_write() const { return !w_queue_.empty() && w_queue_.front()->w_taken > 0; }
@@ -275,6 +287,7 @@ class AxiDriver {
   std::mt19937_64& rng_;
   AxiStats& stats_;
   std::map<uint64_t, std::unique_ptr<AxiTxn>> txns_;
+  std::map<uint64_t, std::unique_ptr<AxiTxn>> retired_;  // completed with SLVERR, response still due
   std::deque<AxiTxn*> aw_queue_;
   std::deque<AxiTxn*> w_queue_;
   std::deque<AxiTxn*> ar_queue_;

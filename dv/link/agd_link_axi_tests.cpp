@@ -305,6 +305,14 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
   if (!up) return bench.finish("axi_linkdown_retrain");
   axi.link_down(false);
   bench.run(15000);
+  std::printf("AXI: %llu transactions from before LINK_DOWN had their response discarded, %llu WSTRB 0 closing beats\n",
+              static_cast<unsigned long long>(stats.zombies_released),
+              static_cast<unsigned long long>(stats.closing_w));
+  uint64_t taken = stats.taken[kWrite] + stats.taken[kRead];
+  bench.run(5000);
+  if (stats.taken[kWrite] + stats.taken[kRead] == taken) {
+    bench.report().error(bench.time(), "no AXI request taken from 15,000 to 20,000 cycles after link up");
+  }
   return bench.finish("axi_linkdown_retrain");
 }
 
