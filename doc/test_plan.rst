@@ -403,15 +403,15 @@ Default configuration
    * - ``axi_far_reset``
      - B reset while A has a write burst partly sent and reads outstanding, traffic both ways; every transaction at A completes, at least one with SLVERR, the far manager closes cut bursts with WSTRB 0, and traffic after the reset completes normally
      - design review 6, reset requirement
-     - fails, see Known failures
+     - passes
    * - ``axi_reset_local``
      - A reset under AXI4 traffic both ways, in a write burst, with an AW or AR presented in the first cycle after reset; every transaction of B completes, and everything A takes afterwards completes normally
      - reset requirement, design review 6
-     - fails, see Known failures
+     - passes
    * - ``axi_linkdown_retrain``
-     - every lane from 7 up cut each way while A has a write burst partly sent and reads outstanding, so both directions reach LINK_DOWN with fewer than 8 usable lanes; transactions complete with SLVERR meanwhile; lanes restored, CMD ``clear_failed`` and ``retrain`` at both ends; new transactions complete normally, so no old response completes a new one and no cut burst takes new data. The sideband is left up, because a failed sideband holds until reset and no software retrain can follow it.
+     - every lane from 7 up cut each way while A has a write burst partly sent and reads outstanding, so both directions reach LINK_DOWN with fewer than 8 usable lanes; transactions complete with SLVERR meanwhile; lanes restored, CMD ``clear_failed`` and ``retrain`` at both ends; every transaction taken before LINK_DOWN keeps its tag until its real response has left the far manager, a cut write is closed on VC 1 with its own beats followed by WSTRB 0 beats up to its full length and WLAST on the last, and the subordinate takes no AW or AR while such a response is still due; new transactions complete normally afterwards. The sideband is left up, because a failed sideband holds until reset and no software retrain can follow it.
      - design review 11
-     - fails, see Known failures
+     - passes
    * - ``axi_stack_toggle``
      - AXI4 stack disabled with transactions outstanding both ways and enabled again, twice; the disable switches only once nothing is outstanding, and no request is taken while the stack is disabled
      - stack disable with drain
@@ -798,17 +798,8 @@ Three register tests fail at seed 1 (``drain_timeout``, ``commit_both_ends``,
 Each is listed with its reason in the known-issues file.
 
 The AXI4 rows were run at seed 1 on the design with the bridge, the register
-file and the reconfiguration controller in the top. These fail:
+file and the reconfiguration controller in the top. One fails:
 
-- ``axi_far_reset`` and ``axi_reset_local``: at the link reset of the
-  surviving end, the packer's input assertions on VC 1 and VC 2
-  (``a_in_stable``, ``a_msg_held``) fire, because a valid message is
-  withdrawn in the flush cycle. Every AXI4 check of the bench passes in both
-  tests apart from this.
-- ``axi_linkdown_retrain``: both ends reach LINK_DOWN, but after the lanes are
-  restored and CMD ``clear_failed`` and ``retrain`` are written at both ends,
-  the receive direction stays in LINK_DOWN (STATUS 0x011A2062 at both ends
-  60,000 cycles later).
 - ``axi_stack_toggle``: the first disable and enable pass, then the B store
   assertion ``a_store_head_in_order`` fires and B responses leave out of
   their VC 2 arrival order.
