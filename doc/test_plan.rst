@@ -659,7 +659,7 @@ expected at x8.
    * - ``axi_random``, ``axi_outstanding``, ``axi_b_under_r_stall``, ``axi_far_reset``, ``axi_reset_local``
      - as in the default bench, with a 64-entry VC 2 buffer
      - AXI4 bridge
-     - not run against the bridge
+     - passes
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -804,7 +804,7 @@ file and the reconfiguration controller in the top. One fails:
   assertion ``a_store_head_in_order`` fires and B responses leave out of
   their VC 2 arrival order.
 
-The small bench has not been run against the bridge.
+The six AXI4 tests of the small bench pass at seed 1.
 
 Not covered yet
 ---------------
