@@ -493,6 +493,10 @@ void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
   previous_valid_ = true;
   previous_ready_ = {ready[0].value, ready[1].value};
 
+  // Requests held back by zombies
+  bool presented = driven_.sub_ax_valid[0] || driven_.sub_ax_valid[1];
+  if (hold_check && presented && waiting_zombies() > 0) stats_.held_cycles++;
+
   // Requests and write data taken
   for (int kind : {kWrite, kRead}) {
     auto& queue = kind == kWrite ? aw_queue_ : ar_queue_;

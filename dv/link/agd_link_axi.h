@@ -134,6 +134,7 @@ struct AxiStats {
   uint64_t interleaved_r = 0;  // R beats whose ID differs from the beat before, mid-burst
   uint64_t closing_w = 0;
   uint64_t zombies_released = 0;
+  uint64_t held_cycles = 0;  // a request presented while a zombie's response was still due
 };
 
 // Pins of one end as the bench drives and samples them

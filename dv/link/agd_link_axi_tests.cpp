@@ -305,9 +305,13 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
   if (!up) return bench.finish("axi_linkdown_retrain");
   axi.link_down(false);
   bench.run(15000);
-  std::printf("AXI: %llu transactions from before LINK_DOWN had their response discarded, %llu WSTRB 0 closing beats\n",
-              static_cast<unsigned long long>(stats.zombies_released),
-              static_cast<unsigned long long>(stats.closing_w));
+  std::printf("AXI: %llu transactions from before LINK_DOWN had their response discarded, %llu WSTRB 0 closing beats, "
+              "%llu cycles with a request held back\n",
+              static_cast<unsigned long long>(stats.zombies_released), static_cast<unsigned long long>(stats.closing_w),
+              static_cast<unsigned long long>(stats.held_cycles));
+  if (stats.zombies_released == 0) {
+    bench.report().error(bench.time(), "no transaction from before LINK_DOWN had its response go by after the cut");
+  }
   uint64_t taken = stats.taken[kWrite] + stats.taken[kRead];
   bench.run(5000);
   if (stats.taken[kWrite] + stats.taken[kRead] == taken) {
