@@ -415,7 +415,7 @@ Default configuration
    * - ``axi_stack_toggle``
      - AXI4 stack disabled with transactions outstanding both ways and enabled again, twice; the disable switches only once nothing is outstanding, and no request is taken while the stack is disabled
      - stack disable with drain
-     - fails, see Known failures
+     - passes
    * - ``poison``
      - CMD.poison under traffic: one bad CRC at the pins, its replay, one CRC error counted at the far end;
        the checker takes the poisoned flit as sent but not its trailer
@@ -796,14 +796,10 @@ Known failures
 One register test fails at seed 1 (``reconfig_stall``, on the stall figure).
 It is listed with its reason in the known-issues file.
 
-The AXI4 rows were run at seed 1 on the design with the bridge, the register
-file and the reconfiguration controller in the top. One fails:
-
-- ``axi_stack_toggle``: the first disable and enable pass, then the B store
-  assertion ``a_store_head_in_order`` fires and B responses leave out of
-  their VC 2 arrival order.
-
-The six AXI4 tests of the small bench pass at seed 1.
+The eight AXI4 tests of the default bench and the six of the small bench
+were run at seed 1 on the integrated design, and all of them pass.
+``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
+tests have not been run.
 
 Not covered yet
 ---------------
