@@ -59,32 +59,39 @@ module agd_credit
   logic   [NumVcs-1:0] changed_q;
   logic   [NumVcs-1:0] changed_next;
   logic   [VcBits-1:0] adv_vc_q;
+  logic   [VcBits-1:0] shown_vc_q;  // VC displayed in the previous cycle
+  logic   [NumVcs-1:0] freed_q;
 
+  // adv_taken comes one cycle after the trailer was stamped, and the display may have moved in
+  // between. So the VC displayed in the stamp cycle is the one cleared, and a message freed in
+  // that cycle, which the stamped count does not include, keeps its VC marked.
   always_comb begin
     for (int vc = 0; vc < NumVcs; vc++) begin
       count_next[vc] = count_t'(freed[vc]) +
                        (restarting ? count_t'(free_entries[vc]) : count_q[vc]);
-      changed_next[vc] = restarting || freed[vc] ||
-                         (changed_q[vc] && !(adv_taken && adv_vc_q == VcBits'(vc)));
+      changed_next[vc] = restarting || freed[vc] || freed_q[vc] ||
+                         (changed_q[vc] && !(adv_taken && shown_vc_q == VcBits'(vc)));
     end
   end
 
   // ADVERTISEMENT ORDER
   // The displayed VC stays until a trailer takes it, unless it has nothing new and another has.
   logic              reselect;
+  logic [VcBits-1:0] search_vc;
   logic [VcBits-1:0] adv_vc_next;
 
-  assign reselect = adv_taken || !changed_q[adv_vc_q];
+  assign reselect  = adv_taken || !changed_q[adv_vc_q];
+  assign search_vc = adv_taken ? shown_vc_q : adv_vc_q;
 
   always_comb begin
     adv_vc_next = adv_vc_q;
     if (reselect) begin
       if (adv_taken) begin
-        adv_vc_next = adv_vc_q + 1'b1;
+        adv_vc_next = shown_vc_q + 1'b1;
       end
       for (int step = NumVcs; step >= 1; step--) begin
-        if (changed_next[adv_vc_q+VcBits'(step)]) begin
-          adv_vc_next = adv_vc_q + VcBits'(step);
+        if (changed_next[search_vc+VcBits'(step)]) begin
+          adv_vc_next = search_vc + VcBits'(step);
         end
       end
     end
@@ -92,13 +99,17 @@ module agd_credit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q   <= {NumVcs{DepthCount}};
-      changed_q <= '1;
-      adv_vc_q  <= '0;
+      count_q    <= {NumVcs{DepthCount}};
+      changed_q  <= '1;
+      adv_vc_q   <= '0;
+      shown_vc_q <= '0;
+      freed_q    <= '0;
     end else begin
-      count_q   <= count_next;
-      changed_q <= changed_next;
-      adv_vc_q  <= adv_vc_next;
+      count_q    <= count_next;
+      changed_q  <= changed_next;
+      adv_vc_q   <= adv_vc_next;
+      shown_vc_q <= adv_vc_q;
+      freed_q    <= freed;
     end
   end
 

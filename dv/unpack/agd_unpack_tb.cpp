@@ -253,6 +253,9 @@ class Bench {
   bool counts_valid_ = true;
   int prev_adv_vc_ = -1;
   bool prev_taken_ = false;
+  int prev_taken_vc_ = 0;  // VC on display when the taken trailer was stamped
+  int shown_prev_ = 0;     // adv_taken comes one cycle after the stamp
+  std::array<bool, kVcs> pop_prev_{};
   bool prev_changed_shown_ = false;
   bool adv_taken_ = false;
 
@@ -578,6 +581,8 @@ void Bench<Cfg>::reset_in_traffic() {
   changed_.fill(true);
   counts_valid_ = true;
   prev_adv_vc_ = -1;
+  shown_prev_ = 0;
+  pop_prev_.fill(false);
   restart_end_ = -1;
   axi_window_end_ = -1;
   expect_overgrant_ = false;
@@ -669,17 +674,17 @@ void Bench<Cfg>::check_credit() {
   if (any_changed && !changed_[adv_vc]) fail("VC %d shown while a changed count waits", adv_vc);
   if (prev_adv_vc_ >= 0) {
     if (prev_taken_) {
-      int expect = (prev_adv_vc_ + 1) % kVcs;
+      int expect = (prev_taken_vc_ + 1) % kVcs;
       if (any_changed) {
         for (int step = 1; step <= kVcs; step++) {
-          int c = (prev_adv_vc_ + step) % kVcs;
+          int c = (prev_taken_vc_ + step) % kVcs;
           if (changed_[c]) {
             expect = c;
             break;
           }
         }
       }
-      if (adv_vc != expect) fail("after VC %d was taken VC %d is shown, expected %d", prev_adv_vc_, adv_vc, expect);
+      if (adv_vc != expect) fail("after VC %d was taken VC %d is shown, expected %d", prev_taken_vc_, adv_vc, expect);
     } else if (prev_changed_shown_ && adv_vc != prev_adv_vc_) {
       fail("changed VC %d left the display before a trailer took it", prev_adv_vc_);
     }
@@ -725,14 +730,20 @@ void Bench<Cfg>::update_credit() {
 
   // receive side
   int adv_vc = dut_->adv_vc;
+  int taken_vc = shown_prev_;
   prev_changed_shown_ = changed_[adv_vc] && !adv_taken_;
+
+  // A pop in the stamp cycle is not in the stamped count, so it stays changed
   for (int v = 0; v < kVcs; v++) {
     bool pop = (dut_->msg_valid >> v & 1) && (dut_->msg_ready >> v & 1);
-    changed_[v] = restarting || pop || (changed_[v] && !(adv_taken_ && adv_vc == v));
+    changed_[v] = restarting || pop || pop_prev_[v] || (changed_[v] && !(adv_taken_ && taken_vc == v));
+    pop_prev_[v] = pop;
     if (pop) count_[v] = (count_[v] + 1) & kCountMask;
   }
   prev_adv_vc_ = adv_vc;
   prev_taken_ = adv_taken_;
+  prev_taken_vc_ = taken_vc;
+  shown_prev_ = adv_vc;
   if (restarting && t_ == restart_end_) {
     // last reload: the free entries once this cycle's pops are done (already out of the model queue)
     for (int v = 0; v < kVcs; v++) count_[v] = kDepth - static_cast<int>(expected_[v].size());
@@ -1160,6 +1171,8 @@ int Bench<Cfg>::run() {
 
   count_.fill(kDepth);
   changed_.fill(true);
+  shown_prev_ = 0;
+  pop_prev_.fill(false);
 
   int64_t limit = 4000000;
   while (phase_ != Phase::Final && t_ < limit) cycle();
