@@ -467,7 +467,7 @@ Default configuration
      - all stacks saturated both ways; each stack disabled and enabled again from A; the stall of the other
        stacks (see Measurements) against 64 cycles
      - stack reconfiguration target, design review 4
-     - fails, every switch completes but the stream stalls 244 cycles around the coherence disable and enable
+     - passes
    * - ``drain_far_buffer``
      - 100 stream beats wait in B's receive buffer with its sink held when A disables the stream stack; no
        switch at A's pins and CFG_STATUS.pending held at A for 4,000 cycles (B may switch once its own side
@@ -755,7 +755,7 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``cut_during_replay``
    * - stall of the other stacks when each stack is disabled and enabled under full load
      - at most 64 cycles
-     - 0 for the AXI stack; the coherence and stream switches did not complete
+     - 0 for every stack
      - ``reconfig_stall``
    * - small configuration: payload, no errors, A to B and B to A
      - none
@@ -792,9 +792,6 @@ first idle flit of the new session and is measured from the take.
 
 Known failures
 --------------
-
-One register test fails at seed 1 (``reconfig_stall``, on the stall figure).
-It is listed with its reason in the known-issues file.
 
 The AXI4 rows were run at seed 1 on the design with the bridge, the register
 file and the reconfiguration controller in the top. These fail:

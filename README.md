@@ -90,7 +90,7 @@ by `make test`, one `MEASURE` line each. The first rows are at the default confi
 | repair, one lane cut | at most 5,000 cycles | 2,703 | cut to resumed traffic |
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
 | repair, lane cut during a replay | at most 5,000 cycles | 3,218 | |
-| stack reconfiguration stall | at most 64 cycles | not measured | needs the register file |
+| stack reconfiguration stall | at most 64 cycles | 0 | all stacks saturated, no AXI traffic |
 | 8 lanes: stream latency, x8 | at most 40 cycles | 40 | zero delay, zero skew |
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
 | 8 lanes: payload | none stated | 93.71% | |
