@@ -70,9 +70,9 @@ built yet, and the rule it checks is already in the specification.
      - The manager closes partial bursts with WSTRB 0 and WLAST, drains the
        responses of older transactions and reports drained before new
        requests flow.
-     - ``axi_mgr:flush_write``, ``axi_mgr:flush_read`` (manager alone,
-       pass); ``link:axi_far_reset``, ``link:axi_reset_local`` (fail until
-       the AXI bridge is integrated)
+     - ``link:axi_far_reset``, ``link:axi_reset_local``,
+       ``axi_mgr:flush_write``, ``axi_mgr:flush_read`` (pass)
+
    * - 7
      - Link reset restarts the credit counts at the full buffer size while the
        far buffer still holds 200 messages, so 200 are dropped.
@@ -111,8 +111,9 @@ built yet, and the rule it checks is already in the specification.
      - high
      - After LINK_DOWN new AXI requests wait until every older response has
        returned and been discarded. Cut bursts are closed with WSTRB 0 beats.
-     - ``link:axi_linkdown_retrain`` (needs the AXI bridge and the register
-       file)
+     - ``link:axi_linkdown_retrain``, ``axi_sub:linkdown``,
+       ``link_mgr:down_retrain`` (pass)
+
    * - 12
      - MAP carried the receiver's expected seq. It is about 300 flits stale on
        arrival, or wrapped after a resend, and frees live replay entries.
@@ -170,7 +171,7 @@ built yet, and the rule it checks is already in the specification.
        its transactions with SLVERR, and the manager drains the old ones
        before it takes a new request.
      - ``link:axi_far_reset``, ``link:axi_reset_local``,
-       ``axi_mgr:flush_write``, ``axi_sub:flush``
+       ``axi_mgr:flush_write``, ``axi_sub:flush`` (pass)
 
    * - 18
      - A disable commits at an end whose own manager keeps answering
