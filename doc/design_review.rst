@@ -4,10 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. Each finding below was
 shown with a failing case and the plan was fixed. A second reading of the plan
-later added findings 11 to 16, and the AXI bridge and reconfiguration plans
-added findings 17 to 19 before their RTL was written or while it was tested. The last column names the test or run that
-covers each finding. A test marked planned belongs to a unit that is not
-built yet, and the rule it checks is already in the specification.
+later added findings 11 to 16. Findings 17 to 19 came from the AXI bridge and
+reconfiguration plans, before their RTL was written or while it was tested.
+The last column names the test or run that covers each finding.
 
 .. list-table::
    :header-rows: 1
