@@ -793,8 +793,9 @@ first idle flit of the new session and is measured from the take.
 Known failures
 --------------
 
-None at seed 1: every test of both link benches passes in the last run of
-``make test``. The eight AXI4 tests of the default bench and the six of the small bench
+``counters`` fails at seed 1 since the credit rotation fix: lane 11 counts
+102 errors for 68 hit marker words, against the bound of 68. Its seeds 2 and
+3 pass. It is listed in the known-issues file. The eight AXI4 tests of the default bench and the six of the small bench
 were run at seed 1 on the integrated design, and all of them pass.
 ``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
 tests have not been run.

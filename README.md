@@ -104,7 +104,7 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | repair, one lane cut | at most 5,000 cycles | 2,703 | cut to resumed traffic |
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
 | repair, lane cut during a replay | at most 5,000 cycles | 3,218 | |
-| stack reconfiguration stall of the other stacks | at most 64 cycles | STALL_FIGURE | coherence and stream saturated, no AXI traffic |
+| stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | coherence and stream saturated, no AXI traffic |
 | AXI transactions outstanding at once | 64 reads and 64 writes | 64 and 64 | `axi_outstanding` |
 | 8 lanes: stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
@@ -136,7 +136,11 @@ models pass `make model`. Of the 38 rows of the mutant table, 35 are killed by t
 ## Known issues
 
 Each failing test is listed in `dv/known_issues.txt` with its reason and does not fail CI. The
-list is empty at the last run. The weaknesses below are known without a failing test.
+weaknesses after the first item are known without a failing test.
+
+- `link:counters` fails at seed 1 since the fix of the credit rotation (the trailer's credit
+  VC was cleared one cycle late, which starved a VC sending alone of its credit): lane 11
+  counts 102 errors for 68 hit marker words, against the test's bound of 68.
 
 - A single 5-slot VC sending alone gets one message per flit at x32 (half its port rate),
   because a beat that is not full closes the flit.
