@@ -377,7 +377,6 @@ module agd_link_mgr
 
   // DIRECTION STATE MACHINES
   logic [PhysLanes-1:0] lane_over;
-  logic [PhysLanes-1:0] lane_dead;
   logic lane_fail_in_map;
   logic count_clear;
   logic count_train;
@@ -444,8 +443,8 @@ module agd_link_mgr
       .retrain_sw_done (req_done && req_kind == ReqRetrainSw),
       .map_done        (req_done && req_kind == ReqMap),
       .aligned         (aligned),
-      .prbs_locked     (prbs_locked),
-      .candidates      (lane_allowed & ~lane_failed & ~lane_dead),
+      .prbs_locked     (prbs_locked & ~lane_valid_drop),  // lock shows one cycle past a drop
+      .candidates      (lane_allowed & ~lane_failed),
       .over            (lane_over),
       .rx_state        (rx_state),
       .rx_mode         (rx_mode),
@@ -472,18 +471,15 @@ module agd_link_mgr
       .lane_en        (lane_allowed),
       .map_mask       (rx_map.mask[PhysLanes-1:0]),
       .clear          (count_clear),
-      .bring_up       (rx_state == LinkParam && param_done),
       .count_train    (count_train),
       .count_active   (rx_state == LinkActive),
       .lane_marker_err(lane_marker_err),
       .lane_prbs_err  (lane_prbs_err),
       .lane_valid_drop(lane_valid_drop),
-      .prbs_locked    (prbs_locked),
       .overflow_lanes (overflow_lanes),
       .count_overflow (rx_state inside {LinkAlign, LinkActive}),
       .clear_failed   (ctrl.clear_failed),
       .over           (lane_over),
-      .dead           (lane_dead),
       .failed         (lane_failed),
       .fail_in_map    (lane_fail_in_map)
   );

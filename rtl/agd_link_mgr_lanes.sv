@@ -11,18 +11,15 @@ module agd_link_mgr_lanes
     input logic [PhysLanes-1:0] lane_en,
     input logic [PhysLanes-1:0] map_mask,
     input logic clear,  // pulse, start of a PRBS test or of ACTIVE
-    input logic bring_up,  // pulse, receive direction leaves PARAM
     input logic count_train,  // PRBS test window
     input logic count_active,  // receive direction ACTIVE
     input logic [PhysLanes-1:0] lane_marker_err,
     input logic [PhysLanes-1:0] lane_prbs_err,
     input logic [PhysLanes-1:0] lane_valid_drop,
-    input logic [PhysLanes-1:0] prbs_locked,
     input logic [PhysLanes-1:0] overflow_lanes,  // lanes named by a deskew overflow
     input logic count_overflow,  // receive direction in ALIGN or ACTIVE
     input logic clear_failed,  // pulse, drops every failed mark
     output logic [PhysLanes-1:0] over,  // count above threshold
-    output logic [PhysLanes-1:0] dead,  // valid dropped and no lock since
     output logic [PhysLanes-1:0] failed,
     output logic fail_in_map  // pulse, a lane of the map was just marked failed
 );
@@ -78,23 +75,6 @@ module agd_link_mgr_lanes
     end
 
     assign overflow_over[lane] = overflow_count[lane] == OverflowBits'(OverflowLimit);
-  end
-
-  // DEAD LANES
-  // A PRBS checker holds its lock while the lane carries no valid words, so a lane cut while
-  // locked would still look usable. It counts as dead from the valid drop until it locks again
-  // or a new bring-up starts, since the far transmitter is off during PARAM on every lane.
-  logic [PhysLanes-1:0] locked_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      locked_q <= '0;
-      dead <= '0;
-    end else begin
-      locked_q <= prbs_locked;
-      if (bring_up) dead <= '0;
-      else dead <= (dead | lane_valid_drop) & ~(prbs_locked & ~locked_q);
-    end
   end
 
   // FAILED MARKS

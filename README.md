@@ -119,7 +119,7 @@ again since these units were added, so the last full-top figure (121.5 ps, 574,5
 `make synth`) predates them. No placed or routed timing exists yet.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). The Murphi
-models pass `make model`. Of the 37 rows of the mutant table, 34 are killed by their test under
+models pass `make model`. Of the 36 rows of the mutant table, 33 are killed by their test under
 `make mutants`, two are waived with a reason and one is proved equivalent.
 
 ## Not yet built
