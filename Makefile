@@ -31,6 +31,13 @@ VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique \
   -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2 \
   $(LINT_WAIVERS)
 
+# COVERAGE
+# Every bench is built with line, branch and cover point counters, so each run of make test
+# leaves one data file per test for make coverage to merge.
+COVER_POINTS := dv/coverage/agd_cover.sv
+COVER_EXCLUSIONS := dv/coverage/exclusions.txt
+VERILATOR_FLAGS += --coverage-line --coverage-user $(COVER_POINTS)
+
 # TESTBENCHES
 # Each dv/<bench>/bench.mk adds its name to BENCHES, sets BIN_<bench> to its binary
 # build/<bench>/V<top>, gives the rule for it and adds <bench>:<test>:<seed> to TESTS.
@@ -42,7 +49,10 @@ TESTS :=
 RUN_BENCHES := $(if $(ONLY),$(filter $(ONLY),$(BENCHES)),$(BENCHES))
 RUN_TESTS := $(filter $(addsuffix :%,$(RUN_BENCHES)),$(TESTS))
 
-.PHONY: lint elab test benches model clean
+.PHONY: lint elab test coverage benches model clean
+
+$(foreach bench,$(BENCHES),$(BIN_$(bench))) $(ALIGN_DEFAULT_LIB) $(REPLAY_DEFAULT_LIB) $(UNPACK_DEFAULT_LIB) \
+  $(LINK_PKG_LIBS): $(COVER_POINTS)
 
 lint:
 	@mkdir -p $(BUILD)/lint
@@ -74,6 +84,12 @@ test:
 	@mkdir -p $(BUILD) $(addprefix $(BUILD)/,$(RUN_BENCHES))
 	@$(foreach bench,$(RUN_BENCHES),$(MAKE) --no-print-directory $(BIN_$(bench)) || rm -f $(BIN_$(bench));)
 	@dv/run_tests.sh $(BUILD) $(foreach bench,$(RUN_BENCHES),$(bench)=$(BIN_$(bench))) -- $(RUN_TESTS)
+
+# COVERAGE_STRICT=1 also fails on a figure below the target.
+coverage: test
+	@dv/coverage/report.py --build $(BUILD) --rtl $(RTL_LIST) --points $(COVER_POINTS) \
+	  --exclusions $(COVER_EXCLUSIONS) $(if $(filter 1,$(COVERAGE_STRICT)),--strict) \
+	  $(foreach bench,$(RUN_BENCHES),--bench $(bench))
 
 benches: $(foreach bench,$(RUN_BENCHES),$(BIN_$(bench)))
 

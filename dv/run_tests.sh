@@ -25,13 +25,15 @@ run_one() {
   bin=${binary[$bench]:-}
   log=$build/$bench/logs/${test}_${seed}.log
   mkdir -p "$(dirname "$log")"
+  rm -f "${log%.log}".dat "${log%.log}".*.dat
   if [[ -z $bin || ! -x $bin ]]; then
     echo "bench $bench did not build" >"$log"
     echo FAIL >"$log.status"
     return
   fi
   if timeout "$limit" "$bin" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 >"$log" 2>&1 && grep -q '^TEST PASSED' "$log"; then
+    +verilator+rand+reset+2 +verilator+coverage+file+"${log%.log}.dat" >"$log" 2>&1 &&
+    grep -q '^TEST PASSED' "$log"; then
     echo PASS >"$log.status"
   else
     echo FAIL >"$log.status"

@@ -18,6 +18,7 @@
 #include "Vagd_align_default.h"
 #include "Vagd_align_small.h"
 #include "lane_model.h"
+#include "../coverage/agd_coverage.h"
 
 using namespace lane_model;
 
@@ -411,7 +412,10 @@ class Bench {
     tick();
   }
 
-  ~Bench() { top->final(); }
+  ~Bench() {
+    top->final();
+    agd_coverage_save(top->contextp());
+  }
 
   uint64_t all_lanes() const { return (cfg.phys == 64) ? ~0ull : ((1ull << cfg.phys) - 1); }
 

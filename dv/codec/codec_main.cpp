@@ -14,6 +14,7 @@
 
 #include "Vagd_codec_top.h"
 #include "verilated.h"
+#include "../coverage/agd_coverage.h"
 
 namespace {
 
@@ -125,7 +126,10 @@ class Bench {
   Bench(VerilatedContext* context, uint64_t seed)
       : context_(context), top_(new Vagd_codec_top{context}), rng_(seed) {}
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    agd_coverage_save(context_);
+  }
 
   Vagd_codec_top* top() { return top_.get(); }
   std::mt19937_64& rng() { return rng_; }

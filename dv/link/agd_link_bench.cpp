@@ -7,6 +7,7 @@
 #include "Vagd_link_tb.h"
 #include "agd_link_axi.h"
 #include "verilated.h"
+#include "../coverage/agd_coverage.h"
 
 namespace agd {
 
@@ -89,7 +90,10 @@ void Bench::check_config() {
   std::exit(1);
 }
 
-Bench::~Bench() { dut_->final(); }
+Bench::~Bench() {
+  dut_->final();
+  agd_coverage_save(context_.get());
+}
 
 // RUNNING
 void Bench::step() {

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vagd_link_mgr_tb.h"
+#include "../coverage/agd_coverage.h"
 
 namespace {
 
@@ -589,6 +590,7 @@ void StartTest(const std::string& name, uint64_t seed) {
   g_test_failures = 0;
   g_rng.seed(seed);
   Verilated::randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+  if (g_top) agd_coverage_save(g_top->contextp());
   delete g_top;
   g_top = new Vagd_link_mgr_tb;
   for (int e = 0; e < 2; ++e) {
@@ -1563,6 +1565,7 @@ int main(int argc, char** argv) {
     test.run(seed * 7919 + static_cast<uint64_t>(run));
     ++run;
   }
+  if (g_top) agd_coverage_save(g_top->contextp());
   delete g_top;
   if (run == 0) {
     std::printf("no test named %s\n", only.c_str());

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vagd_reconfig_tb.h"
+#include "../coverage/agd_coverage.h"
 
 namespace {
 
@@ -924,6 +925,7 @@ int main(int argc, char** argv) {
     ++run;
   }
   g_top->final();
+  agd_coverage_save(g_top->contextp());
   delete g_top;
   if (run == 0) {
     std::printf("no test named %s\n", only.c_str());

@@ -14,6 +14,7 @@
 
 #include "Vagd_regs_tb.h"
 #include "agd_regs.h"
+#include "../coverage/agd_coverage.h"
 
 namespace {
 
@@ -969,6 +970,7 @@ int main(int argc, char** argv) {
   found->second(bench);
   bench.run(5);
   bench.top().final();
+  agd_coverage_save(context.get());
   if (g_failures != 0) {
     std::printf("TEST FAILED: %d failures\n", g_failures);
     return 1;

@@ -1489,6 +1489,7 @@ int run(VerilatedContext* ctx, const std::string& test_name, uint64_t seed) {
   bool pass = bench.errors() == 0 && !ctx->gotError();
   std::printf("%s after %" PRIu64 " cycles, %d errors\n", pass ? "TEST PASSED" : "TEST FAILED",
               bench.now(), bench.errors());
+  agd_coverage_save(ctx);
   return pass ? 0 : 1;
 }
 

@@ -15,6 +15,7 @@
 #include "Vagd_replay_default.h"
 #include "Vagd_replay_small.h"
 #include "verilated.h"
+#include "../coverage/agd_coverage.h"
 
 // The bench is compiled once per configuration, so its header has no include guard.
 #define AGD_SMALL 0

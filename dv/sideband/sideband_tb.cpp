@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vagd_sideband_tb.h"
+#include "../coverage/agd_coverage.h"
 
 namespace {
 
@@ -914,6 +915,7 @@ void StartTest(const std::string& name, uint64_t seed, int timeout, int retry_ma
   g_timeout = timeout;
   g_retry_max = retry_max;
   Verilated::randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+  if (g_top) agd_coverage_save(g_top->contextp());
   delete g_top;
   g_top = new Vagd_sideband_tb;
   g_top->sb_timeout = static_cast<uint16_t>(timeout);
@@ -1627,6 +1629,7 @@ int main(int argc, char** argv) {
     test.run(seed * 7919 + static_cast<uint64_t>(run));
     ++run;
   }
+  if (g_top) agd_coverage_save(g_top->contextp());
   delete g_top;
   if (run == 0) {
     std::printf("no test named %s\n", only.c_str());

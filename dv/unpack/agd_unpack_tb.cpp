@@ -17,6 +17,7 @@
 #include "Vagd_unpack_default.h"
 #include "Vagd_unpack_small.h"
 #include "verilated.h"
+#include "../coverage/agd_coverage.h"
 
 namespace {
 
@@ -1240,6 +1241,7 @@ int Bench<Cfg>::run() {
   if (options_.flush_rate > 0.0 && stat_axi_emptied_ == 0) fail("no flush found an AXI message to empty");
 
   dut_->final();
+  agd_coverage_save(ctx_);
   std::printf("%d errors\n", errors_);
   return errors_ > 0 ? 1 : 0;
 }
