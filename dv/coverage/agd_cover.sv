@@ -241,8 +241,24 @@ module agd_cover_axi_port (
 
 endmodule
 
-// TAG POOL LIMIT
-module agd_cover_axi_tags #(
+// TAG POOL LIMITS
+module agd_cover_read_tags #(
+    parameter int unsigned Tags = 64
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [Tags-1:0] allocated
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  all_outstanding: cover property (&allocated);
+
+endmodule
+
+module agd_cover_write_tags #(
     parameter int unsigned Tags = 64
 ) (
     input logic            clk,
@@ -337,7 +353,7 @@ bind agd_axi_sub agd_cover_axi_port axi_port_cover (
     .r_resp  (axi_rsp.r.resp)
 );
 
-bind agd_axi_sub_rd agd_cover_axi_tags #(
+bind agd_axi_sub_rd agd_cover_read_tags #(
     .Tags(Tags)
 ) read_tags_cover (
     .clk      (clk),
@@ -345,7 +361,7 @@ bind agd_axi_sub_rd agd_cover_axi_tags #(
     .allocated(allocated)
 );
 
-bind agd_axi_sub_wresp agd_cover_axi_tags #(
+bind agd_axi_sub_wresp agd_cover_write_tags #(
     .Tags(Tags)
 ) write_tags_cover (
     .clk      (clk),

@@ -136,20 +136,30 @@ def cover_points(path):
     for module, body in re.findall(r"^module\s+(\w+)(.*?)^endmodule", text, re.S | re.M):
         labels[module] = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", body, re.M)
     expected = []
-    instances = set()
-    for module, instance in re.findall(r"^bind\s+\w+\s+(\w+)\b.*?\b(\w+_cover)\s*\(", text, re.S | re.M):
+    for module in re.findall(r"^bind\s+\w+\s+(\w+)", text, re.M):
         if module not in labels:
             fail(f"{path}: bind of unknown module {module}")
-        instances.add(instance)
-        expected += [f"{instance}.{label}" for label in labels[module]]
+        expected += [cover_name(module, label) for label in labels[module] if cover_name(module, label) not in expected]
     if not expected:
         fail(f"{path} declares no cover point")
-    return expected, instances
+    return expected
+
+
+# Verilator merges the points of one module line over its instances, so a point is named by
+# its module and label.
+def cover_name(module, label):
+    return f"{module.removeprefix('agd_cover_')}.{label}"
 
 
 # REPORT
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
+
+
+def figure(hit, total):
+    if total == 0:
+        return f"{'-':>20}"
+    return f"{hit:>6}/{total:<6}{percent(hit, total):6.1f}%"
 
 
 def main():
@@ -164,7 +174,7 @@ def main():
 
     files = rtl_files(args.rtl)
     rules = read_exclusions(args.exclusions, files)
-    expected, instances = cover_points(args.points)
+    expected = cover_points(args.points)
     tests = passing_tests(args.build, args.bench)
     inputs = data_files(args.build, tests)
 
@@ -194,11 +204,9 @@ def main():
     for point in read_points(merged):
         name, kind, count = point["f"], point["t"], point["count"]
         if kind == "user" and name.endswith(os.path.basename(args.points)):
-            scope = point.get("h", "").split(".")
-            owner = [part for part in scope if part in instances]
-            key = f"{owner[0]}.{point.get('o', '')}" if owner else None
+            key = cover_name(point.get("page", "").removeprefix("v_user/"), point.get("o", ""))
             if key not in covers:
-                fail(f"cover point {point.get('h')} is not in {args.points}")
+                fail(f"cover point {key} at {point.get('h')} is not in {args.points}")
             covers[key] += count
             continue
         if name not in line_hits:
@@ -218,24 +226,17 @@ def main():
             branches[name][key] = branches[name].get(key, 0) + count
 
     report = [f"coverage of {len(tests)} passing tests ({len(inputs)} data files)", ""]
-    report.append(f"{'file':34} {'lines':>17} {'branches':>17}")
+    report.append(f"{'file':34} {'lines':>20} {'branches':>20}")
     totals = [0, 0, 0, 0]
-    rows = []
     for name in files:
         lines = line_hits[name]
         arms = branches[name]
         figures = [sum(1 for c in lines.values() if c), len(lines), sum(1 for c in arms.values() if c), len(arms)]
         totals = [a + b for a, b in zip(totals, figures)]
-        rows.append((name, figures))
-        if figures[1] + figures[3] == 0:
-            report.append(f"{name:34} {'no points':>17} {'':>17}")
-            continue
-        report.append(f"{name:34} {figures[0]:>5}/{figures[1]:<5} {percent(figures[0], figures[1]):5.1f}%"
-                      f" {figures[2]:>5}/{figures[3]:<5} {percent(figures[2], figures[3]):5.1f}%")
+        report.append(f"{name:34} {figure(figures[0], figures[1])} {figure(figures[2], figures[3])}")
     line_total = percent(totals[0], totals[1])
     branch_total = percent(totals[2], totals[3])
-    report.append(f"{'total':34} {totals[0]:>5}/{totals[1]:<5} {line_total:5.1f}%"
-                  f" {totals[2]:>5}/{totals[3]:<5} {branch_total:5.1f}%")
+    report.append(f"{'total':34} {figure(totals[0], totals[1])} {figure(totals[2], totals[3])}")
     report.append("")
     report.append(f"excluded by {args.exclusions}: {dropped['line']} line points, {dropped['branch']} branch points")
 
