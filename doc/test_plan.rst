@@ -871,3 +871,10 @@ Every test passes at seeds 1 to 60. ``rate`` measures 1.0 beats per cycle on
 W and on R. The bench does not run
 the subordinate inside the adapter, and the link bench has no AXI traffic
 yet.
+
+Coverage
+--------
+
+The cover points of this plan are listed in the Coverage note, under Cover
+points, together with the line and branch figures of the whole suite. They are
+counted in every bench that contains the module they are bound into.
