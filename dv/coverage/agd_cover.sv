@@ -276,18 +276,19 @@ endmodule
 
 // B STORE LIMIT
 module agd_cover_b_store #(
-    parameter int unsigned Tags = 64
+    parameter int unsigned Depth = 64,
+    parameter int unsigned CountBits = 7
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [Tags-1:0] held
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [CountBits-1:0] count
 );
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  full: cover property (&held);
+  full: cover property (count == CountBits'(Depth));
 
 endmodule
 
@@ -370,9 +371,10 @@ bind agd_axi_sub_wresp agd_cover_write_tags #(
 );
 
 bind agd_axi_sub_wresp agd_cover_b_store #(
-    .Tags(Tags)
+    .Depth    (StoreDepth),
+    .CountBits(StoreBits + 1)
 ) b_store_cover (
     .clk  (clk),
     .rst_n(rst_n),
-    .held (held_q)
+    .count(store_write_q - store_read_q)
 );
