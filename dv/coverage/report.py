@@ -103,8 +103,8 @@ def read_exclusions(path, files):
                 fields = shlex.split(line)
             except ValueError as error:
                 fail(f"{path}:{number}: {error}")
-            if len(fields) < 4 or fields[1] not in ("from", "line"):
-                fail(f"{path}:{number}: expected <file glob> from|line <text> <reason>")
+            if len(fields) < 4 or fields[1] not in ("from", "line", "function"):
+                fail(f"{path}:{number}: expected <file glob> from|line|function <text> <reason>")
             rules.append({"where": f"{path}:{number}", "glob": fields[0], "kind": fields[1],
                           "text": fields[2], "reason": " ".join(fields[3:]), "lines": {}})
 
@@ -116,11 +116,23 @@ def read_exclusions(path, files):
         for name in files:
             if not fnmatch.fnmatch(name, rule["glob"]):
                 continue
-            hits = [index + 1 for index, text in enumerate(sources[name]) if rule["text"] in text]
+            if rule["kind"] == "function":
+                pattern = re.compile(r"\bfunction\b.*\b" + re.escape(rule["text"]) + r"\s*\(")
+                hits = [index + 1 for index, text in enumerate(sources[name]) if pattern.search(text)]
+            else:
+                hits = [index + 1 for index, text in enumerate(sources[name]) if rule["text"] in text]
             if not hits:
                 continue
             if rule["kind"] == "from":
                 rule["lines"][name] = set(range(hits[0], len(sources[name]) + 1))
+            elif rule["kind"] == "function":
+                lines = set()
+                for first in hits:
+                    last = first
+                    while last < len(sources[name]) and "endfunction" not in sources[name][last - 1]:
+                        last += 1
+                    lines |= set(range(first, last + 1))
+                rule["lines"][name] = lines
             else:
                 rule["lines"][name] = set(hits)
         if not rule["lines"]:
