@@ -43,8 +43,8 @@ in any bench. A failing test, known or not, adds nothing.
        the instances it is bound into
 
 Continuous assignments carry no line point in Verilator, so the figures cover
-the ``always`` blocks only. Testbench files, the cover modules and
-``agd_pkg`` functions called from testbench code are not counted. The target
+the ``always`` blocks and functions only. Testbench files and the cover
+modules are not counted. The target
 is 90% for lines and for branches over the files of ``rtl/agd.f``.
 
 ``make coverage`` fails when a passing test left no data file, when
@@ -61,11 +61,18 @@ Exclusions
 
 Exclusions are listed in ``dv/coverage/exclusions.txt`` and applied when the
 report is made, so the RTL carries no coverage pragma. Each entry names a file
-pattern, a text to match and the reason. A ``from`` entry drops every point
-from the first line holding the text to the end of the file, and a ``line``
-entry drops the points of every line holding it. Entries match source text
-rather than line numbers so that they survive edits, and an entry that no
-longer matches fails the report.
+pattern, a text to match and the reason. The entry kinds are:
+
+- ``from`` drops every point from the first line holding the text to the end
+  of the file;
+- ``function`` drops the body of the named function;
+- ``line`` drops the points of every line holding the text.
+
+Entries match source text rather than line numbers so that they survive edits,
+and an entry that no longer matches fails the report. The ASSERTIONS section at
+the end of every module is excluded, as are functions that only compute
+constant tables, because Verilator evaluates those at elaboration and their
+lines never run.
 
 Cover points
 ------------
