@@ -33,10 +33,14 @@ VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique \
 
 # COVERAGE
 # Every bench is built with line, branch and cover point counters, so each run of make test
-# leaves one data file per test for make coverage to merge.
+# leaves one data file per test for make coverage to merge. COVERAGE=0 builds without them,
+# which the mutant runs use.
+COVERAGE ?= 1
 COVER_POINTS := dv/coverage/agd_cover.sv
 COVER_EXCLUSIONS := dv/coverage/exclusions.txt
+ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += --coverage-line --coverage-user $(COVER_POINTS)
+endif
 
 # TESTBENCHES
 # Each dv/<bench>/bench.mk adds its name to BENCHES, sets BIN_<bench> to its binary
