@@ -275,20 +275,23 @@ module agd_cover_write_tags #(
 endmodule
 
 // B STORE LIMIT
+// One B waits in the port register, so with every write tag answered the store holds one
+// fewer than the tag count.
 module agd_cover_b_store #(
-    parameter int unsigned Depth = 64,
+    parameter int unsigned Tags      = 64,
     parameter int unsigned CountBits = 7
 ) (
     input logic                 clk,
     input logic                 rst_n,
-    input logic [CountBits-1:0] count
+    input logic [CountBits-1:0] count,
+    input logic                 port_held
 );
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  full: cover property (count == CountBits'(Depth));
+  full: cover property (port_held && count == CountBits'(Tags - 1));
 
 endmodule
 
@@ -371,10 +374,11 @@ bind agd_axi_sub_wresp agd_cover_write_tags #(
 );
 
 bind agd_axi_sub_wresp agd_cover_b_store #(
-    .Depth    (StoreDepth),
+    .Tags     (Tags),
     .CountBits(StoreBits + 1)
 ) b_store_cover (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .count(store_write_q - store_read_q)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .count    (store_write_q - store_read_q),
+    .port_held(b_valid && !b_ready)
 );

@@ -37,7 +37,7 @@ def passing_tests(build, benches):
             fields = line.split()
             if len(fields) == 2 and fields[0] == "PASS":
                 bench = fields[1].split(":")[0]
-                if not benches or bench in benches:
+                if (not benches or bench in benches) and fields[1] not in tests:
                     tests.append(fields[1])
     if not tests:
         fail(f"no passing test in {results}")
