@@ -121,4 +121,5 @@ counts are read from the data files.
      - all 64 read tags and all 64 write tags allocated
    * - ``b_store_cover``
      - ``agd_axi_sub_wresp``
-     - every write tag holding a B in the store
+     - a B for every write tag held in the subordinate while BREADY is
+       low, one at the port and the rest in the store
