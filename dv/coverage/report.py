@@ -158,7 +158,7 @@ def cover_points(path):
 
 
 # Verilator merges the points of one module line over its instances, so a point is named by
-# its module and label.
+# its module and label. A parameterized module carries a suffix after a double underscore.
 def cover_name(module, label):
     return f"{module.removeprefix('agd_cover_')}.{label}"
 
@@ -216,7 +216,8 @@ def main():
     for point in read_points(merged):
         name, kind, count = point["f"], point["t"], point["count"]
         if kind == "user" and name.endswith(os.path.basename(args.points)):
-            key = cover_name(point.get("page", "").removeprefix("v_user/"), point.get("o", ""))
+            module = point.get("page", "").removeprefix("v_user/").split("__")[0]
+            key = cover_name(module, point.get("o", ""))
             if key not in covers:
                 fail(f"cover point {key} at {point.get('h')} is not in {args.points}")
             covers[key] += count
