@@ -37,9 +37,10 @@ VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique \
 # which the mutant runs use.
 COVERAGE ?= 1
 COVER_POINTS := dv/coverage/agd_cover.sv
+COVER_CONFIG := dv/coverage/agd_cover.vlt
 COVER_EXCLUSIONS := dv/coverage/exclusions.txt
 ifeq ($(COVERAGE),1)
-VERILATOR_FLAGS += --coverage-line --coverage-user $(COVER_POINTS)
+VERILATOR_FLAGS += --coverage-line --coverage-user $(COVER_CONFIG) $(COVER_POINTS)
 endif
 
 # TESTBENCHES
@@ -56,7 +57,7 @@ RUN_TESTS := $(filter $(addsuffix :%,$(RUN_BENCHES)),$(TESTS))
 .PHONY: lint elab test coverage benches model clean
 
 $(foreach bench,$(BENCHES),$(BIN_$(bench))) $(ALIGN_DEFAULT_LIB) $(REPLAY_DEFAULT_LIB) $(UNPACK_DEFAULT_LIB) \
-  $(LINK_PKG_LIBS): $(COVER_POINTS)
+  $(LINK_PKG_LIBS): $(COVER_POINTS) $(COVER_CONFIG)
 
 lint:
 	@mkdir -p $(BUILD)/lint
