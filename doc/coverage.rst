@@ -43,8 +43,10 @@ in any bench. A failing test, known or not, adds nothing.
        the instances it is bound into
 
 Continuous assignments carry no line point in Verilator, so the figures cover
-the ``always`` blocks and functions only. Testbench files and the cover
-modules are not counted. The target
+the ``always`` blocks and functions only. Testbench code, the cover modules
+included, is verilated without line and branch counters
+(``dv/coverage/agd_cover.vlt``), while its ``cover property`` statements are
+still counted. The target
 is 90% for lines and for branches over the files of ``rtl/agd.f``.
 
 ``make coverage`` fails when a passing test left no data file, when

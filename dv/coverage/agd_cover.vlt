@@ -1,5 +1,5 @@
 `verilator_config
 
-// Testbench code carries no line or branch points, so it costs no simulation time. The cover
-// properties under dv/coverage are still counted.
+// Testbench code gets no line or branch counters, which keeps them out of the run time and
+// the data. The cover properties under dv/coverage are still counted.
 coverage_off -file "dv/*"
