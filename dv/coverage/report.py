@@ -241,17 +241,22 @@ def main():
     report = [f"coverage of {len(tests)} passing tests ({len(inputs)} data files)", ""]
     report.append(f"{'file':34} {'lines':>20} {'branches':>20}")
     totals = [0, 0, 0, 0]
+    empty = []
     for name in files:
         lines = line_hits[name]
         arms = branches[name]
         figures = [sum(1 for c in lines.values() if c), len(lines), sum(1 for c in arms.values() if c), len(arms)]
         totals = [a + b for a, b in zip(totals, figures)]
+        if figures[1] + figures[3] == 0:
+            empty.append(name)
         report.append(f"{name:34} {figure(figures[0], figures[1])} {figure(figures[2], figures[3])}")
     line_total = percent(totals[0], totals[1])
     branch_total = percent(totals[2], totals[3])
     report.append(f"{'total':34} {figure(totals[0], totals[1])} {figure(totals[2], totals[3])}")
     report.append("")
     report.append(f"excluded by {args.exclusions}: {dropped['line']} line points, {dropped['branch']} branch points")
+    if empty:
+        report.append(f"no points in the data, so not in the total: {' '.join(empty)}")
 
     hit = [name for name in expected if covers[name] > 0]
     report.append("")
