@@ -125,3 +125,143 @@ counts are read from the data files.
      - ``agd_axi_sub_wresp``
      - a B for every write tag held in the subordinate while BREADY is
        low, one at the port and the rest in the store
+
+Results
+-------
+
+The figures below come from one run of the unit benches at this revision:
+``axi_mgr``, ``axi_sub``, ``codec``, ``link_mgr``, ``link_mgr_small``,
+``packer``, ``prim``, ``reconfig``, ``regs``, ``regs_small``, ``replay`` and
+``sideband``, 299 tests, all passing. The link benches, ``align`` and
+``unpack`` were not run with coverage yet, because their instrumented builds
+did not finish on the shared machine in time. The files that only those
+benches reach (``agd_lane_map``, ``agd_lane_dist``, ``agd_deskew_lane``,
+``agd_deskew``, ``agd_unpacker_asm``, ``agd_unpacker_rxbuf``,
+``agd_unpacker``, ``agd_credit``, ``agd_packer`` and ``agd_adapter``) have no
+figure, and the total below leaves them out. It is therefore not the figure
+of the whole suite against the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Total
+     - Coverage
+   * - lines, 39 files with points
+     - 1,399
+     - 1,416
+     - 98.8%
+   * - branches, 39 files with points
+     - 899
+     - 912
+     - 98.6%
+   * - cover points
+     - 59
+     - 75
+     -
+
+The files below 100% in this run, with the stimulus that would reach the
+missed points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - File
+     - Lines, branches
+     - Missed, and the likely test
+   * - ``agd_crc_gen``
+     - 66.7%, 100%
+     - flush of a partial flit, which the codec bench never drives (the
+       link bench reset tests should reach it)
+   * - ``agd_crc_core``
+     - 75.0%, 100%
+     - flush in both pipeline stages, as above
+   * - ``agd_prbs_chk``
+     - 78.9%, 95.8%
+     - the unlock of a locked lane, which no codec test drives
+   * - ``agd_link_mgr_tx``
+     - 87.5%, 100%
+     - a MAP arriving in ALIGN, ACTIVE or RETRAIN (a second map change
+       before the first completes)
+   * - ``agd_regs_count``
+     - 93.3%, 100%
+     - a counter held at saturation, which no test reaches
+   * - ``agd_link_mgr_rx``
+     - 100%, 93.5%
+     - LINK_DOWN from ALIGN, ACTIVE and RETRAIN
+   * - ``agd_regs_log``, ``agd_crc_chk``, ``agd_remote``, ``agd_link_mgr``,
+       ``agd_packer_alloc``, ``agd_replay_tx``
+     - above 95%
+     - one or two branches each
+
+The cover points not hit were:
+
+- transmit arcs RESET to LINK_DOWN, TRAIN to LINK_DOWN, ALIGN to PARAM,
+  ALIGN to LINK_DOWN, ACTIVE to ALIGN, ACTIVE to LINK_DOWN, RETRAIN to ALIGN,
+  RETRAIN to PARAM and RETRAIN to LINK_DOWN;
+- receive arcs RESET to LINK_DOWN, TRAIN to PARAM, ALIGN to LINK_DOWN,
+  ACTIVE to LINK_DOWN and RETRAIN to LINK_DOWN;
+- a B and an R with DECERR at the subordinate port.
+
+The replay and stack points are hit in ``replay`` and ``reconfig``. A link
+reset in every state, LINK_DOWN in every state and a DECERR from the far
+memory are the tests that would close the list.
+
+Run time
+--------
+
+We ran the same tests on binaries built from the same revision with and
+without the counters, one after the other, and compared the logs and the CPU
+time. The logs of all paired tests were identical apart from the wall-clock
+lines that Verilator prints, so every figure and cycle count that the tests
+print stays as it was.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Tests (seed 1)
+     - CPU without counters
+     - CPU with counters
+     - Ratio
+   * - ``sideband``
+     - 18
+     - 14.1 s
+     - 13.3 s
+     - 0.94
+   * - ``replay``
+     - 34
+     - 7.5 s
+     - 10.8 s
+     - 1.44
+   * - ``packer``
+     - 21
+     - 5.0 s
+     - 6.5 s
+     - 1.29
+   * - ``link_mgr``
+     - 31
+     - 5.2 s
+     - 10.6 s
+     - 2.06
+   * - total
+     - 104
+     - 31.8 s
+     - 41.2 s
+     - 1.30
+
+The machine carried a load of 25 to 40 during these runs, so single figures
+scatter by some 20%. The logs of 116 paired runs, across all twelve benches
+listed under Results, were identical. The link benches, which print the
+payload, latency, repair and stall figures and take most of the time of
+``make test``, were not compared, so their overhead and the identity of
+their ``MEASURE`` lines are still to be shown. Merging and reporting the 299
+data files took 8 s. The build times were not compared, because the load made
+them meaningless.
+
+CI runs ``make lint elab test coverage``, so the suite runs once, and the
+mutant runs build without counters (``COVERAGE=0``), so they cost what they
+did before. A separate coverage run would instead add a second pass of the
+whole suite.
