@@ -253,8 +253,8 @@ print stays as it was.
      - 1.30
 
 The machine carried a load of 25 to 40 during these runs, so single figures
-scatter by some 20%. The logs of 116 paired runs, across all twelve benches
-listed under Results, were identical. The link benches, which print the
+scatter by some 20%. The logs of 116 paired runs, across the benches listed
+under Results except ``regs_small``, were identical. The link benches, which print the
 payload, latency, repair and stall figures and take most of the time of
 ``make test``, were not compared, so their overhead and the identity of
 their ``MEASURE`` lines are still to be shown. Merging and reporting the 299
