@@ -194,12 +194,12 @@ def main():
     out = os.path.join(args.build, "coverage")
     os.makedirs(out, exist_ok=True)
     merged = os.path.join(out, "merged.dat")
-    listing = os.path.join(out, "inputs.txt")
-    with open(listing, "w") as handle:
-        handle.write("\n".join(inputs) + "\n")
     for command in (["verilator_coverage", "--write", merged] + inputs,
                     ["verilator_coverage", "--annotate", os.path.join(out, "annotated"), merged]):
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        try:
+            result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        except OSError as error:
+            fail(f"cannot run {command[0]}: {error}")
         if result.returncode != 0:
             fail(f"{command[0]} {command[1]} failed:\n{result.stdout}")
 
