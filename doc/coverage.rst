@@ -11,8 +11,10 @@ cover points. A run of ``make lint elab test coverage`` runs the suite once.
 
 We chose to instrument the test binaries rather than build a second set for
 coverage, because a second run of the suite would double the test time of CI.
-The counters do not change what a test does, so the figures that ``make test``
-measures stay as they were (see Run time below).
+The counters must not change what a test does, and on the benches compared so
+far the logs were identical with and without them (see Run time).
+``COVERAGE=0`` builds the benches without counters. The mutant runs use it,
+and ``make coverage`` then fails for want of data.
 
 Toggle coverage is not collected. The datapaths are 512 and 1,024 bits wide,
 so toggle points would outnumber the line points many times over and slow
@@ -46,8 +48,8 @@ Continuous assignments carry no line point in Verilator, so the figures cover
 the ``always`` blocks and functions only. Testbench code, the cover modules
 included, is verilated without line and branch counters
 (``dv/coverage/agd_cover.vlt``), while its ``cover property`` statements are
-still counted. The target
-is 90% for lines and for branches over the files of ``rtl/agd.f``.
+still counted. The target is 90% for lines and for branches over the files of
+``rtl/agd.f``.
 
 ``make coverage`` fails when a passing test left no data file, when
 ``verilator_coverage`` fails, when a data file cannot be parsed or when an
@@ -71,10 +73,16 @@ pattern, a text to match and the reason. The entry kinds are:
 - ``line`` drops the points of every line holding the text.
 
 Entries match source text rather than line numbers so that they survive edits,
-and an entry that no longer matches fails the report. The ASSERTIONS section at
-the end of every module is excluded, as are functions that only compute
-constant tables, because Verilator evaluates those at elaboration and their
-lines never run.
+and an entry that no longer matches fails the report. The list holds:
+
+- the ASSERTIONS section at the end of every module;
+- functions that only compute constant tables, because Verilator evaluates
+  them at elaboration and their lines never run;
+- lines holding a function ``return``, because Verilator 5.052 never counts
+  them (a small case statement of returns showed every arm at 0 while the
+  function ran);
+- default arms of case statements whose named arms cover every value the
+  register can take.
 
 Cover points
 ------------
