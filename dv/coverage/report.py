@@ -271,10 +271,11 @@ def main():
     if branch_total < TARGET:
         misses.append(f"branches {branch_total:.1f}%")
     report.append("")
+    scope = f", over the {len(files) - len(empty)} files with points" if empty else ""
     if misses:
-        report.append(f"coverage below target: {', '.join(misses)} against {TARGET:.0f}%")
+        report.append(f"coverage below target: {', '.join(misses)} against {TARGET:.0f}%{scope}")
     else:
-        report.append(f"coverage meets the target of {TARGET:.0f}% on lines and branches")
+        report.append(f"coverage meets the target of {TARGET:.0f}% on lines and branches{scope}")
     if len(hit) < len(expected):
         report.append(f"cover points not hit: {len(expected) - len(hit)}")
 
