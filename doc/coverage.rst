@@ -139,15 +139,14 @@ Results
 
 The figures below come from one run of the unit benches at this revision:
 ``axi_mgr``, ``axi_sub``, ``codec``, ``link_mgr``, ``link_mgr_small``,
-``packer``, ``prim``, ``reconfig``, ``regs``, ``regs_small``, ``replay`` and
-``sideband``, 299 tests, all passing. The link benches, ``align`` and
-``unpack`` were not run with coverage yet, because their instrumented builds
+``packer``, ``prim``, ``reconfig``, ``regs``, ``regs_small``, ``replay``,
+``sideband`` and ``unpack``, 317 tests, all passing. The link benches and
+``align`` were not run with coverage yet, because their instrumented builds
 did not finish on the shared machine in time. The files that only those
 benches reach (``agd_lane_map``, ``agd_lane_dist``, ``agd_deskew_lane``,
-``agd_deskew``, ``agd_unpacker_asm``, ``agd_unpacker_rxbuf``,
-``agd_unpacker``, ``agd_credit``, ``agd_packer`` and ``agd_adapter``) have no
-figure, and the total below leaves them out. It is therefore not the figure
-of the whole suite against the target.
+``agd_deskew``, ``agd_packer`` and ``agd_adapter``) have no figure, and the
+total below leaves them out. It is therefore not the figure of the whole
+suite against the target.
 
 .. list-table::
    :header-rows: 1
@@ -156,14 +155,14 @@ of the whole suite against the target.
      - Hit
      - Total
      - Coverage
-   * - lines, 39 files with points
-     - 1,399
-     - 1,416
-     - 98.8%
-   * - branches, 39 files with points
-     - 899
-     - 912
-     - 98.6%
+   * - lines, 44 files with points
+     - 1,521
+     - 1,538
+     - 98.9%
+   * - branches, 44 files with points
+     - 979
+     - 992
+     - 98.7%
    * - cover points
      - 59
      - 75
@@ -265,7 +264,7 @@ scatter by some 20%. The logs of 116 paired runs, across the benches listed
 under Results except ``regs_small``, were identical. The link benches, which print the
 payload, latency, repair and stall figures and take most of the time of
 ``make test``, were not compared, so their overhead and the identity of
-their ``MEASURE`` lines are still to be shown. Merging and reporting the 299
+their ``MEASURE`` lines are still to be shown. Merging and reporting the 317
 data files took 8 s. The build times were not compared, because the load made
 them meaningless.
 
