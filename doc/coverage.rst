@@ -265,7 +265,7 @@ under Results except ``regs_small``, were identical. The link benches, which pri
 payload, latency, repair and stall figures and take most of the time of
 ``make test``, were not compared, so their overhead and the identity of
 their ``MEASURE`` lines are still to be shown. Merging and reporting the 317
-data files took 8 s. The build times were not compared, because the load made
+data files took 7 s. The build times were not compared, because the load made
 them meaningless.
 
 CI runs ``make lint elab test coverage``, so the suite runs once, and the
