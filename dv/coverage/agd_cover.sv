@@ -1,5 +1,3 @@
-// Cover points of the test plan, bound into the RTL modules that carry them.
-
 // The encodings below repeat those of agd_pkg, because the cover file is read by benches that
 // do not compile the package.
 
