@@ -35,7 +35,6 @@ rtl/agd_coh_port.sv
 rtl/agd_regs_count.sv
 rtl/agd_regs_log.sv
 rtl/agd_regs.sv
-rtl/agd_axi_mgr_skid.sv
 rtl/agd_axi_mgr_tags.sv
 rtl/agd_axi_mgr_rsp.sv
 rtl/agd_axi_mgr.sv

@@ -100,53 +100,56 @@ module agd_axi_mgr
 
   // AW AND AR
   request_t aw_out;
-  request_t aw_next;
-  request_t unused_ar_next;
   request_t ar_out;
   logic     aw_valid;
   logic     ar_valid;
   logic     aw_fire;
   logic     ar_fire;
-  logic     aw_fill;
-  logic     unused_ar_fill;
+  logic     aw_held_q;
+  logic     aw_first;
 
   // A request already presented stays through a link reset, because AXI forbids taking it back.
-  agd_axi_mgr_skid #(
+  agd_skid #(
       .Width($bits(request_t))
   ) u_aw_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush_skid(link_flush),
-      .flush_out (1'b0),
-      .in_valid  (rx_req_valid && take_open && req_hdr.is_write),
-      .in_ready  (aw_in_ready),
-      .in_data   (req_in),
-      .out_valid (aw_valid),
-      .out_ready (axi_rsp.aw_ready),
-      .out_data  (aw_out),
-      .out_fill  (aw_fill),
-      .fill_data (aw_next)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (link_flush),
+      .in_valid (rx_req_valid && take_open && req_hdr.is_write),
+      .in_ready (aw_in_ready),
+      .in_data  (req_in),
+      .out_valid(aw_valid),
+      .out_ready(axi_rsp.aw_ready),
+      .out_data (aw_out)
   );
 
-  agd_axi_mgr_skid #(
+  agd_skid #(
       .Width($bits(request_t))
   ) u_ar_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush_skid(link_flush),
-      .flush_out (1'b0),
-      .in_valid  (rx_req_valid && take_open && !req_hdr.is_write),
-      .in_ready  (ar_in_ready),
-      .in_data   (req_in),
-      .out_valid (ar_valid),
-      .out_ready (axi_rsp.ar_ready),
-      .out_data  (ar_out),
-      .out_fill  (unused_ar_fill),
-      .fill_data (unused_ar_next)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (link_flush),
+      .in_valid (rx_req_valid && take_open && !req_hdr.is_write),
+      .in_ready (ar_in_ready),
+      .in_data  (req_in),
+      .out_valid(ar_valid),
+      .out_ready(axi_rsp.ar_ready),
+      .out_data (ar_out)
   );
 
   assign aw_fire = aw_valid && axi_rsp.aw_ready;
   assign ar_fire = ar_valid && axi_rsp.ar_ready;
+
+  // First cycle of each AW on the fabric
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+    end else begin
+      aw_held_q <= aw_valid && !axi_rsp.aw_ready;
+    end
+  end
+
+  assign aw_first = aw_valid && !aw_held_q;
 
   // OPEN WRITE BURSTS
   // Every AW from its presentation to its WLAST, oldest first. At most one per write tag.
@@ -157,7 +160,7 @@ module agd_axi_mgr
   logic   [CountBits-1:0] unused_burst_count;
   logic                   w_last_fire;
 
-  assign burst_in = '{len: aw_next.ax.len, tag: aw_next.tag};
+  assign burst_in = '{len: aw_out.ax.len, tag: aw_out.tag};
 
   agd_fifo #(
       .Width($bits(burst_t)),
@@ -165,7 +168,7 @@ module agd_axi_mgr
   ) u_bursts (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(aw_fill),
+      .push_valid(aw_first),
       .push_ready(burst_push_ready),
       .push_data (burst_in),
       .pop_valid (burst_open),
@@ -184,8 +187,6 @@ module agd_axi_mgr
   logic                  w_valid;
   logic                  w_fire;
   logic            [7:0] beat_q;
-  logic                  unused_w_fill;
-  write_t                unused_w_next;
   agd_axi_w_t            close_beat;
 
   assign wr_hdr = agd_axi_wr_hdr_t'(rx_wr_msg[0]);
@@ -205,21 +206,19 @@ module agd_axi_mgr
 
   assign rx_wr_ready = take_open && w_in_ready;
 
-  agd_axi_mgr_skid #(
+  // A beat not yet shown leaves at a link reset, and a shown one stays until W is taken.
+  agd_skid #(
       .Width($bits(write_t))
   ) u_w_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush_skid(link_flush),
-      .flush_out (link_flush && !w_shown),
-      .in_valid  (rx_wr_valid && take_open),
-      .in_ready  (w_in_ready),
-      .in_data   (w_in),
-      .out_valid (w_held),
-      .out_ready (w_shown && axi_rsp.w_ready),
-      .out_data  (w_out),
-      .out_fill  (unused_w_fill),
-      .fill_data (unused_w_next)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (link_flush),
+      .in_valid (rx_wr_valid && take_open),
+      .in_ready (w_in_ready),
+      .in_data  (w_in),
+      .out_valid(w_held),
+      .out_ready((w_shown && axi_rsp.w_ready) || (link_flush && !w_shown)),
+      .out_data (w_out)
   );
 
   // A beat shows only while the AW of its burst is presented or taken.
@@ -385,7 +384,7 @@ module agd_axi_mgr
   assert property (w_fire |-> axi_req.w.last == (beat_q == burst_head.len));
 
   a_bursts_fit :
-  assert property (aw_fill |-> burst_push_ready);
+  assert property (aw_first |-> burst_push_ready);
 
   a_r_known :
   assert property (r_fire |-> read_known);

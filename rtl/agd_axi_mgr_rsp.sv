@@ -47,19 +47,16 @@ module agd_axi_mgr_rsp
   } write_rsp_t;
 
   // CAPTURE
-  read_beat_t       r_in;
-  read_beat_t       r_head;
-  write_rsp_t       b_in;
-  write_rsp_t       b_head;
-  logic             r_in_ready;
-  logic             b_in_ready;
-  logic             r_head_valid;
-  logic             b_head_valid;
-  logic             r_head_ready;
-  logic             b_head_ready;
-  logic       [1:0] unused_fill;
-  read_beat_t       unused_r_next;
-  write_rsp_t       unused_b_next;
+  read_beat_t r_in;
+  read_beat_t r_head;
+  write_rsp_t b_in;
+  write_rsp_t b_head;
+  logic       r_in_ready;
+  logic       b_in_ready;
+  logic       r_head_valid;
+  logic       b_head_valid;
+  logic       r_head_ready;
+  logic       b_head_ready;
 
   assign r_in = '{tag: r_tag, resp: r_resp, last: r_last, data: r_data};
   assign b_in = '{tag: b_tag, resp: b_resp};
@@ -68,38 +65,33 @@ module agd_axi_mgr_rsp
   assign r_ready = active && (discard || r_in_ready);
   assign b_ready = active && (discard || b_in_ready);
 
-  agd_axi_mgr_skid #(
+  // Both entries leave at a link reset.
+  agd_skid #(
       .Width($bits(read_beat_t))
   ) u_r_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush_skid(link_flush),
-      .flush_out (link_flush),
-      .in_valid  (r_valid && active && !discard),
-      .in_ready  (r_in_ready),
-      .in_data   (r_in),
-      .out_valid (r_head_valid),
-      .out_ready (r_head_ready),
-      .out_data  (r_head),
-      .out_fill  (unused_fill[0]),
-      .fill_data (unused_r_next)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (link_flush),
+      .in_valid (r_valid && active && !discard),
+      .in_ready (r_in_ready),
+      .in_data  (r_in),
+      .out_valid(r_head_valid),
+      .out_ready(r_head_ready || link_flush),
+      .out_data (r_head)
   );
 
-  agd_axi_mgr_skid #(
+  agd_skid #(
       .Width($bits(write_rsp_t))
   ) u_b_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush_skid(link_flush),
-      .flush_out (link_flush),
-      .in_valid  (b_valid && active && !discard),
-      .in_ready  (b_in_ready),
-      .in_data   (b_in),
-      .out_valid (b_head_valid),
-      .out_ready (b_head_ready),
-      .out_data  (b_head),
-      .out_fill  (unused_fill[1]),
-      .fill_data (unused_b_next)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (link_flush),
+      .in_valid (b_valid && active && !discard),
+      .in_ready (b_in_ready),
+      .in_data  (b_in),
+      .out_valid(b_head_valid),
+      .out_ready(b_head_ready || link_flush),
+      .out_data (b_head)
   );
 
   // SELECTION

@@ -276,6 +276,7 @@ module agd_axi_sub_rd
   ) u_r_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (gen_active_q || rx_commit),
       .in_ready (skid_in_ready),
       .in_data  (skid_in),

@@ -151,6 +151,7 @@ module agd_coh_port
       ) u_rx_skid (
           .clk      (clk),
           .rst_n    (rst_n),
+          .flush    (1'b0),
           .in_valid (rx_msg_valid[chan] && active_q),
           .in_ready (rx_in_ready[chan]),
           .in_data  ({rx_msg[chan][0], rx_data}),
@@ -168,6 +169,7 @@ module agd_coh_port
       ) u_rx_skid (
           .clk      (clk),
           .rst_n    (rst_n),
+          .flush    (1'b0),
           .in_valid (rx_msg_valid[chan] && active_q),
           .in_ready (rx_in_ready[chan]),
           .in_data  (rx_msg[chan][0]),

@@ -4,6 +4,7 @@ module agd_skid #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
+    input  logic             flush,      // drops the entry behind the output and the input
     input  logic             in_valid,
     output logic             in_ready,
     input  logic [Width-1:0] in_data,
@@ -27,17 +28,20 @@ module agd_skid #(
   assign out_load  = !out_valid_q || out_ready;
   assign skid_load = !out_load && in_valid && !skid_valid_q;
 
+  // A flush keeps the output entry until out_ready takes it, because a presented transfer may
+  // not be withdrawn on some interfaces. A caller that wants it gone raises out_ready as well.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
-    end else begin
-      if (out_load) begin
-        out_valid_q  <= skid_valid_q || in_valid;
-        skid_valid_q <= 1'b0;
-      end else if (skid_load) begin
-        skid_valid_q <= 1'b1;
-      end
+    end else if (flush) begin
+      out_valid_q  <= out_valid_q && !out_ready;
+      skid_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q  <= skid_valid_q || in_valid;
+      skid_valid_q <= 1'b0;
+    end else if (skid_load) begin
+      skid_valid_q <= 1'b1;
     end
   end
 
@@ -58,10 +62,12 @@ module agd_skid #(
 
   assert property (skid_valid_q |-> out_valid_q);
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
-  assert property (!$isunknown({in_valid, out_ready}));
-  assert property (in_valid && in_ready && !out_valid_q |=> out_valid && out_data == $past(
+  assert property (!$isunknown({flush, in_valid, out_ready}));
+  assert property (in_valid && in_ready && !out_valid_q && !flush |=> out_valid && out_data == $past(
       in_data
   ));
+  assert property (flush |=> in_ready);
+  assert property (flush && (!out_valid || out_ready) |=> !out_valid);
 `endif
 
 endmodule

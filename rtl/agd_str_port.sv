@@ -135,6 +135,7 @@ module agd_str_port
   ) u_rx_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (rx_msg_valid && active_q),
       .in_ready (rx_in_ready),
       .in_data  (rx_beat),

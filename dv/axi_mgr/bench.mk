@@ -5,7 +5,7 @@ AXI_MGR_TESTS := random one_id rate b_under_r_stall flush_write flush_twice flus
 TESTS += $(foreach test,$(AXI_MGR_TESTS),axi_mgr:$(test):1)
 TESTS += $(foreach test,random flush_write flush_twice flush_read,axi_mgr:$(test):2 axi_mgr:$(test):3)
 
-AXI_MGR_RTL := rtl/agd_pkg.sv rtl/agd_fifo.sv rtl/agd_axi_mgr_skid.sv rtl/agd_axi_mgr_tags.sv \
+AXI_MGR_RTL := rtl/agd_pkg.sv rtl/agd_fifo.sv rtl/agd_skid.sv rtl/agd_axi_mgr_tags.sv \
   rtl/agd_axi_mgr_rsp.sv rtl/agd_axi_mgr.sv
 AXI_MGR_SOURCES := $(AXI_MGR_RTL) dv/axi_mgr/agd_axi_mgr_tb.sv
 

@@ -31,6 +31,7 @@ module agd_prim_tb;
   int unsigned push_percent = 50;
   int unsigned pop_percent = 50;
   int unsigned collide_percent = 25;
+  int unsigned flush_percent = 0;
 
   // COUNTERS
   int unsigned fifo_pushes          [NumFifos];
@@ -47,6 +48,9 @@ module agd_prim_tb;
   int unsigned skid_out = 0;
   int unsigned skid_left = 0;
   int unsigned skid_idle_out = 0;
+  int unsigned skid_flushes = 0;
+  int unsigned skid_dropped = 0;
+  int unsigned skid_kept = 0;
 
   always #5 clk = ~clk;
 
@@ -151,6 +155,7 @@ module agd_prim_tb;
   end
 
   // SKID BUFFER
+  logic                skid_flush = 1'b0;
   logic                skid_in_valid = 1'b0;
   logic                skid_in_ready;
   logic [DataBits-1:0] skid_in_data = '0;
@@ -164,6 +169,7 @@ module agd_prim_tb;
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (skid_flush),
       .in_valid (skid_in_valid),
       .in_ready (skid_in_ready),
       .in_data  (skid_in_data),
@@ -175,6 +181,7 @@ module agd_prim_tb;
   always @(negedge clk) begin
     if (!rst_n) begin
       skid_model.delete();
+      skid_flush     = 1'b0;
       skid_in_valid  = 1'b0;
       skid_out_ready = 1'b0;
     end else if (skid_on) begin
@@ -188,6 +195,7 @@ module agd_prim_tb;
       skid_in_valid  = chance(push_percent);
       skid_in_data   = DataBits'($urandom);
       skid_out_ready = chance(pop_percent);
+      skid_flush     = chance(flush_percent);
       #1;
       check(skid_in_ready == (skid_model.size() < 2), "skid in_ready moved with out_ready");
 
@@ -196,12 +204,28 @@ module agd_prim_tb;
         void'(skid_model.pop_front());
         skid_out++;
       end
-      if (skid_in_valid && skid_in_ready) begin
+
+      // A flush keeps only an output word the sink has not taken, and drops the input.
+      if (skid_flush) begin
+        skid_flushes++;
+        if (skid_out_valid && !skid_out_ready) begin
+          skid_kept++;
+        end
+        while (skid_model.size() > ((skid_out_valid && !skid_out_ready) ? 1 : 0)) begin
+          void'(skid_model.pop_back());
+          skid_dropped++;
+        end
+        if (skid_in_valid && skid_in_ready) begin
+          skid_in++;
+          skid_dropped++;
+        end
+      end else if (skid_in_valid && skid_in_ready) begin
         skid_model.push_back(skid_in_data);
         skid_in++;
       end
       skid_left = skid_model.size();
     end else begin
+      skid_flush     = 1'b0;
       skid_in_valid  = 1'b0;
       skid_out_ready = 1'b0;
     end
@@ -475,6 +499,18 @@ module agd_prim_tb;
     check(skid_in == skid_out, "skid lost words");
   endtask
 
+  task automatic test_skid_flush();
+    skid_on = 1'b1;
+    flush_percent = 5;
+    fifo_phases(500);
+    flush_percent = 0;
+    drain(10);
+    check(skid_in > 1000 && skid_in == skid_out + skid_dropped && skid_left == 0, $sformatf(
+          "skid traffic: %0d in, %0d out, %0d dropped", skid_in, skid_out, skid_dropped));
+    check(skid_flushes > 100 && skid_kept > 20 && skid_dropped > 20, $sformatf(
+          "skid flushes: %0d, %0d holding, %0d dropped", skid_flushes, skid_kept, skid_dropped));
+  endtask
+
   task automatic test_ram_random(bit one_port);
     ram_1p_on = one_port;
     ram_1r1w_on = !one_port;
@@ -559,6 +595,7 @@ module agd_prim_tb;
       "fifo_reset": test_fifo_reset();
       "skid_random": test_skid_random();
       "skid_throughput": test_skid_throughput();
+      "skid_flush": test_skid_flush();
       "ram_1p_random": test_ram_random(1'b1);
       "ram_1r1w_random": test_ram_random(1'b0);
       "sync_delay": test_sync_delay();

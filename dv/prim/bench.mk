@@ -1,7 +1,7 @@
 BENCHES += prim
 BIN_prim := build/prim/Vagd_prim_tb
 
-PRIM_TESTS := fifo_random fifo_reset skid_random skid_throughput ram_1p_random \
+PRIM_TESTS := fifo_random fifo_reset skid_random skid_throughput skid_flush ram_1p_random \
   ram_1r1w_random sync_delay rst_sync
 TESTS += $(foreach test,$(PRIM_TESTS),prim:$(test):1 prim:$(test):2 prim:$(test):3)
 
