@@ -16,16 +16,27 @@ set end_pin [get_property $worst endpoint]
 
 # LOGIC DEPTH
 # Cells whose output lies on the path, without the launching register.
-set depth 0
-foreach point [get_property $worst points] {
-  set pin [get_property $point pin]
-  if { ![get_property $pin is_port] && [get_property $pin direction] == "output" } {
-    incr depth
+proc path_depth { path_end } {
+  set depth 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if { ![get_property $pin is_port] && [get_property $pin direction] == "output" } {
+      incr depth
+    }
   }
+  if { [get_property [get_property $path_end startpoint] is_register_clock] } {
+    incr depth -1
+  }
+  return $depth
 }
-if { [get_property $start_pin is_register_clock] } {
-  incr depth -1
-}
+
+set depth [path_depth $worst]
+
+# ENDPOINTS UNDER THE MARGIN
+# Placement takes slack away, so every endpoint with less than 250 ps is listed.
+set margin 250
+set near [find_timing_paths -path_delay max -scenes WC -group_path_count 100000 \
+  -endpoint_path_count 1 -slack_max $margin -sort_by_slack]
 
 # REPORT
 set report [open $::env(REPORTS_DIR)/agd_synth_timing.rpt w]
@@ -36,6 +47,15 @@ puts $report "slack [format %.1f [get_property $worst slack]]"
 puts $report "startpoint [get_full_name $start_pin]"
 puts $report "endpoint [get_full_name $end_pin]"
 puts $report "depth $depth"
+puts $report "near [llength $near]"
+puts $report ""
+puts $report "Endpoints under $margin ps, worst first (slack, depth, startpoint, endpoint)"
+foreach path_end [lrange $near 0 199] {
+  puts $report [format "%8.1f %3d %s %s" [get_property $path_end slack] [path_depth $path_end] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+puts $report ""
 close $report
 
 sta::redirect_file_append_begin $::env(REPORTS_DIR)/agd_synth_timing.rpt

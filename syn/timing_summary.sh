@@ -34,13 +34,15 @@ case $kind in
     slack=$(number slack)
     cells=$(number cells)
     depth=$(number depth)
+    near=$(number near)
     start=$(field startpoint)
     end=$(field endpoint)
     if [[ -z $start || -z $end ]]; then
       echo "no worst path in $report" >&2
       exit 1
     fi
-    echo "$design: WC setup slack $slack ps, $cells cells, depth $depth, $start -> $end"
+    echo "$design: WC setup slack $slack ps, $cells cells, depth $depth, $start -> $end," \
+      "$near endpoints under 250 ps"
     ;;
   pnr)
     setup_wc=$(number setup_WC)
