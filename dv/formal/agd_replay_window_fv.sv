@@ -1,0 +1,290 @@
+// Sequence window harness for agd_replay_tx.
+module agd_replay_window_fv
+  import agd_pkg::*;
+#(
+    parameter int unsigned NumLanes = 32,
+    parameter int unsigned ReplayDepth = 4,
+    localparam agd_cfg_t Cfg = '{
+        NumLanes: NumLanes,
+        NumSpares: (NumLanes == 32) ? 2 : 1,
+        ReplayDepth: ReplayDepth,
+        RxBufDepth: 256,
+        TxQueueDepth: 4,
+        DeskewDepth: 16,
+        SkewMax: 8,
+        MarkerRows: 4096,
+        AlignMarkerRows: 32,
+        SbBitClocks: 8,
+        BRespDepth: 64,
+        AxiTags: 64
+    },
+    localparam int unsigned BeatBits = agd_beat_bits(Cfg)
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic          [                   15:0] replay_timeout,
+    input logic          [                    3:0] replay_escalate,
+    input logic                                    poison,
+    input logic                                    tx_enable,
+    input logic                                    link_active,
+    input logic                                    flush,
+    input logic                                    resume,
+    input logic          [       CfgEpochBits-1:0] cfg_epoch,
+    input logic                                    seq_empty_req,
+    input logic                                    pk_valid,
+    input logic          [           BeatBits-1:0] pk_data,
+    input logic                                    pk_last,
+    input agd_flit_hdr_t                           pk_hdr,
+    input logic                                    tx_ready,
+    input logic          [                    1:0] take_wait,
+    input logic          [                    2:0] beat_rows,
+    input logic          [                    1:0] below_beats,
+    input logic          [             VcBits-1:0] credit_vc,
+    input logic          [         CreditBits-1:0] credit_count,
+    input logic          [NumVcs-1:0][CreditBits-1:0] credit_counts,
+    input logic                                    rx_ready,
+    input logic          [       MapEpochBits-1:0] rx_map_epoch,
+    input logic                                    marker_req,
+    input logic          [            SeqBits-1:0] local_ack_seq,
+    input logic                                    local_nak,
+    input logic                                    far_valid,
+    input logic          [            SeqBits-1:0] far_ack_seq,
+    input logic                                    far_nak
+);
+
+  typedef logic [SeqBits-1:0] seq_t;
+
+  localparam seq_t Depth = seq_t'(ReplayDepth);
+
+  logic                    seq_empty_ack;
+  logic                    pk_ready;
+  logic                    tx_valid;
+  logic [    BeatBits-1:0] tx_data;
+  logic                    tx_last;
+  logic                    tx_poison;
+  logic                    credit_stamped;
+  logic                    new_valid;
+  seq_t                    new_seq;
+  logic [CfgEpochBits-1:0] new_epoch;
+  seq_t                    oldest_seq;
+  seq_t                    unacked_count;
+  logic                    retrain_req;
+  logic                    all_acked;
+  logic                    lost_flits;
+  logic [             7:0] lost_count;
+  logic                    replay_started;
+  logic                    ack_out_of_window;
+  logic                    first_q = 1'b1;
+
+  always_ff @(posedge clk) first_q <= 1'b0;
+
+  // DESIGN
+  agd_replay_tx #(
+      .Cfg      (Cfg),
+      .OutStages(2)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .replay_timeout   (replay_timeout),
+      .replay_escalate  (replay_escalate),
+      .poison           (poison),
+      .tx_enable        (tx_enable),
+      .link_active      (link_active),
+      .flush            (flush),
+      .resume           (resume),
+      .cfg_epoch        (cfg_epoch),
+      .seq_empty_req    (seq_empty_req),
+      .seq_empty_ack    (seq_empty_ack),
+      .pk_valid         (pk_valid),
+      .pk_ready         (pk_ready),
+      .pk_data          (pk_data),
+      .pk_last          (pk_last),
+      .pk_hdr           (pk_hdr),
+      .tx_valid         (tx_valid),
+      .tx_ready         (tx_ready),
+      .tx_data          (tx_data),
+      .tx_last          (tx_last),
+      .tx_poison        (tx_poison),
+      .take_wait        (take_wait),
+      .beat_rows        (beat_rows),
+      .below_beats      (below_beats),
+      .credit_vc        (credit_vc),
+      .credit_count     (credit_count),
+      .credit_counts    (credit_counts),
+      .credit_stamped   (credit_stamped),
+      .rx_ready         (rx_ready),
+      .rx_map_epoch     (rx_map_epoch),
+      .marker_req       (marker_req),
+      .local_ack_seq    (local_ack_seq),
+      .local_nak        (local_nak),
+      .far_valid        (far_valid),
+      .far_ack_seq      (far_ack_seq),
+      .far_nak          (far_nak),
+      .new_valid        (new_valid),
+      .new_seq          (new_seq),
+      .new_epoch        (new_epoch),
+      .oldest_seq       (oldest_seq),
+      .unacked_count    (unacked_count),
+      .retrain_req      (retrain_req),
+      .all_acked        (all_acked),
+      .lost_flits       (lost_flits),
+      .lost_count       (lost_count),
+      .replay_started   (replay_started),
+      .ack_out_of_window(ack_out_of_window)
+  );
+
+  // SEQ MODEL
+  // The model counts new flits from 0 after reset and flush. new_valid trails the start by a
+  // cycle, so the count including it is the seq the transmitter will give next.
+  seq_t next_q;
+  seq_t next_now;
+
+  assign next_now = next_q + seq_t'(new_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_q <= '0;
+    end else if (flush) begin
+      next_q <= '0;
+    end else begin
+      next_q <= next_now;
+    end
+  end
+
+  // FAR ACK MODEL
+  // An ACK on far_valid is registered and then applied against the window of that cycle, so
+  // its effect on oldest_seq shows two cycles after it arrives.
+  logic stage_valid_q;
+  seq_t stage_seq_q;
+  logic stage_nak_q;
+  logic applied_valid_q;
+  seq_t applied_seq_q;
+  logic applied_nak_q;
+  logic prev_flush_q;
+  seq_t prev_oldest_q;
+  seq_t prev_next_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q   <= 1'b0;
+      stage_seq_q     <= '0;
+      stage_nak_q     <= 1'b0;
+      applied_valid_q <= 1'b0;
+      applied_seq_q   <= '0;
+      applied_nak_q   <= 1'b0;
+      prev_flush_q    <= 1'b1;
+      prev_oldest_q   <= '0;
+      prev_next_q     <= '0;
+    end else begin
+      stage_valid_q   <= far_valid && !flush;
+      stage_seq_q     <= far_ack_seq;
+      stage_nak_q     <= far_nak;
+      applied_valid_q <= stage_valid_q;
+      applied_seq_q   <= stage_seq_q;
+      applied_nak_q   <= stage_nak_q;
+      prev_flush_q    <= flush;
+      prev_oldest_q   <= oldest_seq;
+      prev_next_q     <= next_now;
+    end
+  end
+
+  seq_t window_size;
+  seq_t ack_reach;
+  logic ack_taken;
+
+  assign window_size = prev_next_q - prev_oldest_q;
+  assign ack_reach   = applied_seq_q - prev_oldest_q + seq_t'(1);
+  assign ack_taken   = !prev_flush_q && applied_valid_q && ack_reach <= window_size;
+
+  // NAK MODEL
+  // A NAK acts only when the previous ACK taken was not a NAK of the same seq. A replay that
+  // started in the cycle the NAK was applied and already began at the seq after it serves it.
+  logic seen_nak_q;
+  seq_t seen_seq_q;
+  logic nak_act;
+  logic prev_start_q;
+  seq_t prev_head_q;
+  logic nak_served;
+  logic replay_due;
+  logic pending_q;
+
+  assign nak_act = ack_taken && applied_nak_q && !(seen_nak_q && seen_seq_q == applied_seq_q);
+  assign nak_served = prev_start_q && prev_head_q == applied_seq_q + seq_t'(1);
+  assign replay_due = (nak_act && !nak_served) || pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_nak_q   <= 1'b0;
+      seen_seq_q   <= '0;
+      prev_start_q <= 1'b0;
+      prev_head_q  <= '0;
+      pending_q    <= 1'b0;
+    end else begin
+      if (prev_flush_q) begin
+        seen_nak_q <= 1'b0;
+      end else if (ack_taken) begin
+        seen_nak_q <= applied_nak_q;
+        seen_seq_q <= applied_seq_q;
+      end
+      prev_start_q <= u_dut.start_replay && !flush;
+      prev_head_q  <= u_dut.replay_head;
+      pending_q    <= !flush && replay_due && !u_dut.start_replay;
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (first_q) assume (!rst_n);
+    assume (beat_rows == 3'd1 || beat_rows == 3'd2 || beat_rows == 3'd4);
+    assume (3'(take_wait) < beat_rows);
+
+    if (rst_n) begin
+      // Window never exceeds the replay buffer
+      assert (seq_t'(next_now - oldest_seq) <= Depth);
+      assert (unacked_count == seq_t'(next_now - oldest_seq));
+
+      // New flits take consecutive seqs modulo 1,024
+      if (new_valid) assert (new_seq == next_q);
+
+      // An entry is freed only by an ACK in the window that covers it
+      if (!prev_flush_q && oldest_seq != prev_oldest_q) begin
+        assert (ack_taken && oldest_seq == applied_seq_q + seq_t'(1));
+      end
+
+      // An ACK in the window is applied, one outside it is ignored and counted
+      if (ack_taken) assert (oldest_seq == applied_seq_q + seq_t'(1));
+      if (!prev_flush_q) begin
+        assert (ack_out_of_window == (applied_valid_q && ack_reach > window_size));
+      end
+
+      // A NAK of n replays from n+1, or from the oldest entry once later ACKs pass it
+      if (nak_act && !nak_served) assert (u_dut.replay_seq_q == oldest_seq);
+      if (replay_due && u_dut.start_replay) assert (u_dut.replay_head == oldest_seq);
+
+      // Replays stay inside the window
+      if (u_dut.start_replay) begin
+        assert (seq_t'(u_dut.replay_head - oldest_seq) < seq_t'(next_now - oldest_seq));
+      end
+    end
+
+    // Design state matches the model, which k-induction needs
+    if (rst_n) begin
+      assert (u_dut.next_seq_q == next_now);
+      assert (u_dut.unacked_q == seq_t'(u_dut.next_seq_q - u_dut.oldest_q));
+      assert (u_dut.ack_valid_q == stage_valid_q);
+      assert (u_dut.ack_seq_q == stage_seq_q);
+      assert (u_dut.ack_nak_q == stage_nak_q);
+      assert (u_dut.nak_seen_q == (prev_flush_q ? 1'b0 : ack_taken ? applied_nak_q : seen_nak_q));
+      if (!prev_flush_q && ack_taken) assert (u_dut.nak_seen_seq_q == applied_seq_q);
+      else if (seen_nak_q) assert (u_dut.nak_seen_seq_q == seen_seq_q);
+      if (u_dut.replaying_q) assert (seq_t'(u_dut.replay_seq_q - oldest_seq) < unacked_count);
+      if (pending_q && u_dut.replaying_q) assert (u_dut.replay_seq_q == oldest_seq);
+      if (new_valid) assert (u_dut.flit_seq_q == seq_t'(u_dut.next_seq_q - 1'b1));
+    end
+
+    cover (rst_n && replay_due && u_dut.start_replay && oldest_seq != '0);
+    cover (rst_n && seq_t'(next_now - oldest_seq) == Depth && u_dut.start_replay);
+    cover (rst_n && ack_out_of_window && next_now != oldest_seq);
+  end
+
+endmodule
