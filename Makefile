@@ -83,6 +83,12 @@ model:
 	@echo "dv/model/model.mk is missing"; exit 1
 endif
 
+-include dv/formal/formal.mk
+ifeq ($(wildcard dv/formal/formal.mk),)
+formal:
+	@echo "dv/formal/formal.mk is missing"; exit 1
+endif
+
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
 

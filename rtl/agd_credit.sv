@@ -239,6 +239,31 @@ module agd_credit
 
     a_limit_never_older :
     assert property (limit_valid_q[vc] && !flush |=> limit_q[vc] - $past(limit_q[vc]) < HalfRange);
+
+    // Conservation
+    a_avail_within_limit :
+    assert property (count_t'(avail[vc]) <=
+        (limit_valid_q[vc] ? count_t'(limit_q[vc] - consumed_q[vc]) : '0));
+
+    a_returned_all :
+    assert property (returned[vc] |->
+        limit_valid_q[vc] && count_t'(limit_q[vc] - consumed_q[vc]) == DepthCount);
+
+    a_limit_from_far :
+    assert property ($changed(
+        limit_q[vc]
+    ) |-> ($past(
+        far_valid && far_vc == VcBits'(vc)
+    ) && limit_q[vc] == $past(
+        far_count
+    )) || ($past(
+        far_counts_valid
+    ) && limit_q[vc] == $past(
+        far_counts[vc]
+    )));
+
+    a_count_by_freed :
+    assert property (!restarting |=> count_q[vc] == $past(count_q[vc] + count_t'(freed[vc])));
   end
 
   a_changed_shown_first :

@@ -89,6 +89,17 @@ module agd_fifo #(
   assert property (pop_valid && pop_ready |-> count_q > '0);
   assert property (pop_valid && !pop_ready |=> pop_valid && $stable(pop_data));
   assert property (!$isunknown({push_valid, pop_ready}));
+
+  // Ordering
+  a_ptr_range :
+  assert property (32'(read_ptr_q) < Depth && 32'(write_ptr_q) < Depth);
+
+  a_ptr_count :
+  assert property (32'(write_ptr_q) == ((32'(read_ptr_q) + 32'(count_q) >= Depth) ?
+      32'(read_ptr_q) + 32'(count_q) - Depth : 32'(read_ptr_q) + 32'(count_q)));
+
+  a_write_lands :
+  assert property (push |=> mem[$past(write_ptr_q)] == $past(push_data));
 `endif
 
 endmodule

@@ -927,6 +927,18 @@ module agd_replay_tx
   assert property (replaying_q |-> replay_seq_q - oldest_q < unacked);
   assert property (start_replay |-> replay_head - oldest_q < unacked);
 
+  a_ack_outside_ignored :
+  assert property (ack_valid_q && !flush &&
+      SeqBits'(ack_seq_q - oldest_q + 1'b1) > SeqBits'(next_seq_q - oldest_q) |=>
+      $stable(
+      oldest_q
+  ) && ack_out_of_window);
+
+  a_nak_replay_point :
+  assert property (nak_act && !flush && !(start_replay && resume_replay) |=> replay_seq_q == $past(
+      ack_seq_q
+  ) + SeqBits'(1));
+
   // Sequencing
   assert property (start_sequenced |-> !replaying_q && !full);
   assert property (start_sequenced && !flush |=> next_seq_q == $past(next_seq_q) + SeqBits'(1));

@@ -62,6 +62,13 @@ module agd_skid #(
   assert property (in_valid && in_ready && !out_valid_q |=> out_valid && out_data == $past(
       in_data
   ));
+
+  // Ordering
+  a_skid_capture :
+  assert property (skid_load |=> skid_valid_q && skid_data_q == $past(in_data));
+
+  a_skid_first :
+  assert property (skid_valid_q && out_load |=> out_valid_q && out_data_q == $past(skid_data_q));
 `endif
 
 endmodule

@@ -4,12 +4,13 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 2
 cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS agd_pkg.sv agd_credit.sv agd_credit_fv.sv --top agd_credit_fv
@@ -17,6 +18,6 @@ prep -top agd_credit_fv
 async2sync
 
 [files]
-../../rtl/agd_pkg.sv
-../../rtl/agd_credit.sv
-agd_credit_fv.sv
+rtl/agd_pkg.sv
+rtl/agd_credit.sv
+dv/formal/agd_credit_fv.sv

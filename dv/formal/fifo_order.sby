@@ -23,6 +23,6 @@ prep -top agd_fifo_order_fv
 async2sync
 
 [files]
-../../rtl/agd_fifo.sv
-../../rtl/agd_skid.sv
-agd_fifo_order_fv.sv
+rtl/agd_fifo.sv
+rtl/agd_skid.sv
+dv/formal/agd_fifo_order_fv.sv

@@ -25,8 +25,8 @@ opt_clean
 async2sync
 
 [files]
-../../rtl/agd_pkg.sv
-../../rtl/agd_ram_1p.sv
-../../rtl/agd_replay_tx.sv
-../../syn/fakeram_stubs.sv
-agd_replay_window_fv.sv
+rtl/agd_pkg.sv
+rtl/agd_ram_1p.sv
+rtl/agd_replay_tx.sv
+syn/fakeram_stubs.sv
+dv/formal/agd_replay_window_fv.sv
