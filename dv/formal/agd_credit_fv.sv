@@ -185,7 +185,7 @@ module agd_credit_fv
         // Local counts advance by the entries freed and nothing else
         assert (adv_counts[vc] == local_q[vc]);
 
-        // Model state matches the design, which k-induction needs
+        // Model against design state, so that induction closes at a small depth
         assert (u_dut.consumed_q[vc] == consumed_q[vc]);
         if (!dishonest_q[vc]) assert (count_t'(granted_q[vc] - consumed_q[vc]) == Depth - held_q[vc]);
       end

@@ -131,20 +131,16 @@ module agd_fifo_order_fv #(
       // Nothing lost, duplicated or reordered
       for (int token = 0; token < 2; token++) begin
         if (held_q[token]) assert (place_q[token] < occupancy_q);
-        if (leave[token]) assert (pop_data == data_q[token]);
-      end
-      if (held_q == 2'b11 && b_after_a_q) assert (place_q[1] > place_q[0]);
-
-      // Storage matches the model, which k-induction needs
-      for (int token = 0; token < 2; token++) begin
         if (held_q[token] && place_q[token] == '0) assert (pop_data == data_q[token]);
       end
+      if (held_q == 2'b11 && b_after_a_q) assert (place_q[1] > place_q[0]);
     end
 
     cover (rst_n && leave[1] && b_after_a_q && !held_q[0] && occupancy_q == count_t'(Entries));
   end
 
-  // STORAGE INVARIANTS
+  // MODEL AGAINST DESIGN STATE
+  // These tie the model to the design state, so that induction closes at a small depth.
   if (Skid) begin : g_skid_check
     always_comb begin
       if (rst_n) begin

@@ -267,7 +267,7 @@ module agd_replay_window_fv
       end
     end
 
-    // Design state matches the model, which k-induction needs
+    // Model against design state, so that induction closes at a small depth
     if (rst_n) begin
       assert (u_dut.next_seq_q == next_now);
       assert (u_dut.unacked_q == seq_t'(u_dut.next_seq_q - u_dut.oldest_q));

@@ -37,7 +37,8 @@ for entry in "${tasks[@]}"; do
 
   # sby exits 0 only on PASS, but the status line is what counts: a timeout, an
   # error or an undecided induction is a failure.
-  timeout "$timeout_seconds" sby -f "dv/formal/$file.sby" "$task" -d "$dir" >"$log" 2>&1 || true
+  status=0
+  timeout "$timeout_seconds" sby -f "dv/formal/$file.sby" "$task" -d "$dir" >"$log" 2>&1 || status=$?
   wall=$(($(date +%s) - start))
   if grep -q 'DONE (PASS, rc=0)' "$log"; then
     if grep -q 'reached cover statement' "$log"; then
@@ -51,6 +52,7 @@ for entry in "${tasks[@]}"; do
     passed=$((passed + 1))
   else
     echo "FAIL $file $task (wall $wall s, see $log)"
+    ((status == 124)) && echo "  stopped after $timeout_seconds s"
     grep -E 'failed assertion|unreached cover|DONE' "$log" | sed 's/^SBY [0-9:]* //' | head -n 4 || true
     failed=$((failed + 1))
   fi
