@@ -2,8 +2,8 @@ Formal proofs
 =============
 
 We prove with SymbiYosys the properties that simulation is most likely to
-miss: the replay sequence window and its wrap, credit conservation, and FIFO
-ordering. Each proof is a harness in ``dv/formal`` that instantiates one RTL
+miss: the replay sequence window and its wrap on both sides of the link,
+credit conservation, and FIFO ordering. Each proof is a harness in ``dv/formal`` that instantiates one RTL
 module, drives every input freely apart from the assumptions listed below, and
 keeps its own model of the specification. The harness states each property as
 an immediate assertion that Yosys reads. Every property also exists as a
@@ -39,6 +39,10 @@ property reads flit data.
      - 32 lanes (2 beats per flit) with a 4-entry and a 128-entry replay
        buffer, and 8 lanes (8 beats per flit) with 128 entries
      - ``beat_rows`` is 1, 2 or 4 and ``take_wait`` is below it
+   * - ``agd_replay_rx_fv``
+     - ``agd_replay_rx``
+     - the default configuration (the receiver has no size of its own)
+     - none
    * - ``agd_credit_fv``
      - ``agd_credit``
      - 16-entry receive buffers (the smallest the module allows), 32 lanes,
@@ -58,6 +62,10 @@ each far ACK for the two cycles the transmitter takes to apply it, and keeps
 the last ACK taken so that it knows which NAK starts a replay. It checks
 ``oldest_seq``, ``unacked_count``, ``new_seq`` and ``ack_out_of_window`` at
 the ports, and the replay pointer inside the module.
+
+The receive harness keeps the expected seq and the open episode as the
+specification states them, classifies every flit end from its trailer, and
+compares the registered verdict outputs with its own.
 
 The credit harness models the far receiver of each VC. Its buffer holds
 every message taken and not yet freed, and its cumulative count starts at the
@@ -107,6 +115,17 @@ Properties
        replay starts inside the window.
      - ``a_nak_replay_point`` and
        ``start_replay |-> replay_head - oldest_q < unacked``
+   * - Receive order
+     - Flits are accepted once each and in seq order modulo 1,024, and
+       ``local_ack_seq`` is the last seq accepted.
+     - ``last_accepted_q + 1 == expected_q``, ``a_accept_in_order``
+       (``agd_replay_rx``)
+   * - Receive order
+     - A CRC-good flit 1 to 512 behind is a silent duplicate. A CRC failure
+       or a flit 1 to 511 ahead opens an episode with exactly one NAK, and
+       ``local_nak`` stays set until an in-order flit closes it.
+     - ``a_duplicate_behind``, ``a_ahead_opens`` and the one-NAK-per-episode
+       assertions
    * - Credit
      - Credits used never exceed what the far end advertised. The far buffer
        never holds more than its depth, and the limit is never ahead of the
@@ -215,11 +234,12 @@ machine at a load average of 23 from other builds.
 
 The cover tasks cannot reach a seq wrap, which needs 1,024 flits from reset.
 That the proofs do see it was checked on temporary copies of the RTL: a copy
-whose seq counter skips 0 after 1,023, and one that compares ACK seqs without
-the modulo, both fail the replay proof. Copies that accept an ACK one past
+whose seq counter skips 0 after 1,023 and one that compares ACK seqs without
+the modulo fail the transmit proof, and copies that tell ahead from behind by
+a plain compare of seqs fail the receive proof. Copies that accept an ACK one past
 the window, free one entry past the ACKed seq, keep the ACKed entry, mark the
 buffer full one entry late, widen the over-grant check by one, restart a NAK replay from the entry the NAK
-frees, resume from the entry after the oldest, grant one credit too many,
+frees, resume from the entry after the oldest, open a second NAK in an open episode, grant one credit too many,
 store a push at the read pointer, drop the FIFO pointer wrap or take the
 skid output from the input first each fail their proof with a counterexample
 within 10 cycles.
@@ -234,5 +254,6 @@ Not proved
   benches.
 - The rule that one NAK episode causes one replay saves bandwidth but is not
   a safety property. A copy without it still passes the replay proof.
-- The receive side of the replay engine (``agd_replay_rx``) and the
-  receive buffers behind the credit counts are not in a harness.
+- The receive buffers behind the credit counts are not in a harness, so the
+  free entries that the credit unit reloads from are assumed to lie within
+  the depth.

@@ -226,6 +226,19 @@ module agd_replay_rx
   ) && far_cfg_epoch == $past(
       trailer.cfg_epoch
   ));
+
+  // Order across the wrap
+  a_accept_in_order :
+  assert property (rx_accept |-> local_ack_seq == $past(trailer.seq));
+
+  a_duplicate_behind :
+  assert property (flit_end && rx_crc_ok && sequenced && trailer.seq != expected_q &&
+      SeqBits'(expected_q - trailer.seq) <= SeqBits'(512) |=> duplicate);
+
+  a_ahead_opens :
+  assert property (flit_end && rx_crc_ok && sequenced && !episode_q &&
+      trailer.seq != expected_q && SeqBits'(trailer.seq - expected_q) < SeqBits'(512) |=>
+      nak_sent);
 `endif
 
 endmodule

@@ -18,20 +18,20 @@ module agd_credit_fv
         AxiTags: 64
     }
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  flush,
-    input logic [    NumVcs-1:0]                 freed,
-    input logic [    NumVcs-1:0][          15:0] free_entries,
-    input logic                                  adv_taken,
-    input logic                                  far_valid,
-    input logic [    VcBits-1:0]                 far_vc,
-    input logic [CreditBits-1:0]                 far_count,
-    input logic                                  far_counts_valid,
-    input logic [    NumVcs-1:0][CreditBits-1:0] far_counts,
-    input logic [    NumVcs-1:0][           3:0] take,
-    input logic [    NumVcs-1:0][           1:0] far_freed,   // entries the far buffer frees
-    input logic [    NumVcs-1:0][           4:0] far_residue  // far entries still held at a flush
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic [NumVcs-1:0] freed,
+    input logic [NumVcs-1:0][15:0] free_entries,
+    input logic adv_taken,
+    input logic far_valid,
+    input logic [VcBits-1:0] far_vc,
+    input logic [CreditBits-1:0] far_count,
+    input logic far_counts_valid,
+    input logic [NumVcs-1:0][CreditBits-1:0] far_counts,
+    input logic [NumVcs-1:0][1:0] far_freed,  // entries the far buffer frees
+    input logic [NumVcs-1:0][4:0] far_residue,  // far entries still held at a flush
+    input logic [NumVcs-1:0][3:0] take
 );
 
   typedef logic [CreditBits-1:0] count_t;
@@ -40,15 +40,15 @@ module agd_credit_fv
   localparam count_t LagMax = count_t'(1024);  // how stale an honest far count may be
   localparam int unsigned RestartCycles = agd_flit_beats(Cfg) + 8;
 
-  logic [    VcBits-1:0]                 adv_vc;
-  count_t                                adv_count;
-  count_t [NumVcs-1:0]                   adv_counts;
-  logic   [NumVcs-1:0][             4:0] avail;
-  logic   [NumVcs-1:0]                   returned;
-  logic   [NumVcs-1:0]                   limit_held;
-  count_t [NumVcs-1:0]                   limit;
-  logic                                  tx_overgrant;
-  logic                                  first_q = 1'b1;
+  logic   [VcBits-1:0]      adv_vc;
+  count_t                   adv_count;
+  count_t [NumVcs-1:0]      adv_counts;
+  logic   [NumVcs-1:0][4:0] avail;
+  logic   [NumVcs-1:0]      returned;
+  logic   [NumVcs-1:0]      limit_held;
+  count_t [NumVcs-1:0]      limit;
+  logic                     tx_overgrant;
+  logic                     first_q = 1'b1;
 
   always_ff @(posedge clk) first_q <= 1'b0;
 
@@ -123,6 +123,7 @@ module agd_credit_fv
     logic   honest;
     count_t held_next;
     count_t lag_limit;
+    count_t session_next;
 
     assign trailer_offer = far_valid && far_vc == VcBits'(vc);
     assign lag_limit = (session_q[vc] < LagMax) ? session_q[vc] : LagMax;
@@ -130,6 +131,8 @@ module agd_credit_fv
         ((!trailer_offer || count_t'(granted_q[vc] - far_count) <= lag_limit) &&
          (!far_counts_valid || count_t'(granted_q[vc] - far_counts[vc]) <= lag_limit));
     assign held_next = held_q[vc] + count_t'(take[vc]) - count_t'(far_freed[vc]);
+    assign session_next = (session_q[vc] < LagMax) ? session_q[vc] + count_t'(far_freed[vc]) :
+        session_q[vc];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -148,8 +151,7 @@ module agd_credit_fv
         consumed_q[vc]  <= consumed_q[vc] + count_t'(take[vc]);
         held_q[vc]      <= held_next;
         granted_q[vc]   <= granted_q[vc] + count_t'(far_freed[vc]);
-        session_q[vc]   <= (session_q[vc] < LagMax) ? session_q[vc] + count_t'(far_freed[vc]) :
-            session_q[vc];
+        session_q[vc]   <= session_next;
         dishonest_q[vc] <= dishonest_q[vc] || !honest;
       end
     end
@@ -187,7 +189,8 @@ module agd_credit_fv
 
         // Model against design state, so that induction closes at a small depth
         assert (u_dut.consumed_q[vc] == consumed_q[vc]);
-        if (!dishonest_q[vc]) assert (count_t'(granted_q[vc] - consumed_q[vc]) == Depth - held_q[vc]);
+        if (!dishonest_q[vc])
+          assert (count_t'(granted_q[vc] - consumed_q[vc]) == Depth - held_q[vc]);
       end
       assert (restart_q <= 5'(RestartCycles));
       assert (5'(u_dut.restart_q) == restart_q);

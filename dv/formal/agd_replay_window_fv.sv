@@ -20,36 +20,36 @@ module agd_replay_window_fv
     },
     localparam int unsigned BeatBits = agd_beat_bits(Cfg)
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic          [                   15:0] replay_timeout,
-    input logic          [                    3:0] replay_escalate,
-    input logic                                    poison,
-    input logic                                    tx_enable,
-    input logic                                    link_active,
-    input logic                                    flush,
-    input logic                                    resume,
-    input logic          [       CfgEpochBits-1:0] cfg_epoch,
-    input logic                                    seq_empty_req,
-    input logic                                    pk_valid,
-    input logic          [           BeatBits-1:0] pk_data,
-    input logic                                    pk_last,
-    input agd_flit_hdr_t                           pk_hdr,
-    input logic                                    tx_ready,
-    input logic          [                    1:0] take_wait,
-    input logic          [                    2:0] beat_rows,
-    input logic          [                    1:0] below_beats,
-    input logic          [             VcBits-1:0] credit_vc,
-    input logic          [         CreditBits-1:0] credit_count,
-    input logic          [NumVcs-1:0][CreditBits-1:0] credit_counts,
-    input logic                                    rx_ready,
-    input logic          [       MapEpochBits-1:0] rx_map_epoch,
-    input logic                                    marker_req,
-    input logic          [            SeqBits-1:0] local_ack_seq,
-    input logic                                    local_nak,
-    input logic                                    far_valid,
-    input logic          [            SeqBits-1:0] far_ack_seq,
-    input logic                                    far_nak
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic          [            15:0]                 replay_timeout,
+    input logic          [             3:0]                 replay_escalate,
+    input logic                                             poison,
+    input logic                                             tx_enable,
+    input logic                                             link_active,
+    input logic                                             flush,
+    input logic                                             resume,
+    input logic          [CfgEpochBits-1:0]                 cfg_epoch,
+    input logic                                             seq_empty_req,
+    input logic                                             pk_valid,
+    input logic          [    BeatBits-1:0]                 pk_data,
+    input logic                                             pk_last,
+    input agd_flit_hdr_t                                    pk_hdr,
+    input logic                                             tx_ready,
+    input logic          [             1:0]                 take_wait,
+    input logic          [             2:0]                 beat_rows,
+    input logic          [             1:0]                 below_beats,
+    input logic          [      VcBits-1:0]                 credit_vc,
+    input logic          [  CreditBits-1:0]                 credit_count,
+    input logic          [      NumVcs-1:0][CreditBits-1:0] credit_counts,
+    input logic                                             rx_ready,
+    input logic          [MapEpochBits-1:0]                 rx_map_epoch,
+    input logic                                             marker_req,
+    input logic          [     SeqBits-1:0]                 local_ack_seq,
+    input logic                                             local_nak,
+    input logic                                             far_valid,
+    input logic          [     SeqBits-1:0]                 far_ack_seq,
+    input logic                                             far_nak
 );
 
   typedef logic [SeqBits-1:0] seq_t;
@@ -204,21 +204,23 @@ module agd_replay_window_fv
   logic nak_act;
   logic prev_start_q;
   seq_t prev_head_q;
+  logic prev_nak_act_q;
   logic nak_served;
   logic replay_due;
   logic pending_q;
 
-  assign nak_act = ack_taken && applied_nak_q && !(seen_nak_q && seen_seq_q == applied_seq_q);
+  assign nak_act    = ack_taken && applied_nak_q && !(seen_nak_q && seen_seq_q == applied_seq_q);
   assign nak_served = prev_start_q && prev_head_q == applied_seq_q + seq_t'(1);
   assign replay_due = (nak_act && !nak_served) || pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seen_nak_q   <= 1'b0;
-      seen_seq_q   <= '0;
-      prev_start_q <= 1'b0;
-      prev_head_q  <= '0;
-      pending_q    <= 1'b0;
+      seen_nak_q     <= 1'b0;
+      seen_seq_q     <= '0;
+      prev_start_q   <= 1'b0;
+      prev_head_q    <= '0;
+      prev_nak_act_q <= 1'b0;
+      pending_q      <= 1'b0;
     end else begin
       if (prev_flush_q) begin
         seen_nak_q <= 1'b0;
@@ -226,9 +228,10 @@ module agd_replay_window_fv
         seen_nak_q <= applied_nak_q;
         seen_seq_q <= applied_seq_q;
       end
-      prev_start_q <= u_dut.start_replay && !flush;
-      prev_head_q  <= u_dut.replay_head;
-      pending_q    <= !flush && replay_due && !u_dut.start_replay;
+      prev_start_q   <= u_dut.start_replay && !flush;
+      prev_head_q    <= u_dut.replay_head;
+      prev_nak_act_q <= u_dut.nak_act;
+      pending_q      <= !flush && replay_due && !u_dut.start_replay;
     end
   end
 
@@ -257,6 +260,9 @@ module agd_replay_window_fv
         assert (ack_out_of_window == (applied_valid_q && ack_reach > window_size));
       end
 
+      // One replay per NAK episode
+      if (!prev_flush_q) assert (prev_nak_act_q == nak_act);
+
       // A NAK of n replays from n+1, or from the oldest entry once later ACKs pass it
       if (nak_act && !nak_served) assert (u_dut.replay_seq_q == oldest_seq);
       if (replay_due && u_dut.start_replay) assert (u_dut.replay_head == oldest_seq);
@@ -275,8 +281,9 @@ module agd_replay_window_fv
       assert (u_dut.ack_seq_q == stage_seq_q);
       assert (u_dut.ack_nak_q == stage_nak_q);
       assert (u_dut.nak_seen_q == (prev_flush_q ? 1'b0 : ack_taken ? applied_nak_q : seen_nak_q));
-      if (!prev_flush_q && ack_taken) assert (u_dut.nak_seen_seq_q == applied_seq_q);
-      else if (seen_nak_q) assert (u_dut.nak_seen_seq_q == seen_seq_q);
+      if (!prev_flush_q && ack_taken)
+        assert (u_dut.nak_seen_seq_q == applied_seq_q);
+        else if (seen_nak_q) assert (u_dut.nak_seen_seq_q == seen_seq_q);
       if (u_dut.replaying_q) assert (seq_t'(u_dut.replay_seq_q - oldest_seq) < unacked_count);
       if (pending_q && u_dut.replaying_q) assert (u_dut.replay_seq_q == oldest_seq);
       if (new_valid) assert (u_dut.flit_seq_q == seq_t'(u_dut.next_seq_q - 1'b1));

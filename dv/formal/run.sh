@@ -15,6 +15,8 @@ tasks=(
   replay_window:depth128_prove
   replay_window:lanes8_prove
   replay_window:depth4_cover
+  replay_rx:prove
+  replay_rx:cover
 )
 (($# > 0)) && tasks=("$@")
 
