@@ -4,6 +4,7 @@ module agd_replay_window_fv
 #(
     parameter int unsigned NumLanes = 32,
     parameter int unsigned ReplayDepth = 4,
+    parameter bit CheckProgress = 1'b1,
     localparam agd_cfg_t Cfg = '{
         NumLanes: NumLanes,
         NumSpares: (NumLanes == 32) ? 2 : 1,
@@ -55,6 +56,8 @@ module agd_replay_window_fv
   typedef logic [SeqBits-1:0] seq_t;
 
   localparam seq_t Depth = seq_t'(ReplayDepth);
+  localparam int unsigned FlitBeats = agd_flit_beats(Cfg);
+  localparam logic [4:0] WaitMax = 5'(2 * FlitBeats - 1);  // the flit in progress and one idle flit
 
   logic                    seq_empty_ack;
   logic                    pk_ready;
@@ -231,7 +234,28 @@ module agd_replay_window_fv
       prev_start_q   <= u_dut.start_replay && !flush;
       prev_head_q    <= u_dut.replay_head;
       prev_nak_act_q <= u_dut.nak_act;
-      pending_q      <= !flush && replay_due && !u_dut.start_replay;
+      pending_q      <= !flush && replay_due && !u_dut.start_replay && next_now != oldest_seq;
+    end
+  end
+
+  // REPLAY PROGRESS
+  // Cycles a NAK replay with entries left has waited while transmission ran without a stall.
+  // A new flit whose packer drops valid before its last beat stalls it too.
+  logic [4:0] wait_q;
+  logic       waiting;
+  logic       running;
+
+  assign waiting = replay_due && next_now != oldest_seq && !u_dut.start_replay;
+  assign running = tx_enable && tx_ready && !flush && !resume &&
+      (pk_valid || !(u_dut.flit_active_q && u_dut.flit_source_q == 2'd1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (waiting && running) begin
+      wait_q <= wait_q + 1'b1;
+    end else begin
+      wait_q <= '0;
     end
   end
 
@@ -267,6 +291,9 @@ module agd_replay_window_fv
       if (nak_act && !nak_served) assert (u_dut.replay_seq_q == oldest_seq);
       if (replay_due && u_dut.start_replay) assert (u_dut.replay_head == oldest_seq);
 
+      // A due replay starts within WaitMax cycles
+      if (CheckProgress) assert (wait_q <= WaitMax);
+
       // Replays stay inside the window
       if (u_dut.start_replay) begin
         assert (seq_t'(u_dut.replay_head - oldest_seq) < seq_t'(next_now - oldest_seq));
@@ -285,8 +312,11 @@ module agd_replay_window_fv
         assert (u_dut.nak_seen_seq_q == applied_seq_q);
         else if (seen_nak_q) assert (u_dut.nak_seen_seq_q == seen_seq_q);
       if (u_dut.replaying_q) assert (seq_t'(u_dut.replay_seq_q - oldest_seq) < unacked_count);
-      if (pending_q && u_dut.replaying_q) assert (u_dut.replay_seq_q == oldest_seq);
+      if (pending_q && next_now != oldest_seq) begin
+        assert (u_dut.replaying_q && u_dut.replay_seq_q == oldest_seq);
+      end
       if (new_valid) assert (u_dut.flit_seq_q == seq_t'(u_dut.next_seq_q - 1'b1));
+      assert (u_dut.flit_active_q == (u_dut.flit_beat_q != '0));
     end
 
     cover (rst_n && replay_due && u_dut.start_replay && oldest_seq != '0);
