@@ -3,12 +3,13 @@ Formal proofs
 
 We prove with SymbiYosys the properties that simulation is most likely to
 miss: the replay sequence window and its wrap on both sides of the link,
-credit conservation, and FIFO ordering. Each proof is a harness in ``dv/formal`` that instantiates one RTL
-module, drives every input freely apart from the assumptions listed below, and
-keeps its own model of the specification. The harness states each property as
-an immediate assertion that Yosys reads. Every property also exists as a
-concurrent assertion in the ASSERTIONS section of the module, so Verilator
-checks it in every bench that builds the module.
+credit conservation, and FIFO ordering. Each proof is a harness in
+``dv/formal`` that instantiates one RTL module, drives every input freely
+apart from the assumptions listed below, and keeps its own model of the
+specification. The harness states each property as an immediate assertion
+that Yosys reads. Every property also exists as a concurrent assertion in the
+ASSERTIONS section of the module, so Verilator checks it in every bench that
+builds the module.
 
 ``make formal`` runs every task in turn through ``dv/formal/run.sh``, with the
 work directories and logs placed in ``build/formal``. ``FORMAL="credit:prove"``
@@ -57,11 +58,15 @@ property reads flit data.
 Every harness holds reset in the first cycle and leaves it free afterwards,
 so resets and flushes can fall anywhere.
 
-The replay harness counts new flits from 0 after reset and flush, registers
+The transmit harness counts new flits from 0 after reset and flush, registers
 each far ACK for the two cycles the transmitter takes to apply it, and keeps
 the last ACK taken so that it knows which NAK starts a replay. It checks
 ``oldest_seq``, ``unacked_count``, ``new_seq`` and ``ack_out_of_window`` at
-the ports, and the replay pointer inside the module.
+the ports, and the replay pointer inside the module. For the progress bound it
+counts the cycles a NAK replay with entries left has waited while
+transmission ran. A cycle in which ``tx_enable`` or ``tx_ready`` is low, a
+flush or resume is raised, or the packer drops valid inside a new flit
+restarts the count.
 
 The receive harness keeps the expected seq and the open episode as the
 specification states them, classifies every flit end from its trailer, and
@@ -89,32 +94,38 @@ Properties
    * - Proof
      - Property
      - Concurrent assertion in the module
-   * - Replay window
+   * - Transmit window
      - The window never holds more flits than the replay buffer. The
        reported count equals the model's next seq less ``oldest_seq``.
      - ``unacked <= Depth`` and ``unacked_q == next_seq_q - oldest_q``
        (``agd_replay_tx``, freeing group)
-   * - Replay window
+   * - Transmit window
      - A new flit takes the previous seq plus one modulo 1,024, starting
        at 0.
      - ``start_sequenced && !flush |=> next_seq_q == $past(next_seq_q) + 1``
        and ``new_valid |-> new_seq == next_seq_q - 1``
-   * - Replay window
+   * - Transmit window
      - An entry is freed only by an ACK in the window that covers it.
        ``oldest_seq`` moves only to ``n + 1`` for an ACK ``n`` taken two
        cycles earlier.
      - ``!flush && oldest_d != oldest_q |-> ack_apply`` and
        ``ack_apply |-> oldest_d == ack_seq_q + 1 || flush``
-   * - Replay window
+   * - Transmit window
      - An ACK or NAK outside the window leaves ``oldest_seq`` unchanged and
        pulses ``ack_out_of_window``. One inside it is applied.
      - ``a_ack_outside_ignored``
-   * - Replay window
-     - A NAK ``n`` that starts a replay sets the replay pointer to ``n + 1``,
-       and the first replay after it starts at the oldest entry. Every
-       replay starts inside the window.
+   * - Transmit window
+     - A NAK acts only when the previous ACK taken was not a NAK of the same
+       seq. A NAK ``n`` that acts sets the replay pointer to ``n + 1``, and
+       the first replay after it starts at the oldest entry. Every replay
+       starts inside the window.
      - ``a_nak_replay_point`` and
        ``start_replay |-> replay_head - oldest_q < unacked``
+   * - Transmit progress
+     - A NAK replay with entries left waits at most 3 cycles of running
+       transmission before it starts at 32 lanes (the rest of the flit in
+       progress and one idle flit).
+     - none, see below
    * - Receive order
      - Flits are accepted once each and in seq order modulo 1,024, and
        ``local_ack_seq`` is the last seq accepted.
@@ -153,12 +164,15 @@ Properties
 
 The token property has no single concurrent form inside the module. The
 FIFO assertions state the pointer and storage invariants it rests on, and
-the harness proves those invariants as well.
+the harness proves those invariants as well. The progress bound needs the
+harness count of stall-free cycles, so it has no concurrent form in the
+module either.
 
 The induction proofs also assert that the model state matches the design
-state (the next seq, the ACK stage, the last NAK taken, the consumed counts
-and the restart window, the FIFO pointers and entries). These assertions
-make the properties inductive at a small depth and are proved with them.
+state (the next seq, the ACK stage, the last NAK taken, the replay request,
+the consumed counts and the restart window, the FIFO pointers and entries).
+These assertions make the properties inductive at a small depth and are
+proved with them.
 
 Results
 -------
@@ -167,8 +181,10 @@ Every proof is unbounded: k-induction with smtbmc proves the property for
 every reachable state, which includes the seq wrap from 1,023 to 0, so no
 depth limits the result. The cover tasks are bounded searches from reset and
 show that each harness reaches the states the proofs are about (a NAK replay
-after ACK progress, a full window, an ignored ACK, a full far buffer, an
-over-grant, a token leaving after the other from a full FIFO).
+after ACK progress, a full window, an ignored ACK, a replay that waits the
+full 3 cycles, three flits accepted, a NAK and a duplicate after an accepted
+flit, a full far buffer, an over-grant, a token leaving after the other from
+a full FIFO).
 
 .. list-table::
    :header-rows: 1
@@ -191,69 +207,84 @@ over-grant, a token leaving after the other from a full FIFO).
    * - ``fifo_order:skid_prove``
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 1 s
+     - 2 s
      - PASS
    * - ``fifo_order:*_cover`` (three tasks)
      - smtbmc yices, cover
      - reached at steps 5, 6 and 5 of 16
-     - 1 s each
+     - 1 to 3 s each
      - PASS
    * - ``credit:prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 2)
-     - 37 s
+     - 64 s
      - PASS
    * - ``credit:cover``
      - smtbmc yices, cover
      - both reached by step 6 of 24
-     - 3 s
+     - 5 s
      - PASS
-   * - ``replay_window:depth4_prove``
-     - smtbmc yices, k-induction
-     - unbounded (k = 3)
-     - 6 s
-     - PASS
-   * - ``replay_window:depth128_prove``
-     - smtbmc yices, k-induction
-     - unbounded (k = 3)
+   * - ``replay_window:depth4_prove`` (with the progress bound)
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 6)
      - 14 s
      - PASS
-   * - ``replay_window:lanes8_prove``
-     - smtbmc yices, k-induction
+   * - ``replay_window:depth128_prove``
+     - smtbmc bitwuzla, k-induction
      - unbounded (k = 3)
-     - 25 s
+     - 17 s
+     - PASS
+   * - ``replay_window:lanes8_prove``
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 3)
+     - 58 s
      - PASS
    * - ``replay_window:depth4_cover``
      - smtbmc yices, cover
-     - all three reached by step 8 of 24
-     - 3 s
+     - all four reached by step 8 of 24
+     - 5 s
+     - PASS
+   * - ``replay_rx:prove``
+     - smtbmc yices, k-induction
+     - unbounded (k = 2)
+     - 6 s
+     - PASS
+   * - ``replay_rx:cover``
+     - smtbmc yices, cover
+     - all three reached by step 4 of 16
+     - 2 s
      - PASS
 
-The figures come from one run of ``make formal``, 97 s in all, on an 8-core
-machine at a load average of 23 from other builds.
+The figures come from one run of ``make formal``, 182 s in all, on an 8-core
+machine at a load average of 41 from other builds. An earlier run at a load
+average of 23, before the receive and progress proofs were added, took 97 s.
+Yices took 127 s on ``lanes8_prove`` where bitwuzla took 17 s in the same
+conditions, so the window proofs use bitwuzla.
 
 The cover tasks cannot reach a seq wrap, which needs 1,024 flits from reset.
 That the proofs do see it was checked on temporary copies of the RTL: a copy
 whose seq counter skips 0 after 1,023 and one that compares ACK seqs without
 the modulo fail the transmit proof, and copies that tell ahead from behind by
-a plain compare of seqs fail the receive proof. Copies that accept an ACK one past
-the window, free one entry past the ACKed seq, keep the ACKed entry, mark the
-buffer full one entry late, widen the over-grant check by one, restart a NAK replay from the entry the NAK
-frees, resume from the entry after the oldest, open a second NAK in an open episode, grant one credit too many,
-store a push at the read pointer, drop the FIFO pointer wrap or take the
-skid output from the input first each fail their proof with a counterexample
-within 10 cycles.
+a plain compare of seqs fail the receive proof. Copies that accept an ACK one
+past the window, free one entry past the ACKed seq, keep the ACKed entry,
+mark the buffer full one entry late, restart a NAK replay from the old oldest
+entry, resume from the entry after the oldest, act on every repeated NAK,
+open a second NAK in an open episode, widen the over-grant check by one,
+grant one credit too many, store a push at the read pointer, drop the FIFO
+pointer wrap or take the skid output from the input first each fail their
+proof with a counterexample within 10 cycles.
 
 Not proved
 ----------
 
-- Progress is not proved. A NAK or timer expiry is not shown to lead to a
-  replay within a bound, and a credit is not shown to come back.
-- The replay harness does not check flit data. That a replayed flit carries
-  the data and seq it was first sent with is left to the replay and link
-  benches.
-- The rule that one NAK episode causes one replay saves bandwidth but is not
-  a safety property. A copy without it still passes the replay proof.
+- The progress bound is proved at 32 lanes with a 4-entry buffer only. At 8
+  lanes the bound is 15 cycles (a bound of 14 fails at step 25 of a bounded
+  search), and the induction for it needs a depth we did not run. A replay
+  after a timer expiry, and the return of credits, are not shown to make
+  progress.
+- The transmit harness does not check flit data. That a replayed flit
+  carries the data and seq it was first sent with is left to the replay and
+  link benches.
 - The receive buffers behind the credit counts are not in a harness, so the
   free entries that the credit unit reloads from are assumed to lie within
   the depth.

@@ -322,6 +322,7 @@ module agd_replay_window_fv
     cover (rst_n && replay_due && u_dut.start_replay && oldest_seq != '0);
     cover (rst_n && seq_t'(next_now - oldest_seq) == Depth && u_dut.start_replay);
     cover (rst_n && ack_out_of_window && next_now != oldest_seq);
+    cover (rst_n && wait_q == WaitMax);
   end
 
 endmodule
