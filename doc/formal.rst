@@ -202,7 +202,7 @@ a full FIFO).
    * - ``fifo_order:fifo4_prove``
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 1 s
+     - 2 s
      - PASS
    * - ``fifo_order:skid_prove``
      - smtbmc yices, k-induction
@@ -212,12 +212,12 @@ a full FIFO).
    * - ``fifo_order:*_cover`` (three tasks)
      - smtbmc yices, cover
      - reached at steps 5, 6 and 5 of 16
-     - 1 to 3 s each
+     - 1 s each
      - PASS
    * - ``credit:prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 2)
-     - 64 s
+     - 36 s
      - PASS
    * - ``credit:cover``
      - smtbmc yices, cover
@@ -227,17 +227,17 @@ a full FIFO).
    * - ``replay_window:depth4_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 6)
-     - 14 s
+     - 7 s
      - PASS
    * - ``replay_window:depth128_prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 3)
-     - 17 s
+     - 19 s
      - PASS
    * - ``replay_window:lanes8_prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 3)
-     - 58 s
+     - 17 s
      - PASS
    * - ``replay_window:depth4_cover``
      - smtbmc yices, cover
@@ -247,18 +247,19 @@ a full FIFO).
    * - ``replay_rx:prove``
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 6 s
+     - 2 s
      - PASS
    * - ``replay_rx:cover``
      - smtbmc yices, cover
      - all three reached by step 4 of 16
-     - 2 s
+     - 1 s
      - PASS
 
-The figures come from one run of ``make formal``, 182 s in all, on an 8-core
-machine at a load average of 41 from other builds. An earlier run at a load
-average of 23, before the receive and progress proofs were added, took 97 s.
-Yices took 127 s on ``lanes8_prove`` where bitwuzla took 17 s in the same
+The figures come from one run of ``make formal``, 103 s in all, on an 8-core
+machine at a load average of 37 to 39 from other builds. The times vary
+with the load: an earlier run at a load average of 41, with one cover fewer, took
+182 s, with 64 s for ``credit:prove`` and 58 s for ``lanes8_prove``. Yices
+took 127 s on ``lanes8_prove`` where bitwuzla took 17 s in the same
 conditions, so the window proofs use bitwuzla.
 
 The cover tasks cannot reach a seq wrap, which needs 1,024 flits from reset.
