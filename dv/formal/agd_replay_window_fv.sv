@@ -56,6 +56,7 @@ module agd_replay_window_fv
   typedef logic [SeqBits-1:0] seq_t;
 
   localparam seq_t Depth = seq_t'(ReplayDepth);
+  localparam logic [1:0] SourceNew = 2'd1;  // SrcNew of agd_replay_tx
   localparam int unsigned FlitBeats = agd_flit_beats(Cfg);
   localparam logic [4:0] WaitMax = 5'(2 * FlitBeats - 1);  // the flit in progress and one idle flit
 
@@ -247,7 +248,7 @@ module agd_replay_window_fv
 
   assign waiting = replay_due && next_now != oldest_seq && !u_dut.start_replay;
   assign running = tx_enable && tx_ready && !flush && !resume &&
-      (pk_valid || !(u_dut.flit_active_q && u_dut.flit_source_q == 2'd1));
+      (pk_valid || !(u_dut.flit_active_q && u_dut.flit_source_q == SourceNew));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
