@@ -26,7 +26,7 @@ module agd_skid #(
 
   // The output register takes the skid entry first, else the input.
   assign out_load  = !out_valid_q || out_ready;
-  assign skid_load = !out_load && in_valid && !skid_valid_q;
+  assign skid_load = !flush && !out_load && in_valid && !skid_valid_q;
 
   // A flush keeps the output entry until out_ready takes it, because a presented transfer may
   // not be withdrawn on some interfaces. A caller that wants it gone raises out_ready as well.
@@ -68,6 +68,15 @@ module agd_skid #(
   ));
   assert property (flush |=> in_ready);
   assert property (flush && (!out_valid || out_ready) |=> !out_valid);
+
+  // Ordering
+  a_skid_capture :
+  assert property (skid_load |=> skid_valid_q && skid_data_q == $past(in_data));
+
+  a_skid_first :
+  assert property (skid_valid_q && out_load && !flush |=> out_valid_q && out_data_q == $past(
+      skid_data_q
+  ));
 `endif
 
 endmodule
