@@ -11,8 +11,9 @@ if { [llength $path_ends] == 0 } {
   error "no constrained setup path in $::env(DESIGN_NAME)"
 }
 set worst [lindex $path_ends 0]
-set start_pin [get_property $worst startpoint]
-set end_pin [get_property $worst endpoint]
+set worst_slack [get_property $worst slack]
+set start_name [get_full_name [get_property $worst startpoint]]
+set end_name [get_full_name [get_property $worst endpoint]]
 
 # LOGIC DEPTH
 # Cells whose output lies on the path, without the launching register.
@@ -33,7 +34,8 @@ proc path_depth { path_end } {
 set depth [path_depth $worst]
 
 # ENDPOINTS UNDER THE MARGIN
-# Placement takes slack away, so every endpoint with less than 250 ps is listed.
+# Placement takes slack away, so every endpoint with less than 250 ps is listed. A new search
+# frees the path ends of the one before, so nothing above is read from $worst after this.
 set margin 250
 set near [find_timing_paths -path_delay max -scenes WC -group_path_count 100000 \
   -endpoint_path_count 1 -slack_max $margin -sort_by_slack]
@@ -43,9 +45,9 @@ set report [open $::env(REPORTS_DIR)/agd_synth_timing.rpt w]
 puts $report "design $::env(DESIGN_NAME)"
 puts $report "corner WC"
 puts $report "cells [llength [get_cells *]]"
-puts $report "slack [format %.1f [get_property $worst slack]]"
-puts $report "startpoint [get_full_name $start_pin]"
-puts $report "endpoint [get_full_name $end_pin]"
+puts $report "slack [format %.1f $worst_slack]"
+puts $report "startpoint $start_name"
+puts $report "endpoint $end_name"
 puts $report "depth $depth"
 puts $report "near [llength $near]"
 puts $report ""
