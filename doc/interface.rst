@@ -593,6 +593,13 @@ lane's logical number.
   lane outside the map that goes stuck or dead therefore adds the errors of
   at most 8 words to its counter and then stops counting until it locks
   again.
+- A lane of the receive map counts PRBS errors only while its direction is
+  in TRAIN. In RETRAIN its checker already runs, but the far transmitter
+  sends flits until the retrain request reaches it, and the checker errors on
+  those words are not counted. Lanes outside the map still count in RETRAIN,
+  because they carry the PRBS pattern throughout.
+- A lane whose valid falls from one word to the next counts a valid-drop
+  error.
 
 Link states
 -----------
@@ -878,8 +885,23 @@ Poison
 
 Error injection inverts the CRC of one transmission of the next sequenced
 flit to be sent, new or replayed. The replay copy is clean, so the far receiver counts exactly one CRC error and
-no message is lost or duplicated. A poisoned transmission that is dropped because its
-direction leaves ACTIVE causes no CRC error at the far receiver.
+no message is lost or duplicated.
+
+A request is held until a poisoned flit starts on the lanes:
+
+- A request taken while the transmit direction is not ACTIVE poisons the first
+  sequenced flit sent after the direction is ACTIVE again.
+- A poisoned flit that the distributor drops because the direction has left
+  ACTIVE restores the request, which then poisons the first sequenced flit
+  sent after the direction is ACTIVE again. The far receiver therefore still
+  counts one CRC error.
+- A request taken while another one is held merges with it.
+- A link reset cancels a request that has not reached the lanes.
+
+A poisoned flit that arrives after the far receiver has itself left ACTIVE is
+dropped there unchecked, and its request is lost. This can only happen when a
+retrain starts at the receiving end while the flit is on its way, before the
+retrain request has taken the transmitter out of ACTIVE.
 
 Credits
 -------

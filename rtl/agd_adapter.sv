@@ -252,6 +252,7 @@ module agd_adapter
   logic [BeatBits-1:0] tx_data;
   logic tx_last;
   logic tx_poison;
+  logic poison_retry;
   logic [VcBits-1:0] adv_vc;
   logic [CreditBits-1:0] adv_count;
   logic [NumVcs-1:0][CreditBits-1:0] adv_counts;
@@ -305,6 +306,7 @@ module agd_adapter
       .clk              (clk),
       .rst_n            (rst_sync_n),
       .ctrl             (ctrl),
+      .poison_retry     (poison_retry),
       .tx_enable        (tx_active),
       .link_active      (link_active),
       .flush            (link_flush),
@@ -368,6 +370,7 @@ module agd_adapter
   logic ld_ready;
   logic [BeatBits-1:0] ld_data;
   logic ld_last;
+  logic ld_poison;
 
   agd_crc_gen #(
       .Cfg(Cfg)
@@ -384,6 +387,7 @@ module agd_adapter
       .out_ready (ld_ready),
       .out_data  (ld_data),
       .out_last  (ld_last),
+      .out_poison(ld_poison),
       .held_beats(crc_held_beats)
   );
 
@@ -437,6 +441,11 @@ module agd_adapter
       .phy_tx_valid     (phy_tx_valid),
       .phy_tx_lane_en   (phy_tx_lane_en)
   );
+
+  // POISON RETRY
+  // The distributor drops every beat offered outside ACTIVE. A poisoned flit dropped there never
+  // reached the far receiver, so the request goes back to the replay engine for the next flit.
+  assign poison_retry = ld_valid && ld_last && ld_poison && !link_flush && tx_mode_applied != TxActive;
 
   // DESKEW AND CONCENTRATOR
   agd_rx_mode_e rx_mode;
@@ -742,9 +751,15 @@ module agd_adapter
   logic [PhysLanes-1:0] lane_failed_q;
   logic [PhysLanes-1:0] lane_failed_new;
   logic [PhysLanes-1:0] lane_error;
+  logic [PhysLanes-1:0] prbs_counted;
 
   assign lane_failed_new = lane_failed & ~lane_failed_q;
-  assign lane_error = lane_marker_err | lane_prbs_err | lane_valid_drop;
+
+  // A receiver in RETRAIN already checks PRBS on its map lanes, but the far transmitter keeps
+  // sending flits until the retrain request reaches it. Checker errors there are not PRBS
+  // errors, so a map lane counts them only from TRAIN on.
+  assign prbs_counted = rx_state == LinkRetrain ? ~rx_map.mask[PhysLanes-1:0] : '1;
+  assign lane_error = lane_marker_err | (lane_prbs_err & prbs_counted) | lane_valid_drop;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -967,6 +982,9 @@ module agd_adapter
   assert property (lost_flits |-> $past(link_flush) && lost_count == 8'($past(tx_unacked)));
   assert property (rx_accept |-> rx_flit_done && far_valid);
   assert property (replay_resume |-> tx_active);
+
+  // A poison retry is a beat the distributor takes and drops
+  assert property (poison_retry |-> ld_ready);
 `endif
 
 endmodule

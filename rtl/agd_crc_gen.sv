@@ -15,6 +15,7 @@ module agd_crc_gen #(
     input  logic                out_ready,
     output logic [BeatBits-1:0] out_data,
     output logic                out_last,
+    output logic                out_poison,  // with out_last, the CRC is inverted
     output logic [         1:0] held_beats
 );
 
@@ -30,6 +31,7 @@ module agd_crc_gen #(
   logic                poison_q;
   logic                out_valid_q;
   logic                out_last_q;
+  logic                out_poison_q;
   logic [BeatBits-1:0] out_data_q;
 
   // Stage 1 also loads while it is empty, so that a bubble in front of a stalled output closes.
@@ -63,14 +65,17 @@ module agd_crc_gen #(
   // STAGE 2: CRC INSERTION
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_last_q  <= 1'b0;
+      out_valid_q  <= 1'b0;
+      out_last_q   <= 1'b0;
+      out_poison_q <= 1'b0;
     end else if (flush) begin
-      out_valid_q <= 1'b0;
-      out_last_q  <= 1'b0;
+      out_valid_q  <= 1'b0;
+      out_last_q   <= 1'b0;
+      out_poison_q <= 1'b0;
     end else if (out_free) begin
-      out_valid_q <= beat_valid;
-      out_last_q  <= beat_last;
+      out_valid_q  <= beat_valid;
+      out_last_q   <= beat_last;
+      out_poison_q <= beat_valid && beat_last && poison_q;
     end
   end
 
@@ -83,6 +88,7 @@ module agd_crc_gen #(
   assign out_valid  = out_valid_q;
   assign out_data   = out_data_q;
   assign out_last   = out_last_q;
+  assign out_poison = out_poison_q;
 
   // The replay engine times idle flits from this count.
   assign held_beats = 2'(beat_valid) + 2'(out_valid_q);
@@ -99,7 +105,10 @@ module agd_crc_gen #(
       out_data
   ) && $stable(
       out_last
+  ) && $stable(
+      out_poison
   ));
+  assert property (out_poison |-> out_valid && out_last);
 `endif
 
 endmodule

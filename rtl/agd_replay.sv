@@ -9,6 +9,7 @@ module agd_replay
     input logic      clk,
     input logic      rst_n,
     input agd_ctrl_t ctrl,
+    input logic      poison_retry,  // a poisoned flit was dropped before the lanes
 
     // LINK CONTROL
     input  logic                    tx_enable,
@@ -103,7 +104,7 @@ module agd_replay
       .rst_n            (rst_n),
       .replay_timeout   (ctrl.replay_timeout),
       .replay_escalate  (ctrl.replay_escalate),
-      .poison           (ctrl.poison),
+      .poison           (ctrl.poison || poison_retry),
       .tx_enable        (tx_enable),
       .link_active      (link_active),
       .flush            (flush),

@@ -92,6 +92,8 @@ class LaneMonitor {
   Flit flit_{};
   std::array<Prbs31, 32> scrambler_{};
   std::deque<std::vector<uint32_t>> window_;  // rows not yet framed, descrambled, logical order
+  bool window_after_run_ = false;             // the window starts on the row after a marker run
+  int marker_run_ = 0;                        // marker rows just before this row
   std::vector<uint32_t> previous_;            // raw word per physical lane, last cycle
   std::vector<uint8_t> previous_live_;
 };

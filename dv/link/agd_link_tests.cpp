@@ -27,6 +27,7 @@ constexpr uint32_t kRegCtrl = AGD_CTRL;
 constexpr uint32_t kRegCmd = AGD_CMD;
 constexpr uint32_t kRegReplayCfg = AGD_REPLAY_CFG;
 constexpr uint32_t kRegCrcErrors = AGD_CRC_ERRORS;
+constexpr uint32_t kRegStatus = AGD_STATUS;
 constexpr uint32_t kRegShadowCtrl = AGD_SHADOW_CTRL;
 constexpr uint32_t kRegCommit = AGD_COMMIT;
 constexpr uint32_t kRegCfgStatus = AGD_CFG_STATUS;
@@ -945,6 +946,95 @@ int test_poison(BenchOptions& options) {
   return result(bench, "poison");
 }
 
+// A poison request meets a software retrain at the transmitting end. The request is written
+// together with the retrain, and in later rounds just after it, so that the poisoned flit is
+// dropped in front of the lanes or held back until the direction is ACTIVE again. Each request
+// must give exactly one bad CRC at the pins and one CRC error at the far receiver. The far
+// receiver also fails the PRBS rows it frames before it leaves ACTIVE itself, so its count is
+// cleared once it has left ACTIVE.
+int test_poison_retrain(BenchOptions& options) {
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  if (!bring_up(bench)) return result(bench, "poison_retrain");
+  if (!registers_present(bench)) return kExitNotRunnable;
+
+  LaneMonitor& pins = bench.monitor(0);
+  uint64_t left_map = 0;
+  std::vector<uint64_t> poisoned;
+  pins.on_unmapped.push_back([&](uint64_t time) {
+    if (left_map == 0) left_map = time;
+  });
+  pins.on_flit.push_back([&](const FlitSeen& seen) {
+    if (seen.poisoned) poisoned.push_back(seen.time);
+  });
+
+  const int kRounds = 6;
+  const int kTogether = 4;
+  const uint32_t kActive = 4;
+  int held_back = 0;
+  for (int round = 0; round < kRounds; round++) {
+    bench.run(2000 + static_cast<uint64_t>(round));
+    uint32_t errors = 0;
+    bench.apb_read(1, kRegCrcErrors, errors);
+    uint64_t pin_errors = pins.crc_errors;
+    left_map = 0;
+    poisoned.clear();
+    pins.bad_crc_allowed = 1;
+
+    if (round < kTogether) {
+      if (!bench.apb_write(0, kRegCmd, 0x3)) bench.report().error(bench.time(), "CMD poison and retrain write failed");
+    } else {
+      if (!bench.apb_write(0, kRegCmd, 0x1)) bench.report().error(bench.time(), "CMD retrain write failed");
+      if (!bench.apb_write(0, kRegCmd, 0x2)) bench.report().error(bench.time(), "CMD poison write failed");
+    }
+
+    // Far receiver out of ACTIVE, then its count cleared
+    uint32_t status = 0;
+    bool far_left = false;
+    for (int poll = 0; poll < 500 && !far_left; poll++) {
+      bench.apb_read(1, kRegStatus, status);
+      far_left = ((status & AGD_STATUS_RX_STATE_MASK) >> AGD_STATUS_RX_STATE_SHIFT) != kActive;
+      if (!far_left) bench.run(10);
+    }
+    if (!far_left) {
+      bench.report().error(bench.time(), "round %d: end 1 receiver still ACTIVE after the retrain", round);
+      break;
+    }
+    bench.run(100);
+    bench.apb_read(1, kRegCrcErrors, errors);
+    uint64_t cleared = bench.time();
+
+    bool back = bench.run_until([&] { return left_map != 0 && pins.carrying_flits(); }, kBringUpCycles);
+    bench.run(3000);
+    bench.apb_read(1, kRegCrcErrors, errors);
+    uint64_t seen = pins.crc_errors - pin_errors;
+    bool late = !poisoned.empty() && poisoned.front() > cleared;
+    std::printf("round %d: lanes left the map at %llu, far count cleared at %llu, poisoned flits at the pins %zu "
+                "(first at %llu), far CRC_ERRORS since %u\n",
+                round, static_cast<unsigned long long>(left_map), static_cast<unsigned long long>(cleared),
+                poisoned.size(), static_cast<unsigned long long>(poisoned.empty() ? 0 : poisoned.front()), errors);
+    if (!back) {
+      bench.report().error(bench.time(), "round %d: end 0 lanes did not carry flits again after the retrain", round);
+      break;
+    }
+    if (seen != 1 || poisoned.size() != 1) {
+      bench.report().error(bench.time(), "round %d: %llu bad CRCs at the pins (%zu poisoned), expected exactly 1", round,
+                           static_cast<unsigned long long>(seen), poisoned.size());
+    }
+    if (errors != (late ? 1u : 0u)) {
+      bench.report().error(bench.time(), "round %d: far end counted %u CRC errors after the retrain, expected %d", round,
+                           errors, late ? 1 : 0);
+    }
+    if (round < kTogether && late) held_back++;
+  }
+  if (held_back == 0) {
+    bench.report().error(bench.time(), "every poison written with its retrain went out before it, no flit was held back");
+  }
+  pins.bad_crc_allowed = 0;
+  return result(bench, "poison_retrain");
+}
+
 bool switched(Bench& bench, uint64_t timeout) {
   uint32_t status = 1;
   return bench.run_until(
@@ -1088,6 +1178,7 @@ const std::map<std::string, Test>& tests() {
        }},
       {"credit_start", test_credit_start},
       {"poison", test_poison},
+      {"poison_retrain", test_poison_retrain},
       {"stack_toggle", test_stack_toggle},
       {"repair_min_timer", test_repair_min_timer},
       {"width_change_marker_error", test_width_change_marker_error},
