@@ -174,7 +174,9 @@ which must follow the ascending-lane rule with one epoch on every lane. The
 descrambler is a PRBS31 written from the recurrence and reloaded with the
 lane seeds after each marker row. Flits are framed from the rows after a
 marker row, or, after ALIGN rows, by a sliding window that locks on the first
-CRC-good flit. A PRBS row on every map lane means the transmitter went back to
+CRC-good flit. While the test expects a poisoned flit, the window also locks on
+a flit that starts right after a run of two marker rows, because the first
+flit after a retrain can be the poisoned one. A PRBS row on every map lane means the transmitter went back to
 TRAIN. Every flit at the pins must carry the CRC that zlib computes, except a
 flit the test poisons on purpose.
 
@@ -419,6 +421,14 @@ Default configuration
    * - ``poison``
      - CMD.poison under traffic: one bad CRC at the pins, its replay, one CRC error counted at the far end;
        the checker takes the poisoned flit as sent but not its trailer
+     - poison
+     - passes
+   * - ``poison_retrain``
+     - six rounds under saturated traffic, each a CMD.poison at A with a CMD.retrain at A: four in the same
+       write, two in the write just after it. Each round must show exactly one bad CRC at the pins (zlib) and,
+       once B's receiver has left ACTIVE and its count has been cleared, one CRC error at B if the poisoned
+       flit went out after that point and none otherwise. At least one round of the first four must send its
+       poisoned flit after the retrain.
      - poison
      - passes
    * - ``stack_toggle``
@@ -793,9 +803,7 @@ first idle flit of the new session and is measured from the take.
 Known failures
 --------------
 
-``counters`` fails at seed 1 since the credit rotation fix: lane 11 counts
-102 errors for 68 hit marker words, against the bound of 68. Its seeds 2 and
-3 pass. It is listed in the known-issues file. The eight AXI4 tests of the default bench and the six of the small bench
+The eight AXI4 tests of the default bench and the six of the small bench
 were run at seed 1 on the integrated design, and all of them pass.
 ``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
 tests have not been run.

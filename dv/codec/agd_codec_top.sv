@@ -16,6 +16,7 @@ module agd_codec_top #(
     input  logic                        gen_wide_out_ready,
     output logic [  WideBits-1:0]       gen_wide_out_data,
     output logic                        gen_wide_out_last,
+    output logic                        gen_wide_out_poison,
     output logic [           1:0]       gen_wide_held_beats,
     // checker, 32 lanes
     input  logic                        chk_wide_in_valid,
@@ -35,6 +36,7 @@ module agd_codec_top #(
     input  logic                        gen_narrow_out_ready,
     output logic [NarrowBits-1:0]       gen_narrow_out_data,
     output logic                        gen_narrow_out_last,
+    output logic                        gen_narrow_out_poison,
     output logic [           1:0]       gen_narrow_held_beats,
     // checker, 8 lanes
     input  logic                        chk_narrow_in_valid,
@@ -81,6 +83,7 @@ module agd_codec_top #(
       .out_ready (gen_wide_out_ready),
       .out_data  (gen_wide_out_data),
       .out_last  (gen_wide_out_last),
+      .out_poison(gen_wide_out_poison),
       .held_beats(gen_wide_held_beats)
   );
 
@@ -114,6 +117,7 @@ module agd_codec_top #(
       .out_ready (gen_narrow_out_ready),
       .out_data  (gen_narrow_out_data),
       .out_last  (gen_narrow_out_last),
+      .out_poison(gen_narrow_out_poison),
       .held_beats(gen_narrow_held_beats)
   );
 

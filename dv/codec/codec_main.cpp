@@ -193,6 +193,7 @@ struct CrcPorts {
   CData* gen_out_ready;
   uint32_t* gen_out_data;
   CData* gen_out_last;
+  CData* gen_out_poison;
   CData* gen_held_beats;
   CData* chk_in_valid;
   uint32_t* chk_in_data;
@@ -217,6 +218,7 @@ CrcPorts wide_ports(Vagd_codec_top* t) {
           &t->gen_wide_out_ready,
           t->gen_wide_out_data.data(),
           &t->gen_wide_out_last,
+          &t->gen_wide_out_poison,
           &t->gen_wide_held_beats,
           &t->chk_wide_in_valid,
           t->chk_wide_in_data.data(),
@@ -239,6 +241,7 @@ CrcPorts narrow_ports(Vagd_codec_top* t) {
           &t->gen_narrow_out_ready,
           t->gen_narrow_out_data.data(),
           &t->gen_narrow_out_last,
+          &t->gen_narrow_out_poison,
           &t->gen_narrow_held_beats,
           &t->chk_narrow_in_valid,
           t->chk_narrow_in_data.data(),
@@ -383,6 +386,7 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
         }
         check(same, what);
         check(*ports.gen_out_last == (out_beat == beats - 1), what + " out_last");
+        check(*ports.gen_out_poison == (out_beat == beats - 1 && expected.front().poison), what + " out_poison");
         std::memcpy(ports.chk_in_data, ports.gen_out_data, 4 * ports.beat_words);
         *ports.chk_in_last = *ports.gen_out_last;
         if (out_beat == 0) monitor.expect(expected.front(), !expected.front().poison);

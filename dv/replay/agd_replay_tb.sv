@@ -111,6 +111,7 @@ module agd_replay_tb
       .clk              (clk),
       .rst_n            (rst_n),
       .ctrl             (ctrl),
+      .poison_retry     (1'b0),
       .tx_enable        (tx_enable),
       .link_active      (link_active),
       .flush            (flush),
