@@ -445,7 +445,8 @@ module agd_adapter
   // POISON RETRY
   // The distributor drops every beat offered outside ACTIVE. A poisoned flit dropped there never
   // reached the far receiver, so the request goes back to the replay engine for the next flit.
-  assign poison_retry = ld_valid && ld_last && ld_poison && !link_flush && tx_mode_applied != TxActive;
+  assign poison_retry = ld_valid && ld_last && ld_poison && !link_flush &&
+      tx_mode_applied != TxActive;
 
   // DESKEW AND CONCENTRATOR
   agd_rx_mode_e rx_mode;

@@ -5,12 +5,12 @@ module agd_crc_gen #(
 ) (
     input  logic                clk,
     input  logic                rst_n,
-    input  logic                flush,      // link reset, drops a partial flit
+    input  logic                flush,       // link reset, drops a partial flit
     input  logic                in_valid,
     output logic                in_ready,
     input  logic [BeatBits-1:0] in_data,
     input  logic                in_last,
-    input  logic                in_poison,  // inverts the CRC of this flit
+    input  logic                in_poison,   // inverts the CRC of this flit
     output logic                out_valid,
     input  logic                out_ready,
     output logic [BeatBits-1:0] out_data,

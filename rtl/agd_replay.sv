@@ -9,7 +9,7 @@ module agd_replay
     input logic      clk,
     input logic      rst_n,
     input agd_ctrl_t ctrl,
-    input logic      poison_retry,  // a poisoned flit was dropped before the lanes
+    input logic      poison_retry, // a poisoned flit was dropped before the lanes
 
     // LINK CONTROL
     input  logic                    tx_enable,
