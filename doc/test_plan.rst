@@ -800,6 +800,12 @@ The ports open only once a credit count has arrived for every VC of their
 stack, so the first beat in ``credit_start`` is taken after the far end's
 first idle flit of the new session and is measured from the take.
 
+``counters`` passes at seeds 1, 2 and 3 with LANE_ERR of lane 11 at 66 for
+68 hit marker words. The two words hit after the lane was marked failed reach
+a receiver that has left ACTIVE and frames no marker rows. ``poison_retrain``
+passes at seeds 1, 2 and 3. At seed 1, rounds 0 and 2 have their poisoned flit
+dropped by the distributor and sent again after the retrain.
+
 Known failures
 --------------
 
