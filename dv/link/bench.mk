@@ -12,6 +12,7 @@ LINK_TESTS += reg_map irq counters errlog_wrap reconfig_stall drain_far_buffer d
   remote_far_reset reset_remote_pending apb_after_reset
 LINK_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_linkdown_retrain axi_far_reset \
   axi_reset_local axi_stack_toggle
+LINK_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 
 # AgdSmallCfg, the configuration make pnr builds
@@ -27,6 +28,7 @@ LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_
   agd_link_format_test.cpp agd_link_model.cpp agd_link_monitor.cpp agd_link_phy.cpp agd_link_tests.cpp)
 LINK_CPP += dv/link/agd_link_regs.cpp dv/link/agd_link_reg_tests.cpp
 LINK_CPP += dv/link/agd_link_axi.cpp dv/link/agd_link_axi_tests.cpp
+LINK_CPP += dv/link/agd_link_soak_tests.cpp
 LINK_HEADERS := $(wildcard dv/link/*.h) sw/agd_regs.h
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
