@@ -537,6 +537,32 @@ Default configuration
        reset value; ID reads at both ends after a reset of both
      - reset requirement for APB
      - passes
+   * - ``soak_mixed``
+     - every stack saturated both ways, AXI4 included, random backpressure at every receive port and every
+       AXI4 channel, 1e-7 per lane both ways; 200,000 cycles of seeded random events one at
+       a time with 1,000 to 6,000 cycles between them, each kind at least once (see Soak); a watchdog fails
+       the run when nothing is delivered for 30,000 cycles while messages or transactions are owed
+     - invariants 1 to 3 under every reconfiguration at once
+     - see Soak
+   * - ``reconfig_stall_axi``
+     - ``reconfig_stall`` with AXI4 saturated as well; the AXI4 stack is one of the other stacks watched
+       when coherence or stream is reconfigured, and its fabric issues nothing while its own disable drains
+     - stack reconfiguration target under AXI4 load
+     - passes
+   * - ``repair_both_same_cycle``
+     - saturated both ways; A and B disable lane 5 in the same cycle with no other retrain trigger; both maps
+       leave it out on the lowest usable lanes and each map epoch goes up by exactly 1; IRQ_STATUS.retrain at
+       both ends; enabling the lane again changes no map for 10,000 cycles
+     - corner case both ends requesting repair in the same cycle
+     - fails, each epoch goes up by 2
+   * - ``drain_coh_credits``
+     - sinks never stall; 60 messages on each coherence VC wait in B's held buffers when A disables the
+       coherence stack, then 60 per VC from B wait in A's held buffers for a second disable from A; no
+       switch at the end whose credits are held, and none at A, while the sinks hold; every message arrives
+       and that end switches after the last one; no ``disabled_drop`` at either end
+     - corner case stack disabled while the far end holds its credits, for the coherence stack and both
+       directions of the drain
+     - passes
 
 The first four tests above read the ID register after bring-up and stop with
 ``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The tests after them
@@ -689,6 +715,64 @@ every run the retrain reached the pins 612 or 613 cycles (615 or 616 at x8)
 after the 65th hit marker word arrived, which shows the design counting the
 same words.
 
+Soak
+~~~~
+
+``soak_mixed`` runs the events below one after another, in an order drawn
+from the seed. Each event waits until both directions carry flits again and
+then checks its own outcome, so the checks never depend on two events at
+once. Bit errors at 1e-7 per lane run in the background throughout, and
+half of the stack and remote events also get a short burst of flipped
+words while they are in progress. The delivery, credit, replay, map and
+AXI4 checks of the bench run over the whole test, and the drain at the end
+must deliver every message.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Stimulus
+     - Checked
+   * - burst
+     - 1 to 4 lanes of one direction flipped for 3 to 12 rows (9 to 12 at x8)
+     - CRC_ERRORS of the far end above 0, a replay at the pins
+   * - cut
+     - one map lane of one direction cut (valid low), fed garbage or stuck;
+       healed 1,000 to 4,000 cycles after the repair, then
+       CMD.clear_failed at the receiving end
+     - repair within 5,000 cycles, the map on the lowest usable lanes at
+       the same width, LANE_FAILED 0 after the clear
+   * - width
+     - CTRL.max_width written at both ends, stepping x16, x8 and x32 (x32
+       on the x8 build, which must change no map)
+     - both maps at the new width on the lowest lanes, CTRL.max_width read
+       back
+   * - stacks
+     - SHADOW_CTRL with a new random value and COMMIT at a random end; the
+       AXI4 fabric issues nothing while its stack drains or stays disabled
+     - both ends switch, CTRL.stack_enable, CFG_STATUS and STATUS.cfg_epoch
+       at the expected epoch, ``switch_seq`` equal to the seq of the far
+       switch flit
+   * - remote
+     - remote ID read, remote WRR write with random weights and read back,
+       remote write to STATUS and remote read of 0x03C
+     - ID value, WRR at both ends, PSLVERR for the last two
+   * - retrain
+     - CMD.retrain at a random end
+     - each map epoch up by exactly 1, maps on the lowest lanes,
+       IRQ_STATUS.retrain and RETRAINS above 0
+   * - poison
+     - CMD.poison at a random end, with the background errors of that
+       direction off meanwhile
+     - exactly one CRC error at the far end, one bad CRC at the pins and
+       its replay
+
+After every event STATUS, TX_MAP and RX_MAP of both ends must match the maps
+the monitors decode. At the end of the run OVERRUNS, ACK_OUT_OF_WINDOW and
+LOST_FLITS must read 0 at both ends, and IRQ_STATUS must show no
+``link_down``, ``overrun``, ``disabled_drop``, ``lost_flits``,
+``drain_timeout`` or ``remote_timeout``.
+
 Measurements
 ------------
 
@@ -757,6 +841,14 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 64 cycles
      - 0 for every stack
      - ``reconfig_stall``
+   * - the same with AXI4 saturated as well
+     - at most 64 cycles
+     - 0 for every stack
+     - ``reconfig_stall_axi``
+   * - worst repair of the lane cuts in the soak
+     - at most 5,000 cycles
+     - SOAKREPAIR
+     - ``soak_mixed``
    * - small configuration: payload, no errors, A to B and B to A
      - none
      - 93.71% and 93.71%
@@ -811,9 +903,8 @@ Not covered yet
   (``degrade_*``, ``latency_x16``, ``latency_x32``,
   ``width_change_marker_error``, ``width_cycle``), which have no counterpart
   at x8 with one spare.
-- AXI load during ``reconfig_stall``, because the bench drives no AXI
-  traffic, and the 32-bit saturation of the flit counters, which would take
-  2^32 events. Saturation is checked on a 16-bit LANE_ERR counter only.
+- The 32-bit saturation of the flit counters, which would take 2^32 events.
+  Saturation is checked on a 16-bit LANE_ERR counter only.
 
 AXI subordinate unit bench
 --------------------------

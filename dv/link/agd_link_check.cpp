@@ -286,8 +286,9 @@ void LinkChecker::tick(uint64_t time) {
     bool sending = monitor_[end] && monitor_[end]->carrying_flits();
     bool flowing = sending && monitor_[1 - end] && monitor_[1 - end]->carrying_flits();
 
-    // A NAK is owed a resend only while it can reach the transmitter
-    bool nak_path = flowing && (!channel_intact || channel_intact(1 - end));
+    // A NAK is owed a resend only while it can reach the transmitter, whose own receiver must be
+    // aligned to take the trailer that carries it
+    bool nak_path = flowing && direction_[1 - end].reported_ready && (!channel_intact || channel_intact(1 - end));
     if (direction.resend_pending && nak_path && --direction.resend_budget < 0) {
       report_.error(time, "end %d did not resend seq %d after the far end's NAK", end, direction.resend_seq);
       direction.resend_pending = false;

@@ -183,6 +183,7 @@ class Soak {
   uint32_t word() { return static_cast<uint32_t>(rng()()); }
 
   void burst();
+  void start_burst(int direction, int lanes, int rows);
   void burst_cycle();
   void cut();
   void repair_flit(const FlitSeen& seen);
@@ -213,6 +214,13 @@ class Soak {
 };
 
 void Soak::run(Event event) {
+  // With every stack off no sequenced flit goes out, and a poison, a burst or a repair would wait
+  // for the next one, so a stack comes back on first
+  if (enable_ == 0 && event != kStacks) {
+    count[kStacks]++;
+    stacks(static_cast<uint32_t>(pick(1, 7)), pick(0, 1));
+    settle(bench_, "stacks");
+  }
   count[event]++;
   bench_.report().note(bench_.time(), "soak event %s", kEventNames[event]);
   switch (event) {
@@ -246,17 +254,21 @@ void Soak::run(Event event) {
 }
 
 // A burst of 1 to 12 rows hits flits, so the far receiver must count CRC errors and the near end replay
-void Soak::burst() {
-  int direction = pick(0, 1);
+void Soak::start_burst(int direction, int lanes, int rows) {
   const LaneMap& map = bench_.monitor(direction).map();
   burst_lanes_.clear();
-  int lanes = pick(1, 4);
   for (int i = 0; i < lanes; i++) burst_lanes_.push_back(map.phys[pick(0, map.width - 1)]);
+  burst_direction_ = direction;
+  burst_left_ = rows;
+}
+
+void Soak::burst() {
+  int direction = pick(0, 1);
+  int lanes = pick(1, 4);
   int rows = pick(kConfig.flit_rows() + 1, 12);
   apb_[1 - direction].read_ok(AGD_CRC_ERRORS);
   uint64_t replays = bench_.checker().stats(direction).replayed_flits;
-  burst_direction_ = direction;
-  burst_left_ = rows;
+  start_burst(direction, lanes, rows);
   bench_.run(3000);
   uint32_t errors = apb_[1 - direction].read_ok(AGD_CRC_ERRORS);
   if (errors == 0) {
@@ -388,6 +400,7 @@ void Soak::stacks(uint32_t enable, int end) {
   tracker_.expect_commit(enable);
   apb_[end].write_ok(AGD_SHADOW_CTRL, enable);
   apb_[end].write_ok(AGD_COMMIT, 1);
+  if (pick(0, 1)) start_burst(pick(0, 1), pick(1, 4), pick(1, 8));
 
   bool done = bench_.run_until(
       [&] { return tracker_.switches(0) > before && tracker_.switches(1) > before; }, kSwitchTimeout);
@@ -441,6 +454,7 @@ void Soak::remote() {
   ApbPort& near = apb_[end];
   near.set_limit(ApbPort::kRemoteLimit);
 
+  if (pick(0, 1)) start_burst(pick(0, 1), pick(1, 4), pick(1, 8));
   ApbResult id = near.read(AGD_REMOTE(AGD_ID));
   if (!id.ok() || id.data != AGD_ID_VALUE) {
     bench_.report().error(bench_.time(), "end %d remote ID read: %s, 0x%08x", end, apb_status_name(id.status), id.data);
@@ -471,7 +485,7 @@ void Soak::remote() {
 void Soak::retrain() {
   int end = pick(0, 1);
   int epoch[2] = {bench_.monitor(0).map().epoch, bench_.monitor(1).map().epoch};
-  apb_[end].write_ok(AGD_IRQ_STATUS, AGD_IRQ_ALL);
+  apb_[end].write_ok(AGD_IRQ_STATUS, AGD_IRQ_RETRAIN);
   apb_[end].read_ok(AGD_RETRAINS);
   apb_[end].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
 
@@ -547,11 +561,15 @@ int test_soak_mixed(BenchOptions& options) {
   Watchdog watchdog(bench);
   Soak soak(bench, apb, tracker);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("soak_mixed");
+  for (int end = 0; end < kEnds; end++) {
+    apb[end].write_ok(AGD_IRQ_STATUS, AGD_IRQ_ALL);
+    for (uint32_t counter : {AGD_OVERRUNS, AGD_ACK_OUT_OF_WINDOW, AGD_LOST_FLITS}) apb[end].read_ok(counter);
+  }
   bench.channel(0).set_ber(kBer);
   bench.channel(1).set_ber(kBer);
 
   // Every kind once in random order, then random kinds until the cycle budget is spent
-  const uint64_t budget = kSmall ? 200000 : 250000;
+  const uint64_t budget = 200000;
   uint64_t end_time = bench.time() + budget;
   std::vector<Event> order;
   for (int event = 0; event < kEvents; event++) order.push_back(static_cast<Event>(event));
@@ -574,6 +592,20 @@ int test_soak_mixed(BenchOptions& options) {
   bench.channel(1).set_ber(0.0);
   bench.run(3000);
   soak.summary();
+
+  // None of these events may have happened on a link that was never reset or taken down
+  const uint32_t never = AGD_IRQ_LINK_DOWN | AGD_IRQ_OVERRUN | AGD_IRQ_DISABLED_DROP | AGD_IRQ_LOST_FLITS |
+                         AGD_IRQ_DRAIN_TIMEOUT | AGD_IRQ_REMOTE_TIMEOUT;
+  for (int end = 0; end < kEnds; end++) {
+    uint32_t irq = apb[end].read_ok(AGD_IRQ_STATUS);
+    uint32_t overruns = apb[end].read_ok(AGD_OVERRUNS);
+    uint32_t out_of_window = apb[end].read_ok(AGD_ACK_OUT_OF_WINDOW);
+    uint32_t lost = apb[end].read_ok(AGD_LOST_FLITS);
+    if ((irq & never) || overruns || out_of_window || lost) {
+      bench.report().error(bench.time(), "end %d after the soak: IRQ_STATUS 0x%02x, OVERRUNS %u, ACK_OUT_OF_WINDOW %u, "
+                           "LOST_FLITS %u", end, irq, overruns, out_of_window, lost);
+    }
+  }
   if (soak.repairs) {
     bench.report().measure("soak_repair_worst", static_cast<double>(soak.worst_repair), "cycles", "<= 5000",
                            soak.worst_repair <= kRepairTarget);
