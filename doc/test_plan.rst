@@ -542,8 +542,8 @@ Default configuration
        AXI4 channel, 1e-7 per lane both ways; 200,000 cycles of seeded random events one at
        a time with 1,000 to 6,000 cycles between them, each kind at least once (see Soak); a watchdog fails
        the run when nothing is delivered for 30,000 cycles while messages or transactions are owed
-     - invariants 1 to 3 under every reconfiguration at once
-     - see Soak
+     - invariants 1 to 3 across every kind of reconfiguration
+     - passes
    * - ``reconfig_stall_axi``
      - ``reconfig_stall`` with AXI4 saturated as well; the AXI4 stack is one of the other stacks watched
        when coherence or stream is reconfigured, and its fabric issues nothing while its own disable drains
@@ -557,9 +557,10 @@ Default configuration
      - fails, each epoch goes up by 2
    * - ``drain_coh_credits``
      - sinks never stall; 60 messages on each coherence VC wait in B's held buffers when A disables the
-       coherence stack, then 60 per VC from B wait in A's held buffers for a second disable from A; no
-       switch at the end whose credits are held, and none at A, while the sinks hold; every message arrives
-       and that end switches after the last one; no ``disabled_drop`` at either end
+       coherence stack, then 60 per VC from B wait in A's held buffers for a second disable from A; while
+       the sinks hold, A never switches and in the second round B does not either (in the first round B
+       may switch once its own side has drained); every message arrives, the end whose credits were held
+       switches after the last one, and neither end raises ``disabled_drop``
      - corner case stack disabled while the far end holds its credits, for the coherence stack and both
        directions of the drain
      - passes
@@ -749,7 +750,10 @@ must deliver every message.
        back
    * - stacks
      - SHADOW_CTRL with a new random value and COMMIT at a random end; the
-       AXI4 fabric issues nothing while its stack drains or stays disabled
+       AXI4 fabric issues nothing while its stack drains or stays disabled;
+       after a commit that turns every stack off, one that turns a stack on
+       comes before any other event, because nothing else has a sequenced
+       flit to act on
      - both ends switch, CTRL.stack_enable, CFG_STATUS and STATUS.cfg_epoch
        at the expected epoch, ``switch_seq`` equal to the seq of the far
        switch flit
@@ -847,7 +851,7 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``reconfig_stall_axi``
    * - worst repair of the lane cuts in the soak
      - at most 5,000 cycles
-     - SOAKREPAIR
+     - 3,279
      - ``soak_mixed``
    * - small configuration: payload, no errors, A to B and B to A
      - none
@@ -887,7 +891,11 @@ Known failures
 
 ``counters`` fails at seed 1 since the credit rotation fix: lane 11 counts
 102 errors for 68 hit marker words, against the bound of 68. Its seeds 2 and
-3 pass. It is listed in the known-issues file. The eight AXI4 tests of the default bench and the six of the small bench
+3 pass. It is listed in the known-issues file.
+
+``repair_both_same_cycle`` fails at seeds 1, 2 and 3. Both directions retrain
+once and come back without lane 5, but at map epoch 3 instead of 2. It is
+listed in the known-issues file. The eight AXI4 tests of the default bench and the six of the small bench
 were run at seed 1 on the integrated design, and all of them pass.
 ``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
 tests have not been run.

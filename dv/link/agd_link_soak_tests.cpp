@@ -253,7 +253,6 @@ void Soak::run(Event event) {
   }
 }
 
-// A burst of 1 to 12 rows hits flits, so the far receiver must count CRC errors and the near end replay
 void Soak::start_burst(int direction, int lanes, int rows) {
   const LaneMap& map = bench_.monitor(direction).map();
   burst_lanes_.clear();
@@ -262,6 +261,8 @@ void Soak::start_burst(int direction, int lanes, int rows) {
   burst_left_ = rows;
 }
 
+// A burst longer than one flit hits a flit, so the far receiver must count a CRC error and the near
+// end must replay
 void Soak::burst() {
   int direction = pick(0, 1);
   int lanes = pick(1, 4);
@@ -592,6 +593,9 @@ int test_soak_mixed(BenchOptions& options) {
   bench.channel(1).set_ber(0.0);
   bench.run(3000);
   soak.summary();
+  for (int event = 0; event < kEvents; event++) {
+    if (soak.count[event] == 0) bench.report().error(bench.time(), "soak: no %s event ran", kEventNames[event]);
+  }
 
   // None of these events may have happened on a link that was never reset or taken down
   const uint32_t never = AGD_IRQ_LINK_DOWN | AGD_IRQ_OVERRUN | AGD_IRQ_DISABLED_DROP | AGD_IRQ_LOST_FLITS |
