@@ -29,7 +29,7 @@ const char* const kStackNames[3] = {"axi", "coh", "stream"};
 
 int width_code(int width) { return width == 32 ? 2 : width == 16 ? 1 : 0; }
 
-// One APB requester at each end, with the bound of the REMOTE window so either kind of access fits
+// One APB requester at each end
 struct Apb {
   explicit Apb(Bench& bench)
       : port{std::make_unique<ApbPort>(bench, 0), std::make_unique<ApbPort>(bench, 1)} {}

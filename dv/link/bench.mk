@@ -14,6 +14,7 @@ LINK_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_linkd
   axi_reset_local axi_stack_toggle
 LINK_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
+TESTS += link:bringup:5
 
 # AgdSmallCfg, the configuration make pnr builds
 LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero reset_a reset_b \
