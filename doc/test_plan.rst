@@ -893,12 +893,20 @@ Known failures
 102 errors for 68 hit marker words, against the bound of 68. Its seeds 2 and
 3 pass. It is listed in the known-issues file.
 
-``repair_both_same_cycle`` fails at seeds 1, 2 and 3. Both directions retrain
-once and come back without lane 5, but at map epoch 3 instead of 2. It is
-listed in the known-issues file. The eight AXI4 tests of the default bench and the six of the small bench
+The eight AXI4 tests of the default bench and the six of the small bench
 were run at seed 1 on the integrated design, and all of them pass.
 ``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
 tests have not been run.
+
+``repair_both_same_cycle`` fails at seeds 1, 2 and 3. Both directions retrain
+once and come back without lane 5, but at map epoch 3 instead of 2. It is
+listed in the known-issues file.
+
+From the random initial state of seed 5, the design assertion
+``a_quiet_in_reset`` of the AXI subordinate fails in cycle 0 while both
+adapters are in reset, so every link test fails at that seed. The suite runs
+``bringup`` at seed 5 to keep this visible, and it is listed in the
+known-issues file.
 
 Not covered yet
 ---------------
