@@ -904,7 +904,8 @@ listed in the known-issues file.
 
 From the random initial state of seed 5, the design assertion
 ``a_quiet_in_reset`` of the AXI subordinate fails in cycle 0 while both
-adapters are in reset, so every link test fails at that seed. The suite runs
+adapters are in reset, so a test fails at that seed whatever it does (seen in
+``bringup`` and ``soak_mixed`` of the default bench). The suite runs
 ``bringup`` at seed 5 to keep this visible, and it is listed in the
 known-issues file.
 
