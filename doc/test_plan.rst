@@ -543,7 +543,7 @@ Default configuration
        a time with 1,000 to 6,000 cycles between them, each kind at least once (see Soak); a watchdog fails
        the run when nothing is delivered for 30,000 cycles while messages or transactions are owed
      - invariants 1 to 3 across every kind of reconfiguration
-     - passes
+     - fails at seed 1, a retrain inside a commit renews one map twice
    * - ``reconfig_stall_axi``
      - ``reconfig_stall`` with AXI4 saturated as well; the AXI4 stack is one of the other stacks watched
        when coherence or stream is reconfigured, and its fabric issues nothing while its own disable drains
@@ -721,12 +721,15 @@ Soak
 
 ``soak_mixed`` runs the events below one after another, in an order drawn
 from the seed. Each event waits until both directions carry flits again and
-then checks its own outcome, so the checks never depend on two events at
-once. Bit errors at 1e-7 per lane run in the background throughout, and
-half of the stack and remote events also get a short burst of flipped
-words while they are in progress. The delivery, credit, replay, map and
-AXI4 checks of the bench run over the whole test, and the drain at the end
-must deliver every message.
+then checks its own outcome. Bit errors at 1e-7 per lane run in the
+background throughout. A third of the stack events start a CMD.retrain, and
+another third a lane cut, right after their COMMIT write, so the drain and
+the switch run through a retrain. Both outcomes are checked as in their own
+rows once both ends have switched, because a reconfiguration carries on
+through a retrain. Half of the remaining stack events and of the remote
+events get a short burst of flipped words (1 to 8 rows) while they are in
+progress. The delivery, credit, replay, map and AXI4 checks of the bench run
+over the whole test, and the drain at the end must deliver every message.
 
 .. list-table::
    :header-rows: 1
@@ -897,6 +900,11 @@ The eight AXI4 tests of the default bench and the six of the small bench
 were run at seed 1 on the integrated design, and all of them pass.
 ``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
 tests have not been run.
+
+``soak_mixed`` fails at seed 1 and passes at seeds 2, 3 and 4. A CMD.retrain
+written at B right after a COMMIT renews the map from B to A twice (epoch 9
+to 11), while the map the other way goes up by 1. It is listed in the
+known-issues file.
 
 ``repair_both_same_cycle`` fails at seeds 1, 2 and 3. Both directions retrain
 once and come back without lane 5, but at map epoch 3 instead of 2. It is

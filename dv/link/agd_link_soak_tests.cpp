@@ -174,6 +174,7 @@ class Soak {
   void summary() const;
 
   std::array<int, kEvents> count{};
+  std::array<int, kEvents> overlapped{};  // cuts and retrains started inside a stack drain
   uint64_t worst_repair = 0;
   int repairs = 0;
 
@@ -186,11 +187,15 @@ class Soak {
   void start_burst(int direction, int lanes, int rows);
   void burst_cycle();
   void cut();
+  void cut_start();
+  void cut_finish();
   void repair_flit(const FlitSeen& seen);
   void width();
-  void stacks(uint32_t enable, int end);
+  void stacks(uint32_t enable, int end, Event overlap = kEvents);
   void remote();
   void retrain();
+  void retrain_start();
+  void retrain_finish();
   void poison();
 
   Bench& bench_;
@@ -209,8 +214,12 @@ class Soak {
   bool cut_armed_ = false;
   int cut_direction_ = 0;
   int cut_lane_ = 0;
+  int cut_width_ = 0;
   uint64_t cut_time_ = 0;
   uint64_t resume_time_ = 0;
+
+  int retrain_end_ = 0;
+  std::array<int, kEnds> retrain_epoch_{};
 };
 
 void Soak::run(Event event) {
@@ -236,7 +245,10 @@ void Soak::run(Event event) {
     case kStacks: {
       uint32_t enable = enable_;
       while (enable == enable_) enable = static_cast<uint32_t>(pick(0, 7));
-      stacks(enable, pick(0, 1));
+      const Event overlaps[] = {kEvents, kRetrain, kCut};
+      Event overlap = enable ? overlaps[pick(0, 2)] : kEvents;
+      if (overlap != kEvents) overlapped[overlap]++;
+      stacks(enable, pick(0, 1), overlap);
       break;
     }
     case kRemote:
@@ -291,22 +303,32 @@ void Soak::burst_cycle() {
 
 // One map lane cut, stuck or fed garbage: repaired onto a spare within the target, then restored
 void Soak::cut() {
+  cut_start();
+  cut_finish();
+}
+
+void Soak::cut_start() {
   int direction = pick(0, 1);
-  int receiver = 1 - direction;
   const LaneMap& map = bench_.monitor(direction).map();
-  int width = map.width;
   int lane = map.phys[pick(0, map.width - 1)];
   LaneFault faults[] = {LaneFault::kCutLow, LaneFault::kCutGarbage, LaneFault::kStuck};
   LaneFault fault = faults[pick(0, 2)];
 
   cut_direction_ = direction;
   cut_lane_ = lane;
+  cut_width_ = map.width;
   cut_time_ = bench_.time();
   resume_time_ = 0;
   cut_armed_ = true;
   bench_.channel(direction).lane(lane).set_fault(fault, word());
   bench_.report().note(bench_.time(), "lane %d of end %d cut (fault %d)", lane, direction, static_cast<int>(fault));
+}
 
+void Soak::cut_finish() {
+  int direction = cut_direction_;
+  int receiver = 1 - direction;
+  int lane = cut_lane_;
+  int width = cut_width_;
   bool repaired = bench_.run_until([&] { return resume_time_ != 0; }, 30000);
   cut_armed_ = false;
   uint64_t cycles = repaired ? resume_time_ - cut_time_ : 30000;
@@ -394,14 +416,16 @@ void Soak::width() {
 // A stack disable under load drains both ways before the switch. The AXI fabric honours its
 // quiesce request by issuing nothing new while its stack drains or stays disabled, because the
 // subordinate's readies follow only the stack enable.
-void Soak::stacks(uint32_t enable, int end) {
+void Soak::stacks(uint32_t enable, int end, Event overlap) {
   AxiTraffic& axi = bench_.axi();
   if (!(enable & kStackAxi)) axi.traffic(false);
   uint64_t before = std::min(tracker_.switches(0), tracker_.switches(1));
   tracker_.expect_commit(enable);
   apb_[end].write_ok(AGD_SHADOW_CTRL, enable);
   apb_[end].write_ok(AGD_COMMIT, 1);
-  if (pick(0, 1)) start_burst(pick(0, 1), pick(1, 4), pick(1, 8));
+  if (overlap == kRetrain) retrain_start();
+  if (overlap == kCut) cut_start();
+  if (overlap == kEvents && pick(0, 1)) start_burst(pick(0, 1), pick(1, 4), pick(1, 8));
 
   bool done = bench_.run_until(
       [&] { return tracker_.switches(0) > before && tracker_.switches(1) > before; }, kSwitchTimeout);
@@ -439,6 +463,8 @@ void Soak::stacks(uint32_t enable, int end) {
                             status.switch_seq, tracker_.switch_seq(1 - side));
     }
   }
+  if (overlap == kRetrain) retrain_finish();
+  if (overlap == kCut) cut_finish();
 }
 
 void Soak::restore_stacks() {
@@ -484,12 +510,22 @@ void Soak::remote() {
 
 // CMD.retrain retrains both directions once, so each map epoch goes up by exactly one
 void Soak::retrain() {
+  retrain_start();
+  retrain_finish();
+}
+
+void Soak::retrain_start() {
   int end = pick(0, 1);
-  int epoch[2] = {bench_.monitor(0).map().epoch, bench_.monitor(1).map().epoch};
+  retrain_end_ = end;
+  retrain_epoch_ = {bench_.monitor(0).map().epoch, bench_.monitor(1).map().epoch};
   apb_[end].write_ok(AGD_IRQ_STATUS, AGD_IRQ_RETRAIN);
   apb_[end].read_ok(AGD_RETRAINS);
   apb_[end].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+}
 
+void Soak::retrain_finish() {
+  int end = retrain_end_;
+  const std::array<int, kEnds>& epoch = retrain_epoch_;
   bool done = bench_.run_until(
       [&] {
         return flits_both_ways(bench_) && bench_.monitor(0).map().epoch != epoch[0] &&
@@ -544,7 +580,7 @@ void Soak::poison() {
 void Soak::summary() const {
   std::printf("soak events:");
   for (int event = 0; event < kEvents; event++) std::printf(" %s %d", kEventNames[event], count[event]);
-  std::printf("\n");
+  std::printf("; inside a stack drain: cut %d retrain %d\n", overlapped[kCut], overlapped[kRetrain]);
 }
 
 int test_soak_mixed(BenchOptions& options) {
