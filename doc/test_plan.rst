@@ -873,6 +873,11 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - 2,689
      - ``link_small`` ``lane_cut``
 
+A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1
+to 8. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
+seeds 2, 3 and 4, because the MAP waits on the sideband behind CFG propose
+and CFG accept. That is within the target by about 600 cycles.
+
 The payload target is stated for x32 at full size, so the small bench prints
 its payload figure with target ``none`` and fails only on the bench's own
 checks. At x8 the figure equals the marker bound of 93.7%, as it does at x32,
