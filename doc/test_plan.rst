@@ -228,7 +228,7 @@ Checks
    * - Map agreement
      - a flit goes out only under the epoch the far receiver last reported ready on; a receiver never reports an older epoch after reporting ready on a newer one; marker rows carry one epoch on every map lane
    * - Replay
-     - new flits take consecutive seqs from 0 each session; a replay resends an unacknowledged window entry with unchanged content; a NAKed seq is resent within the channel delay plus 400 cycles; the oldest unacknowledged seq is acknowledged or resent within the replay timeout plus both channel delays plus 600 cycles
+     - new flits take consecutive seqs from 0 each session; a replay resends an unacknowledged window entry with unchanged content; a NAKed seq is resent within the channel delay plus 400 cycles, counted while flits flow both ways and the receiver of the NAKed end is aligned to take the NAK; the oldest unacknowledged seq is acknowledged or resent within the replay timeout plus both channel delays plus 600 cycles
    * - ACK
      - an ACK never names a seq that was not sent and never moves back
    * - Slots
