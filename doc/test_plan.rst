@@ -906,10 +906,10 @@ were run at seed 1 on the integrated design, and all of them pass.
 ``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
 tests have not been run.
 
-``soak_mixed`` fails at seed 1 and passes at seeds 2, 3 and 4. A CMD.retrain
-written at B right after a COMMIT renews the map from B to A twice (epoch 9
-to 11), while the map the other way goes up by 1. It is listed in the
-known-issues file.
+``soak_mixed`` fails at seed 1 and passes at seeds 2, 3, 4 and 6. A
+CMD.retrain written at B right after a COMMIT renews the map from B to A
+twice (epoch 9 to 11), while the map the other way goes up by 1. Seed 7
+fails twice in the same way. It is listed in the known-issues file.
 
 ``repair_both_same_cycle`` fails at seeds 1, 2 and 3. Both directions retrain
 once and come back without lane 5, but at map epoch 3 instead of 2. It is
