@@ -687,6 +687,22 @@ expected at x8.
      - as in the default bench, with a 64-entry VC 2 buffer
      - AXI4 bridge
      - passes
+   * - ``soak_mixed``
+     - as in the default bench; the width event writes x32, which must change no map
+     - invariants 1 to 3 across every kind of reconfiguration
+     - passes
+   * - ``reconfig_stall_axi``
+     - as in the default bench
+     - stack reconfiguration target under AXI4 load
+     - passes
+   * - ``repair_both_same_cycle``
+     - as in the default bench; the one spare takes lane 5 in both maps
+     - corner case both ends requesting repair in the same cycle
+     - fails, each epoch goes up by 2
+   * - ``drain_coh_credits``
+     - as in the default bench, with 60 messages per VC in 64-entry buffers
+     - corner case stack disabled while the far end holds its credits
+     - passes
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -872,6 +888,10 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 5,000 cycles
      - 2,689
      - ``link_small`` ``lane_cut``
+   * - small configuration: stall of the other stacks with AXI4 saturated
+     - at most 64 cycles
+     - 1 for AXI4 and stream, 0 for coherence
+     - ``link_small`` ``reconfig_stall_axi``
 
 A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1
 to 8. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
@@ -911,9 +931,10 @@ CMD.retrain written at B right after a COMMIT renews the map from B to A
 twice (epoch 9 to 11), while the map the other way goes up by 1. Seed 7
 fails twice in the same way. It is listed in the known-issues file.
 
-``repair_both_same_cycle`` fails at seeds 1, 2 and 3. Both directions retrain
-once and come back without lane 5, but at map epoch 3 instead of 2. It is
-listed in the known-issues file.
+``repair_both_same_cycle`` fails at seeds 1, 2 and 3 in the default bench
+and at seed 1 in the small one. Both directions retrain once and come back
+without lane 5, but at map epoch 3 instead of 2. It is listed in the
+known-issues file.
 
 From the random initial state of seed 5, the design assertion
 ``a_quiet_in_reset`` of the AXI subordinate fails in cycle 0 while both

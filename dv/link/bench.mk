@@ -22,6 +22,7 @@ LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stu
 LINK_SMALL_TESTS += reg_map irq counters drain_far_buffer enable_idle_link commit_both_ends lane_disable_both \
   remote_access apb_after_reset
 LINK_SMALL_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_far_reset axi_reset_local
+LINK_SMALL_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 
 LINK_RTL ?= $(RTL_FILES)
