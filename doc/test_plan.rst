@@ -890,7 +890,7 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``link_small`` ``lane_cut``
    * - small configuration: stall of the other stacks with AXI4 saturated
      - at most 64 cycles
-     - 1 for AXI4 and stream, 0 for coherence
+     - 1 or less for every stack
      - ``link_small`` ``reconfig_stall_axi``
 
 A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1
