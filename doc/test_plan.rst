@@ -931,10 +931,9 @@ CMD.retrain written at B right after a COMMIT renews the map from B to A
 twice (epoch 9 to 11), while the map the other way goes up by 1. Seed 7
 fails twice in the same way. It is listed in the known-issues file.
 
-``repair_both_same_cycle`` fails at seeds 1, 2 and 3 in the default bench
-and at seed 1 in the small one. Both directions retrain once and come back
-without lane 5, but at map epoch 3 instead of 2. It is listed in the
-known-issues file.
+``repair_both_same_cycle`` fails at seeds 1, 2 and 3 in both benches. Both
+directions retrain once and come back without lane 5, but at map epoch 3
+instead of 2. It is listed in the known-issues file.
 
 From the random initial state of seed 5, the design assertion
 ``a_quiet_in_reset`` of the AXI subordinate fails in cycle 0 while both
