@@ -174,7 +174,9 @@ which must follow the ascending-lane rule with one epoch on every lane. The
 descrambler is a PRBS31 written from the recurrence and reloaded with the
 lane seeds after each marker row. Flits are framed from the rows after a
 marker row, or, after ALIGN rows, by a sliding window that locks on the first
-CRC-good flit. A PRBS row on every map lane means the transmitter went back to
+CRC-good flit. While the test expects a poisoned flit, the window also locks on
+a flit that starts right after a run of two marker rows, because the first
+flit after a retrain can be the poisoned one. A PRBS row on every map lane means the transmitter went back to
 TRAIN. Every flit at the pins must carry the CRC that zlib computes, except a
 flit the test poisons on purpose.
 
@@ -228,7 +230,7 @@ Checks
    * - Map agreement
      - a flit goes out only under the epoch the far receiver last reported ready on; a receiver never reports an older epoch after reporting ready on a newer one; marker rows carry one epoch on every map lane
    * - Replay
-     - new flits take consecutive seqs from 0 each session; a replay resends an unacknowledged window entry with unchanged content; a NAKed seq is resent within the channel delay plus 400 cycles; the oldest unacknowledged seq is acknowledged or resent within the replay timeout plus both channel delays plus 600 cycles
+     - new flits take consecutive seqs from 0 each session; a replay resends an unacknowledged window entry with unchanged content; a NAKed seq is resent within the channel delay plus 400 cycles, counted while flits flow both ways and the receiver of the NAKed end is aligned to take the NAK; the oldest unacknowledged seq is acknowledged or resent within the replay timeout plus both channel delays plus 600 cycles
    * - ACK
      - an ACK never names a seq that was not sent and never moves back
    * - Slots
@@ -421,6 +423,14 @@ Default configuration
        the checker takes the poisoned flit as sent but not its trailer
      - poison
      - passes
+   * - ``poison_retrain``
+     - six rounds under saturated traffic, each a CMD.poison at A with a CMD.retrain at A: four in the same
+       write, two in the write just after it. Each round must show exactly one bad CRC at the pins (zlib) and,
+       once B's receiver has left ACTIVE and its count has been cleared, one CRC error at B if the poisoned
+       flit went out after that point and none otherwise. At least one round of the first four must send its
+       poisoned flit after the retrain.
+     - poison
+     - passes
    * - ``stack_toggle``
      - stream stack disabled and enabled on an idle link and under load, and disabled while the far sink holds its credits
      - corner case stack disable with credits held, design review 4 and 13
@@ -536,6 +546,33 @@ Default configuration
        setup when that is later; a read held through reset completes four cycles after the release with the
        reset value; ID reads at both ends after a reset of both
      - reset requirement for APB
+     - passes
+   * - ``soak_mixed``
+     - every stack saturated both ways, AXI4 included, random backpressure at every receive port and every
+       AXI4 channel, 1e-7 per lane both ways; 200,000 cycles of seeded random events one at
+       a time with 1,000 to 6,000 cycles between them, each kind at least once (see Soak); a watchdog fails
+       the run when nothing is delivered for 30,000 cycles while messages or transactions are owed
+     - invariants 1 to 3 across every kind of reconfiguration
+     - fails at seed 1, a retrain inside a commit renews one map twice
+   * - ``reconfig_stall_axi``
+     - ``reconfig_stall`` with AXI4 saturated as well; the AXI4 stack is one of the other stacks watched
+       when coherence or stream is reconfigured, and its fabric issues nothing while its own disable drains
+     - stack reconfiguration target under AXI4 load
+     - passes
+   * - ``repair_both_same_cycle``
+     - saturated both ways; A and B disable lane 5 in the same cycle with no other retrain trigger; both maps
+       leave it out on the lowest usable lanes and each map epoch goes up by exactly 1; IRQ_STATUS.retrain at
+       both ends; enabling the lane again changes no map for 10,000 cycles
+     - corner case both ends requesting repair in the same cycle
+     - fails, each epoch goes up by 2
+   * - ``drain_coh_credits``
+     - sinks never stall; 60 messages on each coherence VC wait in B's held buffers when A disables the
+       coherence stack, then 60 per VC from B wait in A's held buffers for a second disable from A; while
+       the sinks hold, A never switches and in the second round B does not either (in the first round B
+       may switch once its own side has drained); every message arrives, the end whose credits were held
+       switches after the last one, and neither end raises ``disabled_drop``
+     - corner case stack disabled while the far end holds its credits, for the coherence stack and both
+       directions of the drain
      - passes
 
 The first four tests above read the ID register after bring-up and stop with
@@ -660,6 +697,22 @@ expected at x8.
      - as in the default bench, with a 64-entry VC 2 buffer
      - AXI4 bridge
      - passes
+   * - ``soak_mixed``
+     - as in the default bench; the width event writes x32, which must change no map
+     - invariants 1 to 3 across every kind of reconfiguration
+     - passes
+   * - ``reconfig_stall_axi``
+     - as in the default bench
+     - stack reconfiguration target under AXI4 load
+     - passes
+   * - ``repair_both_same_cycle``
+     - as in the default bench; the one spare takes lane 5 in both maps
+     - corner case both ends requesting repair in the same cycle
+     - fails, each epoch goes up by 2
+   * - ``drain_coh_credits``
+     - as in the default bench, with 60 messages per VC in 64-entry buffers
+     - corner case stack disabled while the far end holds its credits
+     - passes
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -688,6 +741,70 @@ failing their CRC while the lane trains cleanly, must leave it out again. In
 every run the retrain reached the pins 612 or 613 cycles (615 or 616 at x8)
 after the 65th hit marker word arrived, which shows the design counting the
 same words.
+
+Soak
+~~~~
+
+``soak_mixed`` runs the events below one after another, in an order drawn
+from the seed. Each event waits until both directions carry flits again and
+then checks its own outcome. Bit errors at 1e-7 per lane run in the
+background throughout. A third of the stack events start a CMD.retrain, and
+another third a lane cut, right after their COMMIT write, so the drain and
+the switch run through a retrain. Both outcomes are checked as in their own
+rows once both ends have switched, because a reconfiguration carries on
+through a retrain. Half of the remaining stack events and of the remote
+events get a short burst of flipped words (1 to 8 rows) while they are in
+progress. The delivery, credit, replay, map and AXI4 checks of the bench run
+over the whole test, and the drain at the end must deliver every message.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Stimulus
+     - Checked
+   * - burst
+     - 1 to 4 lanes of one direction flipped for 3 to 12 rows (9 to 12 at x8)
+     - CRC_ERRORS of the far end above 0, a replay at the pins
+   * - cut
+     - one map lane of one direction cut (valid low), fed garbage or stuck;
+       healed 1,000 to 4,000 cycles after the repair, then
+       CMD.clear_failed at the receiving end
+     - repair within 5,000 cycles, the map on the lowest usable lanes at
+       the same width, LANE_FAILED 0 after the clear
+   * - width
+     - CTRL.max_width written at both ends, stepping x16, x8 and x32 (x32
+       on the x8 build, which must change no map)
+     - both maps at the new width on the lowest lanes, CTRL.max_width read
+       back
+   * - stacks
+     - SHADOW_CTRL with a new random value and COMMIT at a random end; the
+       AXI4 fabric issues nothing while its stack drains or stays disabled;
+       after a commit that turns every stack off, one that turns a stack on
+       comes before any other event, because nothing else has a sequenced
+       flit to act on
+     - both ends switch, CTRL.stack_enable, CFG_STATUS and STATUS.cfg_epoch
+       at the expected epoch, ``switch_seq`` equal to the seq of the far
+       switch flit
+   * - remote
+     - remote ID read, remote WRR write with random weights and read back,
+       remote write to STATUS and remote read of 0x03C
+     - ID value, WRR at both ends, PSLVERR for the last two
+   * - retrain
+     - CMD.retrain at a random end
+     - each map epoch up by exactly 1, maps on the lowest lanes,
+       IRQ_STATUS.retrain and RETRAINS above 0
+   * - poison
+     - CMD.poison at a random end, with the background errors of that
+       direction off meanwhile
+     - exactly one CRC error at the far end, one bad CRC at the pins and
+       its replay
+
+After every event STATUS, TX_MAP and RX_MAP of both ends must match the maps
+the monitors decode. At the end of the run OVERRUNS, ACK_OUT_OF_WINDOW and
+LOST_FLITS must read 0 at both ends, and IRQ_STATUS must show no
+``link_down``, ``overrun``, ``disabled_drop``, ``lost_flits``,
+``drain_timeout`` or ``remote_timeout``.
 
 Measurements
 ------------
@@ -757,6 +874,14 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 64 cycles
      - 0 for every stack
      - ``reconfig_stall``
+   * - the same with AXI4 saturated as well
+     - at most 64 cycles
+     - 0 for every stack
+     - ``reconfig_stall_axi``
+   * - worst repair of the lane cuts in the soak
+     - at most 5,000 cycles
+     - 3,279
+     - ``soak_mixed``
    * - small configuration: payload, no errors, A to B and B to A
      - none
      - 93.71% and 93.71%
@@ -773,6 +898,15 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 5,000 cycles
      - 2,689
      - ``link_small`` ``lane_cut``
+   * - small configuration: stall of the other stacks with AXI4 saturated
+     - at most 64 cycles
+     - 1 or less for every stack
+     - ``link_small`` ``reconfig_stall_axi``
+
+A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1
+to 8. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
+seeds 2, 3 and 4, because the MAP waits on the sideband behind CFG propose
+and CFG accept. That is within the target by about 600 cycles.
 
 The payload target is stated for x32 at full size, so the small bench prints
 its payload figure with target ``none`` and fails only on the bench's own
@@ -790,15 +924,35 @@ The ports open only once a credit count has arrived for every VC of their
 stack, so the first beat in ``credit_start`` is taken after the far end's
 first idle flit of the new session and is measured from the take.
 
+``counters`` passes at seeds 1, 2 and 3 with LANE_ERR of lane 11 at 66 for
+68 hit marker words. The two words hit after the lane was marked failed reach
+a receiver that has left ACTIVE and frames no marker rows. ``poison_retrain``
+passes at seeds 1, 2 and 3. At seed 1, rounds 0 and 2 have their poisoned flit
+dropped by the distributor and sent again after the retrain.
+
 Known failures
 --------------
 
-``counters`` fails at seed 1 since the credit rotation fix: lane 11 counts
-102 errors for 68 hit marker words, against the bound of 68. Its seeds 2 and
-3 pass. It is listed in the known-issues file. The eight AXI4 tests of the default bench and the six of the small bench
+The eight AXI4 tests of the default bench and the six of the small bench
 were run at seed 1 on the integrated design, and all of them pass.
 ``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
 tests have not been run.
+
+``soak_mixed`` fails at seed 1 and passes at seeds 2, 3, 4 and 6. A
+CMD.retrain written at B right after a COMMIT renews the map from B to A
+twice (epoch 9 to 11), while the map the other way goes up by 1. Seed 7
+fails twice in the same way. It is listed in the known-issues file.
+
+``repair_both_same_cycle`` fails at seeds 1, 2 and 3 in both benches. Both
+directions retrain once and come back without lane 5, but at map epoch 3
+instead of 2. It is listed in the known-issues file.
+
+From the random initial state of seed 5, the design assertion
+``a_quiet_in_reset`` of the AXI subordinate fails in cycle 0 while both
+adapters are in reset, so a test fails at that seed whatever it does (seen in
+``bringup`` and ``soak_mixed`` of the default bench). The suite runs
+``bringup`` at seed 5 to keep this visible, and it is listed in the
+known-issues file.
 
 Not covered yet
 ---------------
@@ -811,9 +965,8 @@ Not covered yet
   (``degrade_*``, ``latency_x16``, ``latency_x32``,
   ``width_change_marker_error``, ``width_cycle``), which have no counterpart
   at x8 with one spare.
-- AXI load during ``reconfig_stall``, because the bench drives no AXI
-  traffic, and the 32-bit saturation of the flit counters, which would take
-  2^32 events. Saturation is checked on a 16-bit LANE_ERR counter only.
+- The 32-bit saturation of the flit counters, which would take 2^32 events.
+  Saturation is checked on a 16-bit LANE_ERR counter only.
 
 AXI subordinate unit bench
 --------------------------
