@@ -137,12 +137,15 @@ counts are read from the data files.
 Results
 -------
 
-The figures below come from one run of the unit benches at this revision:
+The figures below come from one run of the unit benches on the RTL as it was
+before the later changes to ``agd_skid``, ``agd_fifo``, ``agd_crc_gen``,
+``agd_credit``, the replay modules and the port modules, and the removal of
+``agd_axi_mgr_skid``. The benches were:
 ``axi_mgr``, ``axi_sub``, ``codec``, ``link_mgr``, ``link_mgr_small``,
 ``packer``, ``prim``, ``reconfig``, ``regs``, ``regs_small``, ``replay``,
 ``sideband`` and ``unpack``, 317 tests, all passing. The link benches and
 ``align`` were not run with coverage yet, because their instrumented builds
-did not finish on the shared machine in time. The files that only those
+had not completed when these figures were taken. The files that only those
 benches reach (``agd_lane_map``, ``agd_lane_dist``, ``agd_deskew_lane``,
 ``agd_deskew``, ``agd_packer`` and ``agd_adapter``) have no figure, and the
 total below leaves them out. It is therefore not the figure of the whole
