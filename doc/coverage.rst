@@ -137,19 +137,18 @@ counts are read from the data files.
 Results
 -------
 
-The figures below come from one run of the unit benches on the RTL as it was
-before the later changes to ``agd_skid``, ``agd_fifo``, ``agd_crc_gen``,
-``agd_credit``, the replay modules and the port modules, and the removal of
-``agd_axi_mgr_skid``. The benches were:
-``axi_mgr``, ``axi_sub``, ``codec``, ``link_mgr``, ``link_mgr_small``,
-``packer``, ``prim``, ``reconfig``, ``regs``, ``regs_small``, ``replay``,
-``sideband`` and ``unpack``, 317 tests, all passing. The link benches and
-``align`` were not run with coverage yet, because their instrumented builds
-had not completed when these figures were taken. The files that only those
-benches reach (``agd_lane_map``, ``agd_lane_dist``, ``agd_deskew_lane``,
-``agd_deskew``, ``agd_packer`` and ``agd_adapter``) have no figure, and the
-total below leaves them out. It is therefore not the figure of the whole
-suite against the target.
+The figures below come from one run of every unit bench, 353 tests, all
+passing: ``align``, ``axi_mgr``, ``axi_sub``, ``codec``, ``link_mgr``,
+``link_mgr_small``, ``packer``, ``prim``, ``reconfig``, ``regs``,
+``regs_small``, ``replay``, ``sideband`` and ``unpack``. The ``codec`` bench
+ran on the current RTL. The others ran on the RTL as it was before the later
+changes to ``agd_skid``, ``agd_fifo``, ``agd_crc_gen``, ``agd_credit``, the
+replay modules and the port modules, and the removal of ``agd_axi_mgr_skid``.
+The link benches were not run with coverage yet, because their instrumented
+builds had not completed when these figures were taken. The files that only
+they reach (``agd_packer`` and ``agd_adapter``) have no figure, and the total
+below leaves them out. It is therefore not the figure of the whole suite
+against the target.
 
 .. list-table::
    :header-rows: 1
@@ -158,14 +157,14 @@ suite against the target.
      - Hit
      - Total
      - Coverage
-   * - lines, 44 files with points
-     - 1,521
-     - 1,538
-     - 98.9%
-   * - branches, 44 files with points
-     - 979
-     - 992
-     - 98.7%
+   * - lines, 47 files with points
+     - 1,679
+     - 1,693
+     - 99.2%
+   * - branches, 47 files with points
+     - 1,095
+     - 1,110
+     - 98.6%
    * - cover points
      - 59
      - 75
@@ -182,15 +181,12 @@ missed points:
      - Lines, branches
      - Missed, and the likely test
    * - ``agd_crc_gen``
-     - 66.7%, 100%
+     - 63.6%, 100%
      - flush of a partial flit, which the codec bench never drives (the
        link bench reset tests should reach it)
    * - ``agd_crc_core``
      - 75.0%, 100%
      - flush in both pipeline stages, as above
-   * - ``agd_prbs_chk``
-     - 78.9%, 95.8%
-     - the unlock of a locked lane, which no codec test drives
    * - ``agd_link_mgr_tx``
      - 87.5%, 100%
      - a MAP arriving in ALIGN, ACTIVE or RETRAIN (a second map change
@@ -198,12 +194,16 @@ missed points:
    * - ``agd_regs_count``
      - 93.3%, 100%
      - a counter held at saturation, which no test reaches
+   * - ``agd_lane_map``
+     - 100%, 92.9%
+     - one branch
    * - ``agd_link_mgr_rx``
      - 100%, 93.5%
      - LINK_DOWN from ALIGN, ACTIVE and RETRAIN
-   * - ``agd_regs_log``, ``agd_crc_chk``, ``agd_remote``, ``agd_link_mgr``,
-       ``agd_packer_alloc``, ``agd_replay_tx``
-     - above 95%
+   * - ``agd_regs_log``, ``agd_crc_chk``, ``agd_prbs_chk``, ``agd_remote``,
+       ``agd_link_mgr``, ``agd_packer_alloc``, ``agd_deskew``,
+       ``agd_replay_tx``
+     - 100% lines, branches above 95%
      - one or two branches each
 
 The cover points not hit were:
@@ -267,8 +267,8 @@ scatter by some 20%. The logs of 116 paired runs, across the benches listed
 under Results except ``regs_small``, were identical. The link benches, which print the
 payload, latency, repair and stall figures and take most of the time of
 ``make test``, were not compared, so their overhead and the identity of
-their ``MEASURE`` lines are still to be shown. Merging and reporting the 317
-data files took 7 s. The build times were not compared, because the load made
+their ``MEASURE`` lines are still to be shown. Merging and reporting 317 data
+files took 7 s. The build times were not compared, because the load made
 them meaningless.
 
 CI runs ``make lint elab test coverage``, so the suite runs once, and the
