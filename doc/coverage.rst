@@ -91,7 +91,10 @@ The cover points are written as ``cover property`` in bench-side modules that
 are bound into the RTL modules holding the signals, so no RTL body changes.
 The file is passed to every bench, and a bind whose target module is not in a
 bench is ignored there. Verilator returns 0 from ``get_coverage()``, so the
-counts are read from the data files.
+counts are read from the data files. Verilator merges the counts of one
+source line over the instances of its module, so the report names a point by
+its module (without the ``agd_cover_`` prefix) and its label, as in
+``replay.nak_at_wrap``.
 
 .. list-table::
    :header-rows: 1
@@ -100,36 +103,36 @@ counts are read from the data files.
    * - Group
      - Bound into
      - Points
-   * - ``link_tx_cover``
+   * - ``link_tx``
      - ``agd_link_mgr_tx``
      - every state change of the transmit direction that its assertions
        allow (19 arcs)
-   * - ``link_rx_cover``
+   * - ``link_rx``
      - ``agd_link_mgr_rx``
      - every state change of the receive direction that its assertions
        allow (18 arcs)
-   * - ``link_map_cover``
+   * - ``link_map``
      - ``agd_link_mgr``
      - ACTIVE at x32, x16 and x8, a degrade from x32 to x16 and from x16 to
        x8, a return to x32, each spare in the map in ACTIVE and both spares
        at once
-   * - ``replay_cover``
+   * - ``replay``
      - ``agd_replay_tx``
      - seq 1023 sent, the replay window full, a NAK, a NAK and a replay
        start while the unacknowledged flits span seq 0, a retrain request by
        escalation
-   * - ``stack_cover``
+   * - ``stacks``
      - ``agd_reconfig``
      - each stack disabled and enabled at the transmitter with a new flit
        sent within the previous 16 cycles
-   * - ``axi_port_cover``
+   * - ``axi_port``
      - ``agd_axi_sub``
      - AW and AR taken with each burst type, B and R taken with each
        response code
-   * - ``read_tags_cover``, ``write_tags_cover``
+   * - ``read_tags``, ``write_tags``
      - ``agd_axi_sub_rd``, ``agd_axi_sub_wresp``
      - all 64 read tags and all 64 write tags allocated
-   * - ``b_store_cover``
+   * - ``b_store``
      - ``agd_axi_sub_wresp``
      - a B for every write tag held in the subordinate while BREADY is
        low, one at the port and the rest in the store
