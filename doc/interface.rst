@@ -222,8 +222,8 @@ moves one message per cycle in each direction.
 Every ready output (``str_tx_rsp.tready``, the four coherence readies, the
 AXI4 readies) is low while the adapter is in reset, while its stack is
 disabled, while the link is not up and while the transmit queue behind it is
-full. The stream and coherence readies also follow the quiesce rule under
-Stack enable and disable. Every valid output is low while the adapter is in
+full. The stream and coherence readies, AWREADY and ARREADY also follow the
+quiesce rule under Stack enable and disable. Every valid output is low while the adapter is in
 reset. The first cycle after ``rst_n`` rises may carry a valid input, and the
 adapter must not lose it: it is either accepted (ready high) or left waiting.
 
@@ -1016,9 +1016,10 @@ Link down, link reset and stack disable
   came and the rest as SLVERR with zero data. Completions of one ID keep
   request order, and transactions taken in LINK_DOWN complete after every
   outstanding one.
-- In LINK_DOWN, AW and AR are taken whatever the stack enable. A read waits
-  for room in a 4-entry completion queue and a write for room in the 64-entry
-  queue that orders W beats.
+- In LINK_DOWN, AW and AR are taken whatever the stack enable, unless the
+  subordinate has closed on ``quiesce_req`` (see below). A read waits for room
+  in a 4-entry completion queue and a write for room in the 64-entry queue
+  that orders W beats.
 - After a software retrain out of LINK_DOWN, AWREADY and ARREADY stay low
   until every tag allocated before, of either kind, has had its response
   returned and discarded, and every SLVERR completion has been taken. An old
@@ -1053,12 +1054,20 @@ Link down, link reset and stack disable
   old response never completes a new transaction. A further link reset
   during the drain drops what the manager holds in the same way, and the
   drain goes on.
+- The subordinate closes AW and AR in the cycle it raises ``quiesce_req`` of
+  the AXI stack, in every link state. An AW or AR waiting in that cycle is
+  still taken. An AW is also taken while W beats that came ahead of their AW
+  are held, because the drain cannot end before those beats leave. From then
+  on WREADY is high only for the W beats still owed by AWs already taken, and
+  every B and R is delivered as usual. Other AWs and ARs wait, valid high,
+  until ``quiesce_req`` falls, which happens when the stack is enabled again
+  or a link reset drops the disable.
 - When the AXI stack is disabled its readies are low, and its disable waits
   until the subordinate has no transaction outstanding and the manager has
   none at its fabric. The subordinate is idle when no tag is allocated and no
   SLVERR completion is pending. It reports quiesced when its stack has
-  acknowledged the quiesce request, it is idle and it holds no message, W
-  beat or response.
+  acknowledged the quiesce request, the AW and AR waiting when it closed have
+  been taken, it is idle and it holds no message, W beat or response.
 - No AXI channel accepts a transfer while the adapter is in reset, and a
   transfer presented in the first cycle after reset is taken then or later.
 
@@ -1183,13 +1192,13 @@ The local drain of a set of stacks is done when, for every stack of the set:
 - for the AXI stack, the subordinate has no transaction outstanding and the
   manager has none at its fabric.
 
-A stream or coherence port stops taking from its stack when it raises
-``quiesce_req``. A message that is waiting in that cycle is still taken, and
-the drain waits for it. The stack may
-acknowledge with a later message waiting and its valid held high, and that
-message is taken once the stack is enabled again. Messages that the port holds
-for its own stack's sink do not delay the drain, because their credits have
-already been returned to the far end.
+A port stops taking from its stack when it raises ``quiesce_req``. A message
+that is waiting in that cycle is still taken, and the drain waits for it. The
+AXI subordinate also takes the AW of W beats it already holds (see AXI4
+bridge). The stack may acknowledge with a later message waiting and its valid
+held high, and that message is taken once the stack is enabled again. Messages
+that the port holds for its own stack's sink do not delay the drain, because
+their credits have already been returned to the far end.
 
 A stack whose far end holds its credits therefore drains later. A message that
 still arrives for a stack disabled at the receiver is dropped and logged

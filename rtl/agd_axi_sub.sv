@@ -44,6 +44,7 @@ module agd_axi_sub
 
   logic active_q;
   logic down_q;
+  logic quiesce_q;
 
   // Low in reset, so no ready is raised while the logic behind it is in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -73,6 +74,7 @@ module agd_axi_sub
   logic                 aw_tagged;
   logic                 aw_push;
   logic                 aw_room;
+  logic                 w_early;
   logic                 done_valid;
   logic [  TagBits-1:0] done_tag;
   logic                 local_b_valid;
@@ -119,12 +121,14 @@ module agd_axi_sub
       .enable     (enable),
       .down       (down_q),
       .flush      (link_flush),
+      .quiesce    (quiesce_q),
       .aw_push    (aw_push),
       .aw_tagged  (aw_tagged),
       .aw_tag     (write_tag),
       .aw_id      (AxiIdBits'(axi_req.aw.id)),
       .aw_len     (axi_req.aw.len),
       .aw_room    (aw_room),
+      .w_early    (w_early),
       .w_valid    (axi_req.w_valid),
       .w_ready    (axi_rsp.w_ready),
       .w_data     (axi_req.w.data),
@@ -174,6 +178,10 @@ module agd_axi_sub
   // AW AND AR
   // In LINK_DOWN a request takes no tag and no message slot. Otherwise AW and AR share the
   // VC 0 message register and alternate when both are ready in one cycle.
+  logic aw_owed_q;
+  logic ar_owed_q;
+  logic aw_open;
+  logic ar_open;
   logic open;
   logic hold;
   logic aw_can;
@@ -187,12 +195,34 @@ module agd_axi_sub
 
   assign open = active_q && !link_flush;
 
+  // The port closes when the stack sees quiesce_req. An AW or AR waiting in that cycle is still
+  // taken, and so is every AW whose W beats came first, because the drain waits for those beats.
+  assign aw_open = !quiesce_q || aw_owed_q || w_early;
+  assign ar_open = !quiesce_q || ar_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_owed_q <= 1'b1;
+      ar_owed_q <= 1'b1;
+    end else if (!quiesce_q) begin
+      aw_owed_q <= 1'b1;
+      ar_owed_q <= 1'b1;
+    end else begin
+      if (!axi_req.aw_valid || aw_take) begin
+        aw_owed_q <= 1'b0;
+      end
+      if (!axi_req.ar_valid || ar_take) begin
+        ar_owed_q <= 1'b0;
+      end
+    end
+  end
+
   // After LINK_DOWN or a link reset both kinds wait until both sides have drained.
   assign hold = read_hold || write_hold;
 
-  assign aw_can = open && aw_room && (down_q ||
+  assign aw_can = open && aw_open && aw_room && (down_q ||
       (enable && !hold && write_tag_valid && tx_req_ready));
-  assign ar_can = open && (down_q ? read_local_ready :
+  assign ar_can = open && ar_open && (down_q ? read_local_ready :
       (enable && !hold && read_tag_valid && tx_req_ready));
   assign contest = !down_q && axi_req.aw_valid && axi_req.ar_valid && aw_can && ar_can;
   assign aw_ready = aw_can && !(contest && !aw_turn_q);
@@ -280,7 +310,6 @@ module agd_axi_sub
   end
 
   // QUIESCE
-  logic quiesce_q;
   logic quiesced_q;
   logic idle_q;
 
@@ -292,8 +321,9 @@ module agd_axi_sub
     end else begin
       quiesce_q <= quiesce_req;
       idle_q <= read_idle && write_idle && !aw_take && !ar_take;
-      quiesced_q <= quiesce_q && stack_quiesce_ack && read_idle && write_idle && read_empty &&
-          write_empty && data_empty && !req_valid_q && !aw_take && !ar_take;
+      quiesced_q <= quiesce_q && stack_quiesce_ack && !aw_owed_q && !ar_owed_q && read_idle &&
+          write_idle && read_empty && write_empty && data_empty && !req_valid_q && !aw_take &&
+          !ar_take;
     end
   end
 
@@ -324,6 +354,10 @@ module agd_axi_sub
 
   a_quiesced_empty :
   assert property (quiesced |-> !tx_req_valid && !tx_wr_valid && idle_q);
+
+  a_closed_on_quiesce :
+  assert property (quiesce_q && !aw_owed_q && !ar_owed_q && !w_early |-> !axi_rsp.aw_ready &&
+                   !axi_rsp.ar_ready);
 
   // No ready and no valid while in reset or in the first cycle after it
   a_quiet_in_reset :

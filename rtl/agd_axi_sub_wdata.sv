@@ -3,7 +3,8 @@ module agd_axi_sub_wdata
   import agd_pkg::*;
 #(
     parameter agd_cfg_t Cfg = AgdDefaultCfg,
-    parameter int unsigned HoldBeats = 4,
+    parameter int unsigned EarlyBeats = 4,
+    parameter int unsigned HoldDepth = 8,
     localparam int unsigned Tags = Cfg.AxiTags,
     localparam int unsigned TagBits = $clog2(Tags)
 ) (
@@ -13,6 +14,7 @@ module agd_axi_sub_wdata
     input logic enable,
     input logic down,    // registered LINK_DOWN
     input logic flush,
+    input logic quiesce, // registered quiesce request
 
     // Bursts in AW order
     input  logic                 aw_push,
@@ -21,6 +23,7 @@ module agd_axi_sub_wdata
     input  logic [AxiIdBits-1:0] aw_id,
     input  logic [          7:0] aw_len,
     output logic                 aw_room,
+    output logic                 w_early,    // W beats taken ahead of their AW
 
     // W channel
     input  logic                     w_valid,
@@ -47,40 +50,87 @@ module agd_axi_sub_wdata
 
   localparam int unsigned DataSlots = AxiDataBits / SlotBits;
   localparam int unsigned PtrBits = TagBits + 1;
+  localparam int unsigned OwnerBits = (TagBits > AxiIdBits) ? TagBits : AxiIdBits;
+  localparam int unsigned HoldBits = $clog2(HoldDepth);
+  localparam int unsigned BalanceBits = TagBits + 10;
 
   typedef struct packed {
     logic                 has_tag;
-    logic [TagBits-1:0]   tag;
-    logic [AxiIdBits-1:0] id;
+    logic [OwnerBits-1:0] owner;    // tag, or the ID of a burst taken in LINK_DOWN
     logic [7:0]           len;
   } burst_t;
 
   typedef struct packed {
-    logic [AxiDataBits-1:0]   data;
-    logic [AxiDataBits/8-1:0] strb;
     logic                     last;
+    logic [AxiDataBits/8-1:0] strb;
+    logic [AxiDataBits-1:0]   data;
   } wbeat_t;
 
-  // W HOLD FIFO
-  logic hold_push_ready;
-  logic hold_valid;
-  logic hold_pop;
-  wbeat_t hold_beat;
-  logic [$clog2(HoldBeats+1)-1:0] hold_count;
+  typedef logic signed [BalanceBits-1:0] balance_t;
 
-  agd_fifo #(
+  localparam balance_t EarlyFloor = -balance_t'(EarlyBeats);
+
+  // W BALANCE
+  // Beats owed by the bursts taken, less the beats taken. It is negative while beats wait for
+  // their AW.
+  balance_t balance_q;
+  logic     w_take;
+  logic     early_room;
+  logic     w_owed;
+
+  assign w_take = w_valid && w_ready;
+  assign w_owed = balance_q > balance_t'(0);
+  assign w_early = balance_q < balance_t'(0);
+  assign early_room = balance_q > EarlyFloor;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      balance_q <= '0;
+    end else begin
+      balance_q <= balance_q + (aw_push ? balance_t'(aw_len) + balance_t'(1) : balance_t'(0)) -
+          balance_t'(w_take);
+    end
+  end
+
+  // Once the port closes on a quiesce request, only owed beats are taken.
+  logic hold_room;
+  assign w_ready = active && hold_room && (w_owed || (!quiesce && (down || (enable && early_room))));
+
+  // W HOLD RAM
+  // The read port doubles as the data of the VC 1 message: a beat is read when its message is
+  // loaded, and the RAM output holds it until the next read.
+  logic   [HoldBits:0] hold_write_q;
+  logic   [HoldBits:0] hold_read_q;
+  logic                hold_has;
+  logic                hold_pop;
+  logic                hold_read;
+  wbeat_t              sent_beat;
+
+  assign hold_has  = hold_write_q != hold_read_q;
+  assign hold_room = (hold_write_q - hold_read_q) != (HoldBits + 1)'(HoldDepth);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_write_q <= '0;
+      hold_read_q  <= '0;
+    end else begin
+      hold_write_q <= hold_write_q + (HoldBits + 1)'(w_take);
+      hold_read_q  <= hold_read_q + (HoldBits + 1)'(hold_pop);
+    end
+  end
+
+  agd_ram_1r1w #(
       .Width($bits(wbeat_t)),
-      .Depth(HoldBeats)
+      .Depth(HoldDepth)
   ) u_hold (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(w_valid && w_ready),
-      .push_ready(hold_push_ready),
-      .push_data (wbeat_t'{data: w_data, strb: w_strb, last: w_last}),
-      .pop_valid (hold_valid),
-      .pop_ready (hold_pop),
-      .pop_data  (hold_beat),
-      .count     (hold_count)
+      .read_en   (hold_read),
+      .read_addr (hold_read_q[HoldBits-1:0]),
+      .read_data (sent_beat),
+      .write_en  (w_take),
+      .write_addr(hold_write_q[HoldBits-1:0]),
+      .write_data(wbeat_t'{last: w_last, strb: w_strb, data: w_data})
   );
 
   // BURST QUEUE
@@ -110,22 +160,15 @@ module agd_axi_sub_wdata
   assign port_burst = burst_q[port_ptr_q[TagBits-1:0]];
   assign link_burst = burst_q[link_ptr_q[TagBits-1:0]];
 
-  logic unused_burst;
-  assign unused_burst = ^{link_burst.id, hold_count};
-
   always_ff @(posedge clk) begin
     if (aw_push) begin
       burst_q[write_ptr_q[TagBits-1:0]] <= burst_t'{
           has_tag: aw_tagged,
-          tag: aw_tag,
-          id: aw_id,
+          owner: aw_tagged ? OwnerBits'(aw_tag) : OwnerBits'(aw_id),
           len: aw_len
       };
     end
   end
-
-  // W beats come early only while the link is up, but owed beats are taken in any state.
-  assign w_ready = active && hold_push_ready && (enable || down || port_has);
 
   // PORT CURSOR
   logic port_last;
@@ -136,15 +179,16 @@ module agd_axi_sub_wdata
   // A message is loaded only while the queue takes one, so the held one leaves in that cycle.
   assign link_slot = tx_wr_ready;
   assign port_last = port_beat_q == port_burst.len;
-  assign port_step = active && !flush && port_has && hold_valid &&
+  assign port_step = active && !flush && port_has && hold_has &&
       (coupled ? link_slot : (!port_last || port_burst.has_tag || local_ready));
   assign port_send = port_step && coupled;
   assign hold_pop = port_step;
+  assign hold_read = port_send;
 
   assign done_valid = port_step && port_last && port_burst.has_tag;
-  assign done_tag = port_burst.tag;
+  assign done_tag = TagBits'(port_burst.owner);
   assign local_valid = port_step && port_last && !port_burst.has_tag;
-  assign local_id = port_burst.id;
+  assign local_id = AxiIdBits'(port_burst.owner);
 
   // LINK CURSOR
   logic link_last;
@@ -186,53 +230,65 @@ module agd_axi_sub_wdata
   end
 
   // VC 1 MESSAGE
-  logic            tx_valid_q;
-  agd_msg_t        tx_msg_q;
-  agd_axi_wr_hdr_t tx_hdr;
-
-  always_comb begin
-    tx_hdr = '0;
-    tx_hdr.tag = 6'(link_burst.tag);
-    tx_hdr.last = link_last;
-    if (port_send) begin
-      tx_hdr.strb = 64'(hold_beat.strb);
-    end
-  end
+  logic                          tx_valid_q;
+  logic            [TagBits-1:0] msg_tag_q;
+  logic                          msg_last_q;
+  logic                          msg_data_q;  // beat from the RAM, else a pad
+  agd_axi_wr_hdr_t               tx_hdr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_valid_q <= 1'b0;
-    end else if (flush) begin
-      tx_valid_q <= 1'b0;
-    end else if (link_step) begin
-      tx_valid_q <= 1'b1;
-    end else if (tx_wr_ready) begin
-      tx_valid_q <= 1'b0;
+      msg_tag_q  <= '0;
+      msg_last_q <= 1'b0;
+      msg_data_q <= 1'b0;
+    end else begin
+      if (flush) begin
+        tx_valid_q <= 1'b0;
+      end else if (link_step) begin
+        tx_valid_q <= 1'b1;
+      end else if (tx_wr_ready) begin
+        tx_valid_q <= 1'b0;
+      end
+      if (link_step) begin
+        msg_tag_q  <= TagBits'(link_burst.owner);
+        msg_last_q <= link_last;
+        msg_data_q <= port_send;
+      end
     end
   end
 
   // Pad beats carry WSTRB 0 and zero data.
-  always_ff @(posedge clk) begin
-    if (link_step) begin
-      tx_msg_q[0] <= SlotBits'(tx_hdr);
-      for (int slot = 0; slot < int'(DataSlots); slot++) begin
-        tx_msg_q[1+slot] <= port_send ? hold_beat.data[SlotBits*slot+:SlotBits] : '0;
-      end
+  always_comb begin
+    tx_hdr = '0;
+    tx_hdr.tag = 6'(msg_tag_q);
+    tx_hdr.last = msg_last_q;
+    tx_hdr.strb = msg_data_q ? 64'(sent_beat.strb) : '0;
+    tx_wr_msg = '0;
+    tx_wr_msg[0] = SlotBits'(tx_hdr);
+    for (int slot = 0; slot < int'(DataSlots); slot++) begin
+      tx_wr_msg[1+slot] = msg_data_q ? sent_beat.data[SlotBits*slot+:SlotBits] : '0;
     end
   end
 
   // The queue drops a message offered in the cycle of a link reset.
   assign tx_wr_valid = tx_valid_q && !flush;
-  assign tx_wr_msg = tx_msg_q;
 
   assign busy = port_has || pad_q;
-  assign empty = !hold_valid && !tx_valid_q && !port_has;
+  assign empty = !hold_has && !tx_valid_q && !port_has;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_tx_wr_stable :
+  default disable iff (!rst_n);
+
+  initial begin
+    assert (2 ** HoldBits == HoldDepth && HoldDepth >= EarlyBeats)
+    else $fatal(1, "the W hold RAM needs a power-of-two depth of at least the early beats");
+  end
+
+  a_tx_wr_stable :
   assert property (tx_wr_valid && !tx_wr_ready |=> flush || (tx_wr_valid && $stable(tx_wr_msg)));
 
   a_tx_no_overwrite :
@@ -242,7 +298,7 @@ module agd_axi_sub_wdata
   assert property (port_has && coupled |-> port_burst.has_tag && port_beat_q == link_beat_q);
 
   a_wlast_matches :
-  assert property (port_step |-> hold_beat.last == port_last);
+  assert property (tx_valid_q && msg_data_q |-> sent_beat.last == msg_last_q);
 
   a_queue_room :
   assert property (aw_push |-> aw_room);
@@ -252,6 +308,9 @@ module agd_axi_sub_wdata
 
   a_untagged_in_down :
   assert property (aw_push && !aw_tagged |-> down);
+
+  a_owed_beats_held :
+  assert property (w_owed |-> port_has);
 `endif
 
 endmodule

@@ -198,6 +198,10 @@ module agd_axi_sub_tb;
   int unsigned       pad_count = 0;
   int unsigned       quiesced_seen = 0;
   int unsigned       reset_countdown = 5;
+  bit                closed = 1'b0;  // the port has closed on quiesce_req
+  bit                aw_owed = 1'b0;
+  bit                ar_owed = 1'b0;
+  int unsigned       late_aw = 0;  // AWs taken after closing because their W beats came first
   bit                reset_request = 1'b0;
   bit                arrival_check = 1'b1;  // off once a cut allows SLVERR completions
 
@@ -525,6 +529,34 @@ module agd_axi_sub_tb;
     end
   endtask
 
+  // The port closes in the first cycle of stack_quiesce_req. Only the AW and AR waiting then,
+  // AWs whose W beats came first and W beats of AWs already taken pass after that.
+  task automatic check_closed();
+    if (!stack_quiesce_req) begin
+      closed = 1'b0;
+      return;
+    end
+    if (!closed) begin
+      closed  = 1'b1;
+      aw_owed = axi_req.aw_valid;
+      ar_owed = axi_req.ar_valid;
+    end
+    if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      if (!aw_owed) begin
+        if (txns[aw_pending[0]].port_beats == 0) error("AW taken after the port closed");
+        else late_aw++;
+      end
+      aw_owed = 1'b0;
+    end
+    if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+      if (!ar_owed) error("AR taken after the port closed");
+      ar_owed = 1'b0;
+    end
+    if (axi_req.w_valid && axi_rsp.w_ready && !txns[w_plan[0]].taken) begin
+      error("W beat ahead of its AW taken after the port closed");
+    end
+  endtask
+
   task automatic sample ();
     bit down_now;
     down_now = link_down || down_prev;
@@ -544,6 +576,7 @@ module agd_axi_sub_tb;
     end
     quiesce_prev = quiesce_req;
     ack_prev = stack_quiesce_ack;
+    check_closed();
 
     // AXI port handshakes
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
@@ -807,7 +840,7 @@ module agd_axi_sub_tb;
     if (quiesced_seen != 0) error("quiesced before the stack acknowledged");
     stack_quiesce_ack <= 1'b1;
     gen_pct = 0;
-    while ((completed < issued || reads_out + writes_out != 0) && cycle < MaxCycles) begin
+    while (reads_out + writes_out != 0 && cycle < MaxCycles) begin
       @(posedge clk);
     end
     wait_cycles(10);
@@ -831,7 +864,7 @@ module agd_axi_sub_tb;
       stack_quiesce_ack <= 1'b1;
       wait_cycles(40);
       b_stall = 1'b0;
-      while (reads_out + writes_out != 0 || ar_pending.size() + aw_pending.size() != 0) begin
+      while (reads_out + writes_out != 0) begin
         @(posedge clk);
         if (cycle >= MaxCycles) return;
       end
@@ -850,6 +883,47 @@ module agd_axi_sub_tb;
       stack_quiesce_ack <= 1'b0;
     end
     wait_done(MaxCycles);
+  endtask
+
+  // The fabric keeps issuing after quiesce_req. What was taken completes, the port reports
+  // quiesced with AW and AR still presented, and it takes them once the request falls.
+  task automatic run_close();
+    int unsigned taken;
+    total = 2000;
+    count_check = 1'b1;
+    aw_pct = 30;
+    w_eager = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      wait_cycles(200 + rand32() % 200);
+      // W beats run ahead while no AW is presented
+      aw_pct = 0;
+      for (int wait_count = 0; wait_count < 2000; wait_count++) begin
+        @(posedge clk);
+        if (w_plan.size() != 0 && !txns[w_plan[0]].taken && txns[w_plan[0]].port_beats != 0) break;
+      end
+      quiesce_req <= 1'b1;
+      wait_cycles(4);
+      aw_pct = 30;
+      wait_cycles(rand32() % 30);
+      stack_quiesce_ack <= 1'b1;
+      while ((reads_out + writes_out != 0 || !quiesced) && cycle < MaxCycles) begin
+        @(posedge clk);
+      end
+      if (ar_pending.size() + aw_pending.size() == 0) begin
+        error($sformatf("round %0d: no request left waiting at the port", round));
+      end
+      taken = issued - ar_pending.size() - aw_pending.size();
+      wait_cycles(100);
+      if (issued - ar_pending.size() - aw_pending.size() != taken) begin
+        error($sformatf("round %0d: request taken while quiesced", round));
+      end
+      if (!quiesced) error($sformatf("round %0d: quiesced fell with the port closed", round));
+      quiesce_req <= 1'b0;
+      stack_quiesce_ack <= 1'b0;
+    end
+    wait_done(MaxCycles);
+    $display("MEASURE close AWs taken after closing for W beats that came first %0d", late_aw);
+    if (late_aw == 0) error("no AW was taken for W beats held at closing");
   endtask
 
   task automatic run_tags();
@@ -962,6 +1036,7 @@ module agd_axi_sub_tb;
       "random": run_random();
       "quiesce": run_quiesce();
       "toggle": run_toggle();
+      "close": run_close();
       "tags": run_tags();
       "bstall": run_bstall();
       "rate": run_rate();
