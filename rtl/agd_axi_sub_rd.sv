@@ -3,6 +3,7 @@ module agd_axi_sub_rd
   import agd_pkg::*;
 #(
     parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    parameter int unsigned OutDepth = 8,
     localparam int unsigned Tags = Cfg.AxiTags,
     localparam int unsigned TagBits = $clog2(Tags)
 ) (
@@ -40,6 +41,7 @@ module agd_axi_sub_rd
 );
 
   localparam int unsigned DataSlots = AxiDataBits / SlotBits;
+  localparam int unsigned OutBits = $clog2(OutDepth);
   localparam logic [1:0] RespSlvErr = 2'b10;
 
   typedef struct packed {
@@ -82,9 +84,8 @@ module agd_axi_sub_rd
 
   assign free_set = allocated & rsp_done_q & port_done_q;
 
-  logic [AxiIdBits-1:0] id_q  [Tags];
-  logic [          7:0] len_q [Tags];
-  logic [          7:0] sent_q[Tags];
+  logic [AxiIdBits-1:0] id_q [Tags];
+  logic [          7:0] len_q[Tags];
 
   always_ff @(posedge clk) begin
     if (ar_tagged) begin
@@ -98,6 +99,7 @@ module agd_axi_sub_rd
   logic [     AxiIdBits-1:0]              list_remove_id;
   logic [(1<<AxiIdBits)-1:0][TagBits-1:0] list_head;
   logic [(1<<AxiIdBits)-1:0]              list_nonempty;
+  logic [(1<<AxiIdBits)-1:0][        7:0] sent_q;  // R beats committed of each list head
 
   agd_axi_sub_order #(
       .Tags(Tags),
@@ -121,13 +123,13 @@ module agd_axi_sub_rd
   logic rx_discard;
   logic rx_commit;
   beat_t rx_beat;
-  logic skid_in_ready;
+  logic out_room;
 
   assign rx_hdr = agd_axi_rsp_hdr_t'(rx_rsp_msg[0]);
   assign rx_tag = rx_hdr.tag[TagBits-1:0];
 
   // Every beat is discarded while draining, because no tag then has a live response.
-  assign rx_rsp_ready = active && !flush && (down || drain_q || skid_in_ready);
+  assign rx_rsp_ready = active && !flush && (down || drain_q || out_room);
   assign rx_take = rx_rsp_valid && rx_rsp_ready;
   assign rx_discard = down || drain_q || zombie_q[rx_tag] || !allocated[rx_tag];
   assign rx_commit = rx_take && !rx_discard;
@@ -177,7 +179,7 @@ module agd_axi_sub_rd
   // Lists first, so transactions of one ID finish in request order
   assign gen_start = drain_q && !gen_load_q && !gen_active_q && (any_listed || local_valid);
   assign local_pop = gen_start && !any_listed;
-  assign gen_push  = gen_active_q && skid_in_ready;
+  assign gen_push  = gen_active_q && out_room;
 
   agd_fifo #(
       .Width($bits(local_t)),
@@ -219,7 +221,7 @@ module agd_axi_sub_rd
         gen_load_q   <= 1'b0;
         gen_active_q <= 1'b1;
         if (gen_tagged_q) begin
-          gen_left_q <= len_q[gen_tag_q] - sent_q[gen_tag_q];
+          gen_left_q <= len_q[gen_tag_q] - sent_q[gen_id_q];
         end
       end else if (gen_push) begin
         if (gen_left_q == '0) begin
@@ -253,41 +255,70 @@ module agd_axi_sub_rd
   end
 
   // BEAT COUNTS
-  always_ff @(posedge clk) begin
-    if (rx_commit) begin
-      sent_q[rx_tag] <= sent_q[rx_tag] + 1'b1;
-    end
-    if (gen_push && gen_tagged_q) begin
-      sent_q[gen_tag_q] <= sent_q[gen_tag_q] + 1'b1;
-    end
-    if (ar_tagged) begin
-      sent_q[tag] <= '0;
+  // The far manager keeps the order of each ID, so beats arrive only for the head of a list and
+  // one count per ID is enough. It returns to 0 when the head completes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else begin
+      if (rx_commit) begin
+        sent_q[rx_beat.id] <= rx_hdr.last ? '0 : sent_q[rx_beat.id] + 1'b1;
+      end
+      if (gen_push && gen_tagged_q && gen_beat.last) begin
+        sent_q[gen_id_q] <= '0;
+      end
     end
   end
 
-  // R CHANNEL
-  beat_t skid_in;
-  beat_t skid_out;
+  // R OUTPUT QUEUE
+  // The RAM output is the R channel register. The next beat is read when the presented one is
+  // taken, and a read waits one cycle after the write of its entry.
+  logic  [OutBits:0] out_write_q;
+  logic  [OutBits:0] out_read_q;
+  logic              out_valid_q;
+  logic              out_push;
+  logic              out_fetch;
+  logic              out_stored;
+  beat_t             out_in;
+  beat_t             out_beat;
 
-  assign skid_in = gen_active_q ? gen_beat : rx_beat;
+  assign out_in = gen_active_q ? gen_beat : rx_beat;
+  assign out_push = gen_push || rx_commit;
+  assign out_stored = out_write_q != out_read_q;
+  assign out_room = (out_write_q - out_read_q) != (OutBits + 1)'(OutDepth);
+  assign out_fetch = out_stored && (!out_valid_q || r_ready);
 
-  agd_skid #(
-      .Width($bits(beat_t))
-  ) u_r_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (gen_active_q || rx_commit),
-      .in_ready (skid_in_ready),
-      .in_data  (skid_in),
-      .out_valid(r_valid),
-      .out_ready(r_ready),
-      .out_data (skid_out)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_write_q <= '0;
+      out_read_q  <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      out_write_q <= out_write_q + (OutBits + 1)'(out_push);
+      out_read_q  <= out_read_q + (OutBits + 1)'(out_fetch);
+      out_valid_q <= out_fetch || (out_valid_q && !r_ready);
+    end
+  end
+
+  agd_ram_1r1w #(
+      .Width($bits(beat_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (out_fetch),
+      .read_addr (out_read_q[OutBits-1:0]),
+      .read_data (out_beat),
+      .write_en  (out_push),
+      .write_addr(out_write_q[OutBits-1:0]),
+      .write_data(out_in)
   );
 
-  assign r_id   = skid_out.id;
-  assign r_data = skid_out.data;
-  assign r_resp = skid_out.resp;
-  assign r_last = skid_out.last;
+  assign r_valid = out_valid_q;
+  assign r_id    = out_beat.id;
+  assign r_data  = out_beat.data;
+  assign r_resp  = out_beat.resp;
+  assign r_last  = out_beat.last;
 
   // TAG STATE
   logic [Tags-1:0] alloc_mask;
@@ -305,8 +336,8 @@ module agd_axi_sub_rd
     if (rx_take && rx_hdr.last) begin
       rsp_done_set[rx_tag] = 1'b1;
     end
-    if (r_valid && r_ready && skid_out.last && skid_out.has_tag) begin
-      port_done_set[skid_out.tag] = 1'b1;
+    if (r_valid && r_ready && out_beat.last && out_beat.has_tag) begin
+      port_done_set[out_beat.tag] = 1'b1;
     end
   end
 
@@ -332,7 +363,7 @@ module agd_axi_sub_rd
     end
   end
 
-  assign empty = !r_valid && skid_in_ready && !gen_load_q && !gen_active_q;
+  assign empty = !r_valid && !out_stored && !gen_load_q && !gen_active_q;
   assign hold  = drain_q;
   assign idle  = all_free && !drain_q;
 
@@ -340,12 +371,22 @@ module agd_axi_sub_rd
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_r_stable :
-  assert property (r_valid && !r_ready |=> r_valid && $stable(skid_out));
+  default disable iff (!rst_n);
+
+  initial begin
+    assert (2 ** OutBits == OutDepth && OutDepth >= 2)
+    else $fatal(1, "the R output queue needs a power-of-two depth");
+  end
+
+  a_r_stable :
+  assert property (r_valid && !r_ready |=> r_valid && $stable(out_beat));
+
+  a_out_no_overflow :
+  assert property (out_push |-> out_room);
 
   a_beat_count :
-  assert property (rx_commit |-> sent_q[rx_tag] <= len_q[rx_tag] &&
-                   rx_hdr.last == (sent_q[rx_tag] == len_q[rx_tag]));
+  assert property (rx_commit |-> sent_q[rx_beat.id] <= len_q[rx_tag] &&
+                   rx_hdr.last == (sent_q[rx_beat.id] == len_q[rx_tag]));
 
   a_last_is_head :
   assert property (rx_commit && rx_hdr.last |-> list_nonempty[rx_beat.id] &&
@@ -361,7 +402,12 @@ module agd_axi_sub_rd
   assert property (gen_load_q || gen_active_q |-> drain_q);
 
   a_generator_count :
-  assert property (gen_push && gen_tagged_q |-> sent_q[gen_tag_q] <= len_q[gen_tag_q]);
+  assert property (gen_load_q && gen_tagged_q |-> sent_q[gen_id_q] <= len_q[gen_tag_q]);
+
+  for (genvar id = 0; id < (1 << AxiIdBits); id++) begin : g_sent_assert
+    a_no_count_without_list :
+    assert property (!list_nonempty[id] |-> sent_q[id] == '0);
+  end
 
   a_tagged_only_outside_drain :
   assert property (ar_tagged |-> !drain_q && !down && !ar_local);

@@ -62,7 +62,6 @@ module agd_axi_sub_wresp
   logic [Tags-1:0] free_set;
   logic            all_free;
   logic [Tags-1:0] rsp_done_q;  // real B stored or discarded
-  logic [Tags-1:0] held_q;  // real B waiting in the store
   logic [Tags-1:0] w_done_q;  // every W beat taken at the port
   logic [Tags-1:0] port_done_q;  // B taken at the port
   logic [Tags-1:0] zombie_q;
@@ -155,7 +154,8 @@ module agd_axi_sub_wresp
   end
 
   // SLVERR COMPLETION
-  // A list head completes once its W beats are in and no real B of it waits in the store.
+  // A list head completes once its W beats are in. Its real B may not wait in the store then,
+  // because the store goes first and takes nothing new while draining.
   logic [(1<<AxiIdBits)-1:0] eligible;
   logic [     AxiIdBits-1:0] first_id;
   logic                      local_has;
@@ -165,7 +165,7 @@ module agd_axi_sub_wresp
 
   always_comb begin
     for (int id = 0; id < (1 << AxiIdBits); id++) begin
-      eligible[id] = list_nonempty[id] && w_done_q[list_head[id]] && !held_q[list_head[id]] &&
+      eligible[id] = list_nonempty[id] && w_done_q[list_head[id]] &&
           !(remove_q && remove_id_q == AxiIdBits'(id));
     end
   end
@@ -268,8 +268,6 @@ module agd_axi_sub_wresp
   // TAG STATE
   logic [Tags-1:0] alloc_mask;
   logic [Tags-1:0] rsp_done_set;
-  logic [Tags-1:0] held_set;
-  logic [Tags-1:0] held_clear;
   logic [Tags-1:0] w_done_set;
   logic [Tags-1:0] port_done_set;
   logic [Tags-1:0] zombie_next;
@@ -277,8 +275,6 @@ module agd_axi_sub_wresp
   always_comb begin
     alloc_mask = '0;
     rsp_done_set = '0;
-    held_set = '0;
-    held_clear = '0;
     w_done_set = '0;
     port_done_set = '0;
     if (aw_tagged) begin
@@ -286,12 +282,6 @@ module agd_axi_sub_wresp
     end
     if (active && rx_b_valid) begin
       rsp_done_set[rx_tag] = 1'b1;
-    end
-    if (store_push) begin
-      held_set[rx_tag] = 1'b1;
-    end
-    if (store_pop) begin
-      held_clear[store_head.tag] = 1'b1;
     end
     if (done_valid) begin
       w_done_set[done_tag] = 1'b1;
@@ -306,7 +296,6 @@ module agd_axi_sub_wresp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_done_q <= '0;
-      held_q <= '0;
       w_done_q <= '0;
       port_done_q <= '0;
       zombie_q <= '0;
@@ -314,7 +303,6 @@ module agd_axi_sub_wresp
       drain_q <= 1'b0;
     end else begin
       rsp_done_q <= (rsp_done_q | rsp_done_set) & ~alloc_mask;
-      held_q <= flush ? '0 : (held_q | held_set) & ~held_clear;
       w_done_q <= (w_done_q | w_done_set) & ~alloc_mask;
       port_done_q <= (port_done_q | port_done_set) & ~alloc_mask;
       zombie_q <= zombie_next;
@@ -350,7 +338,10 @@ module agd_axi_sub_wresp
   assert property (store_push |-> (store_write_q - store_read_q) < (StoreBits + 1)'(StoreDepth));
 
   a_one_b_per_tag :
-  assert property (store_push |-> !held_q[rx_tag] && !rsp_done_q[rx_tag]);
+  assert property (store_push |-> !rsp_done_q[rx_tag]);
+
+  a_store_closed_in_drain :
+  assert property (drain_q |-> !store_push);
 
   a_store_head_in_order :
   assert property (store_pop && !(remove_q && remove_id_q == b_next.id) |->

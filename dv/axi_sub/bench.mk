@@ -5,7 +5,7 @@ AXI_SUB_TESTS := random quiesce toggle close tags bstall rate linkdown flush res
 TESTS += $(foreach test,$(AXI_SUB_TESTS),axi_sub:$(test):1) axi_sub:random:2 axi_sub:linkdown:2 \
   axi_sub:flush:2
 
-AXI_SUB_SOURCES := rtl/agd_pkg.sv rtl/agd_skid.sv rtl/agd_fifo.sv rtl/agd_ram_1r1w.sv rtl/agd_axi_sub_first.sv rtl/agd_axi_sub_tags.sv \
+AXI_SUB_SOURCES := rtl/agd_pkg.sv rtl/agd_fifo.sv rtl/agd_ram_1r1w.sv rtl/agd_axi_sub_first.sv rtl/agd_axi_sub_tags.sv \
   rtl/agd_axi_sub_order.sv rtl/agd_axi_sub_rd.sv rtl/agd_axi_sub_wdata.sv rtl/agd_axi_sub_wresp.sv \
   rtl/agd_axi_sub.sv dv/axi_sub/agd_axi_sub_tb.sv
 
