@@ -404,9 +404,9 @@ module agd_axi_sub_rd
   a_generator_count :
   assert property (gen_load_q && gen_tagged_q |-> sent_q[gen_id_q] <= len_q[gen_tag_q]);
 
-  for (genvar id = 0; id < (1 << AxiIdBits); id++) begin : g_sent_assert
+  for (genvar list = 0; list < (1 << AxiIdBits); list++) begin : g_sent_assert
     a_no_count_without_list :
-    assert property (!list_nonempty[id] |-> sent_q[id] == '0);
+    assert property (!list_nonempty[list] |-> sent_q[list] == '0);
   end
 
   a_tagged_only_outside_drain :
