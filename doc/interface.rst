@@ -1011,9 +1011,9 @@ Link down, link reset and stack disable
   takes them, and the fabric's remaining W beats of the burst are taken and
   dropped.
 - Responses that have already reached the port are delivered with their own
-  codes: the B responses in the B store and up to two R beats in the R output
-  stage. A read cut in mid-burst therefore returns its first beats as they
-  came and the rest as SLVERR with zero data. Completions of one ID keep
+  codes: the B responses in the B store and up to nine R beats in the R
+  output queue. A read cut in mid-burst therefore returns its first beats as
+  they came and the rest as SLVERR with zero data. Completions of one ID keep
   request order, and transactions taken in LINK_DOWN complete after every
   outstanding one.
 - In LINK_DOWN, AW and AR are taken whatever the stack enable, unless the
@@ -1032,7 +1032,7 @@ Link down, link reset and stack disable
   depth free from the next cycle on. The subordinate completes every outstanding
   transaction with SLVERR as above and frees every tag at once, because no
   response of the old session can reach it. A B already presented on the B
-  channel and the R beats in the R output stage are still delivered. Request
+  channel and the R beats in the R output queue are still delivered. Request
   and W messages not yet in the transmit queues are dropped, none is offered
   in the cycle of the link reset, and the rest of a cut write burst's W beats
   are taken at the port and dropped. AWREADY and ARREADY stay low until every

@@ -827,7 +827,9 @@ VC 0 and VC 1 messages, checks every request field and W beat, and answers
 with R messages and B headers in request order per ID, interleaving IDs at
 random. Data, strobes and response codes are functions of the address that
 both models compute, so no expected value comes from the design. The readies
-of the VC 0 and VC 1 queues and of the R and B channels are random.
+of the VC 0 and VC 1 queues and of the R and B channels are random. While
+``stack_quiesce_req`` is high the manager model checks every AW, AR and W
+beat taken against the closing rule of the quiesce request.
 
 .. list-table::
    :header-rows: 1
@@ -841,7 +843,18 @@ of the VC 0 and VC 1 queues and of the R and B channels are random.
        outstanding.
    * - ``quiesce``
      - ``quiesced`` stays low until the stack acknowledges and every
-       transaction has completed, then rises.
+       transaction taken has completed, then rises. Requests still presented
+       are taken once ``quiesce_req`` falls.
+   * - ``toggle``
+     - Four rounds of quiesce with B held at the port, then the stack
+       disabled for 200 cycles. No request is taken while disabled.
+   * - ``close``
+     - Eight rounds in which the fabric keeps issuing after ``quiesce_req``,
+       some with W beats ahead of an AW that is not presented at closing.
+       Only the AW and AR waiting at closing and AWs whose W beats came first
+       are taken, no W beat runs ahead after closing, ``quiesced`` rises with
+       requests still presented and stays high for 100 cycles, and all
+       requests complete once ``quiesce_req`` falls.
    * - ``tags``
      - The far end holds every response. Exactly 64 reads and 64 writes are
        taken, AWREADY and ARREADY stay low, and all complete once released.

@@ -148,8 +148,11 @@ module agd_axi_sub_wdata
   logic                 port_has;
   logic                 link_has;
   logic                 coupled;
-  burst_t               port_burst;
-  burst_t               link_burst;
+  logic                 port_wants;
+  logic                 link_wants;
+  logic                 link_reads;
+  logic                 link_turn_q;
+  burst_t               burst;
 
   assign port_used = write_ptr_q - port_ptr_q;
   assign link_used = write_ptr_q - link_ptr_q;
@@ -157,8 +160,13 @@ module agd_axi_sub_wdata
   assign port_has = port_ptr_q != write_ptr_q;
   assign link_has = link_ptr_q != write_ptr_q;
   assign coupled = !pad_q && port_ptr_q == link_ptr_q;
-  assign port_burst = burst_q[port_ptr_q[TagBits-1:0]];
-  assign link_burst = burst_q[link_ptr_q[TagBits-1:0]];
+
+  // Coupled cursors share one entry. While padding they take turns on the one read port, so
+  // each runs at half rate in LINK_DOWN.
+  assign port_wants = port_has && hold_has;
+  assign link_wants = pad_q && link_has;
+  assign link_reads = !coupled && link_wants && (!port_wants || link_turn_q);
+  assign burst = burst_q[link_reads?link_ptr_q[TagBits-1:0] : port_ptr_q[TagBits-1:0]];
 
   always_ff @(posedge clk) begin
     if (aw_push) begin
@@ -178,17 +186,17 @@ module agd_axi_sub_wdata
 
   // A message is loaded only while the queue takes one, so the held one leaves in that cycle.
   assign link_slot = tx_wr_ready;
-  assign port_last = port_beat_q == port_burst.len;
-  assign port_step = active && !flush && port_has && hold_has &&
-      (coupled ? link_slot : (!port_last || port_burst.has_tag || local_ready));
+  assign port_last = port_beat_q == burst.len;
+  assign port_step = active && !flush && port_wants && !link_reads &&
+      (coupled ? link_slot : (!port_last || burst.has_tag || local_ready));
   assign port_send = port_step && coupled;
   assign hold_pop = port_step;
   assign hold_read = port_send;
 
-  assign done_valid = port_step && port_last && port_burst.has_tag;
-  assign done_tag = TagBits'(port_burst.owner);
-  assign local_valid = port_step && port_last && !port_burst.has_tag;
-  assign local_id = AxiIdBits'(port_burst.owner);
+  assign done_valid = port_step && port_last && burst.has_tag;
+  assign done_tag = TagBits'(burst.owner);
+  assign local_valid = port_step && port_last && !burst.has_tag;
+  assign local_id = AxiIdBits'(burst.owner);
 
   // LINK CURSOR
   logic link_last;
@@ -196,9 +204,9 @@ module agd_axi_sub_wdata
   logic link_pad;
   logic link_step;
 
-  assign link_last = link_beat_q == link_burst.len;
-  assign link_skip = active && !flush && pad_q && link_has && !link_burst.has_tag;
-  assign link_pad  = active && !flush && pad_q && link_has && link_burst.has_tag && link_slot;
+  assign link_last = link_beat_q == burst.len;
+  assign link_skip = active && !flush && link_reads && !burst.has_tag;
+  assign link_pad  = active && !flush && link_reads && burst.has_tag && link_slot;
   assign link_step = link_pad || port_send;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,6 +217,7 @@ module agd_axi_sub_wdata
       link_ptr_q <= '0;
       link_beat_q <= '0;
       pad_q <= 1'b0;
+      link_turn_q <= 1'b0;
     end else begin
       write_ptr_q <= write_ptr_q + PtrBits'(aw_push);
       if (port_step) begin
@@ -216,6 +225,9 @@ module agd_axi_sub_wdata
         port_ptr_q  <= port_ptr_q + PtrBits'(port_last);
       end
       pad_q <= down || (pad_q && link_has);
+      if (!coupled && port_wants && link_wants) begin
+        link_turn_q <= !link_turn_q;
+      end
       if (flush) begin
         link_ptr_q  <= write_ptr_q;
         link_beat_q <= '0;
@@ -251,7 +263,7 @@ module agd_axi_sub_wdata
         tx_valid_q <= 1'b0;
       end
       if (link_step) begin
-        msg_tag_q  <= TagBits'(link_burst.owner);
+        msg_tag_q  <= TagBits'(burst.owner);
         msg_last_q <= link_last;
         msg_data_q <= port_send;
       end
@@ -295,7 +307,7 @@ module agd_axi_sub_wdata
   assert property (link_step |-> !tx_valid_q || tx_wr_ready);
 
   a_coupled_tagged :
-  assert property (port_has && coupled |-> port_burst.has_tag && port_beat_q == link_beat_q);
+  assert property (port_has && coupled |-> burst.has_tag && port_beat_q == link_beat_q);
 
   a_wlast_matches :
   assert property (tx_valid_q && msg_data_q |-> sent_beat.last == msg_last_q);

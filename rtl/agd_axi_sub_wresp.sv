@@ -155,30 +155,25 @@ module agd_axi_sub_wresp
 
   // SLVERR COMPLETION
   // A list head completes once its W beats are in. Its real B may not wait in the store then,
-  // because the store goes first and takes nothing new while draining.
-  logic [(1<<AxiIdBits)-1:0] eligible;
-  logic [     AxiIdBits-1:0] first_id;
-  logic                      local_has;
-  logic [     AxiIdBits-1:0] local_head;
-  logic                      local_pop;
-  logic [               2:0] local_count;
+  // because the store goes first and takes nothing new while draining. The lists are looked at
+  // one per cycle in turn, so a head waits at most 16 cycles once its W beats are in.
+  logic [AxiIdBits-1:0] scan_q;
+  logic                 scan_ready;
+  logic                 local_has;
+  logic [AxiIdBits-1:0] local_head;
+  logic                 local_pop;
+  logic [          2:0] local_count;
 
-  always_comb begin
-    for (int id = 0; id < (1 << AxiIdBits); id++) begin
-      eligible[id] = list_nonempty[id] && w_done_q[list_head[id]] &&
-          !(remove_q && remove_id_q == AxiIdBits'(id));
+  assign scan_ready = list_nonempty[scan_q] && w_done_q[list_head[scan_q]] &&
+      !(remove_q && remove_id_q == scan_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q <= '0;
+    end else if (drain_q) begin
+      scan_q <= scan_q + 1'b1;
     end
   end
-
-  logic any_eligible;
-
-  agd_axi_sub_first #(
-      .Width(1 << AxiIdBits)
-  ) u_first (
-      .bits (eligible),
-      .found(any_eligible),
-      .index(first_id)
-  );
 
   agd_fifo #(
       .Width(AxiIdBits),
@@ -209,13 +204,13 @@ module agd_axi_sub_wresp
 
   assign load_ok   = active && (!b_valid_q || b_ready);
   assign store_pop = load_ok && !flush && store_has;
-  assign gen_load  = load_ok && !store_has && drain_q && any_eligible;
+  assign gen_load  = load_ok && !store_has && drain_q && scan_ready;
   assign local_pop = load_ok && !store_has && drain_q && !(|list_nonempty) && local_has;
 
   always_comb begin
     b_next = '0;
     list_remove = 1'b0;
-    list_remove_id = first_id;
+    list_remove_id = scan_q;
     if (store_pop) begin
       b_next.has_tag = 1'b1;
       b_next.tag = store_head.tag;
@@ -225,8 +220,8 @@ module agd_axi_sub_wresp
       list_remove_id = b_next.id;
     end else if (gen_load) begin
       b_next.has_tag = 1'b1;
-      b_next.tag = list_head[first_id];
-      b_next.id = first_id;
+      b_next.tag = list_head[scan_q];
+      b_next.id = scan_q;
       b_next.resp = RespSlvErr;
       list_remove = 1'b1;
     end else begin
