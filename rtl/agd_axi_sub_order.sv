@@ -13,8 +13,10 @@ module agd_axi_sub_order #(
     input logic [TagBits-1:0] append_tag,
 
     // Removes the head of the list
-    input logic              remove,
-    input logic [IdBits-1:0] remove_id,
+    input  logic               remove,
+    input  logic [ IdBits-1:0] remove_id,
+    output logic [TagBits-1:0] next_head,  // head after the removal
+    output logic               next_valid,
 
     output logic [Ids-1:0][TagBits-1:0] head,
     output logic [Ids-1:0]              nonempty
@@ -25,19 +27,22 @@ module agd_axi_sub_order #(
   logic [    Ids-1:0]              nonempty_q;
   logic [TagBits-1:0]              next_q     [Tags];
   logic [TagBits-1:0]              new_head;
+  logic [    Ids-1:0]              single;
 
   // One list loses its head per cycle, so one lookup serves all of them.
-  assign new_head = next_q[head_q[remove_id]];
+  assign new_head   = next_q[head_q[remove_id]];
+
+  assign next_head  = new_head;
+  assign next_valid = !single[remove_id];
 
   // LIST ENDS
   for (genvar id = 0; id < Ids; id++) begin : g_list
     logic add;
     logic drop;
-    logic single;
 
-    assign add    = append && append_id == IdBits'(id);
-    assign drop   = remove && remove_id == IdBits'(id);
-    assign single = head_q[id] == tail_q[id];
+    assign add = append && append_id == IdBits'(id);
+    assign drop = remove && remove_id == IdBits'(id);
+    assign single[id] = head_q[id] == tail_q[id];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -51,12 +56,12 @@ module agd_axi_sub_order #(
         if (drop) begin
           head_q[id] <= new_head;
         end
-        if (add && (!nonempty_q[id] || (drop && single))) begin
+        if (add && (!nonempty_q[id] || (drop && single[id]))) begin
           head_q[id] <= append_tag;
         end
         if (add) begin
           nonempty_q[id] <= 1'b1;
-        end else if (drop && single) begin
+        end else if (drop && single[id]) begin
           nonempty_q[id] <= 1'b0;
         end
       end

@@ -84,12 +84,10 @@ module agd_axi_sub_rd
 
   assign free_set = allocated & rsp_done_q & port_done_q;
 
-  logic [AxiIdBits-1:0] id_q [Tags];
-  logic [          7:0] len_q[Tags];
+  logic [7:0] len_q[Tags];
 
   always_ff @(posedge clk) begin
     if (ar_tagged) begin
-      id_q[tag]  <= ar_id;
       len_q[tag] <= ar_len;
     end
   end
@@ -100,6 +98,8 @@ module agd_axi_sub_rd
   logic [(1<<AxiIdBits)-1:0][TagBits-1:0] list_head;
   logic [(1<<AxiIdBits)-1:0]              list_nonempty;
   logic [(1<<AxiIdBits)-1:0][        7:0] sent_q;  // R beats committed of each list head
+  logic [       TagBits-1:0]              next_head;
+  logic                                   next_valid;
 
   agd_axi_sub_order #(
       .Tags(Tags),
@@ -112,6 +112,8 @@ module agd_axi_sub_rd
       .append_tag(tag),
       .remove    (list_remove),
       .remove_id (list_remove_id),
+      .next_head (next_head),
+      .next_valid(next_valid),
       .head      (list_head),
       .nonempty  (list_nonempty)
   );
@@ -128,6 +130,26 @@ module agd_axi_sub_rd
   assign rx_hdr = agd_axi_rsp_hdr_t'(rx_rsp_msg[0]);
   assign rx_tag = rx_hdr.tag[TagBits-1:0];
 
+  // The far manager answers each ID in request order, so a live beat belongs to the head of its
+  // list and the ID is found among the heads.
+  logic [(1<<AxiIdBits)-1:0] rx_match;
+  logic                      rx_listed;
+  logic [     AxiIdBits-1:0] rx_id;
+
+  always_comb begin
+    for (int list = 0; list < (1 << AxiIdBits); list++) begin
+      rx_match[list] = list_nonempty[list] && list_head[list] == rx_tag;
+    end
+  end
+
+  agd_axi_sub_first #(
+      .Width(1 << AxiIdBits)
+  ) u_rx_id (
+      .bits (rx_match),
+      .found(rx_listed),
+      .index(rx_id)
+  );
+
   // Every beat is discarded while draining, because no tag then has a live response.
   assign rx_rsp_ready = active && !flush && (down || drain_q || out_room);
   assign rx_take = rx_rsp_valid && rx_rsp_ready;
@@ -138,7 +160,7 @@ module agd_axi_sub_rd
     rx_beat = '0;
     rx_beat.has_tag = 1'b1;
     rx_beat.tag = rx_tag;
-    rx_beat.id = id_q[rx_tag];
+    rx_beat.id = rx_id;
     rx_beat.resp = rx_hdr.resp;
     rx_beat.last = rx_hdr.last;
     for (int slot = 0; slot < int'(DataSlots); slot++) begin
@@ -199,7 +221,7 @@ module agd_axi_sub_rd
   assign local_empty = !local_valid;
 
   logic unused_rx;
-  assign unused_rx = ^{rx_hdr.reserved, rx_hdr.is_b, local_count};
+  assign unused_rx = ^{rx_hdr.reserved, rx_hdr.is_b, local_count, next_head, next_valid};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,9 +410,8 @@ module agd_axi_sub_rd
   assert property (rx_commit |-> sent_q[rx_beat.id] <= len_q[rx_tag] &&
                    rx_hdr.last == (sent_q[rx_beat.id] == len_q[rx_tag]));
 
-  a_last_is_head :
-  assert property (rx_commit && rx_hdr.last |-> list_nonempty[rx_beat.id] &&
-                   list_head[rx_beat.id] == rx_tag);
+  a_beat_of_a_head :
+  assert property (rx_commit |-> rx_listed && $onehot(rx_match));
 
   a_no_b_here :
   assert property (rx_rsp_valid |-> !rx_hdr.is_b);

@@ -84,14 +84,6 @@ module agd_axi_sub_wresp
 
   assign free_set = allocated & rsp_done_q & port_done_q;
 
-  logic [AxiIdBits-1:0] id_q[Tags];
-
-  always_ff @(posedge clk) begin
-    if (aw_tagged) begin
-      id_q[tag] <= aw_id;
-    end
-  end
-
   // ORDER PER ID
   logic                                   list_remove;
   logic [     AxiIdBits-1:0]              list_remove_id;
@@ -99,6 +91,8 @@ module agd_axi_sub_wresp
   logic [     AxiIdBits-1:0]              remove_id_q;
   logic [(1<<AxiIdBits)-1:0][TagBits-1:0] list_head;
   logic [(1<<AxiIdBits)-1:0]              list_nonempty;
+  logic [       TagBits-1:0]              next_head;
+  logic                                   next_valid;
 
   agd_axi_sub_order #(
       .Tags(Tags),
@@ -111,6 +105,8 @@ module agd_axi_sub_wresp
       .append_tag(tag),
       .remove    (remove_q),
       .remove_id (remove_id_q),
+      .next_head (next_head),
+      .next_valid(next_valid),
       .head      (list_head),
       .nonempty  (list_nonempty)
   );
@@ -190,6 +186,30 @@ module agd_axi_sub_wresp
       .count     (local_count)
   );
 
+  // A stored B belongs to the head of its list, which is the next head when the list loses
+  // its head in this cycle.
+  logic [(1<<AxiIdBits)-1:0] store_match;
+  logic                      store_listed;
+  logic [     AxiIdBits-1:0] store_id;
+
+  always_comb begin
+    for (int id = 0; id < (1 << AxiIdBits); id++) begin
+      if (remove_q && remove_id_q == AxiIdBits'(id)) begin
+        store_match[id] = next_valid && next_head == store_head.tag;
+      end else begin
+        store_match[id] = list_nonempty[id] && list_head[id] == store_head.tag;
+      end
+    end
+  end
+
+  agd_axi_sub_first #(
+      .Width(1 << AxiIdBits)
+  ) u_store_id (
+      .bits (store_match),
+      .found(store_listed),
+      .index(store_id)
+  );
+
   logic unused_rx;
   assign unused_rx = ^{rx_hdr.reserved, rx_hdr.last, rx_hdr.is_b, local_count};
 
@@ -214,7 +234,7 @@ module agd_axi_sub_wresp
     if (store_pop) begin
       b_next.has_tag = 1'b1;
       b_next.tag = store_head.tag;
-      b_next.id = id_q[store_head.tag];
+      b_next.id = store_id;
       b_next.resp = store_head.resp;
       list_remove = 1'b1;
       list_remove_id = b_next.id;
@@ -339,8 +359,7 @@ module agd_axi_sub_wresp
   assert property (drain_q |-> !store_push);
 
   a_store_head_in_order :
-  assert property (store_pop && !(remove_q && remove_id_q == b_next.id) |->
-                   list_nonempty[b_next.id] && list_head[b_next.id] == b_next.tag);
+  assert property (store_pop |-> store_listed && $onehot(store_match));
 
   a_w_done_once :
   assert property (done_valid |-> !w_done_q[done_tag]);
