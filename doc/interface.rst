@@ -223,9 +223,10 @@ Every ready output (``str_tx_rsp.tready``, the four coherence readies, the
 AXI4 readies) is low while the adapter is in reset, while its stack is
 disabled, while the link is not up and while the transmit queue behind it is
 full. The stream and coherence readies, AWREADY and ARREADY also follow the
-quiesce rule under Stack enable and disable. Every valid output is low while the adapter is in
-reset. The first cycle after ``rst_n`` rises may carry a valid input, and the
-adapter must not lose it: it is either accepted (ready high) or left waiting.
+quiesce rule under Stack enable and disable. Every valid output is low while
+the adapter is in reset. The first cycle after ``rst_n`` rises may carry a
+valid input, and the adapter must not lose it: it is either accepted (ready
+high) or left waiting.
 
 Flits
 -----
