@@ -359,9 +359,18 @@ module agd_axi_sub
   assert property (quiesce_q && !aw_owed_q && !ar_owed_q && !w_early |-> !axi_rsp.aw_ready &&
                    !axi_rsp.ar_ready);
 
+  // The first sampled cycle is skipped. A reset net that starts at 0 from random initial state
+  // shows no falling edge, so the flops behind the outputs clear only at the first clock edge.
+  // verilator lint_off PROCASSINIT
+  // A checker flop with a start value, in simulation only; the design never reads it.
+  logic sampled_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk) sampled_q <= 1'b1;
+
   // No ready and no valid while in reset or in the first cycle after it
   a_quiet_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !active_q |-> !axi_rsp.aw_ready &&
+  assert property (@(posedge clk) disable iff (!sampled_q) !active_q |-> !axi_rsp.aw_ready &&
                    !axi_rsp.w_ready && !axi_rsp.ar_ready && !axi_rsp.b_valid &&
                    !axi_rsp.r_valid && !tx_req_valid && !tx_wr_valid && !rx_rsp_ready);
 `endif
