@@ -62,7 +62,6 @@ module agd_axi_sub_wresp
   logic [Tags-1:0] free_set;
   logic            all_free;
   logic [Tags-1:0] rsp_done_q;  // real B stored or discarded
-  logic [Tags-1:0] held_q;  // real B waiting in the store
   logic [Tags-1:0] w_done_q;  // every W beat taken at the port
   logic [Tags-1:0] port_done_q;  // B taken at the port
   logic [Tags-1:0] zombie_q;
@@ -85,14 +84,6 @@ module agd_axi_sub_wresp
 
   assign free_set = allocated & rsp_done_q & port_done_q;
 
-  logic [AxiIdBits-1:0] id_q[Tags];
-
-  always_ff @(posedge clk) begin
-    if (aw_tagged) begin
-      id_q[tag] <= aw_id;
-    end
-  end
-
   // ORDER PER ID
   logic                                   list_remove;
   logic [     AxiIdBits-1:0]              list_remove_id;
@@ -100,6 +91,8 @@ module agd_axi_sub_wresp
   logic [     AxiIdBits-1:0]              remove_id_q;
   logic [(1<<AxiIdBits)-1:0][TagBits-1:0] list_head;
   logic [(1<<AxiIdBits)-1:0]              list_nonempty;
+  logic [       TagBits-1:0]              next_head;
+  logic                                   next_valid;
 
   agd_axi_sub_order #(
       .Tags(Tags),
@@ -112,6 +105,8 @@ module agd_axi_sub_wresp
       .append_tag(tag),
       .remove    (remove_q),
       .remove_id (remove_id_q),
+      .next_head (next_head),
+      .next_valid(next_valid),
       .head      (list_head),
       .nonempty  (list_nonempty)
   );
@@ -155,30 +150,26 @@ module agd_axi_sub_wresp
   end
 
   // SLVERR COMPLETION
-  // A list head completes once its W beats are in and no real B of it waits in the store.
-  logic [(1<<AxiIdBits)-1:0] eligible;
-  logic [     AxiIdBits-1:0] first_id;
-  logic                      local_has;
-  logic [     AxiIdBits-1:0] local_head;
-  logic                      local_pop;
-  logic [               2:0] local_count;
+  // A list head completes once its W beats are in. Its real B may not wait in the store then,
+  // because the store goes first and takes nothing new while draining. The lists are looked at
+  // one per cycle in turn, so a head waits at most 16 cycles once its W beats are in.
+  logic [AxiIdBits-1:0] scan_q;
+  logic                 scan_ready;
+  logic                 local_has;
+  logic [AxiIdBits-1:0] local_head;
+  logic                 local_pop;
+  logic [          2:0] local_count;
 
-  always_comb begin
-    for (int id = 0; id < (1 << AxiIdBits); id++) begin
-      eligible[id] = list_nonempty[id] && w_done_q[list_head[id]] && !held_q[list_head[id]] &&
-          !(remove_q && remove_id_q == AxiIdBits'(id));
+  assign scan_ready = list_nonempty[scan_q] && w_done_q[list_head[scan_q]] &&
+      !(remove_q && remove_id_q == scan_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q <= '0;
+    end else if (drain_q) begin
+      scan_q <= scan_q + 1'b1;
     end
   end
-
-  logic any_eligible;
-
-  agd_axi_sub_first #(
-      .Width(1 << AxiIdBits)
-  ) u_first (
-      .bits (eligible),
-      .found(any_eligible),
-      .index(first_id)
-  );
 
   agd_fifo #(
       .Width(AxiIdBits),
@@ -195,6 +186,30 @@ module agd_axi_sub_wresp
       .count     (local_count)
   );
 
+  // A stored B belongs to the head of its list, which is the next head when the list loses
+  // its head in this cycle.
+  logic [(1<<AxiIdBits)-1:0] store_match;
+  logic                      store_listed;
+  logic [     AxiIdBits-1:0] store_id;
+
+  always_comb begin
+    for (int id = 0; id < (1 << AxiIdBits); id++) begin
+      if (remove_q && remove_id_q == AxiIdBits'(id)) begin
+        store_match[id] = next_valid && next_head == store_head.tag;
+      end else begin
+        store_match[id] = list_nonempty[id] && list_head[id] == store_head.tag;
+      end
+    end
+  end
+
+  agd_axi_sub_first #(
+      .Width(1 << AxiIdBits)
+  ) u_store_id (
+      .bits (store_match),
+      .found(store_listed),
+      .index(store_id)
+  );
+
   logic unused_rx;
   assign unused_rx = ^{rx_hdr.reserved, rx_hdr.last, rx_hdr.is_b, local_count};
 
@@ -209,24 +224,24 @@ module agd_axi_sub_wresp
 
   assign load_ok   = active && (!b_valid_q || b_ready);
   assign store_pop = load_ok && !flush && store_has;
-  assign gen_load  = load_ok && !store_has && drain_q && any_eligible;
+  assign gen_load  = load_ok && !store_has && drain_q && scan_ready;
   assign local_pop = load_ok && !store_has && drain_q && !(|list_nonempty) && local_has;
 
   always_comb begin
     b_next = '0;
     list_remove = 1'b0;
-    list_remove_id = first_id;
+    list_remove_id = scan_q;
     if (store_pop) begin
       b_next.has_tag = 1'b1;
       b_next.tag = store_head.tag;
-      b_next.id = id_q[store_head.tag];
+      b_next.id = store_id;
       b_next.resp = store_head.resp;
       list_remove = 1'b1;
       list_remove_id = b_next.id;
     end else if (gen_load) begin
       b_next.has_tag = 1'b1;
-      b_next.tag = list_head[first_id];
-      b_next.id = first_id;
+      b_next.tag = list_head[scan_q];
+      b_next.id = scan_q;
       b_next.resp = RespSlvErr;
       list_remove = 1'b1;
     end else begin
@@ -268,8 +283,6 @@ module agd_axi_sub_wresp
   // TAG STATE
   logic [Tags-1:0] alloc_mask;
   logic [Tags-1:0] rsp_done_set;
-  logic [Tags-1:0] held_set;
-  logic [Tags-1:0] held_clear;
   logic [Tags-1:0] w_done_set;
   logic [Tags-1:0] port_done_set;
   logic [Tags-1:0] zombie_next;
@@ -277,8 +290,6 @@ module agd_axi_sub_wresp
   always_comb begin
     alloc_mask = '0;
     rsp_done_set = '0;
-    held_set = '0;
-    held_clear = '0;
     w_done_set = '0;
     port_done_set = '0;
     if (aw_tagged) begin
@@ -286,12 +297,6 @@ module agd_axi_sub_wresp
     end
     if (active && rx_b_valid) begin
       rsp_done_set[rx_tag] = 1'b1;
-    end
-    if (store_push) begin
-      held_set[rx_tag] = 1'b1;
-    end
-    if (store_pop) begin
-      held_clear[store_head.tag] = 1'b1;
     end
     if (done_valid) begin
       w_done_set[done_tag] = 1'b1;
@@ -306,7 +311,6 @@ module agd_axi_sub_wresp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_done_q <= '0;
-      held_q <= '0;
       w_done_q <= '0;
       port_done_q <= '0;
       zombie_q <= '0;
@@ -314,7 +318,6 @@ module agd_axi_sub_wresp
       drain_q <= 1'b0;
     end else begin
       rsp_done_q <= (rsp_done_q | rsp_done_set) & ~alloc_mask;
-      held_q <= flush ? '0 : (held_q | held_set) & ~held_clear;
       w_done_q <= (w_done_q | w_done_set) & ~alloc_mask;
       port_done_q <= (port_done_q | port_done_set) & ~alloc_mask;
       zombie_q <= zombie_next;
@@ -350,11 +353,13 @@ module agd_axi_sub_wresp
   assert property (store_push |-> (store_write_q - store_read_q) < (StoreBits + 1)'(StoreDepth));
 
   a_one_b_per_tag :
-  assert property (store_push |-> !held_q[rx_tag] && !rsp_done_q[rx_tag]);
+  assert property (store_push |-> !rsp_done_q[rx_tag]);
+
+  a_store_closed_in_drain :
+  assert property (drain_q |-> !store_push);
 
   a_store_head_in_order :
-  assert property (store_pop && !(remove_q && remove_id_q == b_next.id) |->
-                   list_nonempty[b_next.id] && list_head[b_next.id] == b_next.tag);
+  assert property (store_pop |-> store_listed && $onehot(store_match));
 
   a_w_done_once :
   assert property (done_valid |-> !w_done_q[done_tag]);
