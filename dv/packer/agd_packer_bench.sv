@@ -87,6 +87,8 @@ module agd_packer_bench
   bit check_saturation;
   bit check_shares;
   bit check_latency;
+  bit check_rate;  // messages per cycle of the one enabled VC
+  int unsigned rate_vc;
   int unsigned reset_period;  // 0: no reset after the first
   bit rsp_credit_none;  // VC 2 is never granted a credit
   bit [NumVcs-1:0] vc_enabled;
@@ -123,6 +125,9 @@ module agd_packer_bench
   int unsigned flits;
   int unsigned short_flits;
   int unsigned split_messages;
+  int unsigned rate_msgs;
+  int unsigned rate_cycles;
+  int unsigned rate_start;
   int unsigned idle_cycles;
   int unsigned cycle;
   int unsigned flushes;
@@ -159,6 +164,8 @@ module agd_packer_bench
     check_saturation = 0;
     check_shares = 0;
     check_latency = 0;
+    check_rate = 0;
+    rate_vc = 0;
     reset_period = 0;
     rsp_credit_none = 0;
     vc_enabled = '1;
@@ -202,6 +209,18 @@ module agd_packer_bench
         vc_enabled[VcAxiRsp] = 1'b1;
         gap_percent[VcAxiRsp] = 0;
         ready_percent = 100;
+      end
+      "lone_stream", "lone_data": begin
+        // One saturated five-slot VC with a beat taken every cycle, as at x32
+        rate_vc = (base_name == "lone_stream") ? int'(VcStream) : int'(VcCohData);
+        vc_enabled = '0;
+        vc_enabled[rate_vc] = 1'b1;
+        gap_percent[rate_vc] = 0;
+        msgs_per_vc = 0;
+        run_cycles = 6000;
+        warmup_cycles = 200;
+        ready_percent = 100;
+        check_rate = 1;
       end
       "latency": begin
         // One message at a time into an idle packer
@@ -275,6 +294,9 @@ module agd_packer_bench
     out_ready = 1'b0;
     ctrl = agd_ctrl_default(Cfg);
     errors = 0;
+    rate_msgs = 0;
+    rate_cycles = 0;
+    rate_start = 0;
     cycle = 0;
     resets = 0;
     reset_requests = 0;
@@ -424,11 +446,36 @@ module agd_packer_bench
     if (check_shares) begin
       check_wrr_shares();
     end
+    if (check_rate) begin
+      check_lone_rate();
+    end
     if (check_latency) begin
       $display("longest packer latency %0d cycles", latency_max);
       if (latency_max == 0) begin
         error("no latency measured");
       end
+    end
+  endtask
+
+  // A lone five-slot VC is bounded by its port (one message per cycle), by the message slots of
+  // a flit and by one message end per beat, at one beat per cycle.
+  function automatic real lone_rate_expected();
+    real per_flit;
+    per_flit = real'(MsgSlots) / 5.0;
+    if (per_flit > real'(FlitBeats)) begin
+      per_flit = real'(FlitBeats);
+    end
+    return (per_flit / real'(FlitBeats) < 1.0) ? per_flit / real'(FlitBeats) : 1.0;
+  endfunction
+
+  task automatic check_lone_rate();
+    real expected;
+    real measured;
+    expected = lone_rate_expected();
+    measured = real'(rate_msgs) / real'(rate_cycles);
+    $display("VC %0d rate %0.4f messages per cycle, expected %0.4f", rate_vc, measured, expected);
+    if (rate_cycles == 0 || measured < expected * 0.98) begin
+      error($sformatf("VC %0d rate %0.4f below %0.4f", rate_vc, measured, expected));
     end
   endtask
 
@@ -659,6 +706,14 @@ module agd_packer_bench
   endfunction
 
   task automatic commit_flit();
+    if (check_rate && cycle > warmup_cycles) begin
+      if (rate_start == 0) begin
+        rate_start = cycle;
+      end else begin
+        rate_msgs += flit_next[rate_vc] - delivered[rate_vc];
+        rate_cycles = cycle - rate_start;
+      end
+    end
     if (flit_fast > int'(ctrl.fast_cap)) begin
       error($sformatf("%0d fast-path slots in a flit, cap %0d", flit_fast, ctrl.fast_cap));
     end
