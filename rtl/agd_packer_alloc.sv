@@ -221,8 +221,8 @@ module agd_packer_alloc
   request_t [NumVcs-1:0][BeatSlots:0] arrive_short_tab;
   take_t [NumVcs-1:0] second_end_tab;
 
-  always_comb begin
-    for (int vc = 0; vc < int'(NumVcs); vc++) begin
+  for (genvar vc = 0; vc < NumVcs; vc++) begin : g_table
+    always_comb begin
       logic [PtrBits-1:0] stored;
       logic [PtrBits-1:0] count;
       logic [2:0] len[3];
@@ -322,6 +322,7 @@ module agd_packer_alloc
   // A message pushed in this cycle behind a lone head counts as queued, because a four-entry
   // queue holds the next message one cycle too late for the registered requests at full rate.
   request_t [NumVcs-1:0] request_now;
+  logic [NumVcs-1:0] arrived;
   logic short_last;
 
   always_comb begin
@@ -331,7 +332,8 @@ module agd_packer_alloc
     two_multi = 1'b0;
     for (int vc = 0; vc < int'(NumVcs); vc++) begin
       logic multi;
-      multi = request_q[vc].legal[1] || (arrive_ok_q[vc] && arrive_q[vc].legal[1]);
+      arrived[vc] = arrive_ok_q[vc] && push[vc] && !push_free[vc];
+      multi = request_q[vc].legal[1] || (arrived[vc] && arrive_q[vc].legal[1]);
       two_multi = two_multi | (one_multi & multi);
       one_multi = one_multi | multi;
     end
@@ -340,13 +342,11 @@ module agd_packer_alloc
 
   always_comb begin
     for (int vc = 0; vc < int'(NumVcs); vc++) begin
-      logic arrived;
-      arrived = arrive_ok_q[vc] && push[vc] && !push_free[vc];
       if (LegalBypass) begin
         request_now[vc] = make_request(legal_tab[vc][0], weight_q[vc]);
       end else begin
         case ({
-          arrived, short_last
+          arrived[vc], short_last
         })
           2'b00:   request_now[vc] = request_q[vc];
           2'b01:   request_now[vc] = short_q[vc];
@@ -910,6 +910,9 @@ module agd_packer_alloc
 
     a_alloc_within_queue :
     assert property (PtrBits'(alloc_ptr_q[vc] - rd_ptr[vc]) <= PtrBits'(wr_ptr[vc] - rd_ptr[vc]));
+
+    a_arrival_behind_head :
+    assert property (arrived[vc] |-> PtrBits'(wr_ptr[vc] - alloc_ptr_q[vc]) == PtrBits'(1));
   end
 
   // Used slots are contiguous from slot 0 and unused slots name VC 0
