@@ -146,8 +146,9 @@ message is pushed in the cycle of the beat that needs it, one cycle after the
 registered requests were made. Each VC therefore also registers its requests
 for the case that a full-length message arrives behind a lone head, and the
 push selects them. With both sets, a lone stream or coherence data VC moves
-one message per cycle at x32 in the packer bench (``lone_stream`` and
-``lone_data``) and in the link bench (``lone_stream_x32``).
+one message per cycle in the packer bench at the default build, with a beat
+taken every cycle as at x32 (``lone_stream`` and ``lone_data``). Before, it
+moved one message per flit.
 
 In the small build the crossbar holds a flit for eight cycles while the next
 one is filled, and a lone 5-slot VC waits for queue entries. It gets two
