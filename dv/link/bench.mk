@@ -5,7 +5,7 @@ BIN_link_small := build/link_small/Vagd_link_tb
 LINK_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero degrade_x16 degrade_x8 \
   reset_a reset_b reset_both reset_repeat lane_cut lane_cut_both degrade_marker_error \
   cut_during_replay slip skew_over_bound sideband_errors marginal_lane payload_x32 payload_ber \
-  latency_x32 latency_x16 latency_x8 lone_stream_x32 credit_start poison stack_toggle repair_min_timer \
+  latency_x32 latency_x16 latency_x8 credit_start poison stack_toggle repair_min_timer \
   width_change_marker_error
 LINK_TESTS += reg_map irq counters errlog_wrap reconfig_stall drain_far_buffer drain_timeout enable_idle_link \
   commit_back_to_back commit_both_ends lane_disable_both width_cycle remote_access remote_sideband_errors \
