@@ -448,6 +448,13 @@ void AxiDriver::drive(AxiPortIn& in, bool traffic) {
   std::uniform_real_distribution<double> pick(0.0, 1.0);
   bool first = released;
   if (traffic && (first || pick(rng_) >= gap)) generate();
+  if (first && traffic && first_cycle_all) {
+    for (int attempt = 0; attempt < 16 && (aw_queue_.empty() || ar_queue_.empty()); attempt++) generate();
+    if (!aw_queue_.empty()) {
+      aw_queue_.front()->early_w = false;
+      aw_queue_.front()->w_with_aw = true;
+    }
+  }
   if (first) {
     first_cycle_presented += !aw_queue_.empty() + !ar_queue_.empty();
     released = false;
@@ -468,7 +475,7 @@ void AxiDriver::drive(AxiPortIn& in, bool traffic) {
   }
   if (!w_queue_.empty()) {
     AxiTxn* txn = w_queue_.front();
-    if (txn->ax_taken || txn->early_w) {
+    if (txn->ax_taken || txn->early_w || txn->w_with_aw) {
       in.sub_w = txn->w[txn->w_taken];
       in.sub_w_valid = true;
     }
@@ -476,6 +483,12 @@ void AxiDriver::drive(AxiPortIn& in, bool traffic) {
   in.sub_b_ready = ready[0].next(rng_);
   in.sub_r_ready = ready[1].next(rng_);
   driven_ = in;
+
+  if (first && first_cycle_all) {
+    first_cycle_channels = (in.sub_ax_valid[0] ? 1u : 0u) | (in.sub_w_valid ? 2u : 0u) | (in.sub_ax_valid[1] ? 4u : 0u);
+    if (in.sub_ax_valid[0]) first_cycle_serials.push_back(aw_queue_.front()->serial);
+    if (in.sub_ax_valid[1]) first_cycle_serials.push_back(ar_queue_.front()->serial);
+  }
 }
 
 void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
@@ -647,6 +660,7 @@ void AxiDriver::complete(AxiTxn& txn, uint64_t time) {
   (void)time;
   outstanding_[txn.kind]--;
   stats_.completed[txn.kind]++;
+  for (uint64_t serial : first_cycle_serials) first_cycle_completed += serial == txn.serial;
 
   // A request still queued has no tag yet, so it may carry one after the retrain
   bool response_due = txn.link_responses < txn.responses_due();

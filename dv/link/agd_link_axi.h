@@ -100,6 +100,7 @@ struct AxiTxn {
   AxiAx ax;
   std::vector<AxiBeat> w;
   bool early_w = false;       // W may go before AW is taken
+  bool w_with_aw = false;     // first W beat presented together with AW
   int aw_held = 0;
   bool ax_taken = false;
   int w_taken = 0;
@@ -274,6 +275,12 @@ class AxiDriver {
   std::deque<uint64_t>& taken_order(int kind) { return taken_order_[kind]; }
   uint64_t first_cycle_presented = 0;
   bool released = false;
+
+  // AW with its first W beat and AR, all in the first cycle after reset, when set
+  bool first_cycle_all = false;
+  uint32_t first_cycle_channels = 0;  // AW, W, AR presented in the last first cycle, bits 0 to 2
+  std::vector<uint64_t> first_cycle_serials;
+  uint64_t first_cycle_completed = 0;
 
  private:
   bool generate();

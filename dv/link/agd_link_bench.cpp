@@ -230,6 +230,7 @@ void Bench::reset_both(int cycles) {
 
 void Bench::release(int end) {
   released_[end] = true;
+  released_at_[end] = time_;
   resets_released_++;
 }
 
@@ -441,6 +442,7 @@ void Bench::sample_ports() {
       continue;
     }
     if (released_[end]) first_cycle_after_reset(end);
+    if (check_release_cycles && time_ < released_at_[end] + 2) check_in_reset(end);
     if (dut_->phy_loopback[end] && !loopback_allowed) report_.error(time_, "end %d asks the PHY for loopback", end);
 
     for (int port = 0; port < kPortVcs; port++) {
@@ -584,6 +586,10 @@ bool Bench::apb_write(int end, uint32_t address, uint32_t data) {
 }
 
 bool Bench::irq(int end) const { return dut_->irq[end] & 1u; }
+
+uint32_t Bench::axi_readies(int end) const { return dut_->axi_ready[end]; }
+
+uint32_t Bench::quiesce_req(int end) const { return dut_->quiesce_req[end]; }
 
 bool Bench::apb_read(int end, uint32_t address, uint32_t& data) { return apb_transfer(end, address, false, 0, data); }
 

@@ -136,6 +136,13 @@ class Bench {
   bool apb_read(int end, uint32_t address, uint32_t& data);
   Apb& apb(int end) { return apb_[end]; }
   bool in_reset(int end) const { return in_reset_[end]; }
+  uint64_t released_at(int end) const { return released_at_[end]; }  // first cycle with rst_n high
+  uint32_t axi_readies(int end) const;  // sub AW, W, AR, then mgr B, R
+  uint32_t quiesce_req(int end) const;
+
+  // The adapter stays in reset up to the second clock edge after rst_n rises, so the reset checks
+  // also cover the first two cycles with rst_n high when this is set
+  bool check_release_cycles = false;
   bool irq(int end) const;
   bool loopback_allowed = false;
 
@@ -182,6 +189,7 @@ class Bench {
   std::array<int, kEnds> reset_cycles_{};
   std::array<bool, kEnds> ready_seen_{};
   std::array<bool, kEnds> released_{};  // left reset, first cycle not yet sampled
+  std::array<uint64_t, kEnds> released_at_{};
   std::vector<FirstAccess> first_access_;
   uint64_t resets_released_ = 0;
   std::array<uint32_t, kEnds> quiesce_delay_{};

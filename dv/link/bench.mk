@@ -12,6 +12,7 @@ LINK_TESTS += reg_map irq counters errlog_wrap reconfig_stall drain_far_buffer d
   remote_far_reset reset_remote_pending apb_after_reset
 LINK_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_linkdown_retrain axi_far_reset \
   axi_reset_local axi_stack_toggle
+LINK_TESTS += reset_first_cycle_all reset_during_replay reset_during_width_change reset_during_drain
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 
 # AgdSmallCfg, the configuration make pnr builds
@@ -20,6 +21,7 @@ LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stu
 LINK_SMALL_TESTS += reg_map irq counters drain_far_buffer enable_idle_link commit_both_ends lane_disable_both \
   remote_access apb_after_reset
 LINK_SMALL_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_far_reset axi_reset_local
+LINK_SMALL_TESTS += reset_first_cycle_all reset_during_replay reset_during_drain
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 
 LINK_RTL ?= $(RTL_FILES)
@@ -27,6 +29,7 @@ LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_
   agd_link_format_test.cpp agd_link_model.cpp agd_link_monitor.cpp agd_link_phy.cpp agd_link_tests.cpp)
 LINK_CPP += dv/link/agd_link_regs.cpp dv/link/agd_link_reg_tests.cpp
 LINK_CPP += dv/link/agd_link_axi.cpp dv/link/agd_link_axi_tests.cpp
+LINK_CPP += dv/link/agd_link_reset_tests.cpp
 LINK_HEADERS := $(wildcard dv/link/*.h) sw/agd_regs.h
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
