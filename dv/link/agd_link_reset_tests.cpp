@@ -18,8 +18,10 @@ constexpr uint32_t kMaxWidthMask = 0x3u << kMaxWidthShift;
 constexpr uint32_t kMaxWidthX16 = 1;
 constexpr uint32_t kMaxWidthX32 = 2;
 
-// Readies polled after the clock edge can lead the sampled ones by a cycle
-constexpr uint64_t kPollSlack = 2;
+// Readies are polled after the clock edge, and the monitor may lock a few cycles after the last row
+// of the far end's first flit, so the bound is loosened by a few cycles. A port opened on ACTIVE
+// alone would still be early by about two channel delays.
+constexpr uint64_t kPollSlack = 8;
 
 bool bring_up(Bench& bench) {
   bench.reset_both(20);
