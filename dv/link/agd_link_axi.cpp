@@ -525,6 +525,7 @@ void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
     AxiTxn* txn = queue.front();
     queue.pop_front();
     txn->ax_taken = true;
+    txn->ax_time = time;
     txn->flagged = txn->flagged || error_window;
     txn->zombie = txn->zombie || zombie_window;
     by_id_[kind][txn->ax.id].push_back(txn);
@@ -956,6 +957,10 @@ void AxiTraffic::sample() {
       driver_[end]->error_window = link_down_;
     }
     driver_[end]->hold_check = !link_down_;
+    if (session_restart_[end] && !fresh_flits_[end] && bench_.monitor(end).carrying_flits() &&
+        bench_.checker().session_fresh(end)) {
+      fresh_flits_[end] = time;
+    }
     if (in_reset_[end]) continue;
     AxiPortOut out = last_out_[end];
     if (!ideal_) read_pins(end, out);
@@ -993,6 +998,7 @@ void AxiTraffic::reset(int end, bool asserted, bool both) {
   link_next_[end].fill(0);
   link_w_next_[end] = 0;
   session_restart_.fill(true);
+  fresh_flits_.fill(0);
 
   // A link reset frees every tag, so no zombie survives it
   for (int side = 0; side < 2; side++) {
@@ -1078,11 +1084,13 @@ void AxiTraffic::sequenced(const FlitSeen& seen, bool first) {
     for (auto& assembly : assembly_[transmitter]) assembly.words.clear();
     for (auto& owners : tag_owner_[transmitter]) owners.fill(0);
 
-    // The link reset emptied the AXI queues, so no W message of a cut write follows
+    // The link reset emptied the AXI queues, so no W message of a cut write follows. A write whose AW
+    // was taken once the new session ran is not cut, even when its early W beats made it flagged.
     AxiDriver& source = *driver_[transmitter];
+    uint64_t fresh = fresh_flits_[transmitter];
     for (uint64_t serial : source.taken_order(kWrite)) {
       AxiTxn* txn = source.find(serial);
-      if (txn && txn->flagged) txn->link_w = txn->ax.beats();
+      if (txn && txn->flagged && (fresh == 0 || txn->ax_time < fresh)) txn->link_w = txn->ax.beats();
     }
   }
   for (int k = 0; k < seen.trailer.used_slots; k++) {

@@ -103,6 +103,7 @@ struct AxiTxn {
   bool w_with_aw = false;     // first W beat presented together with AW
   int aw_held = 0;
   bool ax_taken = false;
+  uint64_t ax_time = 0;       // cycle the subordinate took AW or AR
   int w_taken = 0;
   int r_taken = 0;
   bool flagged = false;       // caught by a reset or LINK_DOWN: SLVERR allowed
@@ -414,6 +415,7 @@ class AxiTraffic {
   std::array<AxiPortOut, 2> last_out_{};
   std::unique_ptr<AxiIdealBridge> ideal_;
   std::array<bool, 2> session_restart_{{true, true}};
+  std::array<uint64_t, 2> fresh_flits_{};  // first cycle each end's pins carry flits of the new session
   std::array<bool, 2> in_reset_{{true, true}};
   std::array<bool, 2> survivor_window_{};
   bool link_down_ = false;
