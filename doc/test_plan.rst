@@ -162,7 +162,9 @@ outstanding at LINK_DOWN or taken before the software retrain brings the link
 up. Every byte such a write could touch becomes unknown in the shadow until
 it is written again. A reset of an end drops every transaction of its own
 driver, because its fabric is reset with it, and clears the in-flight state
-of its memory.
+of its memory. A write whose AW the surviving end takes after its pins carry
+flits of the new session belongs to the new session, even when some of its W
+beats were taken before, so its W messages are expected on the link.
 
 Monitor
 ~~~~~~~
@@ -419,19 +421,19 @@ Default configuration
    * - ``reset_first_cycle_all``
      - A and B each reset once, in random order, under traffic on every stack both ways and in an AXI4 write burst; in its first cycle with ``rst_n`` high the reset end presents a beat on the stream, a message on each coherence VC, AW together with its first W beat, and AR, and its APB setup phase comes one cycle later, so the access phase falls in the first cycle after the adapter leaves reset and PREADY must come exactly two cycles after it; no ready or valid in the two cycles after ``rst_n`` rises; no coherence, stream or AXI4 ready at the reset end before a flit of the far end's new session could have arrived, one channel delay after it left the far pins; the first-cycle AXI4 transactions complete normally within 6,000 cycles of link up
      - reset requirement
-     - new
+     - passes
    * - ``reset_during_replay``
      - four rounds: a flit of A is hit on the wire, and a random end is reset 0 to 99 cycles after the first replayed flit reaches A's pins; traffic on every stack
      - reset requirement, replay
-     - new
+     - passes
    * - ``reset_during_width_change``
      - B lowers ``max_width`` to x16 and A leaves ACTIVE; a reset of A and one of B, in random order, each 0 to 1,499 cycles later; after a reset of A the new bring-up must give x16 from A (B keeps its CTRL), after a reset of B it must give x32, and B's ``max_width`` must read accordingly
      - reset requirement, width change
-     - new
+     - passes
    * - ``reset_during_drain``
      - B's stream buffer filled with its sink held, then A commits the stream stack off, so the drain cannot end; a reset of A and one of B, in random order, 0 to 2,999 cycles after the commit; after the new link up both ends must read CFG_STATUS with nothing pending and epoch 0, ``quiesce_req`` must be low, and stream beats must arrive at both ends
      - reset requirement, link reset of a reconfiguration
-     - new
+     - passes
    * - ``poison``
      - CMD.poison under traffic: one bad CRC at the pins, its replay, one CRC error counted at the far end;
        the checker takes the poisoned flit as sent but not its trailer

@@ -14,6 +14,7 @@ LINK_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_linkd
   axi_reset_local axi_stack_toggle
 LINK_TESTS += reset_first_cycle_all reset_during_replay reset_during_width_change reset_during_drain
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
+TESTS += link:reg_map:2
 
 # AgdSmallCfg, the configuration make pnr builds
 LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero reset_a reset_b \
