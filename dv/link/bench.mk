@@ -15,7 +15,7 @@ LINK_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_linkd
 LINK_TESTS += reset_first_cycle_all reset_during_replay reset_during_width_change reset_during_drain
 LINK_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
-TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3
+TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3 link:latency_x8:4
 TESTS += link:bringup:5
 
 # AgdSmallCfg, the configuration make pnr builds
