@@ -27,7 +27,7 @@ LINK_SMALL_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi
 LINK_SMALL_TESTS += reset_first_cycle_all reset_during_replay reset_during_drain
 LINK_SMALL_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
-TESTS += link_small:reg_map:2 link_small:reg_map:3
+TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 
 LINK_RTL ?= $(RTL_FILES)
 LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_format.cpp \
