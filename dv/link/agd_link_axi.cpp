@@ -448,6 +448,13 @@ void AxiDriver::drive(AxiPortIn& in, bool traffic) {
   std::uniform_real_distribution<double> pick(0.0, 1.0);
   bool first = released;
   if (traffic && (first || pick(rng_) >= gap)) generate();
+  if (first && traffic && first_cycle_all) {
+    for (int attempt = 0; attempt < 16 && (aw_queue_.empty() || ar_queue_.empty()); attempt++) generate();
+    if (!aw_queue_.empty()) {
+      aw_queue_.front()->early_w = false;
+      aw_queue_.front()->w_with_aw = true;
+    }
+  }
   if (first) {
     first_cycle_presented += !aw_queue_.empty() + !ar_queue_.empty();
     released = false;
@@ -468,7 +475,7 @@ void AxiDriver::drive(AxiPortIn& in, bool traffic) {
   }
   if (!w_queue_.empty()) {
     AxiTxn* txn = w_queue_.front();
-    if (txn->ax_taken || txn->early_w) {
+    if (txn->ax_taken || txn->early_w || txn->w_with_aw) {
       in.sub_w = txn->w[txn->w_taken];
       in.sub_w_valid = true;
     }
@@ -476,6 +483,12 @@ void AxiDriver::drive(AxiPortIn& in, bool traffic) {
   in.sub_b_ready = ready[0].next(rng_);
   in.sub_r_ready = ready[1].next(rng_);
   driven_ = in;
+
+  if (first && first_cycle_all) {
+    first_cycle_channels = (in.sub_ax_valid[0] ? 1u : 0u) | (in.sub_w_valid ? 2u : 0u) | (in.sub_ax_valid[1] ? 4u : 0u);
+    if (in.sub_ax_valid[0]) first_cycle_serials.push_back(aw_queue_.front()->serial);
+    if (in.sub_ax_valid[1]) first_cycle_serials.push_back(ar_queue_.front()->serial);
+  }
 }
 
 void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
@@ -512,6 +525,7 @@ void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
     AxiTxn* txn = queue.front();
     queue.pop_front();
     txn->ax_taken = true;
+    txn->ax_time = time;
     txn->flagged = txn->flagged || error_window;
     txn->zombie = txn->zombie || zombie_window;
     by_id_[kind][txn->ax.id].push_back(txn);
@@ -647,6 +661,7 @@ void AxiDriver::complete(AxiTxn& txn, uint64_t time) {
   (void)time;
   outstanding_[txn.kind]--;
   stats_.completed[txn.kind]++;
+  for (uint64_t serial : first_cycle_serials) first_cycle_completed += serial == txn.serial;
 
   // A request still queued has no tag yet, so it may carry one after the retrain
   bool response_due = txn.link_responses < txn.responses_due();
@@ -942,6 +957,10 @@ void AxiTraffic::sample() {
       driver_[end]->error_window = link_down_;
     }
     driver_[end]->hold_check = !link_down_;
+    if (session_restart_[end] && !fresh_flits_[end] && bench_.monitor(end).carrying_flits() &&
+        bench_.checker().session_fresh(end)) {
+      fresh_flits_[end] = time;
+    }
     if (in_reset_[end]) continue;
     AxiPortOut out = last_out_[end];
     if (!ideal_) read_pins(end, out);
@@ -979,6 +998,7 @@ void AxiTraffic::reset(int end, bool asserted, bool both) {
   link_next_[end].fill(0);
   link_w_next_[end] = 0;
   session_restart_.fill(true);
+  fresh_flits_.fill(0);
 
   // A link reset frees every tag, so no zombie survives it
   for (int side = 0; side < 2; side++) {
@@ -1064,11 +1084,13 @@ void AxiTraffic::sequenced(const FlitSeen& seen, bool first) {
     for (auto& assembly : assembly_[transmitter]) assembly.words.clear();
     for (auto& owners : tag_owner_[transmitter]) owners.fill(0);
 
-    // The link reset emptied the AXI queues, so no W message of a cut write follows
+    // The link reset emptied the AXI queues, so no W message of a cut write follows. A write whose AW
+    // was taken once the new session ran is not cut, even when its early W beats made it flagged.
     AxiDriver& source = *driver_[transmitter];
+    uint64_t fresh = fresh_flits_[transmitter];
     for (uint64_t serial : source.taken_order(kWrite)) {
       AxiTxn* txn = source.find(serial);
-      if (txn && txn->flagged) txn->link_w = txn->ax.beats();
+      if (txn && txn->flagged && (fresh == 0 || txn->ax_time < fresh)) txn->link_w = txn->ax.beats();
     }
   }
   for (int k = 0; k < seen.trailer.used_slots; k++) {

@@ -100,8 +100,10 @@ struct AxiTxn {
   AxiAx ax;
   std::vector<AxiBeat> w;
   bool early_w = false;       // W may go before AW is taken
+  bool w_with_aw = false;     // first W beat presented together with AW
   int aw_held = 0;
   bool ax_taken = false;
+  uint64_t ax_time = 0;       // cycle the subordinate took AW or AR
   int w_taken = 0;
   int r_taken = 0;
   bool flagged = false;       // caught by a reset or LINK_DOWN: SLVERR allowed
@@ -275,6 +277,12 @@ class AxiDriver {
   uint64_t first_cycle_presented = 0;
   bool released = false;
 
+  // AW with its first W beat and AR, all in the first cycle after reset, when set
+  bool first_cycle_all = false;
+  uint32_t first_cycle_channels = 0;  // AW, W, AR presented in the last first cycle, bits 0 to 2
+  std::vector<uint64_t> first_cycle_serials;
+  uint64_t first_cycle_completed = 0;
+
  private:
   bool generate();
   bool conflicts(const AxiTxn& txn) const;
@@ -407,6 +415,7 @@ class AxiTraffic {
   std::array<AxiPortOut, 2> last_out_{};
   std::unique_ptr<AxiIdealBridge> ideal_;
   std::array<bool, 2> session_restart_{{true, true}};
+  std::array<uint64_t, 2> fresh_flits_{};  // first cycle each end's pins carry flits of the new session
   std::array<bool, 2> in_reset_{{true, true}};
   std::array<bool, 2> survivor_window_{};
   bool link_down_ = false;
