@@ -73,6 +73,14 @@ Bench::Bench(const BenchOptions& options) : options_(options), rng_(options.seed
   dut_->eval();
   for (int end = 0; end < kEnds; end++) dut_->rst_n[end] = 0;
   dut_->eval();
+
+  // The synchronized reset inside each end shows no falling edge when it starts at 0, so its flops
+  // clear only at a clock edge. One edge in reset comes before the PHY model first samples the lanes,
+  // otherwise a random valid word travels down the channel and arrives after reset.
+  dut_->clk = 1;
+  dut_->eval();
+  dut_->clk = 0;
+  dut_->eval();
   check_config();
 }
 
@@ -535,6 +543,9 @@ void Bench::drive_phy() {
     uint8_t tx_lane_en[kPhysLanes];
     uint64_t valid = dut_->phy_tx_valid[end];
     uint64_t lane_en = dut_->phy_tx_lane_en[end];
+    if (!dut_->rst_n[end] && valid != 0) {
+      report_.error(time_, "end %d drives lane valid 0x%llx in reset", end, static_cast<unsigned long long>(valid));
+    }
     for (int l = 0; l < kPhysLanes; l++) {
       tx_data[l] = dut_->phy_tx_data[end][l];
       tx_valid[l] = (valid >> l) & 1u;
