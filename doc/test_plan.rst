@@ -268,6 +268,11 @@ map. The first sampled cycle of a run is not checked, because
 an internal reset net can start at 0 from random initial state. The simulator
 then sees no falling edge on it, and its asynchronous-reset flops clear only
 at the first clock edge. Every later reset is checked from its first cycle.
+For the same reason the bench gives one clock edge in reset before the PHY
+model first samples the lanes, because a random lane valid from before that
+edge would travel down the channel and arrive after reset as a valid-drop
+error. From then on, a lane valid that is high at an end in reset is an
+error.
 
 Tests
 -----
