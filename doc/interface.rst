@@ -704,6 +704,12 @@ once on its own and each epoch goes up by 1. When the receiver and the
 transmitter of one direction trigger together, the direction retrains once. The two map changes are independent because the marker carries both
 epochs. When both directions retrain at once, each completes on its own.
 
+The receiver takes a retrain request of the far transmitter only while its
+direction is ACTIVE. A request that arrives during RETRAIN, TRAIN or ALIGN was
+made under the map that the retrain in progress replaces, so it is dropped.
+A lane disabled at the transmitter that is still in the new map triggers a new
+request once the direction is ACTIVE again.
+
 Software changes a map through ``max_width`` and ``LANE_DISABLE``, under
 traffic and without a link reset. A change of ``max_width`` retrains the
 receive direction of this end, down or back up, and the new map is computed

@@ -81,6 +81,7 @@ module agd_link_mgr_rx
   logic [$clog2(OverflowLimit+1)-1:0] overflow_count;
   logic overflow_limit;
   logic align_fail;
+  logic far_request;
   logic active_trigger;
   logic own_trigger;
 
@@ -135,9 +136,12 @@ module agd_link_mgr_rx
   assign map_change = map_limit != limit_width || |(rx_map.mask[PhysLanes-1:0] & ~lane_allowed);
   assign overflow_limit = overflow && overflow_count == ($bits(overflow_count))'(OverflowLimit - 1);
   assign align_fail = overflow_limit || lane_fail || (map_sent && align_timer >= sb_timeout);
+  // A far request that meets a retrain in progress was made under the map being replaced, so
+  // only ACTIVE takes it. A disabled lane still in the new map triggers again from ACTIVE.
+  assign far_request = far_retrain && rx_state == LinkActive;
   assign active_trigger = far_retrain || sw_retrain || crc_retrain || misaligned ||
                           overflow_limit || lane_fail || map_change;
-  assign own_trigger = !far_retrain &&
+  assign own_trigger = !far_request &&
                        (rx_state == LinkActive ? active_trigger && !sw_retrain : align_fail);
 
   // NEXT STATE
@@ -153,7 +157,7 @@ module agd_link_mgr_rx
         end
       end
       LinkAlign: begin
-        if (far_retrain || align_fail) state_next = LinkRetrain;
+        if (align_fail) state_next = LinkRetrain;
         else if (aligned && seen_unaligned) state_next = LinkActive;
       end
       LinkActive: if (active_trigger) state_next = LinkRetrain;
@@ -298,11 +302,11 @@ module agd_link_mgr_rx
       // Entering RETRAIN
       if (rx_state != LinkRetrain && state_next == LinkRetrain) begin
         retrain_start <= 1'b1;
-        wait_done <= !far_retrain;
-        wait_sw <= !far_retrain && rx_state == LinkActive && sw_retrain;
-        retrain_sw_req <= !far_retrain && rx_state == LinkActive && sw_retrain;
+        wait_done <= !far_request;
+        wait_sw <= !far_request && rx_state == LinkActive && sw_retrain;
+        retrain_sw_req <= !far_request && rx_state == LinkActive && sw_retrain;
         retrain_req <= own_trigger;
-        if (far_retrain) retrain_cause <= RetrainFarEnd;
+        if (far_request) retrain_cause <= RetrainFarEnd;
         else if (rx_state == LinkActive && sw_retrain) retrain_cause <= RetrainSoftware;
         else if (rx_state == LinkActive && crc_retrain) retrain_cause <= RetrainCrc;
         else if (rx_state == LinkActive && (lane_fail || map_change)) begin
