@@ -773,9 +773,11 @@ module agd_packer_alloc
   a_holder_onehot :
   assert property ($onehot(holder_q));
 
+  // A cap written below the count of the flit being filled stops the fast path for the rest
+  // of that flit and keeps the slots already taken, so only a grant is held to the cap.
   a_fast_cap :
-  assert property (step |-> fast_used_q + take_t'(fast_served[0]) + take_t'(fast_served[1]) <=
-      fast_cap_q);
+  assert property (step && fast_served != '0 |-> 5'(fast_used_q) + 5'(fast_served[0]) +
+      5'(fast_served[1]) <= 5'(fast_cap_q));
 
   a_five_vcs_per_beat :
   assert property (beat_vcs <= 4'(MaxBeatVcs));

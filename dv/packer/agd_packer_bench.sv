@@ -91,6 +91,7 @@ module agd_packer_bench
   int unsigned rate_vc;
   int unsigned reset_period;  // 0: no reset after the first
   bit rsp_credit_none;  // VC 2 is never granted a credit
+  int unsigned cap_period;  // 0: fixed fast-path cap
   bit [NumVcs-1:0] vc_enabled;
 
   // Message length by the format rules
@@ -119,6 +120,8 @@ module agd_packer_bench
   int unsigned credit_delay[NumVcs];
   int unsigned share_slots[NumVcs];
   int unsigned flit_fast;
+  int unsigned cap_peak[3];  // highest cap since each of the last two flits and now
+  int unsigned cap_cut_flits;
   int unsigned beat_index;
   agd_flit_hdr_t flit_hdr;
   int unsigned errors;
@@ -168,6 +171,7 @@ module agd_packer_bench
     rate_vc = 0;
     reset_period = 0;
     rsp_credit_none = 0;
+    cap_period = 0;
     vc_enabled = '1;
     ctrl = agd_ctrl_default(Cfg);
     for (int vc = 0; vc < NumVcs; vc++) begin
@@ -180,6 +184,13 @@ module agd_packer_bench
           ctrl.wrr_weight[vc] = 4'(pick(0, 8));
         end
         ctrl.fast_cap = 4'(pick(1, 8));
+      end
+      "fast_cap": begin
+        // The cap drops below the fast-path count of a flit being filled
+        ready_percent = 100;
+        cap_period = 7;
+        gap_percent[VcCohSnp] = 0;
+        gap_percent[VcCohRsp] = 0;
       end
       "reset": begin
         ready_percent = pick(50, 100);
@@ -294,6 +305,7 @@ module agd_packer_bench
     out_ready = 1'b0;
     ctrl = agd_ctrl_default(Cfg);
     errors = 0;
+    cap_cut_flits = 0;
     rate_msgs = 0;
     rate_cycles = 0;
     rate_start = 0;
@@ -320,6 +332,7 @@ module agd_packer_bench
       rng = 64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) * 64'hBF58_476D_1CE4_E5B9);
       void'(rand32());
       configure();
+      cap_peak = '{3{int'(ctrl.fast_cap)}};
       run();
     end
   end
@@ -433,6 +446,9 @@ module agd_packer_bench
       if (flush_period != 0 && emptied[VcAxiReq] + emptied[VcAxiWr] + emptied[VcAxiRsp] == 0) begin
         error("no flush found an AXI message queued");
       end
+      if (cap_period != 0 && cap_cut_flits == 0) begin
+        error("no flit held more fast-path slots than the cap at its end");
+      end
       if (rsp_credit_none && delivered[VcAxiRsp] == 0) begin
         error("no B response left without credit");
       end
@@ -514,6 +530,14 @@ module agd_packer_bench
         reset_step();
       end else begin
         cycle++;
+        if (cap_period != 0 && cycle % cap_period == 0) begin
+          ctrl.fast_cap = (ctrl.fast_cap > 4'd3) ? 4'(pick(1, 3)) : 4'(pick(6, 8));
+        end
+        for (int window = 0; window < 3; window++) begin
+          if (int'(ctrl.fast_cap) > cap_peak[window]) begin
+            cap_peak[window] = int'(ctrl.fast_cap);
+          end
+        end
         check_outputs();
         account_credit();
         accept_messages();
@@ -714,9 +738,17 @@ module agd_packer_bench
         rate_cycles = cycle - rate_start;
       end
     end
-    if (flit_fast > int'(ctrl.fast_cap)) begin
-      error($sformatf("%0d fast-path slots in a flit, cap %0d", flit_fast, ctrl.fast_cap));
+    // A cap lowered while the flit fills stops further fast-path slots but keeps those taken,
+    // so the bound is the highest cap since the fill could have started.
+    if (flit_fast > cap_peak[0]) begin
+      error($sformatf("%0d fast-path slots in a flit, cap at most %0d", flit_fast, cap_peak[0]));
     end
+    if (flit_fast > int'(ctrl.fast_cap)) begin
+      cap_cut_flits++;
+    end
+    cap_peak[0] = cap_peak[1];
+    cap_peak[1] = cap_peak[2];
+    cap_peak[2] = int'(ctrl.fast_cap);
     for (int vc = 0; vc < NumVcs; vc++) begin
       delivered[vc] = flit_next[vc];
       slot_pos[vc]  = flit_pos[vc];
