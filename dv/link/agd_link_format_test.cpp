@@ -5,6 +5,7 @@
 #include <vector>
 #include <zlib.h>
 
+#include "../coverage/agd_coverage.h"
 #include "Vagd_link_pkg_vectors.h"
 #include "agd_link_check.h"
 #include "agd_link_config.h"
@@ -257,6 +258,7 @@ void check_package(VerilatedContext& context) {
     }
   }
   vectors.final();
+  agd_coverage_save(&context);
 }
 
 // Feeds encoded rows through a monitor and compares the flits it frames
