@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. Each finding below was
 shown with a failing case and the plan was fixed. A second reading of the plan
 later added findings 11 to 16. Findings 17 to 19 came from the AXI bridge and
-reconfiguration plans, before their RTL was written or while it was tested.
+reconfiguration plans, before their RTL was written or while it was tested,
+and findings 20 and 21 from the soak tests at the top.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -190,3 +191,27 @@ The last column names the test or run that covers each finding.
      - The AXI subordinate opens only when the stack is enabled in both the
        transmit and the receive enables.
      - ``link:axi_stack_toggle`` (passes)
+
+   * - 20
+     - Both ends disable the same lane in one cycle. Each receiver retrains
+       for its own map, and the far transmitter's retrain request, queued
+       behind other sideband messages, arrives while the receiver is in
+       ALIGN on the new map. It starts a second retrain, and the epoch moves
+       by 2 where the specification says 1.
+     - medium
+     - The receiver takes a far retrain request only in ACTIVE. A request
+       that meets a retrain in progress was made under the map being
+       replaced. A disabled lane still in the new map triggers again from
+       ACTIVE.
+     - ``link:repair_both_same_cycle``, ``link_small:repair_both_same_cycle``,
+       ``link:soak_mixed`` (pass)
+
+   * - 21
+     - An AXI stack is disabled while the fabric keeps issuing. The
+       subordinate keeps taking AW and AR until its stack acknowledges, so
+       the drain never ends.
+     - medium
+     - The subordinate closes AW and AR in the cycle ``quiesce_req`` rises.
+       A request already waiting and an AW whose W beats came first are
+       still taken, and everything taken completes.
+     - ``axi_sub:close``, ``axi_sub:quiesce``, ``axi_sub:toggle`` (pass)

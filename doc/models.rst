@@ -19,12 +19,15 @@ Results
 The replay figures were measured by four runs of ``make model`` on an 8-core
 machine that was running other builds at the same time (load average 7 to
 17), so the times vary between runs. The state counts do not vary. The
-reconfiguration model grew when stack traffic and drain were added, and its
-figures come from one later run of ``make model`` at load average 27 to 40.
-In that run ``agd_replay`` took 130 s and ``agd_replay_pipe`` 33 s, three to
-five times their earlier times, so the reconfiguration checker should take
-about 100 to 190 s at the earlier load. Its state count is 1.7 times that of
-the model without traffic (3,364,199 states, 65 to 99 s at the earlier load).
+reconfiguration model grew when stack traffic and drain were added. Its last
+run of ``make model`` took 326 s at load average 9 to 13, while
+``agd_replay`` took 83 s and ``agd_replay_pipe`` 20 s in the same run, so it
+runs past the five-minute budget on a loaded machine. It has not been cut
+down, and no smaller size has been tried. The obvious cuts (one message
+waiting behind the one in flight instead of two, or no adapter reset) remove
+interleavings of the sideband queue and of a reset with a drain, and we have
+not checked which of them the model can lose. It has not been timed on an
+idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +45,7 @@ the model without traffic (3,364,199 states, 65 to 99 s at the earlier load).
    * - ``agd_reconfig``
      - 5,659,134
      - 35,616,914
-     - 468 s at load 27 to 40
+     - 326 s at load 9 to 13
      - no error, liveness holds
    * - ``agd_replay_pipe``
      - 540,620

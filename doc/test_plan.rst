@@ -965,21 +965,25 @@ were run at seed 1 on the integrated design, and all of them pass.
 ``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
 tests have not been run.
 
-``soak_mixed`` fails at seed 1 and passes at seeds 2, 3, 4 and 6. A
-CMD.retrain written at B right after a COMMIT renews the map from B to A
-twice (epoch 9 to 11), while the map the other way goes up by 1. Seed 7
-fails twice in the same way. It is listed in the known-issues file.
+``soak_mixed`` and ``repair_both_same_cycle`` failed before the receiver
+dropped far retrain requests outside ACTIVE. A request that arrived while the
+direction was in ALIGN started a second retrain and moved the map epoch by 2.
+Both pass now at seed 1 in ``make test``.
 
-``repair_both_same_cycle`` fails at seeds 1, 2 and 3 in both benches. Both
-directions retrain once and come back without lane 5, but at map epoch 3
-instead of 2. It is listed in the known-issues file.
+The design assertion ``a_quiet_in_reset`` of the AXI subordinate failed in
+cycle 0 from the random initial state of seed 5, and ``reg_map`` read a
+LANE_ERR of 1 after reset at seeds 2 and 3. Both came from the internal reset
+net starting at 0, so that its flops cleared only at the first clock edge and
+the PHY model read a random lane valid before it. The assertion skips the
+first sampled cycle, and the bench now gives one clock edge in reset before
+the PHY model reads the lanes. ``bringup`` at seed 5 and ``reg_map`` at seeds
+2 and 3 pass.
 
-From the random initial state of seed 5, the design assertion
-``a_quiet_in_reset`` of the AXI subordinate fails in cycle 0 while both
-adapters are in reset, so a test fails at that seed whatever it does (seen in
-``bringup`` and ``soak_mixed`` of the default bench). The suite runs
-``bringup`` at seed 5 to keep this visible, and it is listed in the
-known-issues file.
+The tests that still fail are listed in the known-issues file:
+``packer:lone_stream`` and ``packer:lone_data`` (a lone 5-slot VC gets half
+the rate the flit format allows), ``link:latency_x8`` at seed 4 (41 cycles for
+the third of three close stream beats at x8) and ``link:axi_random`` at seed 3
+(the stimulus produces no W ahead of its AW).
 
 Not covered yet
 ---------------

@@ -88,33 +88,45 @@ before placement. Note the following when reading these numbers:
 - The reset tree is unbuffered until placement, so recovery and removal checks
   are switched off and only data pins, macro pins and outputs are timed.
 - A unit on its own sees every port as a free input. In the top, ``ctrl``
-  comes from registers of ``agd_regs``. The full-top rows below were measured
-  while ``ctrl`` was still a constant, so paths that start at ``ctrl`` were
-  missing from them.
+  comes from registers of ``agd_regs``, and the top's own rows include the
+  paths that start there.
 - The logic depth counts the cells on the path, buffers included, without the
   launching register.
 
 Results
 -------
 
-Every unit elaborated and met 2,500 ps before placement in both
-configurations. The rows of ``agd_packer``, ``agd_deskew`` and ``agd_unpacker``
-come from hierarchical runs, the others from flat ones. The ``agd_replay``
-default row was measured again after its bank pins were moved onto registers
-(530.9 ps and 17,203 cells before, and 307.5 ps before the window count got
-its own register). The full top and the small ``agd_replay`` row predate
-these changes. The register file, the reconfiguration controller, the remote
-access unit and the two AXI units were measured once each at the default
-configuration, with ``make synth-unit``, as they were first integrated. Their
-small-configuration rows and a full-top run with every unit in place
-(``make synth``, ``make synth-units``, both configurations) have not been run
-yet. The numbers move as the RTL changes. Rerun the target before relying on
-one of them.
+We ran ``make synth-units`` at both configurations and ``make synth
+SYN_CFG=small`` with every unit in place, including the register file, the
+reconfiguration and remote units and both AXI units, so ``ctrl`` came from
+the registers of ``agd_regs``. Every unit and the small top met 2,500 ps
+before placement with more than 250 ps left, and no endpoint of the small top
+had less than 250 ps. The least slack is in ``agd_replay``.
 
-``agd_axi_sub`` has 56,843 cells at either configuration, because its tag
-tables, B store and per-ID lists do not scale with the lane count. It is
-above the 40,000 cells that one layout run can take here and needs a reduced
-size (fewer tags) or a split before ``make pnr`` can lay it out.
+These runs used the RTL as it stood before the last changes to the AXI
+subordinate (area), the skid buffer (flush input, used by the AXI manager),
+the poison retry (``agd_crc_gen``, ``agd_replay``, ``agd_adapter``) and the
+link manager's far retrain request. The units that changed were measured again
+on the final RTL with ``make synth-unit``, and those rows are given below. The
+small top was not run again after these changes. We started ``make synth`` of
+the default top twice. The first run was stopped by the machine running out
+of memory after 55 minutes, and the second was still in technology mapping
+after more than two hours, so the default top has no figure with every unit in
+place. Its last figure (121.5 ps, 574,504 cells) predates the new units and the
+replay bank pins on registers, which removed its worst path.
+
+Paths that start at a ``ctrl`` register were read from the floorplan of the
+small top with a timing script that is not part of the flow. The worst ran from ``replay_timeout`` into
+``u_replay.u_tx.bank_addr_q`` (36 cells, 707.5 ps left). A written value must
+reach the units in the cycle PREADY is high, so ``ctrl`` gets no extra
+register stage, and none is needed.
+
+``agd_axi_sub`` came down from 56,843 to 35,916 cells at either configuration.
+The W beats wait in a RAM whose output is the data of the VC 1 message, the R
+beats leave through a RAM queue whose output drives the R channel, the read
+beat count is kept per ID instead of per tag, and the per-tag ID tables are
+gone because the ID of a response is found among the list heads (the far end
+answers each ID in order). The promises of the specification are unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -125,20 +137,15 @@ size (fewer tags) or a split before ``make pnr`` can lay it out.
      - Cells
      - Measured by
    * - ``agd_adapter``
-     - default
-     - 121.5
-     - 574,504
-     - ``make synth``
-   * - ``agd_adapter``
      - small
-     - 946.5
-     - 196,487
+     - 561.0
+     - 362,916
      - ``make synth SYN_CFG=small``
    * - ``agd_crc_gen``
      - default
-     - 1295.7
-     - 15,574
-     - ``make synth-units``
+     - 1325.0
+     - 15,458
+     - ``make synth-unit UNIT=agd_crc_gen``
    * - ``agd_crc_chk``
      - default
      - 1333.6
@@ -146,13 +153,13 @@ size (fewer tags) or a split before ``make pnr`` can lay it out.
      - ``make synth-units``
    * - ``agd_packer``
      - default
-     - 530.8
-     - 191,437
-     - ``make synth-unit UNIT=agd_packer SYNTH_HIERARCHICAL=1``
+     - 784.9
+     - 163,486
+     - ``make synth-units``
    * - ``agd_replay``
      - default
-     - 260.7
-     - 72,471
+     - 270.9
+     - 72,534
      - ``make synth-unit UNIT=agd_replay``
    * - ``agd_lane_dist``
      - default
@@ -161,24 +168,24 @@ size (fewer tags) or a split before ``make pnr`` can lay it out.
      - ``make synth-units``
    * - ``agd_deskew``
      - default
-     - 475.5
-     - 162,197
-     - ``make synth-unit UNIT=agd_deskew SYNTH_HIERARCHICAL=1``
+     - 1029.0
+     - 161,590
+     - ``make synth-units``
    * - ``agd_unpacker``
      - default
-     - 1354.7
-     - 132,623
-     - ``make synth-unit UNIT=agd_unpacker SYNTH_HIERARCHICAL=1``
+     - 1338.3
+     - 126,958
+     - ``make synth-units``
    * - ``agd_credit``
      - default
-     - 836.8
-     - 7,411
+     - 845.5
+     - 7,280
      - ``make synth-units``
    * - ``agd_link_mgr``
      - default
-     - 1238.4
-     - 8,986
-     - ``make synth-units``
+     - 1223.3
+     - 9,052
+     - ``make synth-unit UNIT=agd_link_mgr``
    * - ``agd_sideband``
      - default
      - 1301.3
@@ -188,26 +195,26 @@ size (fewer tags) or a split before ``make pnr`` can lay it out.
      - default
      - 1221.0
      - 14,048
-     - ``make synth-unit UNIT=agd_regs``
+     - ``make synth-units``
    * - ``agd_reconfig``
      - default
      - 1472.9
      - 850
-     - ``make synth-unit UNIT=agd_reconfig``
+     - ``make synth-units``
    * - ``agd_remote``
      - default
      - 1594.5
      - 1,420
-     - ``make synth-unit UNIT=agd_remote``
+     - ``make synth-units``
    * - ``agd_axi_sub``
      - default
-     - 1020.2
-     - 56,843
+     - 859.3
+     - 35,916
      - ``make synth-unit UNIT=agd_axi_sub``
    * - ``agd_axi_mgr``
      - default
-     - 1309.7
-     - 26,455
+     - 1297.0
+     - 26,454
      - ``make synth-unit UNIT=agd_axi_mgr``
    * - ``agd_crc_gen``
      - small
@@ -221,13 +228,13 @@ size (fewer tags) or a split before ``make pnr`` can lay it out.
      - ``make synth-units SYN_CFG=small``
    * - ``agd_packer``
      - small
-     - 296.7
-     - 85,167
-     - ``make synth-unit UNIT=agd_packer SYN_CFG=small SYNTH_HIERARCHICAL=1``
+     - 691.3
+     - 89,830
+     - ``make synth-units SYN_CFG=small``
    * - ``agd_replay``
      - small
-     - 1026.6
-     - 7,721
+     - 314.5
+     - 24,352
      - ``make synth-units SYN_CFG=small``
    * - ``agd_lane_dist``
      - small
@@ -236,36 +243,61 @@ size (fewer tags) or a split before ``make pnr`` can lay it out.
      - ``make synth-units SYN_CFG=small``
    * - ``agd_deskew``
      - small
-     - 1082.6
-     - 37,116
-     - ``make synth-unit UNIT=agd_deskew SYN_CFG=small SYNTH_HIERARCHICAL=1``
+     - 1345.3
+     - 36,413
+     - ``make synth-units SYN_CFG=small``
    * - ``agd_unpacker``
      - small
-     - 1375.4
-     - 87,717
-     - ``make synth-unit UNIT=agd_unpacker SYN_CFG=small SYNTH_HIERARCHICAL=1``
+     - 1154.2
+     - 79,744
+     - ``make synth-units SYN_CFG=small``
    * - ``agd_credit``
      - small
-     - 1003.9
-     - 5,395
+     - 824.7
+     - 7,308
      - ``make synth-units SYN_CFG=small``
    * - ``agd_link_mgr``
      - small
-     - 1299.2
-     - 3,582
+     - 1260.6
+     - 3,572
      - ``make synth-units SYN_CFG=small``
    * - ``agd_sideband``
      - small
      - 1301.3
      - 2,535
      - ``make synth-units SYN_CFG=small``
+   * - ``agd_regs``
+     - small
+     - 1300.0
+     - 10,834
+     - ``make synth-units SYN_CFG=small``
+   * - ``agd_reconfig``
+     - small
+     - 1472.9
+     - 850
+     - ``make synth-units SYN_CFG=small``
+   * - ``agd_remote``
+     - small
+     - 1594.5
+     - 1,420
+     - ``make synth-units SYN_CFG=small``
+   * - ``agd_axi_sub``
+     - small
+     - 859.3
+     - 35,916
+     - ``make synth-unit UNIT=agd_axi_sub SYN_CFG=small``
+   * - ``agd_axi_mgr``
+     - small
+     - 1309.7
+     - 26,455
+     - ``make synth-units SYN_CFG=small``
 
 Worst paths
 -----------
 
-The worst setup path of each design in the default configuration is listed
-below, for the packer, the deskew unit and the unpacker from the hierarchical
-runs. Register names are given without the cell suffix that synthesis adds.
+The worst setup path of each design is listed below, in the default
+configuration except for the top, from the flat runs of the table above.
+Register names are given without the cell suffix that synthesis adds.
 
 .. list-table::
    :header-rows: 1
@@ -274,50 +306,58 @@ runs. Register names are given without the cell suffix that synthesis adds.
      - Startpoint
      - Endpoint
      - Logic depth
-   * - ``agd_adapter``
-     - ``u_replay.u_tx.oldest_q[0]``
-     - ``u_replay.u_tx.g_bank[0]...u_macro/ce_in``
-     - 26
+   * - ``agd_adapter`` (small)
+     - ``u_replay.u_tx.ack_seq_q[6]``
+     - ``u_replay.u_tx.bank_addr_q[1]``
+     - 37
    * - ``agd_crc_gen``
-     - ``out_ready (port)``
-     - ``in_ready (port)``
+     - ``out_ready`` (port)
+     - ``in_ready`` (port)
      - 4
    * - ``agd_crc_chk``
-     - ``in_data[943] (port)``
+     - ``in_data[943]`` (port)
      - ``u_core.partial_q[8]``
      - 13
    * - ``agd_packer``
-     - ``msg_valid[1] (port)``
-     - ``u_alloc.request_now[27]`` (the registered requests)
-     - 31
+     - ``msg_valid[2]`` (port)
+     - ``u_alloc.request_now[58]`` (the registered requests)
+     - 27
    * - ``agd_replay``
-     - ``beat_rows[1] (port)``
-     - ``u_tx.bank_addr_q[2]``
+     - ``beat_rows[1]`` (port)
+     - ``u_tx.bank_addr_q[6]``
      - 34
    * - ``agd_lane_dist``
-     - ``map[34] (port)``
-     - ``in_ready (port)``
+     - ``map[34]`` (port)
+     - ``in_ready`` (port)
      - 15
    * - ``agd_deskew``
-     - ``align_q[1]``
-     - ``g_lane[7].u_lane.count_q[4]``
+     - ``u_lane_map.map_q[7]``
+     - ``u_lane_map.lane_logical[201]``
      - 26
    * - ``agd_unpacker``
-     - ``msg_ready[7] (port)``
-     - ``g_vc[7].u_rxbuf...u_macro/ren_in``
-     - 8
+     - ``g_vc[7].u_rxbuf.read_ptr_q[0]``
+     - ``g_vc[7].u_rxbuf.read_ptr_q[7]``
+     - 7
    * - ``agd_credit``
-     - ``far_count[2] (port)``
-     - ``avail[10]``
+     - ``far_counts[52]`` (port)
+     - ``avail[20]``
      - 24
    * - ``agd_link_mgr``
-     - ``sb_rx_msg[2] (port)``
-     - ``sb_cancel (port)``
+     - ``sb_rx_msg[2]`` (port)
+     - ``sb_cancel`` (port)
      - 6
    * - ``agd_sideband``
-     - ``ctrl[52] (port)``
+     - ``ctrl[74]`` (port)
      - ``own_retries[3]``
      - 17
+   * - ``agd_axi_sub``
+     - ``u_wdata.hold_write_q[0]``
+     - ``u_wdata.balance_q[12]``
+     - 18
+   * - ``agd_axi_mgr``
+     - ``axi_rsp[524]`` (port)
+     - ``u_write_tags.head_q[18]``
+     - 14
 
 In the full top, the replay transmit bank enable came from ``oldest_q``
 through the window subtract, and its last two nets each drove 16 or more
@@ -468,12 +508,15 @@ at WC or BC, no unrouted net and no violation in the router DRC report. The
 check reads the extracted parasitics of the final design
 (``syn/pnr_check.tcl``).
 
-The small top has about 196,000 cells. It cannot be laid out whole on our
-24 GB machines, because a layout of 60,000 cells on ASAP7 already needs about
-18 GB, and it has not been run. ``PNR_TOP=<module>`` lays out one unit in the
-small configuration instead, and every unit must stay under 40,000 cells. The
-three largest are laid out as follows (cells from the small hierarchical runs
-above):
+The small top has 362,916 cells (``make synth SYN_CFG=small``). It cannot be
+laid out whole on our 24 GB machines, because a layout of 60,000 cells on
+ASAP7 already needs about 18 GB, and it has not been run.
+``PNR_TOP=<module>`` lays out one unit in the small configuration instead,
+and every unit must stay under 40,000 cells. Every unit of the small table
+above fits whole except the packer and the unpacker, and ``agd_axi_sub``
+(35,916 cells) and ``agd_axi_mgr`` (26,455) are laid out whole. The three
+largest are laid out as follows (cells from the small hierarchical runs of the
+area tables):
 
 .. list-table::
    :header-rows: 1

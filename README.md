@@ -28,8 +28,9 @@ sideband, and software reconfigures it under traffic through an APB4 register fi
 
 The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture
 [doc/architecture.rst](doc/architecture.rst), the design review
-[doc/design_review.rst](doc/design_review.rst), the test plan [doc/test_plan.rst](doc/test_plan.rst)
-and the protocol models [doc/models.rst](doc/models.rst).
+[doc/design_review.rst](doc/design_review.rst), the test plan [doc/test_plan.rst](doc/test_plan.rst),
+the protocol models [doc/models.rst](doc/models.rst), the proofs [doc/formal.rst](doc/formal.rst),
+coverage [doc/coverage.rst](doc/coverage.rst) and timing [doc/timing.rst](doc/timing.rst).
 
 ## Features
 
@@ -61,24 +62,29 @@ and the protocol models [doc/models.rst](doc/models.rst).
 ## Running the checks
 
 ```
-make lint elab test
+make lint elab test coverage formal
 ```
 
 `make lint` runs Verilator (`-Wall`) and slang over `rtl/agd.f`, `make elab` elaborates the
 design in Yosys and rejects latches, combinational loops and conflicting or missing drivers, and
 `make test` builds every testbench, runs every test and prints the measured figures and a
-closing `N passed, N failed` line. `make test ONLY=link` runs one bench. `make mutants` applies
-each row of the mutant table to a copy of the design and runs the test that must catch it, and
-proves the rows marked equivalent with SymbiYosys (`dv/mutants/prove.sh`). `make model` runs
-the Murphi models (it needs Debian's `rumur` package), and `make synth` and `make pnr` run the
-OpenROAD flow. These three run outside CI. CI runs `bash .ci/run`, which installs its packages
-and runs `make lint elab test` and then `make mutants`.
+closing `N passed, N failed` line. `make test ONLY=link` runs one bench. The test binaries count
+line, branch and cover points, and `make coverage` merges the counts of the passing tests and
+prints them per RTL file against the 90% target (`COVERAGE=0` builds without counters).
+`make formal` runs the SymbiYosys proofs of `dv/formal`. `make mutants` applies each row of the
+mutant table to a copy of the design and runs the test that must catch it, and proves the rows
+marked equivalent with SymbiYosys (`dv/mutants/prove.sh`). `make model` runs the Murphi models
+(it needs Debian's `rumur` package), and `make synth` and `make pnr` run the OpenROAD flow.
+These three run outside CI. CI runs `bash .ci/run`, which installs its packages and runs
+`make lint elab test coverage formal` and then `make mutants` without coverage counters.
 
 | path | contents |
 | --- | --- |
 | `rtl/` | design, `agd.f` file list, `lint_waivers.vlt` with a reason for each waiver |
 | `sw/` | `agd_regs.h`, the register header for software |
 | `dv/<bench>/` | testbenches: `prim`, `codec`, `align`, `replay`, `packer`, `unpack`, `sideband`, `link_mgr`, `regs`, `reconfig`, `axi_sub`, `axi_mgr`, `link` |
+| `dv/formal/` | SymbiYosys harnesses and their runner |
+| `dv/coverage/` | cover points, coverage exclusions with their reasons, the report script |
 | `dv/model/` | Murphi models of the replay protocol, the replay pipeline and the reconfiguration handshake |
 | `dv/mutants/` | mutant table (deliberate test bugs applied to copies), its runner and the equivalence proofs |
 | `dv/tests/cases/` | test inputs written by the project |
@@ -96,65 +102,88 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | figure | target | measured | condition |
 | --- | --- | --- | --- |
 | payload, x32, all stacks saturated (AXI included), no errors | at least 93% | 93.71% each way | 200-cycle round trip |
-| payload, bit-error rate 1e-7 per lane, AXI included | at least 88% | 91.8% and 91.5% | 200-cycle round trip |
+| payload, bit-error rate 1e-7 per lane, AXI included | at least 88% | 91.5% and 91.8% | 200-cycle round trip |
 | stream latency, x32 | at most 40 cycles | 21 | zero delay, zero skew |
 | stream latency, x16 | at most 40 cycles | 26 | zero delay, zero skew |
 | stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
 | first stream beat after link up or a reset | at most 40 cycles | 20 | ports open once their credits are known |
-| repair, one lane cut | at most 5,000 cycles | 2,703 | cut to resumed traffic |
+| repair, one lane cut | at most 5,000 cycles | 3,199 | cut to resumed traffic |
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
 | repair, lane cut during a replay | at most 5,000 cycles | 3,218 | |
 | stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | coherence and stream saturated, no AXI traffic |
+| stack reconfiguration stall, AXI saturated too | at most 64 cycles | 0 | `reconfig_stall_axi` |
+| worst repair in the soak test | at most 5,000 cycles | 3,237 | `soak_mixed`, events under full load and 1e-7 |
 | AXI transactions outstanding at once | 64 reads and 64 writes | 64 and 64 | `axi_outstanding` |
 | 8 lanes: stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
 | 8 lanes: payload | none stated | 93.70% | |
+| 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 2 | `reconfig_stall_axi` |
 
-`make synth-unit` times each unit before placement against the 2,500 ps clock at the slow
-corner. Every unit measured meets it. The least slack is in `agd_replay` (260.7 ps, after its
-RAM pins were moved onto registers) and `agd_packer` (530.8 ps default, 296.7 ps small). The
-register file, the reconfiguration and remote units and both AXI units meet it with 1,020 ps or
-more (the timing note in `doc/` has every unit). The full-size top has not been synthesized
-again since these units were added, so the last full-top figure (121.5 ps, 574,504 cells, from
-`make synth`) predates them. No placed or routed timing exists yet.
+`make synth-units` times every unit before placement against the 2,500 ps clock at the slow
+corner, at the default configuration and with `SYN_CFG=small`, and `make synth SYN_CFG=small`
+times the whole 8-lane top with every unit in place. Every unit and the small top meet it with
+more than 250 ps left. The least slack is in `agd_replay` (270.9 ps default, from
+`make synth-unit UNIT=agd_replay` on the final RTL), and the small top has 561.0 ps and 362,916
+cells. The timing note in `doc/` has every unit and which runs predate the last RTL changes.
+`make synth` of the default top did not finish in two attempts, so its last figure (121.5 ps,
+574,504 cells) predates the register file, the AXI units and the replay bank registers. No
+placed or routed timing exists yet.
 
-The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). The Murphi
-models pass `make model`. Of the 36 rows of the mutant table, 33 are killed by their test under
-`make mutants`, two are waived with a reason and one is proved equivalent.
+The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). Every link
+test was also run at seeds 2 and 3 on the RTL before the last merges, and the failures found
+there were fixed or are listed below. `make coverage` counts 99.8% of the line points and 98.9%
+of the branch points of the RTL over the passing tests (Verilator puts line points on
+procedural blocks only), and 63 of the 75 cover points of the test plan are hit. The 12 missed
+are link state transitions: into LINK_DOWN from RESET, ALIGN, ACTIVE and RETRAIN in both
+directions and from TRAIN at the transmitter, into PARAM from ALIGN and RETRAIN at the
+transmitter, and from ACTIVE to ALIGN at the transmitter. `make formal` passes its 14 SymbiYosys tasks. The Murphi
+models pass `make model`. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
+must be killed by their test, two are waived with a reason and one is proved equivalent.
 
 ## Not yet built
 
-- Coverage and formal targets.
 - Layout: `make pnr` has run on `agd_sideband` alone (routed, no DRC violation, setup and hold
-  met at both corners). The 8-lane top must be laid out unit by unit. The timing note says
-  which units fit whole and which need reduced sizes (`agd_packer` by sub-block, the
-  unpacker's assembler and buffers on their own, and `agd_axi_sub`, which has 56,843 cells).
-  None of it has been run, and neither has the gate-level test of the netlist.
-- Full-top synthesis with every unit in place, and the small-configuration synthesis rows of
-  the new units.
+  met at both corners). The 8-lane top must be laid out unit by unit, and the timing note says
+  which units fit whole and which need reduced sizes. None of it has been run, and neither has
+  the gate-level test of the netlist.
+- Full-top synthesis of the default configuration with every unit in place. Two runs of
+  `make synth` did not finish here: the first was stopped by the machine running out of memory,
+  and the second was still in technology mapping after more than two hours.
 
 ## Known issues
 
-Each failing test is listed in `dv/known_issues.txt` with its reason and does not fail CI. The
-weaknesses after the first item are known without a failing test.
+Each failing test is listed in `dv/known_issues.txt` with its reason and does not fail CI:
 
-- `link:counters` fails at seed 1 since the fix of the credit rotation (the trailer's credit
-  VC was cleared one cycle late, which starved a VC sending alone of its credit): lane 11
-  counts 102 errors for 68 hit marker words, against the test's bound of 68.
+- `packer:lone_stream` and `packer:lone_data`: a single 5-slot VC sending alone gets 0.5
+  messages per cycle at x32 (and 0.25 of the 0.375 its slots allow at 8 lanes), against the
+  1.0 that one message end per beat and two beats per flit allow, because a beat that is not
+  full closes the flit. A fix that reached 1.0 cost 6.9% more packer cells and was not taken.
+- `link:latency_x8:4`: a burst of three stream beats at x8 puts each beat in a flit of its own
+  (for the reason above), and the third beat takes 41 cycles against the 40-cycle target. An
+  isolated beat takes at most about 35 cycles.
+- `link:axi_random:3`: the stimulus produces no W before its AW at that seed, so the test's own
+  coverage check fails.
 
-- A single 5-slot VC sending alone gets one message per flit at x32 (half its port rate),
-  because a beat that is not full closes the flit.
-- A poisoned transmission dropped because its direction leaves ACTIVE causes no CRC error at
-  the far end.
-- The AXI subordinate keeps taking AW and AR after `quiesce_req` until its stack acknowledges.
-  A fabric that keeps issuing after the request therefore keeps an AXI disable from draining.
-  The stream and coherence ports close themselves instead.
+Weaknesses known without a failing test:
+
+- A poisoned flit already on its way when a retrain starts at the receiving end is dropped
+  unchecked, and its poison request is lost (stated as a limit in the specification).
+- A retrain started at the transmitting end makes the far receiver frame PRBS rows as flits
+  until the retrain request arrives. It counts about 8 to 10 CRC errors, reaches its own
+  CRC-failure retrain trigger and logs the retrain as a CRC retrain. The count was not measured.
+- The receiver drops a far retrain request that arrives outside ACTIVE, because the retrain in
+  progress replaces the map it was made under. A request delayed past the end of that retrain
+  by sideband retransmissions still starts a second retrain.
+- A lane cut right after a stack COMMIT takes about 4,400 cycles to repair (target 5,000),
+  because the repair request waits behind the configuration messages on the sideband.
 - Registering the replay RAM pins cost about 55,000 cells in `agd_replay` (a prefetch cache
-  and write queues of full beats), and its slack fell to 260.7 ps before placement.
-- `agd_axi_mgr_skid` repeats `agd_skid` with a flush input added.
-- `reconfig_stall` measures the stall without AXI traffic, and no test at the top drives a
-  counter to saturation (the register unit bench does so for a 16-bit LANE_ERR counter).
-- Most new link tests have run at seed 1 only.
-- The reconfiguration Murphi model, grown to cover drain and one stack with traffic, took 468 s
-  in `make model` on a heavily loaded machine, past the five-minute budget. It has not been
-  timed on an idle machine or cut down.
+  and write queues of full beats), and its slack is 270.9 ps before placement.
+- 12 of the 75 cover points are not hit (the link state transitions named above), so no test
+  takes a direction to LINK_DOWN or a link reset from ALIGN, ACTIVE or RETRAIN.
+- No test at the top drives a counter to saturation (the register unit bench does so for a
+  16-bit LANE_ERR counter).
+- The formal progress bound of the replay is proved at 32 lanes with a 4-entry buffer only,
+  progress after a timer expiry and the return of credits are not proved, and flit data through
+  the replay buffer is not checked by a proof.
+- The reconfiguration Murphi model took 326 s in `make model` on a loaded machine, past the
+  five-minute budget. It has not been cut down or timed on an idle machine.
