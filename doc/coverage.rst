@@ -140,18 +140,9 @@ its module (without the ``agd_cover_`` prefix) and its label, as in
 Results
 -------
 
-The figures below come from one run of every unit bench, 353 tests, all
-passing: ``align``, ``axi_mgr``, ``axi_sub``, ``codec``, ``link_mgr``,
-``link_mgr_small``, ``packer``, ``prim``, ``reconfig``, ``regs``,
-``regs_small``, ``replay``, ``sideband`` and ``unpack``. The ``codec`` bench
-ran on the current RTL. The others ran on the RTL as it was before the later
-changes to ``agd_skid``, ``agd_fifo``, ``agd_crc_gen``, ``agd_credit``, the
-replay modules and the port modules, and the removal of ``agd_axi_mgr_skid``.
-The link benches were not run with coverage yet, because their instrumented
-builds had not completed when these figures were taken. The files that only
-they reach (``agd_packer`` and ``agd_adapter``) have no figure, and the total
-below leaves them out. It is therefore not the figure of the whole suite
-against the target.
+The figures below come from ``make coverage`` over the whole suite of
+``make test`` at the final RTL: 468 passing tests of every bench, the link
+benches included, and 478 data files. The four known failures add nothing.
 
 .. list-table::
    :header-rows: 1
@@ -160,67 +151,38 @@ against the target.
      - Hit
      - Total
      - Coverage
-   * - lines, 47 files with points
-     - 1,679
-     - 1,693
-     - 99.2%
-   * - branches, 47 files with points
-     - 1,095
-     - 1,110
-     - 98.6%
+   * - lines, 48 files with points
+     - 1,744
+     - 1,748
+     - 99.8%
+   * - branches, 48 files with points
+     - 1,116
+     - 1,128
+     - 98.9%
    * - cover points
-     - 59
+     - 63
      - 75
      -
 
-The files below 100% in this run, with the stimulus that would reach the
-missed points:
+``agd_pkg`` and ``agd_packer`` have no points in the data, because the first
+holds functions and types only and the second only wires its sub-blocks. The
+files below 100% are ``agd_link_mgr_tx`` (22 of 24 lines), ``agd_regs_count``
+(28 of 30 lines, a counter held at saturation), ``agd_link_mgr_rx`` (58 of 62
+branches), ``agd_link_mgr`` (54 of 56 branches) and ``agd_crc_chk``,
+``agd_replay_tx``, ``agd_packer_alloc``, ``agd_regs_log`` and ``agd_remote``
+with one branch each.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 16 60
+The cover points not hit are link state transitions:
 
-   * - File
-     - Lines, branches
-     - Missed, and the likely test
-   * - ``agd_crc_gen``
-     - 63.6%, 100%
-     - flush of a partial flit, which the codec bench never drives (the
-       link bench reset tests should reach it)
-   * - ``agd_crc_core``
-     - 75.0%, 100%
-     - flush in both pipeline stages, as above
-   * - ``agd_link_mgr_tx``
-     - 87.5%, 100%
-     - a MAP arriving in ALIGN, ACTIVE or RETRAIN (a second map change
-       before the first completes)
-   * - ``agd_regs_count``
-     - 93.3%, 100%
-     - a counter held at saturation, which no test reaches
-   * - ``agd_lane_map``
-     - 100%, 92.9%
-     - one branch
-   * - ``agd_link_mgr_rx``
-     - 100%, 93.5%
-     - LINK_DOWN from ALIGN, ACTIVE and RETRAIN
-   * - ``agd_regs_log``, ``agd_crc_chk``, ``agd_prbs_chk``, ``agd_remote``,
-       ``agd_link_mgr``, ``agd_packer_alloc``, ``agd_deskew``,
-       ``agd_replay_tx``
-     - 100% lines, branches above 95%
-     - one or two branches each
+- transmit: RESET, TRAIN, ALIGN, ACTIVE and RETRAIN to LINK_DOWN, ALIGN and
+  RETRAIN to PARAM, and ACTIVE to ALIGN;
+- receive: RESET, ALIGN, ACTIVE and RETRAIN to LINK_DOWN.
 
-The cover points not hit were:
-
-- transmit arcs RESET to LINK_DOWN, TRAIN to LINK_DOWN, ALIGN to PARAM,
-  ALIGN to LINK_DOWN, ACTIVE to ALIGN, ACTIVE to LINK_DOWN, RETRAIN to ALIGN,
-  RETRAIN to PARAM and RETRAIN to LINK_DOWN;
-- receive arcs RESET to LINK_DOWN, TRAIN to PARAM, ALIGN to LINK_DOWN,
-  ACTIVE to LINK_DOWN and RETRAIN to LINK_DOWN;
-- a B and an R with DECERR at the subordinate port.
-
-The replay and stack points are hit in ``replay`` and ``reconfig``. A link
-reset in every state, LINK_DOWN in every state and a DECERR from the far
-memory are the tests that would close the list.
+A LINK_DOWN forced by a parameter mismatch or a failed sideband in each state,
+a link reset in ALIGN and RETRAIN, and a second map change before the first
+completes are the tests that would close the list. The target is met on lines
+and branches, and the cover points are short of it, so the miss is listed in
+the README.
 
 Run time
 --------

@@ -875,15 +875,15 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``axi_outstanding``
    * - stream latency at x32, x16 and x8, worst of about 200 beats
      - at most 40 cycles
-     - 21, 25 and 35
+     - 21, 26 and 38
      - ``latency_*``
    * - first stream beat after bring-up, after a reset of A and after a reset of B
      - at most 40 cycles
-     - 26, 25 and 26
+     - 20, 19 and 20
      - ``credit_start``
    * - repair of a cut lane
      - at most 5,000 cycles
-     - 2,703
+     - 3,199
      - ``lane_cut``
    * - repair of a cut lane in each direction at once
      - at most 5,000 cycles
@@ -891,7 +891,7 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``lane_cut_both``
    * - three lanes cut, degrade to x16 with a marker bit error
      - at most 5,000 cycles
-     - 2,737
+     - 3,233
      - ``degrade_marker_error``
    * - repair with a lane cut during a replay
      - at most 5,000 cycles
