@@ -136,8 +136,8 @@ of the branch points of the RTL over the passing tests (Verilator puts line poin
 procedural blocks only), and 63 of the 75 cover points of the test plan are hit. The 12 missed
 are link state transitions: into LINK_DOWN from RESET, ALIGN, ACTIVE and RETRAIN in both
 directions and from TRAIN at the transmitter, into PARAM from ALIGN and RETRAIN at the
-transmitter, and from ACTIVE to ALIGN at the transmitter. `make formal` passes its 14 SymbiYosys tasks. The Murphi
-models pass `make model`. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
+transmitter, and from ACTIVE to ALIGN at the transmitter. `make formal` passes its 14
+SymbiYosys tasks. The Murphi models pass `make model`. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
 must be killed by their test, two are waived with a reason and one is proved equivalent.
 
 ## Not yet built
