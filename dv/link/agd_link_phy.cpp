@@ -133,6 +133,18 @@ void PhyChannel::step(const uint32_t* tx_data, const uint8_t* tx_valid, const ui
 // SIDEBAND
 uint8_t SidebandWire::step(uint8_t tx) {
   uint8_t bit = tx & 1u;
+
+  // Frame timing follows the transmitter's own start bit
+  if (frame_clock_ < 0 && bit == 0) frame_clock_ = 0;
+  if (frame_clock_ >= 0) {
+    if (corrupt_ && frame_clock_ / kBitClocks == kCorruptBit) {
+      bit ^= 1u;
+      if (frame_clock_ % kBitClocks == 0) frames_corrupted++;
+    }
+    if (++frame_clock_ == kFrameClocks) frame_clock_ = -1;
+  }
+  if (cut_) bit = 1;
+
   if (flip_pending_) {
     bit ^= 1u;
     flip_pending_ = false;

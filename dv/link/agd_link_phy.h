@@ -77,9 +77,24 @@ class SidebandWire {
   void flip_next() { flip_pending_ = true; }
   uint64_t flips = 0;
 
+  // A cut wire idles high at the far end. Corruption inverts one message bit of every frame, so
+  // each one fails its CRC-8 and nothing gets through.
+  void set_cut(bool cut) { cut_ = cut; }
+  void set_corrupt(bool corrupt) { corrupt_ = corrupt; }
+  bool cut() const { return cut_; }
+  bool corrupt() const { return corrupt_; }
+  uint64_t frames_corrupted = 0;
+
  private:
+  static constexpr int kBitClocks = 8;
+  static constexpr int kFrameClocks = 74 * kBitClocks;
+  static constexpr int kCorruptBit = 12;  // message bit 11, inside the payload
+
   std::deque<uint8_t> line_;
   bool flip_pending_ = false;
+  bool cut_ = false;
+  bool corrupt_ = false;
+  int frame_clock_ = -1;  // clocks since the start bit began, -1 between frames
 };
 
 }  // namespace agd
