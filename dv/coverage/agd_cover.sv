@@ -20,8 +20,9 @@ module agd_cover_link_tx (
   endclocking
   default disable iff (!rst_n);
 
+  // No arc from RESET to LINK_DOWN is listed. RESET ends within a few cycles of reset, and every
+  // cause needs the parameter exchange, a TRAIN attempt or nine sideband frames.
   reset_param: cover property ($past(state) == Reset && state == Param);
-  reset_down: cover property ($past(state) == Reset && state == Down);
   param_train: cover property ($past(state) == Param && state == Train);
   param_down: cover property ($past(state) == Param && state == Down);
   train_align: cover property ($past(state) == Train && state == Align);
@@ -61,8 +62,9 @@ module agd_cover_link_rx (
   endclocking
   default disable iff (!rst_n);
 
+  // No arc from RESET to LINK_DOWN is listed. RESET ends within a few cycles of reset, and every
+  // cause needs the parameter exchange, a TRAIN attempt or nine sideband frames.
   reset_param: cover property ($past(state) == Reset && state == Param);
-  reset_down: cover property ($past(state) == Reset && state == Down);
   param_train: cover property ($past(state) == Param && state == Train);
   param_down: cover property ($past(state) == Param && state == Down);
   train_align: cover property ($past(state) == Train && state == Align);

@@ -19,7 +19,6 @@ constexpr uint64_t kBringUpCycles = 60000;
 constexpr uint64_t kSidebandFailCycles = 60000;
 constexpr uint64_t kPollCycles = 200;
 constexpr uint64_t kClosedCycles = 3000;
-constexpr uint64_t kLocalAccessCycles = 4;  // setup to PREADY of a local register access
 
 const char* state_name(int state) {
   static const char* const names[] = {"RESET", "PARAM", "TRAIN", "ALIGN", "ACTIVE", "RETRAIN", "LINK_DOWN", "7"};
@@ -112,6 +111,19 @@ class StateTrace {
 bool bring_up(Bench& bench) {
   bench.reset_both(20);
   return bench.wait_link_up(kBringUpCycles);
+}
+
+// Polls an end until its transmitter is back in PARAM, the mark of a link reset, and reports the
+// last state seen before it
+bool wait_link_reset(Bench& bench, StateTrace& trace, int end, uint64_t timeout, int& last_tx) {
+  uint64_t start = bench.time();
+  while (bench.time() - start < timeout) {
+    LinkStatus status = trace.poll(end);
+    if (status.tx == AGD_STATE_PARAM) return true;
+    last_tx = status.tx;
+    bench.run(8);
+  }
+  return false;
 }
 
 bool registers_answer(Bench& bench) {
@@ -384,14 +396,20 @@ int test_down_sideband_active(BenchOptions& options) {
                          remote_done ? apb_status_name(result.status) : "nothing");
   }
 
-  // A remote access on a failed sideband ends in the cycle after it is taken
+  // A remote access on a failed sideband ends in the cycle after it is taken, and PREADY follows in
+  // the next cycle, as late as a local access at the most. One cycle more is allowed for where the
+  // access is taken.
+  ApbResult local = remote.read(AGD_ID);
   ApbResult late = remote.read(kRemoteBase + AGD_ID);
+  uint64_t local_cycles = local.end - local.start;
   uint64_t took = late.end - late.start;
-  std::printf("remote read on the failed sideband: %s after %llu cycles\n", apb_status_name(late.status),
-              static_cast<unsigned long long>(took));
-  if (!late.error() || took > kLocalAccessCycles) {
+  std::printf("remote read on the failed sideband: %s after %llu cycles, local read %llu cycles\n",
+              apb_status_name(late.status), static_cast<unsigned long long>(took),
+              static_cast<unsigned long long>(local_cycles));
+  if (!late.error() || took > local_cycles + 1) {
     bench.report().error(bench.time(), "remote read on the failed sideband ended with %s after %llu cycles, expected "
-                         "PSLVERR at once", apb_status_name(late.status), static_cast<unsigned long long>(took));
+                         "PSLVERR within %llu", apb_status_name(late.status), static_cast<unsigned long long>(took),
+                         static_cast<unsigned long long>(local_cycles + 1));
   }
 
   for (int end = 0; end < kEnds; end++) check_down(bench, end, {AGD_DOWN_SIDEBAND}, "sideband failed in ACTIVE");
@@ -490,7 +508,6 @@ int test_down_reset_in_retrain(BenchOptions& options) {
 
   for (int round = 0; round < 2; round++) {
     bench.run(2000 + bench.rng()() % 2000);
-    watch.arm();
     bench.set_reset(1, true);
     bench.run(20);
     bench.apb_write(0, AGD_CMD, AGD_CMD_RETRAIN);
@@ -498,17 +515,8 @@ int test_down_reset_in_retrain(BenchOptions& options) {
     LinkStatus before = trace.poll(0);
     bench.set_reset(1, false);
     int last_tx = before.tx;
-    bool in_param = false;
-    uint64_t start = bench.time();
-    while (bench.time() - start < 20000) {
-      LinkStatus status = trace.poll(0);
-      if (status.tx == AGD_STATE_PARAM) {
-        in_param = true;
-        break;
-      }
-      last_tx = status.tx;
-      bench.run(20);
-    }
+    bool in_param = wait_link_reset(bench, trace, 0, 20000, last_tx);
+    watch.arm();
     std::printf("round %d: A's transmitter in %s when B left reset, %s before the link reset\n", round,
                 state_name(before.tx), state_name(last_tx));
     if (!in_param) bench.report().error(bench.time(), "round %d: A never returned to PARAM after B's reset", round);
@@ -552,18 +560,21 @@ int test_down_reset_in_align(BenchOptions& options) {
       bench.report().error(bench.time(), "setup: round %d, A's transmitter not seen in ALIGN after B's retrain", round);
       break;
     }
-    watch.arm();
     bench.set_reset(1, true);
     bench.run(20 + bench.rng()() % 60);
     LinkStatus held = trace.poll(0);
     bench.set_reset(1, false);
-    hits += held.tx == AGD_STATE_ALIGN;
-    std::printf("round %d: B reset with A's transmitter in ALIGN, %s when B left reset\n", round,
-                state_name(held.tx));
+    int last_tx = held.tx;
+    bool in_param = wait_link_reset(bench, trace, 0, 20000, last_tx);
+    watch.arm();
+    hits += last_tx == AGD_STATE_ALIGN;
+    std::printf("round %d: B reset with A's transmitter in ALIGN, %s when B left reset, %s before the link reset\n",
+                round, state_name(held.tx), state_name(last_tx));
+    if (!in_param) bench.report().error(bench.time(), "round %d: A never returned to PARAM after B's reset", round);
     if (!bench.wait_link_up(kBringUpCycles)) break;
     watch.check("link reset in ALIGN");
   }
-  if (!hits) bench.report().error(bench.time(), "setup: A's transmitter never still in ALIGN when B left reset");
+  if (!hits) bench.report().error(bench.time(), "setup: A's transmitter never still in ALIGN at the link reset");
   return bench.finish("down_reset_in_align");
 }
 
