@@ -648,6 +648,60 @@ int test_remap_before_ready(BenchOptions& options) {
   return bench.finish("remap_before_ready");
 }
 
+// TESTS: LANE DISABLED IN ALIGN
+// B retrains its receive direction from software, and A disables a lane of its transmit map while its
+// transmitter waits in ALIGN. The lane stays in the new map, so A asks again once ACTIVE, and the
+// map after that must leave the lane out.
+int test_lane_disable_in_align(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  light_traffic(bench, true);
+  StateTrace trace(bench);
+  if (!bring_up(bench) || !registers_answer(bench)) return bench.finish("lane_disable_in_align");
+
+  const int lane = 3;
+  bench.run(2000 + bench.rng()() % 2000);
+  LinkStatus before = trace.poll(1);
+  bench.apb_write(1, AGD_CMD, AGD_CMD_RETRAIN);
+  bool aligning = false;
+  uint64_t start = bench.time();
+  while (bench.time() - start < 20000) {
+    LinkStatus status = trace.poll(0);
+    if (status.tx == AGD_STATE_ALIGN) {
+      aligning = true;
+      break;
+    }
+  }
+  if (!aligning) {
+    bench.report().error(bench.time(), "setup: A's transmitter not seen in ALIGN after B's retrain");
+    return bench.finish("lane_disable_in_align");
+  }
+  bench.apb_write(0, AGD_LANE_DISABLE_LO, 1u << lane);
+  LinkStatus after = trace.poll(0);
+  std::printf("lane %d disabled at A with A's transmitter in %s\n", lane, state_name(after.tx));
+
+  // Both maps settle without the lane
+  bool settled = false;
+  start = bench.time();
+  while (!settled && bench.time() - start < 60000) {
+    trace.poll(0);
+    bench.run(20);
+    settled = bench.monitor(0).carrying_flits() && !bench.monitor(0).map().contains(lane) &&
+              bench.monitor(0).map().epoch != before.rx_epoch;
+  }
+  for (int end = 0; end < kEnds; end++) trace.poll(end);
+  if (!settled) {
+    bench.report().error(bench.time(), "A's flits still striped over lane %d or not flowing 60000 cycles after the "
+                         "disable", lane);
+  }
+  LinkStatus b = trace.poll(1);
+  std::printf("B's receive epoch %d before, %d after\n", before.rx_epoch, b.rx_epoch);
+  bench.run(3000);
+  bench.apb_write(0, AGD_LANE_DISABLE_LO, 0);
+  bench.run(3000);
+  return bench.finish("lane_disable_in_align");
+}
+
 LinkTestEntry sideband_reset_entry("down_sideband_reset", test_down_sideband_reset);
 LinkTestEntry sideband_active_entry("down_sideband_active", test_down_sideband_active);
 LinkTestEntry sideband_train_entry("down_sideband_train", test_down_sideband_train);
@@ -655,6 +709,7 @@ LinkTestEntry sideband_retrain_entry("down_sideband_retrain", test_down_sideband
 LinkTestEntry reset_retrain_entry("down_reset_in_retrain", test_down_reset_in_retrain);
 LinkTestEntry reset_align_entry("down_reset_in_align", test_down_reset_in_align);
 LinkTestEntry remap_entry("remap_before_ready", test_remap_before_ready);
+LinkTestEntry lane_disable_entry("lane_disable_in_align", test_lane_disable_in_align);
 
 }  // namespace
 

@@ -15,7 +15,7 @@ LINK_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_linkd
 LINK_TESTS += reset_first_cycle_all reset_during_replay reset_during_width_change reset_during_drain
 LINK_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 LINK_TESTS += down_sideband_reset down_sideband_active down_sideband_train down_sideband_retrain \
-  down_reset_in_retrain down_reset_in_align remap_before_ready
+  down_reset_in_retrain down_reset_in_align remap_before_ready lane_disable_in_align
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3 link:latency_x8:4
 TESTS += link:bringup:5
@@ -29,7 +29,7 @@ LINK_SMALL_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi
 LINK_SMALL_TESTS += reset_first_cycle_all reset_during_replay reset_during_drain
 LINK_SMALL_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 LINK_SMALL_TESTS += down_sideband_reset down_sideband_active down_sideband_train down_sideband_retrain \
-  down_reset_in_retrain down_reset_in_align
+  down_reset_in_retrain down_reset_in_align lane_disable_in_align
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 
