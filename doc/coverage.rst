@@ -106,11 +106,11 @@ its module (without the ``agd_cover_`` prefix) and its label, as in
    * - ``link_tx``
      - ``agd_link_mgr_tx``
      - every state change of the transmit direction that its assertions
-       allow (19 arcs)
+       allow, except RESET to LINK_DOWN (18 arcs)
    * - ``link_rx``
      - ``agd_link_mgr_rx``
      - every state change of the receive direction that its assertions
-       allow (18 arcs)
+       allow, except RESET to LINK_DOWN (17 arcs)
    * - ``link_map``
      - ``agd_link_mgr``
      - ACTIVE at x32, x16 and x8, a degrade from x32 to x16 and from x16 to
@@ -136,6 +136,14 @@ its module (without the ``agd_cover_`` prefix) and its label, as in
      - ``agd_axi_sub_wresp``
      - a B for every write tag held in the subordinate while BREADY is
        low, one at the port and the rest in the store
+
+The arc from RESET to LINK_DOWN was dropped from both directions because no
+stimulus can reach it. A direction leaves RESET for PARAM within 10 cycles of
+the rise of ``rst_n`` (``down_sideband_reset`` and ``down_sideband_train`` read
+PARAM at both ends by then), and the failed-sideband mark is cleared by reset.
+Every LINK_DOWN cause needs a later state: a parameter mismatch needs the PARAM
+exchange, too few lanes need a TRAIN attempt, and a failed sideband needs nine
+transmissions of one frame, each 592 clocks long.
 
 Results
 -------
@@ -178,11 +186,53 @@ The cover points not hit are link state transitions:
   RETRAIN to PARAM, and ACTIVE to ALIGN;
 - receive: RESET, ALIGN, ACTIVE and RETRAIN to LINK_DOWN.
 
-A LINK_DOWN forced by a parameter mismatch or a failed sideband in each state,
-a link reset in ALIGN and RETRAIN, and a second map change before the first
-completes are the tests that would close the list. The target is met on lines
-and branches, and the cover points are short of it, so the miss is listed in
-the README.
+The target is met on lines and branches, and the cover points are short of
+it, so the miss is listed in the README.
+
+The link-down tests of the test plan were written for these arcs after that
+run, and the two RESET arcs were dropped as unreachable (see Cover points).
+``make coverage`` has not been run with them yet, so the figures above still
+stand and CI does not run with ``COVERAGE_STRICT=1``. Their STATUS polls, every
+200 cycles or closer, show both directions leave each of these states for
+LINK_DOWN or PARAM at seeds 1 and 2 of the default bench:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Arc
+     - Seen in
+   * - transmit TRAIN to LINK_DOWN
+     - ``down_sideband_train`` (A)
+   * - transmit ALIGN to LINK_DOWN
+     - ``down_sideband_train`` (B)
+   * - transmit ACTIVE to LINK_DOWN
+     - ``down_sideband_active`` (A and B), ``down_sideband_retrain`` (B)
+   * - transmit RETRAIN to LINK_DOWN
+     - ``down_sideband_retrain`` (A)
+   * - transmit ALIGN to PARAM
+     - ``down_reset_in_align`` (A)
+   * - transmit RETRAIN to PARAM
+     - ``down_reset_in_retrain`` (A)
+   * - receive ALIGN to LINK_DOWN
+     - ``down_sideband_train`` (B)
+   * - receive ACTIVE to LINK_DOWN
+     - ``down_sideband_train`` (A), ``down_sideband_active`` (A)
+   * - receive RETRAIN to LINK_DOWN
+     - ``down_sideband_retrain`` (A and B), ``down_sideband_active`` (B)
+
+A poll only shows the last state seen before the change, so a state shorter
+than the poll period can hide in between. The counts of the cover points are
+still to be taken. ``down_sideband_active`` fails on its remote read check,
+and ``make coverage`` takes nothing from a failing test.
+
+No test has reached ACTIVE to ALIGN at the transmitter. The transmitter enters
+ALIGN on MAP, and in every run the far receiver's retrain request came first
+and was taken in ACTIVE or in ALIGN, so MAP found the transmitter in RETRAIN or
+TRAIN. ``remap_before_ready`` lets the request for a second map overtake the
+ready of the first on slow lanes, and ``lane_disable_in_align`` makes the
+transmitter ask again once ACTIVE, and neither reached the arc. The only MAP
+sent without a request, on CMD ``retrain`` out of LINK_DOWN cause 2, finds the
+far transmitter in TRAIN. We have not shown the arc unreachable, so it stays.
 
 Run time
 --------

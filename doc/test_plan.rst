@@ -597,6 +597,60 @@ Default configuration
      - corner case stack disabled while the far end holds its credits, for the coherence stack and both
        directions of the drain
      - passes
+   * - ``down_sideband_reset``
+     - the sideband cut both ways from reset under traffic on every stack, AXI4 included; both ends must
+       reach LINK_DOWN in both directions with cause 3 and ``link_down`` in IRQ_STATUS, send no flit, keep
+       every coherence and stream ready low for 3,000 cycles, take AXI4 requests and complete every one with
+       SLVERR, and stay down with cause 3 after CMD ``clear_failed`` and ``retrain``; a reset of both ends with
+       the wire mended brings the link up and traffic flows both ways
+     - LINK_DOWN cause 3 before the first HELLO is acknowledged
+     - passes at seeds 1 and 2
+   * - ``down_sideband_active``
+     - under traffic on every stack, every frame from A has one bit inverted and A starts a remote read; the
+       read ends with PSLVERR; A and then B (whose retrain request gets no acknowledgment) reach LINK_DOWN
+       with cause 3; checks as in ``down_sideband_reset``, and a remote read on the failed sideband must end
+       with PSLVERR at most one cycle later than a local read
+     - LINK_DOWN cause 3 from ACTIVE at the transmitter and the receiver, and from RETRAIN at the receiver
+     - fails at seeds 1 and 2, the remote read on the failed sideband takes 6 cycles against 3 for a local read
+   * - ``down_sideband_train``
+     - the sideband from B to A cut when A's transmitter is first seen in TRAIN at bring-up, so A gets no
+       MAP and no acknowledgment of its own MAP; both ends reach LINK_DOWN with cause 3 in both directions,
+       ready stays low, and a reset of both ends brings the link up
+     - LINK_DOWN cause 3 from TRAIN and ALIGN at the transmitter, and from ALIGN and ACTIVE at the receiver
+     - passes at seeds 1 and 2
+   * - ``down_sideband_retrain``
+     - under traffic, the sideband cut or corrupted both ways (by seed) and then CMD ``retrain`` at A; A's
+       retrain request never arrives and B's receiver retrains on A's PRBS; both ends reach LINK_DOWN with
+       the first cause they recorded (3, or 2 where the receiver ran out of lanes first), SLVERR completions
+       and closed ports as above, then recovery by reset
+     - LINK_DOWN cause 3 from RETRAIN at the transmitter and the receiver
+     - passes at seeds 1 and 2
+   * - ``down_reset_in_retrain``
+     - twice: B held in reset while A retrains from software, then released; A's transmitter is still
+       retraining when B's HELLO arrives and A performs a link reset; A keeps its coherence and stream ports
+       closed until a credit of the new session can have reached it, the link comes up and every message
+       owed is delivered
+     - link reset from RETRAIN at the transmitter
+     - passes at seeds 1 and 2
+   * - ``down_reset_in_align``
+     - three times: B retrains from software and is reset as soon as A's transmitter is seen in ALIGN, which
+       it cannot leave without B's ready; A must still be in ALIGN when the link reset comes; ports, link up
+       and delivery as in ``down_reset_in_retrain``
+     - link reset from ALIGN at the transmitter
+     - passes at seeds 1 and 2
+   * - ``remap_before_ready``
+     - lanes from B to A delayed by 1,500 cycles; three times, B lowers ``max_width`` to x16 and raises it to
+       x32 again as soon as its receiver is ACTIVE on the first new map, so B's second request can reach A
+       before the ready of the first map does; A and B must end ACTIVE on the epoch raised by 2 with A at
+       x32, and nothing may be lost, duplicated or reordered
+     - a second map change before the first completes
+     - passes at seeds 1 and 2
+   * - ``lane_disable_in_align``
+     - B retrains from software and A disables lane 3 while its transmitter waits in ALIGN; the lane is in
+       the new map, so A asks again once ACTIVE, and its flits must then flow under a map without lane 3;
+       every message arrives
+     - transmit lane disabled in ALIGN
+     - passes at seeds 1 and 2
 
 The first four tests above read the ID register after bring-up and stop with
 ``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The tests after them
@@ -740,6 +794,15 @@ expected at x8.
      - as in the default bench, with 60 messages per VC in 64-entry buffers
      - corner case stack disabled while the far end holds its credits
      - passes
+   * - ``down_sideband_reset``, ``down_sideband_train``, ``down_sideband_retrain``, ``down_reset_in_retrain``,
+       ``down_reset_in_align``, ``lane_disable_in_align``
+     - as in the default bench; the lane disabled in ALIGN is replaced by the one spare
+     - LINK_DOWN on a failed sideband, link reset in a retrain
+     - not run yet
+   * - ``down_sideband_active``
+     - as in the default bench
+     - LINK_DOWN cause 3 from ACTIVE
+     - not run yet
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -983,7 +1046,9 @@ The tests that still fail are listed in the known-issues file:
 ``packer:lone_stream`` and ``packer:lone_data`` (a lone 5-slot VC gets half
 the rate the flit format allows), ``link:latency_x8`` at seed 4 (41 cycles for
 the third of three close stream beats at x8) and ``link:axi_random`` at seed 3
-(the stimulus produces no W ahead of its AW).
+(the stimulus produces no W ahead of its AW) and ``link:down_sideband_active``
+(a remote read on a failed sideband ends three cycles later than a local read,
+where the specification has it end in the cycle after it is taken).
 
 Not covered yet
 ---------------

@@ -133,10 +133,12 @@ The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3
 test was also run at seeds 2 and 3 on the RTL before the last merges, and the failures found
 there were fixed or are listed below. `make coverage` counts 99.8% of the line points and 98.9%
 of the branch points of the RTL over the passing tests (Verilator puts line points on
-procedural blocks only), and 63 of the 75 cover points of the test plan are hit. The 12 missed
-are link state transitions: into LINK_DOWN from RESET, ALIGN, ACTIVE and RETRAIN in both
-directions and from TRAIN at the transmitter, into PARAM from ALIGN and RETRAIN at the
-transmitter, and from ACTIVE to ALIGN at the transmitter. `make formal` passes its 14
+procedural blocks only), and 63 of the 75 cover points of the test plan were hit in that run.
+The 12 missed were link state transitions into LINK_DOWN, PARAM and ALIGN. The two from RESET to
+LINK_DOWN have since been dropped as unreachable, and the link-down tests were added for the
+others. Their STATUS polls show nine of the ten remaining arcs taken at seeds 1 and 2, but
+`make coverage` has not been run with them, so the counts are still to be taken. No test
+reaches ACTIVE to ALIGN at the transmitter. `make formal` passes its 14
 SymbiYosys tasks. The Murphi models pass `make model`. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
 must be killed by their test, two are waived with a reason and one is proved equivalent.
 
@@ -163,6 +165,9 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
   isolated beat takes at most about 35 cycles.
 - `link:axi_random:3`: the stimulus produces no W before its AW at that seed, so the test's own
   coverage check fails.
+- `link:down_sideband_active`: a remote read taken after the sideband has failed ends with
+  PSLVERR 6 cycles after its setup phase, 3 more than a local read, where the specification has
+  it end in the cycle after it is taken.
 
 Weaknesses known without a failing test:
 
@@ -178,8 +183,9 @@ Weaknesses known without a failing test:
   because the repair request waits behind the configuration messages on the sideband.
 - Registering the replay RAM pins cost about 55,000 cells in `agd_replay` (a prefetch cache
   and write queues of full beats), and its slack is 270.9 ps before placement.
-- 12 of the 75 cover points are not hit (the link state transitions named above), so no test
-  takes a direction to LINK_DOWN or a link reset from ALIGN, ACTIVE or RETRAIN.
+- The cover point of ACTIVE to ALIGN at the transmitter is not hit by any test, and the counts
+  of the other link state arcs that the link-down tests take have not been measured with
+  `make coverage`, so CI does not require every cover point.
 - No test at the top drives a counter to saturation (the register unit bench does so for a
   16-bit LANE_ERR counter).
 - The formal progress bound of the replay is proved at 32 lanes with a 4-entry buffer only,
