@@ -191,39 +191,49 @@ it, so the miss is listed in the README.
 
 The link-down tests of the test plan were written for these arcs after that
 run, and the two RESET arcs were dropped as unreachable (see Cover points).
-``make coverage`` has not been run with them yet, so the figures above still
-stand and CI does not run with ``COVERAGE_STRICT=1``. Their STATUS polls, every
-200 cycles or closer, show both directions leave each of these states for
-LINK_DOWN or PARAM at seeds 1 and 2 of the default bench:
+``make coverage ONLY=link_small`` with ``TESTS`` set to the seven link-down
+tests of the small bench at seeds 1 and 2 counts nine of the ten remaining arcs
+over its 12 passing runs. The whole suite has not been run with them, so the
+figures above still stand and CI does not run with ``COVERAGE_STRICT=1``. The
+STATUS polls of the default bench, every 200 cycles or closer, show the same
+arcs at seeds 1 and 2.
 
 .. list-table::
    :header-rows: 1
 
    * - Arc
-     - Seen in
+     - Taken in
+     - Count, small bench
    * - transmit TRAIN to LINK_DOWN
      - ``down_sideband_train`` (A)
+     - 2
    * - transmit ALIGN to LINK_DOWN
      - ``down_sideband_train`` (B)
+     - 2
    * - transmit ACTIVE to LINK_DOWN
      - ``down_sideband_active`` (A and B), ``down_sideband_retrain`` (B)
+     - 2
    * - transmit RETRAIN to LINK_DOWN
      - ``down_sideband_retrain`` (A)
+     - 2
    * - transmit ALIGN to PARAM
      - ``down_reset_in_align`` (A)
+     - 6
    * - transmit RETRAIN to PARAM
      - ``down_reset_in_retrain`` (A)
+     - 4
    * - receive ALIGN to LINK_DOWN
      - ``down_sideband_train`` (B)
+     - 2
    * - receive ACTIVE to LINK_DOWN
      - ``down_sideband_train`` (A), ``down_sideband_active`` (A)
+     - 2
    * - receive RETRAIN to LINK_DOWN
      - ``down_sideband_retrain`` (A and B), ``down_sideband_active`` (B)
+     - 4
 
-A poll only shows the last state seen before the change, so a state shorter
-than the poll period can hide in between. The counts of the cover points are
-still to be taken. ``down_sideband_active`` fails on its remote read check,
-and ``make coverage`` takes nothing from a failing test.
+``down_sideband_active`` fails on its remote read check, so ``make coverage``
+takes nothing from it, and its arcs are counted from the other tests.
 
 No test has reached ACTIVE to ALIGN at the transmitter. The transmitter enters
 ALIGN on MAP, and in every run the far receiver's retrain request came first

@@ -798,11 +798,11 @@ expected at x8.
        ``down_reset_in_align``, ``lane_disable_in_align``
      - as in the default bench; the lane disabled in ALIGN is replaced by the one spare
      - LINK_DOWN on a failed sideband, link reset in a retrain
-     - not run yet
+     - pass at seeds 1 and 2
    * - ``down_sideband_active``
      - as in the default bench
      - LINK_DOWN cause 3 from ACTIVE
-     - not run yet
+     - fails at seeds 1 and 2, as in the default bench
 
 Marginal lane
 ~~~~~~~~~~~~~

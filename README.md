@@ -136,9 +136,9 @@ of the branch points of the RTL over the passing tests (Verilator puts line poin
 procedural blocks only), and 63 of the 75 cover points of the test plan were hit in that run.
 The 12 missed were link state transitions into LINK_DOWN, PARAM and ALIGN. The two from RESET to
 LINK_DOWN have since been dropped as unreachable, and the link-down tests were added for the
-others. Their STATUS polls show nine of the ten remaining arcs taken at seeds 1 and 2, but
-`make coverage` has not been run with them, so the counts are still to be taken. No test
-reaches ACTIVE to ALIGN at the transmitter. `make formal` passes its 14
+others. `make coverage ONLY=link_small` over those tests at seeds 1 and 2 counts nine of the
+ten remaining arcs, and the whole suite has not been run with them. No test reaches ACTIVE to
+ALIGN at the transmitter. `make formal` passes its 14
 SymbiYosys tasks. The Murphi models pass `make model`. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
 must be killed by their test, two are waived with a reason and one is proved equivalent.
 
@@ -183,9 +183,8 @@ Weaknesses known without a failing test:
   because the repair request waits behind the configuration messages on the sideband.
 - Registering the replay RAM pins cost about 55,000 cells in `agd_replay` (a prefetch cache
   and write queues of full beats), and its slack is 270.9 ps before placement.
-- The cover point of ACTIVE to ALIGN at the transmitter is not hit by any test, and the counts
-  of the other link state arcs that the link-down tests take have not been measured with
-  `make coverage`, so CI does not require every cover point.
+- The cover point of ACTIVE to ALIGN at the transmitter is not hit by any test, so CI does not
+  require every cover point.
 - No test at the top drives a counter to saturation (the register unit bench does so for a
   16-bit LANE_ERR counter).
 - The formal progress bound of the replay is proved at 32 lanes with a 4-entry buffer only,
