@@ -902,15 +902,44 @@ A request is held until a poisoned flit starts on the lanes:
   sequenced flit sent after the direction is ACTIVE again.
 - A poisoned flit that the distributor drops because the direction has left
   ACTIVE restores the request, which then poisons the first sequenced flit
-  sent after the direction is ACTIVE again. The far receiver therefore still
-  counts one CRC error.
+  sent after the direction is ACTIVE again.
 - A request taken while another one is held merges with it.
-- A link reset cancels a request that has not reached the lanes.
+- A link reset cancels a request, held or on its way.
 
-A poisoned flit that arrives after the far receiver has itself left ACTIVE is
-dropped there unchecked, and its request is lost. This can only happen when a
-retrain starts at the receiving end while the flit is on its way, before the
-retrain request has taken the transmitter out of ACTIVE.
+Once the poisoned flit has started on the lanes, the transmitter keeps its seq
+until the far receiver has reported on it. The report is either of:
+
+- a NAK of the seq before it, which shows that the far receiver checked the
+  poisoned copy and failed it;
+- an ACK or NAK that frees the flit, which shows that the far receiver has
+  taken a clean copy.
+
+If the transmit direction leaves ACTIVE after the flit has started and
+resumes with no report taken, the far receiver may have left ACTIVE before the
+flit arrived and dropped it unchecked. The request is then restored and poisons the first sequenced flit
+sent after the direction resumes, which is the first replayed flit. This
+covers a retrain started by the far receiver and a lane cut under the flit.
+A report taken while the direction retrains settles the request as well.
+
+A retrain started by software at the transmitting end (CMD ``retrain``
+written while the transmit direction is ACTIVE) settles the request, and
+every request that reaches the lanes until the direction resumes. The far
+receiver stays ACTIVE until the retrain request reaches it on the sideband,
+so it checks every flit that started on the lanes before the transmitter left
+ACTIVE. Its NAK cannot return, because the same command retrains the local
+receive direction, and restoring the request would give a second CRC error. A
+poisoned flit that has not started on the lanes is restored by the
+distributor as above.
+
+A second request taken after the first has started on the lanes poisons the
+next sequenced flit, and the transmitter then follows the seq of the newer
+flit only.
+
+One case still gives two CRC errors: the far receiver checks the poisoned
+flit, and both directions then retrain before its NAK returns, on a cause
+other than software at the transmitting end (for example CMD ``retrain`` at
+the far end within that round trip). The request is then restored although
+the flit was counted.
 
 Credits
 -------
