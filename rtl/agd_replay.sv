@@ -105,6 +105,7 @@ module agd_replay
       .replay_timeout   (ctrl.replay_timeout),
       .replay_escalate  (ctrl.replay_escalate),
       .poison           (ctrl.poison || poison_retry),
+      .local_retrain    (ctrl.sw_retrain),
       .tx_enable        (tx_enable),
       .link_active      (link_active),
       .flush            (flush),
@@ -203,7 +204,6 @@ module agd_replay
       ctrl.clear_failed,
       ctrl.drain_timeout,
       ctrl.lane_disable,
-      ctrl.sw_retrain,
       ctrl.loopback,
       rx_data[TrailerLsb-1:0]
   };

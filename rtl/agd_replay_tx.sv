@@ -14,6 +14,7 @@ module agd_replay_tx
     input logic [   TimerBits-1:0] replay_timeout,
     input logic [EscalateBits-1:0] replay_escalate,
     input logic                    poison,
+    input logic                    local_retrain,    // software retrain of this end
 
     // LINK CONTROL
     input  logic                    tx_enable,
@@ -249,6 +250,15 @@ module agd_replay_tx
   logic marker_pending_q;
   logic poison_pending_q;
   logic poison_apply;
+  logic poison_sent_q;  // poisoned flit on its way, far receiver not heard from
+  logic poison_left_q;  // and the direction has left ACTIVE since
+  logic [SeqBits-1:0] poison_seq_q;
+  logic [SeqBits-1:0] poison_flit_seq;
+  logic poison_nak;
+  logic poison_freed;
+  logic poison_settled;
+  logic poison_rearm;
+  logic local_retrain_q;  // software retrain here, until the direction resumes
   logic credit_stamped_q;
 
   // STATUS
@@ -663,6 +673,15 @@ module agd_replay_tx
     return trailer;
   endfunction
 
+  function automatic logic [SeqBits-1:0] trailer_seq(logic [SlotBits-1:0] slot);
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the seq of the trailer is wanted.
+    agd_trailer_t trailer;
+    // verilator lint_on UNUSEDSIGNAL
+    trailer = agd_trailer_t'(slot);
+    return trailer.seq;
+  endfunction
+
   // Slot 0 of an idle flit takes the counts of the cycle in which its first beat is loaded, and
   // the trailer takes its own count with the last beat, some cycles later.
   assign idle_slot = SlotBits'(credit_counts);
@@ -671,6 +690,21 @@ module agd_replay_tx
   assign stamp_now = !flush && ((ram_to_out && ram_last_q) || (direct_go && direct_last));
   assign stamp_sequenced = ram_to_out || direct_source != SrcIdle;
   assign poison_apply = stamp_now && stamp_sequenced && poison_pending_q;
+
+  // POISON OUTCOME
+  // The far receiver has checked the poisoned copy once it NAKs the seq before it, and has
+  // taken a clean copy once an ACK frees it. Any other retrain may have dropped the flit unchecked,
+  // so the request is armed again when the direction resumes. A software retrain here is the
+  // exception: the far receiver stays ACTIVE until the request reaches it over the sideband, so it
+  // checks the flit, and its NAK is lost because the local receiver retrains too.
+  assign poison_flit_seq = trailer_seq(
+      ram_to_out ? ram_data[BeatBits-1-:SlotBits] : write_data[BeatBits-1-:SlotBits]
+  );
+  assign poison_nak = ack_valid_q && ack_nak_q && ack_seq_q == poison_seq_q - SeqBits'(1);
+  assign poison_freed = ack_apply && poison_seq_q - oldest_q < ack_freed;
+  assign poison_settled = poison_nak || poison_freed || local_retrain_q ||
+      (local_retrain && tx_enable);
+  assign poison_rearm = resume && poison_sent_q && poison_left_q && !poison_settled && !poison_apply;
 
   // OUTPUT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -865,7 +899,37 @@ module agd_replay_tx
       poison_pending_q <= 1'b0;
     end else begin
       marker_pending_q <= !flush && (marker_pending_q || marker_req) && !stamp_now;
-      poison_pending_q <= !flush && ((poison_pending_q && !poison_apply) || poison);
+      poison_pending_q <= !flush && ((poison_pending_q && !poison_apply) || poison || poison_rearm);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_retrain_q <= 1'b0;
+    end else if (flush || resume) begin
+      local_retrain_q <= 1'b0;
+    end else if (local_retrain && tx_enable) begin
+      local_retrain_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_sent_q <= 1'b0;
+      poison_left_q <= 1'b0;
+      poison_seq_q  <= '0;
+    end else if (flush) begin
+      poison_sent_q <= 1'b0;
+      poison_left_q <= 1'b0;
+    end else if (poison_apply) begin
+      poison_sent_q <= 1'b1;
+      poison_left_q <= 1'b0;
+      poison_seq_q  <= poison_flit_seq;
+    end else if (poison_settled || poison_rearm) begin
+      poison_sent_q <= 1'b0;
+      poison_left_q <= 1'b0;
+    end else if (poison_sent_q && !tx_enable) begin
+      poison_left_q <= 1'b1;
     end
   end
 
