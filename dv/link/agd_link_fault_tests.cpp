@@ -1,0 +1,364 @@
+#include <array>
+#include <cstdio>
+#include <vector>
+
+#include "agd_link_bench.h"
+#include "agd_link_regs.h"
+#include "agd_regs.h"
+
+namespace agd {
+
+namespace {
+
+constexpr uint64_t kBringUpCycles = 60000;
+constexpr uint64_t kRepairLimit = 30000;
+constexpr uint32_t kStateActive = 4;
+constexpr int kCutLane = 7;  // logical lane, present at every width
+
+struct Apb {
+  explicit Apb(Bench& bench) : port{ApbPort(bench, 0), ApbPort(bench, 1)} {}
+  ApbPort& operator[](int end) { return port[end]; }
+  std::array<ApbPort, kEnds> port;
+};
+
+bool bring_up(Bench& bench) {
+  bench.reset_both(20);
+  return bench.wait_link_up(kBringUpCycles);
+}
+
+bool registers_answer(Bench& bench, Apb& apb) {
+  for (int end = 0; end < kEnds; end++) {
+    ApbResult id = apb[end].read(AGD_ID);
+    if (id.ok() && id.data == kIdValue) continue;
+    bench.report().error(bench.time(), "end %d ID read ended with %s, 0x%08x: no register file", end,
+                         apb_status_name(id.status), id.data);
+    return false;
+  }
+  return true;
+}
+
+uint32_t rx_state(uint32_t status) { return (status & AGD_STATUS_RX_STATE_MASK) >> AGD_STATUS_RX_STATE_SHIFT; }
+uint32_t tx_state(uint32_t status) { return (status & AGD_STATUS_TX_STATE_MASK) >> AGD_STATUS_TX_STATE_SHIFT; }
+
+// Both directions of both ends ACTIVE again
+bool wait_active(Bench& bench, Apb& apb, uint64_t timeout) {
+  uint64_t limit = bench.time() + timeout;
+  while (bench.time() < limit) {
+    bool active = true;
+    for (int end = 0; end < kEnds && active; end++) {
+      uint32_t status = apb[end].read_ok(AGD_STATUS);
+      active = rx_state(status) == kStateActive && tx_state(status) == kStateActive;
+    }
+    if (active) return true;
+    bench.run(50);
+  }
+  return false;
+}
+
+// Cycles from a cut until the first sequenced flit striped without the cut lane reaches the far end
+struct RepairWatch {
+  uint64_t cut_time = 0;
+  uint64_t resume_time = 0;
+  bool armed = false;
+  int lane = -1;  // physical lane
+};
+
+void watch_repair(Bench& bench, int transmitter, RepairWatch& watch) {
+  bench.checker().on_sequenced = [&bench, transmitter, &watch, previous = bench.checker().on_sequenced](
+                                     const FlitSeen& seen, bool first) {
+    if (previous) previous(seen, first);
+    if (seen.end != transmitter || !watch.armed || watch.resume_time) return;
+    if (seen.map.contains(watch.lane)) return;
+    watch.resume_time = seen.time + bench.options().delay[transmitter];
+  };
+}
+
+void cut(Bench& bench, int transmitter, RepairWatch& watch) {
+  watch.lane = bench.monitor(transmitter).map().phys[kCutLane];
+  bench.channel(transmitter).lane(watch.lane).set_fault(LaneFault::kCutLow, 0);
+  watch.cut_time = bench.time();
+  watch.armed = true;
+}
+
+// Waits for the repair, prints its MEASURE line and restores the lane
+bool measure_repair(Bench& bench, int transmitter, RepairWatch& watch, const char* label) {
+  bench.run_until([&watch] { return watch.resume_time != 0; }, kRepairLimit);
+  if (!watch.resume_time) {
+    bench.report().error(bench.time(), "%s: no flit striped without lane %d within %llu cycles", label, watch.lane,
+                         static_cast<unsigned long long>(kRepairLimit));
+    bench.report().measure(label, static_cast<double>(kRepairLimit), "cycles", "<= 5000", false);
+    return false;
+  }
+  double cycles = static_cast<double>(watch.resume_time - watch.cut_time);
+  bench.report().measure(label, cycles, "cycles", "<= 5000", cycles <= 5000);
+  bench.channel(transmitter).lane(watch.lane).set_fault(LaneFault::kNone);
+  return true;
+}
+
+// POISON
+// Records the poisoned flits at the transmit pins of end 0
+struct PoisonWatch {
+  explicit PoisonWatch(Bench& bench) {
+    bench.monitor(0).on_flit.push_back([this](const FlitSeen& seen) {
+      if (seen.poisoned) times.push_back(seen.time);
+    });
+  }
+  std::vector<uint64_t> times;
+};
+
+enum class PoisonFault { kFarRetrain, kNearRetrain, kLaneCut };
+
+// One poison request from end 0, and a fault that starts once the poisoned flit has left the pins
+// and before it reaches end 1. The far end must count exactly one CRC error for the poison.
+int run_poison(BenchOptions& options, PoisonFault fault, const char* name) {
+  options.max_skew = fault == PoisonFault::kLaneCut ? 0 : 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  Apb apb(bench);
+  PoisonWatch poisoned(bench);
+  RepairWatch repair;
+  watch_repair(bench, 0, repair);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish(name);
+  bench.run(3000);
+
+  // Setup
+  apb[1].read_ok(AGD_CRC_ERRORS);
+  uint64_t replays = bench.checker().stats(0).replayed_flits;
+  bench.monitor(0).bad_crc_allowed = 2;
+  apb[0].write_ok(AGD_CMD, AGD_CMD_POISON);
+  if (!bench.run_until([&poisoned] { return !poisoned.times.empty(); }, 2000)) {
+    bench.report().error(bench.time(), "%s: no poisoned flit at the pins of end 0", name);
+    return bench.finish(name);
+  }
+  uint64_t sent = poisoned.times.front();
+  uint64_t arrival = sent + static_cast<uint64_t>(bench.options().delay[0]);
+
+  // Fault with the flit in flight
+  switch (fault) {
+    case PoisonFault::kFarRetrain: {
+      apb[1].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+      uint32_t status = apb[1].read_ok(AGD_STATUS);
+      if (rx_state(status) == kStateActive || bench.time() >= arrival) {
+        bench.report().error(bench.time(), "%s: end 1 receiver state %u at cycle %llu, the flit arrives at %llu", name,
+                             rx_state(status), static_cast<unsigned long long>(bench.time()),
+                             static_cast<unsigned long long>(arrival));
+      }
+      break;
+    }
+    case PoisonFault::kNearRetrain: {
+      apb[0].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+      uint32_t status = apb[0].read_ok(AGD_STATUS);
+      if (tx_state(status) == kStateActive || bench.time() >= arrival) {
+        bench.report().error(bench.time(), "%s: end 0 transmitter state %u at cycle %llu, the flit arrives at %llu",
+                             name, tx_state(status), static_cast<unsigned long long>(bench.time()),
+                             static_cast<unsigned long long>(arrival));
+      }
+      break;
+    }
+    case PoisonFault::kLaneCut:
+      // The cut reaches B 20 cycles ahead of the poisoned flit. The lane FIFO starves, B stops
+      // framing and retrains, and the poisoned flit is dropped unchecked. Cut a cycle before the
+      // flit arrives, the flit ahead of it is padded as bad at the flush and counts a CRC error too.
+      bench.run_until([&bench, arrival] { return bench.time() + 20 >= arrival; }, 2 * kRepairLimit);
+      cut(bench, 0, repair);
+      measure_repair(bench, 0, repair, "poison_lane_cut_repair");
+      break;
+  }
+
+  // Outcome
+  if (!wait_active(bench, apb, kRepairLimit)) {
+    bench.report().error(bench.time(), "%s: link not ACTIVE again within %llu cycles", name,
+                         static_cast<unsigned long long>(kRepairLimit));
+    return bench.finish(name);
+  }
+  bench.run(4000);
+  uint32_t errors = apb[1].read_ok(AGD_CRC_ERRORS);
+  uint64_t replayed = bench.checker().stats(0).replayed_flits - replays;
+  std::printf("%s: poisoned flit left the pins at %llu, %zu poisoned flits at the pins, far CRC_ERRORS %u, "
+              "%llu flits replayed\n",
+              name, static_cast<unsigned long long>(sent), poisoned.times.size(), errors,
+              static_cast<unsigned long long>(replayed));
+  if (errors != 1) bench.report().error(bench.time(), "%s: far end counted %u CRC errors, expected 1", name, errors);
+  if (replayed == 0) bench.report().error(bench.time(), "%s: no flit replayed", name);
+  bench.monitor(0).bad_crc_allowed = 0;
+  return bench.finish(name);
+}
+
+int test_poison_far_retrain(BenchOptions& options) {
+  return run_poison(options, PoisonFault::kFarRetrain, "poison_far_retrain");
+}
+
+int test_poison_near_retrain(BenchOptions& options) {
+  return run_poison(options, PoisonFault::kNearRetrain, "poison_near_retrain");
+}
+
+int test_poison_lane_cut(BenchOptions& options) {
+  return run_poison(options, PoisonFault::kLaneCut, "poison_lane_cut");
+}
+
+// SIDEBAND PRIORITY
+// A lane cut right after a COMMIT, while the CFG messages hold the sideband
+int test_repair_after_commit(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  Apb apb(bench);
+  RepairWatch repair;
+  watch_repair(bench, 0, repair);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("repair_after_commit");
+  bench.run(3000);
+
+  apb[0].write_ok(AGD_SHADOW_CTRL, AGD_STACK_COH | AGD_STACK_STREAM);
+  apb[0].write_ok(AGD_COMMIT, 1);
+  cut(bench, 0, repair);
+  measure_repair(bench, 0, repair, "repair_after_commit");
+
+  // The stack switch completes as well
+  bool switched = bench.run_until([&] { return (apb[0].read_ok(AGD_CFG_STATUS) & 1u) == 0; }, 20000);
+  if (!switched) bench.report().error(bench.time(), "COMMIT still pending after the repair");
+  bench.run(3000);
+  return bench.finish("repair_after_commit");
+}
+
+// A lane cut while both ends keep a remote register read in flight all the time
+int test_repair_remote_burst(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  Apb apb(bench);
+  RepairWatch repair;
+  watch_repair(bench, 0, repair);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("repair_remote_burst");
+  bench.run(3000);
+
+  std::array<uint64_t, kEnds> reads{};
+  std::array<uint64_t, kEnds> failures{};
+  std::array<bool, kEnds> started{};
+  auto collect = [&](int end) {
+    ApbPort& port = apb[end];
+    if (!started[end] || !port.poll()) return;
+    const ApbResult& done = port.result();
+    reads[end]++;
+    if (!done.ok() || done.data != kIdValue) failures[end]++;
+    started[end] = false;
+  };
+  auto keep_reading = [&] {
+    for (int end = 0; end < kEnds; end++) {
+      collect(end);
+      if (!started[end]) {
+        apb[end].start(kRemoteBase + AGD_ID, false);
+        started[end] = true;
+      }
+    }
+  };
+  for (int end = 0; end < kEnds; end++) apb[end].set_limit(ApbPort::kRemoteLimit);
+
+  // Remote traffic under way, then the cut
+  uint64_t start = bench.time();
+  while (bench.time() < start + 3000) {
+    keep_reading();
+    bench.run(1);
+  }
+  cut(bench, 0, repair);
+  while (!repair.resume_time && bench.time() < repair.cut_time + kRepairLimit) {
+    keep_reading();
+    bench.run(1);
+  }
+  measure_repair(bench, 0, repair, "repair_remote_burst");
+  while (started[0] || started[1]) {
+    for (int end = 0; end < kEnds; end++) collect(end);
+    bench.run(1);
+  }
+
+  std::printf("remote reads: end 0 %llu, end 1 %llu\n", static_cast<unsigned long long>(reads[0]),
+              static_cast<unsigned long long>(reads[1]));
+  for (int end = 0; end < kEnds; end++) {
+    if (reads[end] < 3) bench.report().error(bench.time(), "end %d: only %llu remote reads", end,
+                                             static_cast<unsigned long long>(reads[end]));
+    if (failures[end]) bench.report().error(bench.time(), "end %d: %llu remote reads failed", end,
+                                            static_cast<unsigned long long>(failures[end]));
+  }
+  bench.run(3000);
+  return bench.finish("repair_remote_burst");
+}
+
+// COUNTERS
+// The valid of a spare outside the map falls every other cycle, one valid-drop error each time, so
+// its 16-bit LANE_ERR saturates in about 131,000 cycles without touching the flits. Poisoned flits
+// give an exact count of CRC errors.
+int test_counters_saturate(BenchOptions& options) {
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.8, 0.0);
+  Apb apb(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("counters_saturate");
+  bench.run(2000);
+
+  // LANE_ERR of the spare
+  const int spare = kPhysLanes - 1;
+  const uint32_t lane_max = AGD_LANE_ERR_MAX;
+  if (bench.monitor(0).map().contains(spare)) {
+    bench.report().error(bench.time(), "lane %d is in the map of end 0", spare);
+    return bench.finish("counters_saturate");
+  }
+  bool toggling = true;
+  bench.on_cycle.push_back([&bench, &toggling, spare] {
+    if (!toggling) return;
+    bool cut = (bench.time() & 1) != 0;
+    bench.channel(0).lane(spare).set_fault(cut ? LaneFault::kCutLow : LaneFault::kNone);
+  });
+  apb[1].read_ok(AGD_LANE_ERR(spare));
+  bench.run(1000);
+  uint32_t rate = apb[1].read_ok(AGD_LANE_ERR(spare));
+  if (rate < 400) {
+    bench.report().error(bench.time(), "LANE_ERR[%d] counted %u in 1,000 cycles of valid drops", spare, rate);
+    return bench.finish("counters_saturate");
+  }
+  uint64_t fill = (static_cast<uint64_t>(lane_max) * 1000 / rate) * 5 / 4;
+  bench.run(fill);
+  uint32_t saturated = apb[1].read_ok(AGD_LANE_ERR(spare));
+  uint32_t after = apb[1].read_ok(AGD_LANE_ERR(spare));
+  std::printf("LANE_ERR[%d]: %u in 1,000 cycles, %u after %llu more, %u on the next read\n", spare, rate, saturated,
+              static_cast<unsigned long long>(fill), after);
+  if (saturated != lane_max) {
+    bench.report().error(bench.time(), "LANE_ERR[%d] read 0x%x, expected saturation at 0x%x", spare, saturated,
+                         lane_max);
+  }
+  if (after >= 64) bench.report().error(bench.time(), "LANE_ERR[%d] read %u right after a clearing read", spare, after);
+  toggling = false;
+  bench.channel(0).lane(spare).set_fault(LaneFault::kNone);
+  bench.run(200);
+  apb[1].read_ok(AGD_LANE_ERR(spare));
+  bench.run(500);
+  uint32_t quiet = apb[1].read_ok(AGD_LANE_ERR(spare));
+  if (quiet != 0) bench.report().error(bench.time(), "LANE_ERR[%d] read %u with the fault removed", spare, quiet);
+
+  // CRC_ERRORS, one per poison
+  const int kPoisons = 40;
+  apb[1].read_ok(AGD_CRC_ERRORS);
+  for (int i = 0; i < kPoisons; i++) {
+    bench.monitor(0).bad_crc_allowed = 1;
+    apb[0].write_ok(AGD_CMD, AGD_CMD_POISON);
+    bench.run(1000);
+  }
+  uint32_t errors = apb[1].read_ok(AGD_CRC_ERRORS);
+  uint32_t cleared = apb[1].read_ok(AGD_CRC_ERRORS);
+  std::printf("CRC_ERRORS after %d poisons: %u, then %u\n", kPoisons, errors, cleared);
+  if (errors != kPoisons) bench.report().error(bench.time(), "CRC_ERRORS read %u after %d poisons", errors, kPoisons);
+  if (cleared != 0) bench.report().error(bench.time(), "CRC_ERRORS read %u after a clearing read", cleared);
+  bench.monitor(0).bad_crc_allowed = 0;
+  return bench.finish("counters_saturate");
+}
+
+LinkTestEntry poison_far_retrain_entry("poison_far_retrain", test_poison_far_retrain);
+LinkTestEntry poison_near_retrain_entry("poison_near_retrain", test_poison_near_retrain);
+LinkTestEntry poison_lane_cut_entry("poison_lane_cut", test_poison_lane_cut);
+LinkTestEntry repair_after_commit_entry("repair_after_commit", test_repair_after_commit);
+LinkTestEntry repair_remote_burst_entry("repair_remote_burst", test_repair_remote_burst);
+LinkTestEntry counters_saturate_entry("counters_saturate", test_counters_saturate);
+
+}  // namespace
+
+}  // namespace agd
