@@ -6,7 +6,8 @@ and worked from the requirements and the plan alone. Each finding below was
 shown with a failing case and the plan was fixed. A second reading of the plan
 later added findings 11 to 16. Findings 17 to 19 came from the AXI bridge and
 reconfiguration plans, before their RTL was written or while it was tested,
-and findings 20 and 21 from the soak tests at the top.
+findings 20 and 21 from the soak tests at the top, and findings 22 and 23 from
+later work on poison and on the repair target.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -215,3 +216,34 @@ The last column names the test or run that covers each finding.
        A request already waiting and an AW whose W beats came first are
        still taken, and everything taken completes.
      - ``axi_sub:close``, ``axi_sub:quiesce``, ``axi_sub:toggle`` (pass)
+   * - 22
+     - CMD.poison at A, and a retrain started at B while the poisoned flit is
+       on the wire. B has left ACTIVE and drops the flit unchecked, the
+       replay after the retrain sends a clean copy, and the request is lost:
+       B counts no CRC error. A lane cut under the flit can do the same.
+     - low
+     - The transmitter keeps the seq of the poisoned flit until the far
+       receiver NAKs the seq before it or frees it with an ACK. If the
+       direction resumes after a retrain with neither seen, the request is
+       restored and poisons the first replayed flit. A software retrain at
+       A settles the request, because B checks the flit before it learns of
+       the retrain.
+     - ``link:poison_far_retrain``, ``link:poison_lane_cut`` (pass);
+       ``link:poison_near_retrain`` (fails, see the known issues);
+       ``link:poison``, ``link:poison_retrain``, ``replay:random_errors`` (pass)
+   * - 23
+     - A lane cut right after a COMMIT. The MAP of the repair waits on the
+       sideband behind CFG propose and CFG accept, because each end keeps one
+       message in flight and serves its clients in priority order only when
+       they meet at the slot. The soak measured about 4,400 cycles against
+       the 5,000-cycle target.
+     - medium
+     - None yet. Holding the configuration and register clients while the
+       receive direction trains was tried and made both repair tests about
+       1,000 cycles slower, so it was dropped. Link-manager messages need a
+       slot of their own, so that they wait at most for the frame on the
+       wire, and the receiver must then detect duplicates over the last two
+       tags.
+     - ``link:repair_after_commit`` (passes, 3,335 cycles),
+       ``link:repair_remote_burst`` (passes, 3,937 cycles); neither
+       reproduces the soak's 4,400 cycles

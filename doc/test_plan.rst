@@ -454,6 +454,42 @@ Default configuration
        poisoned flit after the retrain.
      - poison
      - passes
+   * - ``poison_far_retrain``
+     - saturated both ways; CMD.poison at A, and CMD.retrain at B as soon as the poisoned flit has left
+       A's pins, so B's receiver leaves ACTIVE before the flit arrives (checked through B's STATUS and the
+       channel delay); once both directions are ACTIVE again and 4,000 cycles later, B's CRC_ERRORS must
+       read exactly 1, A must have replayed flits, and every message must arrive exactly once
+     - poison, design review 22
+     - passes at seeds 1 and 2 (B counts 1, two poisoned flits at A's pins); fails on the RTL before the fix (B counts 0, one poisoned flit)
+   * - ``poison_near_retrain``
+     - as ``poison_far_retrain`` with CMD.retrain at A, whose transmitter leaves ACTIVE with the poisoned
+       flit on the lanes
+     - poison, design review 22
+     - fails at seeds 1 and 2, B counts 11: it frames the PRBS rows of the retrain as flits until the retrain request arrives; one poisoned flit at A's pins
+   * - ``poison_lane_cut``
+     - as ``poison_far_retrain`` with no skew and the lane carrying logical lane 7 cut (valid low) at the
+       channel output 20 cycles before the poisoned flit gets there, so B stops framing and drops it
+       unchecked; the repair is measured as well
+     - poison, design review 22, corner case lane cut in the middle of a replay
+     - passes at seeds 1 and 2, repair 3,196 cycles; fails on the RTL before the fix (B counts 0)
+   * - ``repair_after_commit``
+     - saturated both ways; A writes SHADOW_CTRL and COMMIT and cuts logical lane 7 of A to B at once; the
+       repair is measured against 5,000 cycles and the commit must complete
+     - repair target, design review 23
+     - passes at seeds 1 and 2, 3,335 cycles
+   * - ``repair_remote_burst``
+     - saturated both ways; both ends keep one remote read of the far ID register in flight at all times,
+       and 3,000 cycles later logical lane 7 of A to B is cut; the repair is measured against 5,000 cycles
+       and every remote read must return the ID
+     - repair target, design review 23
+     - passes at seeds 1 and 2, 3,937 cycles
+   * - ``counters_saturate``
+     - the valid of the last spare of A to B falls every other cycle; after 1,000 cycles B's LANE_ERR of
+       that lane must read at least 400, after 1.25 times the cycles that its rate needs for 65,535 it must
+       read 0xFFFF, and a second read right after it less than 64; with the fault removed it reads 0; then
+       40 CMD.poison at A, 1,000 cycles apart, must read exactly 40 in B's CRC_ERRORS and 0 on the next read
+     - counters saturate and clear on read
+     - passes at seeds 1 and 2: 501 in the first 1,000 cycles, 0xFFFF, then 2; CRC_ERRORS 40, then 0
    * - ``stack_toggle``
      - stream stack disabled and enabled on an idle link and under load, and disabled while the far sink holds its credits
      - corner case stack disable with credits held, design review 4 and 13
@@ -603,10 +639,11 @@ The first four tests above read the ID register after bring-up and stop with
 fail at their first register access when the register file does not answer.
 The status of these rows comes from one run at seed 1 with the register file,
 the reconfiguration controller and the remote access controller in the
-adapter, and the same holds for the register rows of the small bench. No test
-drives a counter to saturation. A stuck spare stops counting after 8 words,
-and a lane of the map counts only marker errors, so 65,535 LANE_ERR events
-would take far too long on one lane.
+adapter, and the same holds for the register rows of the small bench. A
+stuck spare stops counting after 8 words, and a lane of the map counts only
+marker errors, so ``counters_saturate`` makes the valid of a spare fall every
+other cycle instead. Each fall is one valid-drop error, and LANE_ERR saturates
+in about 131,000 cycles.
 
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -893,6 +930,14 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 5,000 cycles
      - 3,233
      - ``degrade_marker_error``
+   * - repair of a cut lane right after a COMMIT
+     - at most 5,000 cycles
+     - 3,335
+     - ``repair_after_commit``
+   * - repair of a cut lane with remote reads in flight both ways
+     - at most 5,000 cycles
+     - 3,937
+     - ``repair_remote_burst``
    * - repair with a lane cut during a replay
      - at most 5,000 cycles
      - 3,218
@@ -982,8 +1027,10 @@ the PHY model reads the lanes. ``bringup`` at seed 5 and ``reg_map`` at seeds
 The tests that still fail are listed in the known-issues file:
 ``packer:lone_stream`` and ``packer:lone_data`` (a lone 5-slot VC gets half
 the rate the flit format allows), ``link:latency_x8`` at seed 4 (41 cycles for
-the third of three close stream beats at x8) and ``link:axi_random`` at seed 3
-(the stimulus produces no W ahead of its AW).
+the third of three close stream beats at x8), ``link:axi_random`` at seed 3
+(the stimulus produces no W ahead of its AW) and ``link:poison_near_retrain``
+(the far receiver frames the PRBS rows of a retrain started at the
+transmitter and counts their CRC errors).
 
 Not covered yet
 ---------------
@@ -997,7 +1044,8 @@ Not covered yet
   ``width_change_marker_error``, ``width_cycle``), which have no counterpart
   at x8 with one spare.
 - The 32-bit saturation of the flit counters, which would take 2^32 events.
-  Saturation is checked on a 16-bit LANE_ERR counter only.
+  Saturation is checked on a 16-bit LANE_ERR counter only, in the register
+  unit bench and through the link in ``counters_saturate``.
 
 AXI subordinate unit bench
 --------------------------

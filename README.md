@@ -110,6 +110,9 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | repair, one lane cut | at most 5,000 cycles | 3,199 | cut to resumed traffic |
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
 | repair, lane cut during a replay | at most 5,000 cycles | 3,218 | |
+| repair, lane cut right after a COMMIT | at most 5,000 cycles | 3,335 | `repair_after_commit` |
+| repair, lane cut during remote register reads | at most 5,000 cycles | 3,937 | `repair_remote_burst` |
+| repair, lane cut under a poisoned flit | at most 5,000 cycles | 3,196 | `poison_lane_cut` |
 | stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | coherence and stream saturated, no AXI traffic |
 | stack reconfiguration stall, AXI saturated too | at most 64 cycles | 0 | `reconfig_stall_axi` |
 | worst repair in the soak test | at most 5,000 cycles | 3,237 | `soak_mixed`, events under full load and 1e-7 |
@@ -163,25 +166,33 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
   isolated beat takes at most about 35 cycles.
 - `link:axi_random:3`: the stimulus produces no W before its AW at that seed, so the test's own
   coverage check fails.
+- `link:poison_near_retrain`: the far end counts 11 CRC errors instead of 1, because it frames
+  the PRBS rows of a retrain started at the transmitter as flits until the retrain request
+  arrives (see below). The poisoned flit goes out once at the pins.
 
 Weaknesses known without a failing test:
 
-- A poisoned flit already on its way when a retrain starts at the receiving end is dropped
-  unchecked, and its poison request is lost (stated as a limit in the specification).
 - A retrain started at the transmitting end makes the far receiver frame PRBS rows as flits
-  until the retrain request arrives. It counts about 8 to 10 CRC errors, reaches its own
-  CRC-failure retrain trigger and logs the retrain as a CRC retrain. The count was not measured.
+  until the retrain request arrives. It counts about 10 CRC errors (10 in `poison_near_retrain`
+  at seeds 1 and 2, besides the poisoned flit), reaches its own CRC-failure retrain trigger and
+  logs the retrain as a CRC retrain.
 - The receiver drops a far retrain request that arrives outside ACTIVE, because the retrain in
   progress replaces the map it was made under. A request delayed past the end of that retrain
   by sideband retransmissions still starts a second retrain.
-- A lane cut right after a stack COMMIT takes about 4,400 cycles to repair (target 5,000),
-  because the repair request waits behind the configuration messages on the sideband.
+- A lane cut right after a stack COMMIT took about 4,400 cycles to repair in the soak
+  (target 5,000), because the MAP waits on the sideband behind the configuration messages.
+  `repair_after_commit` measures 3,335 cycles and `repair_remote_burst` 3,937, so neither
+  reproduces that timing. Link-manager messages need a sideband slot of their own.
 - Registering the replay RAM pins cost about 55,000 cells in `agd_replay` (a prefetch cache
   and write queues of full beats), and its slack is 270.9 ps before placement.
 - 12 of the 75 cover points are not hit (the link state transitions named above), so no test
   takes a direction to LINK_DOWN or a link reset from ALIGN, ACTIVE or RETRAIN.
-- No test at the top drives a counter to saturation (the register unit bench does so for a
-  16-bit LANE_ERR counter).
+- The 32-bit counters cannot be driven to saturation through the link in simulated time (one
+  CRC error per flit at best, 2^32 of them), so `counters_saturate` saturates a 16-bit LANE_ERR
+  counter through the link and checks CRC_ERRORS for an exact count and its clear on read only.
+- A poisoned flit still gives two CRC errors if the far receiver checks it and both directions
+  then retrain before its NAK returns, on a cause other than a software retrain at the
+  transmitting end (stated in the specification).
 - The formal progress bound of the replay is proved at 32 lanes with a 4-entry buffer only,
   progress after a timer expiry and the return of credits are not proved, and flit data through
   the replay buffer is not checked by a proof.
