@@ -169,6 +169,10 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
 - `link:poison_near_retrain`: the far end counts 11 CRC errors instead of 1, because it frames
   the PRBS rows of a retrain started at the transmitter as flits until the retrain request
   arrives (see below). The poisoned flit goes out once at the pins.
+- `link_small:poison_far_retrain` and `link_small:poison_lane_cut`: at x8 the far end counts 2
+  CRC errors where the poison gives 1. The extra one is most likely the flit that its receiver
+  cuts short and pads as bad when it leaves ACTIVE. This was not traced.
+  `link_small:poison_near_retrain` fails as in the default bench.
 
 Weaknesses known without a failing test:
 
