@@ -704,6 +704,14 @@ expected at x8.
      - lane 7 cut; the spare must take its place
      - repair target, design review 5
      - passes
+   * - ``poison_far_retrain``, ``poison_lane_cut``, ``poison_near_retrain``
+     - as in the default bench
+     - poison, design review 22
+     - fail at seed 1: B counts 2, 2 and 10 CRC errors (see the known issues)
+   * - ``repair_after_commit``, ``repair_remote_burst``, ``counters_saturate``
+     - as in the default bench, LANE_ERR on lane 8
+     - repair target, counters
+     - pass at seed 1, repairs of 3,347 and 3,949 cycles
    * - ``marginal_lane``
      - lane 3 at 1e-3 in ACTIVE only, otherwise as in the default bench
      - design review 16
