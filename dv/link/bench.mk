@@ -16,6 +16,8 @@ LINK_TESTS += reset_first_cycle_all reset_during_replay reset_during_width_chang
 LINK_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 LINK_TESTS += down_sideband_reset down_sideband_active down_sideband_train down_sideband_retrain \
   down_reset_in_retrain down_reset_in_align remap_before_ready lane_disable_in_align
+LINK_TESTS += poison_far_retrain poison_near_retrain poison_lane_cut repair_after_commit repair_remote_burst \
+  counters_saturate
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3 link:latency_x8:4
 TESTS += link:bringup:5
@@ -30,6 +32,8 @@ LINK_SMALL_TESTS += reset_first_cycle_all reset_during_replay reset_during_drain
 LINK_SMALL_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 LINK_SMALL_TESTS += down_sideband_reset down_sideband_active down_sideband_train down_sideband_retrain \
   down_reset_in_retrain down_reset_in_align lane_disable_in_align
+LINK_SMALL_TESTS += poison_far_retrain poison_near_retrain poison_lane_cut repair_after_commit \
+  repair_remote_burst counters_saturate
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 
@@ -41,6 +45,7 @@ LINK_CPP += dv/link/agd_link_axi.cpp dv/link/agd_link_axi_tests.cpp
 LINK_CPP += dv/link/agd_link_reset_tests.cpp
 LINK_CPP += dv/link/agd_link_soak_tests.cpp
 LINK_CPP += dv/link/agd_link_down_tests.cpp
+LINK_CPP += dv/link/agd_link_fault_tests.cpp
 LINK_HEADERS := $(wildcard dv/link/*.h) sw/agd_regs.h
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
