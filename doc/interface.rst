@@ -515,6 +515,12 @@ The CRC-8 has polynomial x^8 + x^2 + x + 1 (0x07), initial value 0, no
 reflection and no final XOR, and takes bit 23 first. A marker word is valid
 when ``sync`` and ``crc`` match.
 
+A retrain word has the same layout with ``sync`` 0x4B, ``spare`` 0 and
+``rx_ready`` 0, and bits 22:19 carry the retrain ``cause`` (coded as in the
+RETRAIN message) in place of ``rx_map_epoch``. A retrain word is valid when
+``sync`` and ``crc`` match. The two sync values differ in all eight bits, so
+it takes eight bit errors to turn one kind of word into the other.
+
 The marker carries two epochs because the two directions have independent
 maps. ``tx_map_epoch`` describes the lanes the word travels on, and
 ``rx_map_epoch`` with ``rx_ready`` reports the reverse direction. Without the
@@ -540,6 +546,13 @@ always sit between flits.
   lane of its map while its direction is ACTIVE, and once per streak of CRC
   failures, after the second consecutive failure. A CRC-good flit ends the
   streak.
+
+- A transmitter that leaves ACTIVE for RETRAIN sends two retrain rows at the
+  flit boundary, after the flit in progress and before the first PRBS row. In
+  a retrain row every lane of the map sends its retrain word with the epoch of
+  the map and the cause of the retrain, and every enabled lane outside the map
+  sends a spare marker word. Retrain rows are not sent on any other change of
+  mode.
 
 Payload bandwidth is therefore at most 15/16 x 4,096/4,098 = 93.7% of the raw
 lane capacity.
@@ -581,6 +594,14 @@ lane's logical number.
   64/W rows each, until the next marker row. Rows after a lone marker row are
   filler and are never delivered. A marker row seen inside a flit ends that
   flit.
+- A row is a retrain row when more than half of the map's lanes show a valid
+  retrain word with their logical number and the map's epoch. The receiver
+  stops framing at the first retrain row, which ends a flit in progress like a
+  marker row, and frames nothing more until the direction leaves ACTIVE or the
+  lanes realign. A receive
+  direction in ACTIVE enters RETRAIN on it, with the cause taken bit by bit by
+  majority over the valid retrain words. A retrain row carries no receiver
+  status and counts no marker error.
 - A lane has slipped when it misses its marker in a row of a run and shows it
   in the row just before or just after the run. An empty FIFO on a lane of the
   map while aligned counts too. This is the Misaligned condition: every FIFO
@@ -714,11 +735,23 @@ once on its own and each epoch goes up by 1. When the receiver and the
 transmitter of one direction trigger together, the direction retrains once. The two map changes are independent because the marker carries both
 epochs. When both directions retrain at once, each completes on its own.
 
-The receiver takes a retrain request of the far transmitter only while its
-direction is ACTIVE. A request that arrives during RETRAIN, TRAIN or ALIGN was
-made under the map that the retrain in progress replaces, so it is dropped.
-A lane disabled at the transmitter that is still in the new map triggers a new
-request once the direction is ACTIVE again.
+A retrain started at the transmitting end reaches the far receiver in-band.
+The transmitter sends its retrain rows before the first PRBS row, and the far
+receiver enters RETRAIN on them, so it never frames a PRBS row as a flit. The
+``SbRetrain`` that follows still goes out, and it is what starts the retrain
+when the retrain rows are lost.
+
+Each ``SbRetrain`` names the directions it asks for, and ``tx_epoch`` gives
+the epoch of the sending end's transmit map when the retrain was triggered.
+The receiving end takes a request for its receive direction only while that
+direction is ACTIVE on the map of epoch ``tx_epoch``. Any other request was
+made under a map that a retrain has replaced since, or is replacing, so it is
+dropped. This holds for a request delayed by sideband retransmissions past
+the end of the retrain it asked for. A lane disabled at the transmitter that
+is still in the new map triggers a new request once the direction is ACTIVE
+again. A request for the transmit direction is taken in ALIGN and ACTIVE
+whatever its epoch, because the far receiver waits for its acknowledgment
+before it trains, so it cannot outlive its retrain.
 
 Software changes a map through ``max_width`` and ``LANE_DISABLE``, under
 traffic and without a link reset. A change of ``max_width`` retrains the
@@ -738,10 +771,16 @@ request, handled per direction:
   retrains.
 
 Enabling a lane again changes no map. The lane comes back at the next retrain
-of each direction. An end that retrains its receive direction for a map change
-sends ``SbRetrain`` with cause 3 (lane error), so the far end retrains only its
-transmit direction. CMD ``retrain`` still retrains both directions, and CMD
-``clear_failed`` drops every failed-lane mark.
+of each direction. A retrain for a map change, at either end of the direction,
+has cause 3 (lane errors). An end that retrains its receive direction asks the
+far end for its transmit direction only, and an end that retrains its transmit
+direction asks for the far receive direction only. CMD ``retrain`` asks for
+both and has cause 4, and CMD ``clear_failed`` drops every failed-lane mark.
+
+A retrain of a direction has one cause at each end. The end that triggers it
+uses its own cause (0 CRC, 1 replay, 2 alignment, 3 lane errors, 4 software),
+and the far end uses the cause of the retrain rows or of the ``SbRetrain``
+that started its part of the retrain. A retrain out of LINK_DOWN has cause 4.
 
 A transmit retrain for a disabled lane costs what any retrain started at the
 transmitter costs. Flits that have not started on the lanes are dropped and
@@ -1334,7 +1373,9 @@ with a bad CRC or a bad stop bit is dropped.
        ``replay_depth_log2`` 31:24, ``rx_buf_log2`` 39:32, zero above
    * - 3
      - RETRAIN
-     - ``cause`` 3:0 (0 CRC, 1 replay, 2 alignment, 3 lane errors, 4 software, 5 far end)
+     - ``cause`` 3:0 (0 CRC, 1 replay, 2 alignment, 3 lane errors, 4 software),
+       ``tx_epoch`` 7:4, ``far_rx`` 8 (retrain the receiving end's receive
+       direction), ``far_tx`` 9 (its transmit direction)
    * - 4
      - MAP
      - ``mask`` 39:0 (physical lanes), ``width`` 41:40 (0 x8, 1 x16, 2 x32), ``epoch`` 45:42
@@ -2004,7 +2045,7 @@ been written.
      - ``detail`` = LINK_DOWN cause
    * - 4
      - retrain
-     -
+     - ``detail`` = retrain cause
    * - 5
      - flits lost at a link reset
      - ``detail`` = number of flits, saturating at 255
@@ -2022,7 +2063,9 @@ Fields an entry does not use are 0. The log writes at most one entry per
 cycle, normally two cycles after the event. Each event source has one waiting
 flag: every VC for codes 1 and 2, every lane for code 7, and one for each
 other code. An event whose flag is still set is merged into the waiting entry
-(code 5 adds its flits). Waiting events are written lowest code first, and
+(code 5 adds its flits, and code 4 keeps the cause of the first retrain).
+When both directions start a retrain in the same cycle, the cause of the
+receive direction is logged. Waiting events are written lowest code first, and
 within a code lowest VC or lane first. A read of an entry in the cycle it is
 written returns the old contents.
 
