@@ -416,6 +416,7 @@ module agd_adapter
   agd_lane_map_t tx_map;
   logic [MapEpochBits-1:0] tx_map_epoch_applied;
   logic [PhysLanes-1:0] lane_en;
+  agd_retrain_cause_e tx_retrain_cause;
 
   agd_lane_dist #(
       .Cfg(Cfg)
@@ -430,6 +431,7 @@ module agd_adapter
       .rx_ready         (rx_ready),
       .rx_map_epoch     (rx_map_epoch),
       .marker_req       (far_valid & far_stamp.marker_req),
+      .retrain_cause    (tx_retrain_cause),
       .flush            (link_flush),
       .in_valid         (ld_valid),
       .in_ready         (ld_ready),
@@ -462,6 +464,8 @@ module agd_adapter
   logic [PhysLanes-1:0] lane_prbs_err;
   logic [PhysLanes-1:0] lane_valid_drop;
   logic [PhysLanes-1:0] prbs_locked;
+  logic far_retrain_row;
+  agd_retrain_cause_e far_retrain_row_cause;
 
   agd_deskew #(
       .Cfg(Cfg)
@@ -483,6 +487,8 @@ module agd_adapter
       .marker_seen    (marker_seen),
       .far_rx_ready   (marker_far_rx_ready),
       .far_rx_epoch   (marker_far_rx_epoch),
+      .far_retrain    (far_retrain_row),
+      .far_retrain_cause(far_retrain_row_cause),
       .lane_marker_err(lane_marker_err),
       .lane_prbs_err  (lane_prbs_err),
       .lane_valid_drop(lane_valid_drop),
@@ -566,6 +572,7 @@ module agd_adapter
   logic [15:0] retrain_count;
   // verilator lint_on UNUSEDSIGNAL
   logic retrain_start;
+  logic [3:0] retrain_cause;
   logic [PhysLanes-1:0] lane_failed;
 
   agd_link_mgr #(
@@ -613,6 +620,9 @@ module agd_adapter
       .replay_retrain_req  (replay_retrain_req),
       .replay_retrain_cause(replay_retrain_cause),
       .crc_error           (ev_crc_error),
+      .far_retrain_row     (far_retrain_row),
+      .far_retrain_row_cause(far_retrain_row_cause),
+      .tx_retrain_cause    (tx_retrain_cause),
       .link_flush          (link_flush),
       .replay_resume       (replay_resume),
       .tx_active           (tx_active),
@@ -623,6 +633,7 @@ module agd_adapter
       .down_cause          (down_cause),
       .retrain_count       (retrain_count),
       .retrain_start       (retrain_start),
+      .retrain_cause       (retrain_cause),
       .lane_failed         (lane_failed)
   );
 
@@ -794,6 +805,7 @@ module agd_adapter
     events.replay_started = ev_replay_started;
     events.duplicate = ev_duplicate;
     events.retrain = retrain_start;
+    events.retrain_cause = retrain_cause;
     events.lost_flits = lost_flits;
     events.lost_count = lost_count;
     events.ack_out_of_window = ev_ack_out_of_window;

@@ -6,27 +6,29 @@ module agd_deskew
     localparam int unsigned PhysLanes = agd_phys_lanes(Cfg),
     localparam int unsigned BeatBits = agd_beat_bits(Cfg)
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  agd_rx_mode_e                           mode,
-    input  agd_lane_map_t                          map,
-    input  logic                                   flush,
-    input  logic          [   PhysLanes-1:0][31:0] phy_rx_data,
-    input  logic          [   PhysLanes-1:0]       phy_rx_valid,
-    output logic                                   out_valid,
-    output logic          [    BeatBits-1:0]       out_data,
-    output logic                                   out_last,
-    output logic                                   aligned,
-    output logic                                   overflow,
-    output logic          [   PhysLanes-1:0]       overflow_lanes,
-    output logic                                   misaligned,
-    output logic                                   marker_seen,
-    output logic                                   far_rx_ready,
-    output logic          [MapEpochBits-1:0]       far_rx_epoch,
-    output logic          [   PhysLanes-1:0]       lane_marker_err,
-    output logic          [   PhysLanes-1:0]       lane_prbs_err,
-    output logic          [   PhysLanes-1:0]       lane_valid_drop,
-    output logic          [   PhysLanes-1:0]       prbs_locked
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  agd_rx_mode_e                                mode,
+    input  agd_lane_map_t                               map,
+    input  logic                                        flush,
+    input  logic               [   PhysLanes-1:0][31:0] phy_rx_data,
+    input  logic               [   PhysLanes-1:0]       phy_rx_valid,
+    output logic                                        out_valid,
+    output logic               [    BeatBits-1:0]       out_data,
+    output logic                                        out_last,
+    output logic                                        aligned,
+    output logic                                        overflow,
+    output logic               [   PhysLanes-1:0]       overflow_lanes,
+    output logic                                        misaligned,
+    output logic                                        marker_seen,
+    output logic                                        far_rx_ready,
+    output logic               [MapEpochBits-1:0]       far_rx_epoch,
+    output logic                                        far_retrain,        // retrain row seen
+    output agd_retrain_cause_e                          far_retrain_cause,
+    output logic               [   PhysLanes-1:0]       lane_marker_err,
+    output logic               [   PhysLanes-1:0]       lane_prbs_err,
+    output logic               [   PhysLanes-1:0]       lane_valid_drop,
+    output logic               [   PhysLanes-1:0]       prbs_locked
 );
 
   localparam int unsigned NumLanes = Cfg.NumLanes;
@@ -93,6 +95,7 @@ module agd_deskew
   logic         [PhysLanes-1:0][31:0] head_word;
   logic         [PhysLanes-1:0]       head_marker;
   logic         [PhysLanes-1:0]       head_epoch_ok;
+  logic         [PhysLanes-1:0]       head_retrain;
   logic         [PhysLanes-1:0]       prbs_report;
 
   assign hunt_mode = (mode == RxAlign || mode == RxActive) && table_valid;
@@ -132,6 +135,7 @@ module agd_deskew
         .head_word    (head_word[p]),
         .head_marker  (head_marker[p]),
         .head_epoch_ok(head_epoch_ok[p]),
+        .head_retrain (head_retrain[p]),
         .prbs_err     (lane_prbs_err[p]),
         .prbs_locked  (prbs_locked[p]),
         .valid_drop   (lane_valid_drop[p])
@@ -199,18 +203,21 @@ module agd_deskew
   logic [PhysLanes-1:0][31:0] row_word_q;
   logic [PhysLanes-1:0]       row_flag_q;
   logic [PhysLanes-1:0]       row_epoch_q;
+  logic [PhysLanes-1:0]       row_retrain_q;  // retrain word of the map's epoch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_valid_q <= 1'b0;
-      row_first_q <= 1'b0;
-      row_flag_q  <= '0;
-      row_epoch_q <= '0;
+      row_valid_q   <= 1'b0;
+      row_first_q   <= 1'b0;
+      row_flag_q    <= '0;
+      row_epoch_q   <= '0;
+      row_retrain_q <= '0;
     end else begin
-      row_valid_q <= pop_all && !restart && hunt_mode;
-      row_first_q <= release_lanes && !restart && hunt_mode;
-      row_flag_q  <= head_marker & in_map;
-      row_epoch_q <= head_marker & head_epoch_ok & in_map;
+      row_valid_q   <= pop_all && !restart && hunt_mode;
+      row_first_q   <= release_lanes && !restart && hunt_mode;
+      row_flag_q    <= head_marker & in_map;
+      row_epoch_q   <= head_marker & head_epoch_ok & in_map;
+      row_retrain_q <= head_retrain & head_epoch_ok & in_map;
     end
   end
 
@@ -235,6 +242,8 @@ module agd_deskew
   logic                         in_flits;
   logic                         recognized;
   logic                         marker_row;
+  logic                         retrain_row;
+  logic         [CountBits-1:0] retrain_count;
   logic                         slip;
   logic                         flit_start;
   logic                         flit_row;
@@ -259,11 +268,13 @@ module agd_deskew
   assign epoch_flag_count = CountBits'($countones(row_epoch_q));
   assign recognized = flag_count > half_width;
   assign marker_row = framing && recognized;
+  assign retrain_count = CountBits'($countones(row_retrain_q));
+  assign retrain_row = framing && mode == RxActive && retrain_count > half_width;
 
   // A lane has slipped when it misses its marker in a row of a marker run and shows it in the
   // row before or after the run. A data word that only looks like a marker next to a run is
   // not enough, because that happens about once in 2^23 words.
-  assign run_end = framing && !recognized && run != 2'd0;
+  assign run_end = framing && !recognized && !retrain_row && run != 2'd0;
   assign slip = run_end && |((early_q | row_flag_q) & missed_q);
 
   // Rows after a lone marker row are ALIGN filler. A run of two or more starts flits, which
@@ -272,7 +283,7 @@ module agd_deskew
   always_comb begin
     flit_start = 1'b0;
     flit_row   = 1'b0;
-    if (framing && !recognized && !slip) begin
+    if (framing && !recognized && !retrain_row && !slip) begin
       if ((run == 2'd2 && run_epoch_q) || (run == 2'd0 && in_flits && row_in_flit_q == '0)) begin
         flit_start = 1'b1;
         flit_row   = 1'b1;
@@ -296,7 +307,9 @@ module agd_deskew
       slip_q <= 1'b0;
     end else begin
       slip_q <= slip;
-      if (restart || !hunt_mode || slip) begin
+      // Framing stops at a retrain row and stays off until the mode changes or the lanes
+      // realign, because only PRBS rows follow it.
+      if (restart || !hunt_mode || slip || retrain_row) begin
         frame_q <= FrameIdle;
         run_q <= '0;
         row_in_flit_q <= '0;
@@ -417,7 +430,7 @@ module agd_deskew
   // A flit whose first beat is out is always completed, with zero beats if framing is lost, so
   // the CRC checker and unpacker never see a short flit.
   assign abandon = beats_out_q != '0 && !padding_q && !deliver_row &&
-      (frame_q == FrameIdle || restart || !hunt_mode || slip || marker_row);
+      (frame_q == FrameIdle || restart || !hunt_mode || slip || marker_row || retrain_row);
   assign pad = padding_q || abandon;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -465,6 +478,22 @@ module agd_deskew
   // STATUS
   logic [CountBits-1:0] ready_count;
   logic [MapEpochBits-1:0][CountBits-1:0] epoch_count;
+  logic [3:0][CountBits-1:0] cause_count;
+  logic [3:0] cause_vote;
+
+  always_comb begin
+    cause_count = '0;
+    for (int p = 0; p < int'(PhysLanes); p++) begin
+      if (row_retrain_q[p]) begin
+        for (int b = 0; b < 4; b++) begin
+          cause_count[b] = cause_count[b] + CountBits'(row_word_q[p][19+b]);
+        end
+      end
+    end
+    for (int b = 0; b < 4; b++) begin
+      cause_vote[b] = {cause_count[b], 1'b0} > {1'b0, retrain_count};
+    end
+  end
 
   always_comb begin
     ready_count = '0;
@@ -487,10 +516,14 @@ module agd_deskew
       far_rx_ready <= 1'b0;
       far_rx_epoch <= '0;
       lane_marker_err <= '0;
+      far_retrain <= 1'b0;
+      far_retrain_cause <= RetrainCrc;
     end else begin
       overflow <= overflow_now;
       misaligned <= (slip || underflow) && mode == RxActive;
       marker_seen <= marker_row;
+      far_retrain <= retrain_row;
+      if (retrain_row) far_retrain_cause <= agd_retrain_cause_e'(cause_vote);
       lane_marker_err <= marker_row ? in_map & ~row_flag_q : '0;
       if (marker_row) begin
         far_rx_ready <= {ready_count, 1'b0} > {1'b0, flag_count};
@@ -571,6 +604,9 @@ module agd_deskew
   // No beat while not aligned, and out_last on every FlitBeats-th beat
   assert property (out_valid |-> aligned);
   assert property (out_valid |-> out_last == (beats_seen_q == LastBeat));
+
+  // Nothing is framed between a retrain row and the next realignment
+  assert property (retrain_row && !restart && hunt_mode |=> !framing || row_first_q);
 
   // Flit rows follow each other, and overflow never goes unreported
   assert property (flit_row && !flit_start |-> row_in_flit_q != '0);

@@ -25,6 +25,7 @@ module agd_deskew_lane
     output logic [            31:0] head_word,
     output logic                    head_marker,    // valid marker with this lane's logical number
     output logic                    head_epoch_ok,  // marker of the map's epoch
+    output logic                    head_retrain,   // valid retrain word with this lane's number
     output logic                    prbs_err,
     output logic                    prbs_locked,
     output logic                    valid_drop
@@ -36,6 +37,7 @@ module agd_deskew_lane
   localparam logic [PtrBits-1:0] LastEntry = PtrBits'(Depth - 1);
 
   typedef struct packed {
+    logic        retrain;
     logic        epoch_ok;
     logic        marker;
     logic [31:0] word;
@@ -64,12 +66,14 @@ module agd_deskew_lane
   agd_marker_t marker;
   logic        marker_ok;
   logic        lane_marker;
+  logic        lane_retrain;
   logic        spare_marker;
 
   assign marker = agd_marker_t'(data_q);
   assign marker_ok = agd_marker_ok(marker);
   assign lane_marker = marker_ok && !marker.spare && marker.lane == logical;
   assign spare_marker = marker_ok && marker.spare && marker.lane == LaneIdBits'(Lane);
+  assign lane_retrain = agd_retrain_word_ok(marker) && !marker.spare && marker.lane == logical;
 
   // FIFO
   entry_t                 mem         [Depth];
@@ -110,6 +114,7 @@ module agd_deskew_lane
   always_ff @(posedge clk) begin
     if (push) begin
       mem[write_ptr_q] <= '{
+          retrain: lane_retrain,
           epoch_ok: marker.tx_map_epoch == epoch,
           marker: lane_marker,
           word: data_q
@@ -120,6 +125,7 @@ module agd_deskew_lane
   assign head_word = head.word;
   assign head_marker = head.marker;
   assign head_epoch_ok = head.epoch_ok;
+  assign head_retrain = head.retrain;
 
   // PRBS CHECK
   logic        prbs_error;

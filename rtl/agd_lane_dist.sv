@@ -6,26 +6,27 @@ module agd_lane_dist
     localparam int unsigned PhysLanes = agd_phys_lanes(Cfg),
     localparam int unsigned BeatBits = agd_beat_bits(Cfg)
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  agd_tx_mode_e                           mode,
-    input  agd_lane_map_t                          map,
-    output agd_tx_mode_e                           mode_applied,
-    output logic          [MapEpochBits-1:0]       map_epoch_applied,
-    input  logic          [   PhysLanes-1:0]       lane_en,
-    input  logic                                   rx_ready,
-    input  logic          [MapEpochBits-1:0]       rx_map_epoch,
-    input  logic                                   marker_req,
-    input  logic                                   flush,
-    input  logic                                   in_valid,
-    output logic                                   in_ready,
-    input  logic          [    BeatBits-1:0]       in_data,
-    input  logic                                   in_last,
-    output logic          [             1:0]       take_wait,
-    output logic          [             2:0]       beat_rows,
-    output logic          [   PhysLanes-1:0][31:0] phy_tx_data,
-    output logic          [   PhysLanes-1:0]       phy_tx_valid,
-    output logic          [   PhysLanes-1:0]       phy_tx_lane_en
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  agd_tx_mode_e                                mode,
+    input  agd_lane_map_t                               map,
+    output agd_tx_mode_e                                mode_applied,
+    output logic               [MapEpochBits-1:0]       map_epoch_applied,
+    input  logic               [   PhysLanes-1:0]       lane_en,
+    input  logic                                        rx_ready,
+    input  logic               [MapEpochBits-1:0]       rx_map_epoch,
+    input  logic                                        marker_req,
+    input  agd_retrain_cause_e                          retrain_cause,
+    input  logic                                        flush,
+    input  logic                                        in_valid,
+    output logic                                        in_ready,
+    input  logic               [    BeatBits-1:0]       in_data,
+    input  logic                                        in_last,
+    output logic               [             1:0]       take_wait,
+    output logic               [             2:0]       beat_rows,
+    output logic               [   PhysLanes-1:0][31:0] phy_tx_data,
+    output logic               [   PhysLanes-1:0]       phy_tx_valid,
+    output logic               [   PhysLanes-1:0]       phy_tx_lane_en
 );
 
   localparam int unsigned NumLanes = Cfg.NumLanes;
@@ -39,8 +40,11 @@ module agd_lane_dist
     RowPrbs,
     RowMarker,
     RowFiller,  // scrambled zeros between ALIGN marker rows
-    RowData
+    RowData,
+    RowRetrain
   } row_kind_e;
+
+  localparam int unsigned RetrainRows = 2;
 
   // Rows per beat minus one at each width
   function automatic logic [1:0] last_row(agd_width_e width);
@@ -96,6 +100,9 @@ module agd_lane_dist
   logic [BeatBits-1:0] beat_q;
   logic rx_ready_q;
   logic [MapEpochBits-1:0] rx_map_epoch_q;
+  logic [1:0] retrain_left_q;  // retrain rows still to send
+  logic [1:0] retrain_left_d;
+  agd_retrain_cause_e retrain_cause_q;
 
   logic last_row_of_beat;
   logic mid_flit;
@@ -121,6 +128,7 @@ module agd_lane_dist
     kind_d = kind_q;
     row_d = row_q;
     beat_index_d = beat_index_q;
+    retrain_left_d = '0;
     take_next = 1'b0;
     take_first = 1'b0;
     if (mid_flit) begin
@@ -136,8 +144,19 @@ module agd_lane_dist
       row_d = '0;
       beat_index_d = '0;
       case (next_mode)
-        TxOff:  kind_d = RowOff;
-        TxPrbs: kind_d = RowPrbs;
+        TxOff: kind_d = RowOff;
+        TxPrbs: begin
+          // Leaving ACTIVE for a retrain: the far receiver stops framing on the retrain rows
+          if (apply && mode_q == TxActive) begin
+            kind_d = RowRetrain;
+            retrain_left_d = 2'(RetrainRows - 1);
+          end else if (retrain_left_q != '0) begin
+            kind_d = RowRetrain;
+            retrain_left_d = retrain_left_q - 1'b1;
+          end else begin
+            kind_d = RowPrbs;
+          end
+        end
         TxAlign: begin
           if (force_marker_q || apply || flush ||
               rows_since_q >= RowCountBits'(Cfg.AlignMarkerRows - 1)) begin
@@ -182,6 +201,8 @@ module agd_lane_dist
       marker_req_q <= 1'b0;
       rx_ready_q <= 1'b0;
       rx_map_epoch_q <= '0;
+      retrain_left_q <= '0;
+      retrain_cause_q <= RetrainCrc;
     end else begin
       if (apply) begin
         mode_q <= mode;
@@ -195,6 +216,8 @@ module agd_lane_dist
       kind_q <= kind_d;
       row_q <= row_d;
       beat_index_q <= beat_index_d;
+      retrain_left_q <= retrain_left_d;
+      if (apply && mode_q == TxActive) retrain_cause_q <= retrain_cause;
 
       if (kind_d == RowMarker) begin
         rows_since_q <= '0;
@@ -273,7 +296,7 @@ module agd_lane_dist
     end
   end
 
-  assign prbs_advance = kind_q != RowMarker && kind_q != RowOff;
+  assign prbs_advance = kind_q != RowMarker && kind_q != RowRetrain && kind_q != RowOff;
 
   for (genvar p = 0; p < int'(PhysLanes); p++) begin : g_prbs
     agd_scrambler u_prbs (
@@ -289,6 +312,7 @@ module agd_lane_dist
 
   // PHY OUTPUT REGISTER
   logic [PhysLanes-1:0][31:0] marker_word;
+  logic [PhysLanes-1:0][31:0] retrain_word;
   logic [PhysLanes-1:0][31:0] lane_word;
 
   // Lanes outside the map send a spare marker with their physical number
@@ -302,10 +326,19 @@ module agd_lane_dist
     );
   end
 
+  // Lanes outside the map send their spare marker in a retrain row
+  for (genvar p = 0; p < int'(PhysLanes); p++) begin : g_retrain
+    assign retrain_word[p] = in_map_q[p] ? agd_retrain_word_make(
+        logical_q[p], epoch_q, retrain_cause_q
+    ) : marker_word[p];
+  end
+
   always_comb begin
     for (int p = 0; p < int'(PhysLanes); p++) begin
       if (kind_q == RowMarker) begin
         lane_word[p] = marker_word[p];
+      end else if (kind_q == RowRetrain) begin
+        lane_word[p] = retrain_word[p];
       end else if (kind_q != RowPrbs && in_map_q[p]) begin
         lane_word[p] = scrambled[logical_q[p]];
       end else begin
@@ -353,6 +386,10 @@ module agd_lane_dist
   // Beats are dropped only outside ACTIVE
   assert property (in_valid && in_ready && !accept |-> mode_q != TxActive);
   assert property (3'(take_wait) < beat_rows);
+
+  // Retrain rows come only between ACTIVE and the PRBS rows of a retrain
+  assert property (kind_d == RowRetrain |-> next_mode == TxPrbs && !mid_flit);
+  assert property (apply && mode_q == TxActive && mode == TxPrbs |-> kind_d == RowRetrain);
 
   // Mode and map change only between flits
   assert property (mid_flit |=> $stable(mode_q) && $stable(map_q));

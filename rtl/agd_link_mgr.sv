@@ -63,6 +63,9 @@ module agd_link_mgr
     input  logic               replay_retrain_req,
     input  agd_retrain_cause_e replay_retrain_cause,
     input  logic               crc_error,
+    input  logic               far_retrain_row,        // retrain rows from the far transmitter
+    input  agd_retrain_cause_e far_retrain_row_cause,
+    output agd_retrain_cause_e tx_retrain_cause,       // carried by our retrain rows
     output logic               link_flush,
     output logic               replay_resume,
     output logic               tx_active,
@@ -75,6 +78,7 @@ module agd_link_mgr
     output logic [          3:0] down_cause,
     output logic [         15:0] retrain_count,
     output logic                 retrain_start,  // pulse, a direction entered RETRAIN
+    output logic [          3:0] retrain_cause,  // with retrain_start
     output logic [PhysLanes-1:0] lane_failed
 );
 
@@ -135,22 +139,12 @@ module agd_link_mgr
     far_map.epoch = far_map_msg.epoch;
   end
 
-  // A receiver-side cause asks us to retrain our transmit direction, replay escalation asks
-  // for the far receive direction, and anything else for both.
-  always_comb begin
-    far_retrain_tx = 1'b0;
-    far_retrain_rx = 1'b0;
-    if (retrain_in) begin
-      case (far_retrain_msg.cause)
-        RetrainCrc, RetrainAlign, RetrainLaneErr: far_retrain_tx = 1'b1;
-        RetrainReplay: far_retrain_rx = 1'b1;
-        default: begin
-          far_retrain_tx = 1'b1;
-          far_retrain_rx = 1'b1;
-        end
-      endcase
-    end
-  end
+  // A request for our receive direction made under a map that has been replaced since is
+  // dropped. A far receiver waits for the acknowledgment of its own request before it trains, so
+  // a request for our transmit direction never outlives its retrain.
+  assign far_retrain_tx = retrain_in && far_retrain_msg.far_tx;
+  assign far_retrain_rx = retrain_in && far_retrain_msg.far_rx &&
+                          far_retrain_msg.tx_epoch == rx_map.epoch;
 
   // PARAMETER EXCHANGE
   logic far_hello_seen;
@@ -225,6 +219,9 @@ module agd_link_mgr
   req_kind_e next_kind;
   logic issue;
   agd_retrain_cause_e rx_retrain_cause;
+  logic [MapEpochBits-1:0] sw_epoch_q;  // transmit map epochs the owed requests were made under
+  logic [MapEpochBits-1:0] tx_req_epoch_q;
+  agd_retrain_cause_e tx_req_cause_q;
 
   always_comb begin
     hello_payload = '0;
@@ -250,16 +247,22 @@ module agd_link_mgr
     end else if (owe_retrain_sw) begin
       next_kind = ReqRetrainSw;
       retrain_payload.cause = RetrainSoftware;
+      retrain_payload.far_rx = 1'b1;
+      retrain_payload.far_tx = 1'b1;
+      retrain_payload.tx_epoch = sw_epoch_q;
       next_msg.msg_type = SbRetrain;
       next_msg.payload = retrain_payload;
     end else if (owe_retrain_rx) begin
       next_kind = ReqRetrainRx;
       retrain_payload.cause = rx_retrain_cause;
+      retrain_payload.far_tx = 1'b1;
       next_msg.msg_type = SbRetrain;
       next_msg.payload = retrain_payload;
     end else if (owe_retrain_tx) begin
       next_kind = ReqRetrainTx;
-      retrain_payload.cause = RetrainReplay;
+      retrain_payload.cause = tx_req_cause_q;
+      retrain_payload.far_rx = 1'b1;
+      retrain_payload.tx_epoch = tx_req_epoch_q;
       next_msg.msg_type = SbRetrain;
       next_msg.payload = retrain_payload;
     end else begin
@@ -306,6 +309,9 @@ module agd_link_mgr
       own_hello_done <= 1'b0;
       own_param_done <= 1'b0;
       just_reset <= 1'b1;
+      sw_epoch_q <= '0;
+      tx_req_epoch_q <= '0;
+      tx_req_cause_q <= RetrainReplay;
     end else begin
       // Issue one message and wait for its ACK
       if (issue) begin
@@ -336,10 +342,18 @@ module agd_link_mgr
       if (req_done && req_kind == ReqHello) own_hello_done <= 1'b1;
       if (req_done && req_kind == ReqParam) own_param_done <= 1'b1;
 
-      // New requests from the direction state machines
-      if (tx_retrain_sw_req || rx_retrain_sw_req) owe_retrain_sw <= 1'b1;
+      // New requests from the direction state machines. The transmit map can move on before the
+      // request is issued, so its epoch is taken now.
+      if (tx_retrain_sw_req || rx_retrain_sw_req) begin
+        owe_retrain_sw <= 1'b1;
+        sw_epoch_q <= tx_map.epoch;
+      end
       if (rx_retrain_req) owe_retrain_rx <= 1'b1;
-      if (tx_retrain_req) owe_retrain_tx <= 1'b1;
+      if (tx_retrain_req) begin
+        owe_retrain_tx <= 1'b1;
+        tx_req_epoch_q <= tx_map.epoch;
+        tx_req_cause_q <= tx_retrain_cause;
+      end
       if (rx_map_req) owe_map <= 1'b1;
 
       // A cancelled request still returns a done, which no longer counts
@@ -386,9 +400,13 @@ module agd_link_mgr
   logic rx_retrain_start;
   logic crc_retrain;
   logic replay_escalation;
+  logic rx_far_retrain;
+  agd_retrain_cause_e rx_far_cause;
 
   assign crc_retrain = replay_retrain_req && replay_retrain_cause == RetrainCrc;
   assign replay_escalation = replay_retrain_req && replay_retrain_cause != RetrainCrc;
+  assign rx_far_retrain = far_retrain_rx || far_retrain_row;
+  assign rx_far_cause = far_retrain_row ? far_retrain_row_cause : far_retrain_msg.cause;
 
   agd_link_mgr_tx u_tx (
       .clk                 (clk),
@@ -399,7 +417,9 @@ module agd_link_mgr
       .far_map_valid       (map_in),
       .far_map             (far_map),
       .far_retrain         (far_retrain_tx),
+      .far_cause           (far_retrain_msg.cause),
       .local_retrain       (replay_escalation || tx_disable_hit),
+      .local_cause         (replay_escalation ? RetrainReplay : RetrainLaneErr),
       .sw_retrain          (ctrl.sw_retrain),
       .retrain_done        (req_done && req_kind == ReqRetrainTx),
       .retrain_sw_done     (req_done && req_kind == ReqRetrainSw),
@@ -418,7 +438,8 @@ module agd_link_mgr
       .replay_resume       (replay_resume),
       .retrain_req         (tx_retrain_req),
       .retrain_sw_req      (tx_retrain_sw_req),
-      .retrain_start       (tx_retrain_start)
+      .retrain_start       (tx_retrain_start),
+      .retrain_cause       (tx_retrain_cause)
   );
 
   agd_link_mgr_rx #(
@@ -433,7 +454,8 @@ module agd_link_mgr
       .param_done      (param_done),
       .link_reset      (link_reset),
       .force_down      (force_down),
-      .far_retrain     (far_retrain_rx),
+      .far_retrain     (rx_far_retrain),
+      .far_cause       (rx_far_cause),
       .sw_retrain      (ctrl.sw_retrain),
       .crc_retrain     (crc_retrain),
       .misaligned      (misaligned),
@@ -510,6 +532,7 @@ module agd_link_mgr
   assign retrain_sum = 17'(retrain_count) + 17'(tx_retrain_start) + 17'(rx_retrain_start);
   assign deskew_flush = link_flush || rx_align_flush;
   assign retrain_start = tx_retrain_start || rx_retrain_start;
+  assign retrain_cause = rx_retrain_start ? rx_retrain_cause : tx_retrain_cause;
   assign link_active = tx_state == LinkActive && rx_state == LinkActive;
   assign link_down = tx_state == LinkDown || rx_state == LinkDown;
   assign link_up = link_up_q && !link_down;

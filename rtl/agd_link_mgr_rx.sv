@@ -15,6 +15,7 @@ module agd_link_mgr_rx
     input logic link_reset,
     input logic force_down,
     input logic far_retrain,  // far transmitter asks for a retrain
+    input agd_retrain_cause_e far_cause,
     input logic sw_retrain,
     input logic crc_retrain,  // consecutive CRC failures
     input logic misaligned,
@@ -266,7 +267,10 @@ module agd_link_mgr_rx
         long_lock <= rx_state inside {LinkParam, LinkDown};
         attempts <= '0;
       end
-      if (rx_state == LinkDown && state_next == LinkTrain) retrain_start <= 1'b1;
+      if (rx_state == LinkDown && state_next == LinkTrain) begin
+        retrain_start <= 1'b1;
+        retrain_cause <= RetrainSoftware;
+      end
 
       // Entering ALIGN: new map, old one dropped with rx_ready
       if (rx_state == LinkTrain && state_next == LinkAlign) begin
@@ -306,7 +310,7 @@ module agd_link_mgr_rx
         wait_sw <= !far_request && rx_state == LinkActive && sw_retrain;
         retrain_sw_req <= !far_request && rx_state == LinkActive && sw_retrain;
         retrain_req <= own_trigger;
-        if (far_request) retrain_cause <= RetrainFarEnd;
+        if (far_request) retrain_cause <= far_cause;
         else if (rx_state == LinkActive && sw_retrain) retrain_cause <= RetrainSoftware;
         else if (rx_state == LinkActive && crc_retrain) retrain_cause <= RetrainCrc;
         else if (rx_state == LinkActive && (lane_fail || map_change)) begin

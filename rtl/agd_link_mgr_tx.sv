@@ -10,7 +10,9 @@ module agd_link_mgr_tx
     input logic far_map_valid,  // MAP from the far receiver
     input agd_lane_map_t far_map,
     input logic far_retrain,  // far receiver asks for a retrain
-    input logic local_retrain,  // replay escalation
+    input agd_retrain_cause_e far_cause,
+    input logic local_retrain,  // replay escalation or a disabled lane
+    input agd_retrain_cause_e local_cause,
     input logic sw_retrain,
     input logic retrain_done,  // our own request acknowledged
     input logic retrain_sw_done,
@@ -29,7 +31,8 @@ module agd_link_mgr_tx
     output logic replay_resume,
     output logic retrain_req,  // pulse, send SbRetrain for this direction
     output logic retrain_sw_req,  // pulse, send SbRetrain for software
-    output logic retrain_start  // pulse, entered RETRAIN
+    output logic retrain_start,  // pulse, entered RETRAIN
+    output agd_retrain_cause_e retrain_cause  // of the last retrain
 );
 
   logic wait_done;  // RETRAIN waits for our own request to be acknowledged
@@ -88,6 +91,7 @@ module agd_link_mgr_tx
       retrain_req <= 1'b0;
       retrain_sw_req <= 1'b0;
       retrain_start <= 1'b0;
+      retrain_cause <= RetrainReplay;
     end else begin
       tx_state <= state_next;
       retrain_req <= 1'b0;
@@ -104,6 +108,9 @@ module agd_link_mgr_tx
         wait_sw <= !far_retrain && sw_retrain;
         retrain_sw_req <= !far_retrain && sw_retrain;
         retrain_req <= !far_retrain && !sw_retrain;
+        if (far_retrain) retrain_cause <= far_cause;
+        else if (sw_retrain) retrain_cause <= RetrainSoftware;
+        else retrain_cause <= local_cause;
       end
     end
   end

@@ -214,6 +214,7 @@ package agd_pkg;
   endfunction
 
   localparam logic [7:0] MarkerSync = 8'hB4;
+  localparam logic [7:0] RetrainSync = 8'h4B;  // retrain word, every bit apart from MarkerSync
   localparam logic [7:0] Crc8Poly = 8'h07;
 
   typedef struct packed {
@@ -257,6 +258,25 @@ package agd_pkg;
 
   function automatic logic agd_marker_ok(agd_marker_t marker);
     return marker.sync == MarkerSync && marker.crc == agd_crc8(64'(marker[23:0]), 24);
+  endfunction
+
+  // Retrain word: the cause rides in the rx_map_epoch field and rx_ready is 0
+  function automatic agd_marker_t agd_retrain_word_make(logic [LaneIdBits-1:0] lane,
+                                                        logic [MapEpochBits-1:0] tx_map_epoch,
+                                                        logic [3:0] cause);
+    agd_marker_t word;
+    word.sync = RetrainSync;
+    word.lane = lane;
+    word.spare = 1'b0;
+    word.tx_map_epoch = tx_map_epoch;
+    word.rx_map_epoch = cause;
+    word.rx_ready = 1'b0;
+    word.crc = agd_crc8(64'(word[23:0]), 24);
+    return word;
+  endfunction
+
+  function automatic logic agd_retrain_word_ok(agd_marker_t word);
+    return word.sync == RetrainSync && word.crc == agd_crc8(64'(word[23:0]), 24);
   endfunction
 
   // Scrambler seed of a logical lane, or of a physical lane outside the map
@@ -349,10 +369,13 @@ package agd_pkg;
     RetrainFarEnd   = 4'd5
   } agd_retrain_cause_e;
 
-  // Sent by a receiver to ask the far transmitter for a retrain of its direction
+  // Directions asked for, and the sending end's transmit map epoch when it asked
   typedef struct packed {
-    logic [51:0]        reserved;
-    agd_retrain_cause_e cause;
+    logic [45:0]             reserved;
+    logic                    far_tx;    // the receiving end's transmit direction
+    logic                    far_rx;    // the receiving end's receive direction
+    logic [MapEpochBits-1:0] tx_epoch;
+    agd_retrain_cause_e      cause;
   } agd_sb_retrain_t;
 
   typedef struct packed {
@@ -456,6 +479,7 @@ package agd_pkg;
     logic                    replay_started;
     logic                    duplicate;
     logic                    retrain;
+    logic [3:0]              retrain_cause;      // with retrain
     logic                    lost_flits;
     logic [7:0]              lost_count;         // unacknowledged flits dropped, with lost_flits
     logic                    ack_out_of_window;

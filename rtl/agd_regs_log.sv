@@ -98,6 +98,7 @@ module agd_regs_log
   logic [  WaitBits-1:0] waiting_q;
   logic [  WaitBits-1:0] grant;
   logic [DetailBits-1:0] lost_q;
+  logic [           3:0] retrain_cause_q;
   logic [  DetailBits:0] lost_sum;
 
   always_comb begin
@@ -119,8 +120,12 @@ module agd_regs_log
     if (!rst_n) begin
       waiting_q <= '0;
       lost_q    <= '0;
+      retrain_cause_q <= '0;
     end else begin
       waiting_q <= (waiting_q & ~grant) | arrived;
+      if (events.retrain && !(waiting_q[WaitRetrain] && !grant[WaitRetrain])) begin
+        retrain_cause_q <= events.retrain_cause;
+      end
       if (events.lost_flits) begin
         if (waiting_q[WaitLost] && !grant[WaitLost]) begin
           lost_q <= lost_sum[DetailBits] ? '1 : lost_sum[DetailBits-1:0];
@@ -146,6 +151,9 @@ module agd_regs_log
     end
     if (grant[WaitLost]) begin
       entry.detail = lost_q;
+    end
+    if (grant[WaitRetrain]) begin
+      entry.detail = DetailBits'(retrain_cause_q);
     end
   end
 

@@ -199,6 +199,9 @@ module agd_link_mgr_tb
         .replay_retrain_req  (replay_retrain_req[e]),
         .replay_retrain_cause(agd_retrain_cause_e'(replay_retrain_cause[e])),
         .crc_error           (crc_error[e]),
+        .far_retrain_row     (1'b0),
+        .far_retrain_row_cause(RetrainCrc),
+        .tx_retrain_cause    (),
         .link_flush          (link_flush[e]),
         .replay_resume       (replay_resume[e]),
         .tx_active           (tx_active[e]),
@@ -209,6 +212,7 @@ module agd_link_mgr_tb
         .down_cause          (down_cause[e]),
         .retrain_count       (retrain_count[e]),
         .retrain_start       (),
+        .retrain_cause       (),
         .lane_failed         (lane_failed[e][PhysLanes-1:0])
     );
 
