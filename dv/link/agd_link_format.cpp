@@ -72,6 +72,10 @@ bool Marker::ok() const {
 
 bool marker_ok(uint32_t word) { return (word & 0xffu) == kMarkerSync && (word >> 24) == crc8(word & 0x00ffffffu, 24); }
 
+bool retrain_word_ok(uint32_t word) {
+  return (word & 0xffu) == kRetrainSync && (word >> 24) == crc8(word & 0x00ffffffu, 24);
+}
+
 // FLIT AND TRAILER
 namespace {
 

@@ -58,6 +58,11 @@ struct Marker {
 
 bool marker_ok(uint32_t word);
 
+// Retrain word: the marker layout with its own sync, the cause in bits 22:19
+constexpr uint32_t kRetrainSync = 0x4B;
+bool retrain_word_ok(uint32_t word);
+inline int retrain_word_cause(uint32_t word) { return (word >> 19) & 0xf; }
+
 // FLIT AND TRAILER
 using Flit = std::array<uint32_t, kFlitWords>;
 

@@ -21,7 +21,22 @@ void LaneMonitor::step(uint64_t time, const uint32_t* data, const uint8_t* valid
   bool all_markers = active.size() >= 8;
   for (int p : active) all_markers = all_markers && marker_ok(data[p]);
 
+  // A retrain row: most lanes carry retrain words, and the transmitter leaves the map for TRAIN
+  size_t retrain_words = 0;
+  int cause = -1;
+  for (int p : active) {
+    if (!retrain_word_ok(data[p])) continue;
+    retrain_words++;
+    cause = retrain_word_cause(data[p]);
+  }
+  bool retrain_row = active.size() >= 8 && 2 * retrain_words > active.size();
+
   if (active.empty()) {
+    if (state_ == State::kMapped) enter_unmapped(time);
+  } else if (retrain_row) {
+    retrain_rows++;
+    last_retrain_cause = cause;
+    if (locked_ && row_in_flit_ != 0) report_.error(time, "end %d retrain row inside a flit (row %d)", end_, row_in_flit_);
     if (state_ == State::kMapped) enter_unmapped(time);
   } else if (all_markers) {
     marker_row(time, data, active);

@@ -71,6 +71,8 @@ class LaneMonitor {
   uint64_t map_changes = 0;
   uint64_t partial_flits = 0;
   uint64_t unmapped_events = 0;
+  uint64_t retrain_rows = 0;
+  int last_retrain_cause = -1;
 
  private:
   void marker_row(uint64_t time, const uint32_t* data, const std::vector<int>& active);

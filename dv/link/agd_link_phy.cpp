@@ -125,14 +125,52 @@ void PhyChannel::step(const uint32_t* tx_data, const uint8_t* tx_valid, const ui
     LaneWord in{tx_data[l], tx_valid[l] && tx_lane_en[l]};
     LaneWord out = lane_[l].step(in, flip[l]);
     flip[l] = 0;
+    if (record_injections && lane_[l].last_error != 0) {
+      uint64_t delay = static_cast<uint64_t>(lane_[l].delay());
+      injections.push_back({steps_ >= delay ? steps_ - delay : 0, l, lane_[l].last_error});
+    }
     rx_data[l] = out.data;
     rx_valid[l] = out.valid;
   }
+  steps_++;
 }
 
 // SIDEBAND
+// Bit k of a frame (0 the start bit, 1 to 64 the message, 73 the stop bit) is sampled 4 + 8k
+// clocks after the falling edge, as the receiver does. Returns whether this clock is inverted.
+bool SidebandWire::watch(uint8_t bit) {
+  constexpr uint64_t kBitClocks = 8;
+  constexpr uint64_t kFrameBits = 74;
+  constexpr uint64_t kDropBit = 1 + 40;  // a payload bit
+  if (!in_frame_ && previous_ == 1 && bit == 0) {
+    in_frame_ = true;
+    frame_clock_ = 0;
+    message_ = 0;
+    dropping_ = false;
+  }
+  previous_ = bit;
+  if (!in_frame_) return false;
+
+  uint64_t index = frame_clock_ / kBitClocks;
+  if (frame_clock_ % kBitClocks == 4 && index >= 1 && index <= 64) {
+    message_ |= static_cast<uint64_t>(bit) << (index - 1);
+    if (index == 4 && drop_type >= 0 && static_cast<int>(message_ & 0xfu) == drop_type) {
+      dropping_ = true;
+      drop_type = -1;
+      frames_dropped++;
+    }
+    if (index == 64) frames.emplace_back(message_, step_);
+  }
+  bool invert = dropping_ && index == kDropBit;
+  frame_clock_++;
+  if (frame_clock_ == kFrameBits * kBitClocks) in_frame_ = false;
+  return invert;
+}
+
 uint8_t SidebandWire::step(uint8_t tx) {
   uint8_t bit = tx & 1u;
+  if (watch(bit)) bit ^= 1u;
+  step_++;
   if (flip_pending_) {
     bit ^= 1u;
     flip_pending_ = false;

@@ -64,9 +64,20 @@ class PhyChannel {
   // One-shot flips applied to the words entering the channel this cycle
   std::vector<uint32_t> flip;
 
+  // Bit errors drawn from the error rate, by the step at which the word entered the channel
+  struct Injection {
+    uint64_t entered = 0;
+    int lane = 0;
+    uint32_t mask = 0;
+  };
+  bool record_injections = false;
+  std::vector<Injection> injections;
+  uint64_t steps() const { return steps_; }  // index of the next step
+
  private:
   std::vector<PhyLane> lane_;
   int delay_;
+  uint64_t steps_ = 0;
 };
 
 // Sideband wire: delay line that idles high, with single-bit flips on request
@@ -77,9 +88,24 @@ class SidebandWire {
   void flip_next() { flip_pending_ = true; }
   uint64_t flips = 0;
 
+  // Frames entering the wire are decoded. The next frame of drop_type (a message type, -1 for
+  // none) has one payload bit inverted for a whole bit time, so the far end drops it on its CRC.
+  int drop_type = -1;
+  uint64_t frames_dropped = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> frames;  // message and step of its last bit
+  uint64_t steps() const { return step_; }
+
  private:
+  bool watch(uint8_t bit);
+
   std::deque<uint8_t> line_;
   bool flip_pending_ = false;
+  uint64_t step_ = 0;
+  uint8_t previous_ = 1;
+  bool in_frame_ = false;
+  uint64_t frame_clock_ = 0;
+  uint64_t message_ = 0;
+  bool dropping_ = false;
 };
 
 }  // namespace agd

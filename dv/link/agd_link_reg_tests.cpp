@@ -559,7 +559,8 @@ int test_counters(BenchOptions& options) {
 }
 
 // ERROR LOG
-// Every software retrain is logged with code 4, so seventeen of them wrap the sixteen entries
+// Every software retrain is logged with code 4 and cause 4, so seventeen of them wrap the sixteen
+// entries
 int test_errlog_wrap(BenchOptions& options) {
   Bench bench(options);
   all_sources(bench, true, 0.3);
@@ -596,8 +597,10 @@ int test_errlog_wrap(BenchOptions& options) {
     uint32_t info = apb[1].read_ok(reg::kErrlog0 + 8u * entry);
     uint32_t stamp = apb[1].read_ok(reg::kErrlog0 + 8u * entry + 4u);
     uint64_t command = issued[rounds - 16 + i];
-    if (info != kLogRetrain) {
-      bench.report().error(bench.time(), "ERRLOG %d word 0 0x%08x, expected code %u alone", entry, info, kLogRetrain);
+    // A software retrain logs cause 4 in the detail field
+    uint32_t expected = kLogRetrain | (4u << AGD_ERRLOG_DETAIL_SHIFT);
+    if (info != expected) {
+      bench.report().error(bench.time(), "ERRLOG %d word 0 0x%08x, expected 0x%08x", entry, info, expected);
     }
     if (stamp + 4 < command || stamp > command + 400) {
       bench.report().error(bench.time(), "ERRLOG %d stamped %u, its retrain was commanded at counter value %llu",

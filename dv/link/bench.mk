@@ -14,6 +14,8 @@ LINK_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_linkd
   axi_reset_local axi_stack_toggle
 LINK_TESTS += reset_first_cycle_all reset_during_replay reset_during_width_change reset_during_drain
 LINK_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
+LINK_TESTS += retrain_command_x32 retrain_command_x16 retrain_command_x8 retrain_lane_x32 retrain_lane_x16 \
+  retrain_lane_x8 retrain_width_x32 retrain_width_x16 retrain_width_x8 retrain_command_ber retrain_stale_request
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3 link:latency_x8:4
 TESTS += link:bringup:5
@@ -26,6 +28,7 @@ LINK_SMALL_TESTS += reg_map irq counters drain_far_buffer enable_idle_link commi
 LINK_SMALL_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_far_reset axi_reset_local
 LINK_SMALL_TESTS += reset_first_cycle_all reset_during_replay reset_during_drain
 LINK_SMALL_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
+LINK_SMALL_TESTS += retrain_command_x8 retrain_lane_x8 retrain_command_ber
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 
@@ -36,6 +39,7 @@ LINK_CPP += dv/link/agd_link_regs.cpp dv/link/agd_link_reg_tests.cpp
 LINK_CPP += dv/link/agd_link_axi.cpp dv/link/agd_link_axi_tests.cpp
 LINK_CPP += dv/link/agd_link_reset_tests.cpp
 LINK_CPP += dv/link/agd_link_soak_tests.cpp
+LINK_CPP += dv/link/agd_link_retrain_tests.cpp
 LINK_HEADERS := $(wildcard dv/link/*.h) sw/agd_regs.h
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
