@@ -23,6 +23,7 @@ constexpr int kNear = 0;  // the end where software starts the change
 constexpr int kFar = 1;
 constexpr int kDisabledLane = 5;
 constexpr int kSbRetrainType = 3;
+constexpr uint64_t kErrorWindow = 20000;  // cycles at the error rate before and after the change
 
 enum class Change { kCommand, kLaneDisable, kWidth };
 
@@ -196,7 +197,7 @@ int retrain_case(BenchOptions& options, const char* name, Change change, int wid
   if (ber > 0.0) {
     hits_near.start(ber);
     hits_far.start(ber);
-    bench.run(4000);
+    bench.run(kErrorWindow);
   }
 
   const int near_tx_epoch = bench.monitor(kNear).map().epoch;
@@ -242,6 +243,7 @@ int retrain_case(BenchOptions& options, const char* name, Change change, int wid
   }
   bench.run(5000);
   if (ber > 0.0) {
+    bench.run(kErrorWindow);
     hits_near.stop();
     hits_far.stop();
     bench.run(3000);
