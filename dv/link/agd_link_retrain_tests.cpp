@@ -23,6 +23,7 @@ constexpr int kNear = 0;  // the end where software starts the change
 constexpr int kFar = 1;
 constexpr int kDisabledLane = 5;
 constexpr int kSbRetrainType = 3;
+constexpr uint32_t kLongSbTimeout = 6000;  // clocks, well past the length of one retrain
 constexpr uint64_t kErrorWindow = 20000;  // cycles at the error rate before and after the change
 
 enum class Change { kCommand, kLaneDisable, kWidth };
@@ -325,9 +326,9 @@ int test_command_ber(BenchOptions& o) {
 
 // STALE FAR REQUEST
 // A lane of the near transmit map alone is disabled, so only that direction retrains. The first
-// transmission of its RETRAIN request is lost on the sideband, the far receiver retrains on the
-// retrain rows, and the retransmission arrives after the direction is back in ACTIVE. It names the
-// old epoch and must start nothing: one retrain at each end.
+// transmission of its RETRAIN request is lost on the sideband, the far receiver retrains without
+// it, and the retransmission arrives after the direction is back in ACTIVE. It names the old epoch
+// and must start nothing: one retrain at each end.
 int test_stale_request(BenchOptions& options) {
   const char* name = "retrain_stale_request";
   if (kSmall) return not_applicable(name);
@@ -349,6 +350,11 @@ int test_stale_request(BenchOptions& options) {
     return bench.finish(name);
   }
   bench.run(3000);
+
+  // The retransmission comes one sideband timeout after the lost frame. A long timeout at the near
+  // end puts it after the retrain however the far receiver was taken out of ACTIVE.
+  uint32_t sideband = apb[kNear].read_ok(AGD_SB_CFG);
+  apb[kNear].write_ok(AGD_SB_CFG, (sideband & ~AGD_SB_CFG_TIMEOUT_MASK) | (kLongSbTimeout << AGD_SB_CFG_TIMEOUT_SHIFT));
 
   Window window;
   open_window(apb, window);
@@ -375,7 +381,7 @@ int test_stale_request(BenchOptions& options) {
     }
     return ends;
   };
-  bool resent = bench.run_until([&] { return retrain_frames().size() >= 2; }, 20000);
+  bool resent = bench.run_until([&] { return retrain_frames().size() >= 2; }, 4 * kLongSbTimeout);
   std::vector<uint64_t> ends = retrain_frames();
   if (!resent || bench.sideband(kNear).frames_dropped != 1) {
     bench.report().error(bench.time(), "setup: %zu RETRAIN frames sent, %llu dropped", ends.size(),
