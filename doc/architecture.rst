@@ -143,7 +143,10 @@ replay engine, which backpressures the packer. The replay engine starts an idle 
 when the beats already below it would not keep the distributor busy until a
 new flit arrives. For this the distributor reports the cycles until its next
 beat and the rows per beat, and the CRC generator reports the beats it holds.
-Outside ACTIVE the distributor drops every beat it is offered.
+Outside ACTIVE the distributor drops every beat it is offered. When the
+mode goes from ACTIVE to PRBS at a flit boundary it sends two retrain rows
+first, with the cause that the link manager latched when the direction left
+ACTIVE.
 
 Receive path
 ------------
@@ -155,6 +158,11 @@ physical lane from ``i`` to ``i`` plus the physical lane count minus the
 narrowest width that has lane ``i``. The lane concentrator selects from that
 span only (27 lanes for logical lanes 0 to 7, 19 for 8 to 15 and 3 above, at
 34 physical lanes).
+Each lane's FIFO entry carries two flags besides the word, a valid marker and
+a valid retrain word, both with the lane's logical number. A row with a
+majority of retrain words stops the framing and passes the voted cause to
+the link manager, which takes the receive direction from ACTIVE to RETRAIN
+two cycles after the row leaves the FIFOs.
 The CRC checker marks the last beat good or bad. The replay engine's receive
 side checks the seq and passes ACK, NAK, credit and status fields to the local
 transmitter. The unpacker holds the beats of a flit until its verdict, then

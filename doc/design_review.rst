@@ -6,7 +6,8 @@ and worked from the requirements and the plan alone. Each finding below was
 shown with a failing case and the plan was fixed. A second reading of the plan
 later added findings 11 to 16. Findings 17 to 19 came from the AXI bridge and
 reconfiguration plans, before their RTL was written or while it was tested,
-and findings 20 and 21 from the soak tests at the top.
+findings 20 and 21 from the soak tests at the top, and findings 22 and 23
+from the retrain tests at the top.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -215,3 +216,33 @@ The last column names the test or run that covers each finding.
        A request already waiting and an AW whose W beats came first are
        still taken, and everything taken completes.
      - ``axi_sub:close``, ``axi_sub:quiesce``, ``axi_sub:toggle`` (pass)
+
+   * - 22
+     - A retrain starts at the transmitting end (CMD ``retrain``, a disabled
+       lane of the transmit map, replay escalation). The transmitter sends
+       PRBS at once while the far receiver is still ACTIVE and frames the
+       PRBS rows as flits until ``SbRetrain`` arrives about 600 cycles later.
+       It counts 8 to 10 CRC errors, reaches its own CRC retrain trigger and
+       logs a CRC retrain.
+     - medium
+     - The transmitter sends two retrain rows (marker layout, sync 0x4B, the
+       cause in place of ``rx_map_epoch``) at the flit boundary before its
+       first PRBS row. The far receiver stops framing on a retrain row taken
+       by majority and enters RETRAIN with the cause it carries. The error
+       log entry of a retrain gives its cause.
+     - ``link:retrain_command_x32``, ``_x16``, ``_x8``,
+       ``link:retrain_lane_x32``, ``_x16``, ``_x8``,
+       ``link:retrain_width_x32``, ``_x16``, ``_x8``,
+       ``link:retrain_command_ber``, ``link_small:retrain_command_x8``,
+       ``link_small:retrain_lane_x8``, ``link_small:retrain_command_ber``
+
+   * - 23
+     - The first transmission of a transmitter's ``SbRetrain`` is lost. The
+       far receiver retrains by other means, and the retransmission arrives
+       after the direction is ACTIVE again on the new map, so a second
+       retrain follows.
+     - low
+     - ``SbRetrain`` names the directions it asks for and the map epoch of
+       each at the sending end when the retrain was triggered. A request
+       whose epoch is not the current one is dropped for that direction.
+     - ``link:retrain_stale_request``

@@ -37,7 +37,7 @@ as bench ``link_small``.
      - lane count, spare count and receive buffer depth of the build
    * - PHY model
      - ``agd_link_phy.*``
-     - per lane and direction: channel delay, skew, slip, cut, stuck-at, bit errors; sideband delay and bit flips
+     - per lane and direction: channel delay, skew, slip, cut, stuck-at, bit errors and their record; sideband delay, bit flips and frame drops
    * - Drivers
      - ``agd_link_bench.*``
      - four coherence VCs and the stream at both ends, random gaps and backpressure, saturating mode, APB
@@ -46,7 +46,7 @@ as bench ``link_small``.
      - a manager driver on each subordinate, a memory behind each manager, a shadow of each memory, the AXI scoreboard and the AXI messages at the transmit pins
    * - Monitor
      - ``agd_link_monitor.*``, ``agd_link_format.*``
-     - markers, map, descrambler, flit framing at x32, x16 and x8, CRC-32
+     - markers, retrain rows, map, descrambler, flit framing at x32, x16 and x8, CRC-32
    * - Checker
      - ``agd_link_check.*``
      - seq, replay, ACK, NAK, credit, slot and map-agreement rules from both monitors
@@ -88,7 +88,14 @@ rate of 1e-7 costs nothing per word. A word whose lane enable is low arrives
 with valid low. The bench can also flip chosen bits of one row as it enters
 the channel, which is how tests hit a given flit or marker. Each lane records
 the errors it put on the last word that left it, so a test can tell which
-marker words arrived hit.
+marker words arrived hit. On request the channel also keeps a record of every
+bit error drawn from the error rate, with the lane and the cycle at which the
+word entered the channel, so a test can count the flits that were hit.
+
+The sideband wire decodes the frames that enter it, sampled as the receiver
+samples them. A test can name a message type, and the next frame of that type
+then has one payload bit inverted for a whole bit time, so the far end drops
+it on its CRC and the sender retransmits it.
 
 Traffic
 ~~~~~~~
@@ -179,7 +186,8 @@ marker row, or, after ALIGN rows, by a sliding window that locks on the first
 CRC-good flit. While the test expects a poisoned flit, the window also locks on
 a flit that starts right after a run of two marker rows, because the first
 flit after a retrain can be the poisoned one. A PRBS row on every map lane means the transmitter went back to
-TRAIN. Every flit at the pins must carry the CRC that zlib computes, except a
+TRAIN, and so does a retrain row, in which more than half of the live lanes carry a retrain word with a good
+CRC-8. A retrain row inside a flit is an error. Every flit at the pins must carry the CRC that zlib computes, except a
 flit the test poisons on purpose.
 
 We watch the transmit pins rather than the receive pins, so bit errors and
@@ -597,6 +605,37 @@ Default configuration
      - corner case stack disabled while the far end holds its credits, for the coherence stack and both
        directions of the drain
      - passes
+   * - ``retrain_command_x32``, ``retrain_command_x16``, ``retrain_command_x8``
+     - saturated both ways with skew up to 2 words; both directions brought to the width by ``max_width``
+       first; A writes CMD ``retrain``; both maps change, B's CRC_ERRORS stays 0 and A's is at most 1 (the
+       flit its own receiver cuts when it leaves ACTIVE); every retrain entry of both error logs has cause 4;
+       RETRAINS 1 or 2 at each end; the scoreboard checks delivery
+     - retrain started at the transmitting end, design review 22
+     - passes at seeds 1 and 2; on the RTL before retrain rows B counted 9 or 10 CRC errors and logged CRC retrains
+   * - ``retrain_lane_x32``, ``retrain_lane_x16``, ``retrain_lane_x8``
+     - as above, A disables lane 5, which is in both maps; neither map keeps it; every retrain entry has
+       cause 3
+     - repair started at the transmitting end, design review 22
+     - passes at seeds 1 and 2; on the RTL before retrain rows it failed on the logged cause alone
+   * - ``retrain_width_x32``, ``retrain_width_x16``, ``retrain_width_x8``
+     - as above, A writes ``max_width`` of x16, x8 and x16; A's receive direction changes width; RETRAINS
+       exactly 1 at each end; every retrain entry has cause 3
+     - software width change, design review 22
+     - passes at seeds 1 and 2; on the RTL before retrain rows it failed on the logged cause alone
+   * - ``retrain_command_ber``
+     - ``retrain_command_x32`` at 1e-7 per lane both ways; the PHY model records the entry cycle and lane
+       of every bit error it injects, and B's CRC_ERRORS must equal the number of A's flits with an
+       injected error on a lane of the map in one of their rows; A's count must not exceed that of B's
+       flits plus one
+     - CRC count under errors across a retrain, design review 22
+     - passes at seeds 1 and 2; on the RTL before retrain rows B counted 14 CRC errors for 4 flits hit
+   * - ``retrain_stale_request``
+     - A's receive direction at x16 by ``max_width``, then A disables lane 20, which only its transmit map
+       holds; the sideband model corrupts the first RETRAIN frame A sends, and the test checks that the
+       retransmission ends after the direction carries flits again; RETRAINS 1 and one retrain entry with
+       cause 3 at each end, no CRC error, the transmit map epoch up by exactly 1
+     - stale far retrain request, design review 23
+     - passes at seeds 1 and 2; on the RTL before the epoch check B retrained twice and the epoch went up by 2
 
 The first four tests above read the ID register after bring-up and stop with
 ``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The tests after them
@@ -740,6 +779,10 @@ expected at x8.
      - as in the default bench, with 60 messages per VC in 64-entry buffers
      - corner case stack disabled while the far end holds its credits
      - passes
+   * - ``retrain_command_x8``, ``retrain_lane_x8``, ``retrain_command_ber``
+     - as in the default bench at x8, the width of this build; the spare takes lane 5
+     - retrain started at the transmitting end, design review 22
+     - passes at seeds 1 and 2
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -964,6 +1007,13 @@ The eight AXI4 tests of the default bench and the six of the small bench
 were run at seed 1 on the integrated design, and all of them pass.
 ``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
 tests have not been run.
+
+The retrain tests were also run on the RTL before retrain rows and the epoch
+in ``SbRetrain``. Only the CMD ``retrain`` cases showed the CRC errors there.
+With a disabled lane the far receiver counted no CRC error (the lane goes off
+when the transmitter enters RETRAIN), and a width change retrains the
+receiving end first. Those cases failed on the missing cause in the error log
+alone.
 
 ``soak_mixed`` and ``repair_both_same_cycle`` failed before the receiver
 dropped far retrain requests outside ACTIVE. A request that arrived while the

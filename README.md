@@ -168,12 +168,6 @@ Weaknesses known without a failing test:
 
 - A poisoned flit already on its way when a retrain starts at the receiving end is dropped
   unchecked, and its poison request is lost (stated as a limit in the specification).
-- A retrain started at the transmitting end makes the far receiver frame PRBS rows as flits
-  until the retrain request arrives. It counts about 8 to 10 CRC errors, reaches its own
-  CRC-failure retrain trigger and logs the retrain as a CRC retrain. The count was not measured.
-- The receiver drops a far retrain request that arrives outside ACTIVE, because the retrain in
-  progress replaces the map it was made under. A request delayed past the end of that retrain
-  by sideband retransmissions still starts a second retrain.
 - A lane cut right after a stack COMMIT takes about 4,400 cycles to repair (target 5,000),
   because the repair request waits behind the configuration messages on the sideband.
 - Registering the replay RAM pins cost about 55,000 cells in `agd_replay` (a prefetch cache
