@@ -181,14 +181,7 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
 
 Weaknesses known without a failing test:
 
-- A retrain started at the transmitting end makes the far receiver frame PRBS rows as flits
-  until the retrain request arrives. It counts about 10 CRC errors (10 in `poison_near_retrain`
-  at seeds 1 and 2, besides the poisoned flit), reaches its own CRC-failure retrain trigger and
-  logs the retrain as a CRC retrain.
-- The receiver drops a far retrain request that arrives outside ACTIVE, because the retrain in
-  progress replaces the map it was made under. A request delayed past the end of that retrain
-  by sideband retransmissions still starts a second retrain.
-- A lane cut right after a stack COMMIT took about 4,400 cycles to repair in the soak
+A lane cut right after a stack COMMIT took about 4,400 cycles to repair in the soak
   (target 5,000), because the MAP waits on the sideband behind the configuration messages.
   `repair_after_commit` measures 3,335 cycles and `repair_remote_burst` 3,937, so neither
   reproduces that timing. Link-manager messages need a sideband slot of their own.
