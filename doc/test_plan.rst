@@ -889,7 +889,7 @@ expected at x8.
      - fails at seeds 1 and 2, as in the default bench
    * - ``retrain_command_x8``, ``retrain_lane_x8``, ``retrain_command_ber``
      - as in the default bench at x8, the width of this build; the spare takes lane 5
-     - retrain started at the transmitting end, design review 22
+     - retrain started at the transmitting end, design review 24
      - passes at seeds 1 and 2
 
 Marginal lane
