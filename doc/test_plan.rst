@@ -389,6 +389,10 @@ Default configuration
      - single stream beats through a zero-delay, zero-skew channel; x16 and x8 from dead lanes at bring-up
      - latency target, design review 9
      - passes
+   * - ``lone_stream_x32``
+     - A's stream alone and saturated, every other source off, sinks always ready, 200-cycle round trip, 20,000-cycle window; B must deliver at least 98% of the rate that one message end per beat, two beats and two rows per flit, a marker row in 4,097 rows and the port rate of one message per cycle allow
+     - lone 5-slot VC rate
+     - not run yet
    * - ``credit_start``
      - one stream beat held at A before the ports open, at bring-up, after a reset of A and after a reset of B, through a zero-delay, zero-skew channel; B sends nothing else, so slot 0 of each of its idle flits must give every VC the buffer depth, and the stream VC at most that plus the beats delivered; the beat must arrive within 40 cycles of B's first idle flit after link up; traffic both ways between the rounds
      - credits at session start, latency target

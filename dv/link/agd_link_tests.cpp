@@ -760,6 +760,37 @@ int measure_latency(BenchOptions& options, const std::vector<int>& dead, int wid
   return result(bench, name);
 }
 
+// One stream sending alone at x32. A beat ends at most one message of a VC and a flit has two
+// beats, so a five-slot VC gets two messages a flit (10 of its 15 message slots). A flit takes two
+// rows, and a marker row follows every 4,096 rows. The port takes at most one beat a cycle.
+int measure_lone_stream(BenchOptions& options) {
+  options.delay = {100, 100};
+  options.max_skew = 2;
+  Bench bench(options);
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).enabled = false;
+    bench.sinks_open(end);
+  }
+  if (bring_up(bench)) {
+    bench.source(0, kStream).enabled = true;
+    bench.source(0, kStream).gap = 0.0;
+    bench.run(3000);
+    const uint64_t window = 20000;
+    uint64_t start = bench.model().delivered[1][kVcStream];
+    bench.run(window);
+    uint64_t messages = bench.model().delivered[1][kVcStream] - start;
+    double flit_beats = 16.0 / kBeatSlots;
+    double per_flit = flit_beats < 3.0 ? flit_beats : 3.0;
+    double flits_per_cycle = 1.0 / kConfig.flit_rows() * 4096.0 / 4097.0;
+    double expected = per_flit * flits_per_cycle < 1.0 ? per_flit * flits_per_cycle : 1.0;
+    double rate = static_cast<double>(messages) / static_cast<double>(window);
+    std::printf("stream messages %llu in %llu cycles, %.4f a cycle, expected %.4f\n",
+                static_cast<unsigned long long>(messages), static_cast<unsigned long long>(window), rate, expected);
+    bench.report().measure("lone_stream_x32", rate, "messages a cycle", ">= 98% of 1.0", rate >= 0.98 * expected);
+  }
+  return result(bench, "lone_stream_x32");
+}
+
 // CREDITS AT SESSION START
 // End 0 holds one stream beat before its ports open, so the beat is taken in the first open cycle.
 // End 1 sends nothing and fills its lanes with idle flits. With every buffer of end 1 empty at the
@@ -1176,6 +1207,8 @@ const std::map<std::string, Test>& tests() {
        [](BenchOptions& o) {
          return measure_latency(o, kSmall ? std::vector<int>{} : lane_range(0, 20), 8, "latency_x8");
        }},
+      {"lone_stream_x32",
+       [](BenchOptions& o) { return built_for(kDefaultConfig, "lone_stream_x32") ? measure_lone_stream(o) : 1; }},
       {"credit_start", test_credit_start},
       {"poison", test_poison},
       {"poison_retrain", test_poison_retrain},

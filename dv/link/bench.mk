@@ -12,6 +12,7 @@ LINK_TESTS += reg_map irq counters errlog_wrap reconfig_stall drain_far_buffer d
   remote_far_reset reset_remote_pending apb_after_reset
 LINK_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_linkdown_retrain axi_far_reset \
   axi_reset_local axi_stack_toggle
+LINK_TESTS += lone_stream_x32
 LINK_TESTS += reset_first_cycle_all reset_during_replay reset_during_width_change reset_during_drain
 LINK_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
