@@ -154,6 +154,18 @@ In the small build the crossbar holds a flit for eight cycles while the next
 one is filled, and a lone 5-slot VC waits for queue entries. It gets two
 messages per flit in the packer bench, of the three that the slots allow.
 
+At x16 and x8 the replay engine takes a beat every second or fourth cycle. A
+flit filled as soon as the crossbar has room then closes after its first
+beat when only one message is queued, and a few stream beats that arrive
+close together each get a flit of their own. The third of them waited two
+whole flits and took 41 cycles at x8. The packer therefore registers that
+the crossbar's beat was refused, and while the crossbar still offers the
+first beat of a 2-beat flit, the allocator starts no new flit. The fill
+resumes when the last beat is offered, which still leaves at least one cycle
+per beat before the crossbar is free. At x32 the beats are taken every cycle
+and the fill is never held. The small build has 8-beat flits and needs every
+cycle of the offered flit to fill the next one, so it has no hold.
+
 The replay engine decides at each flit boundary between a replayed flit, a new
 flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is
 written into the replay buffer as it passes. Every flit gets a fresh trailer

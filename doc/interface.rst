@@ -419,6 +419,10 @@ the first slot of the beat.
   served.
 - A flit closes after its last beat or after a beat that is not full, and
   messages continue in the next flit.
+- With 2-beat flits, a new flit is not started while the previous flit waits
+  at its first beat because the replay engine refused that beat in the cycle
+  before (at x16 and x8). It is started once the last beat of the previous
+  flit is offered, so messages that arrive in the meantime share it.
 - A message leaves its queue when the beat holding its last slot is accepted.
   At a link reset, every flit not yet accepted is dropped and every message
   still queued restarts from its first slot.

@@ -12,6 +12,7 @@ module agd_packer_alloc
     input logic [NumVcs-1:0][3:0] wrr_weight,
     input logic [       3:0]      fast_cap,
     input logic                   flush,
+    input logic                   start_hold,
 
     // Queue state
     input logic [NumVcs-1:0]                   push,
@@ -51,6 +52,8 @@ module agd_packer_alloc
   localparam bit LegalBypass = BeatSlots <= 2;
   // A last beat of one message slot can start no message, so the short form only matters above.
   localparam bit LastBeatShort = BeatSlots > 2;
+  // An eight-beat flit needs every cycle of the offered flit to fill, so only two beats wait.
+  localparam bit StartWait = FlitBeats <= 2;
 
   typedef logic [3:0] take_t;
 
@@ -375,7 +378,7 @@ module agd_packer_alloc
   take_t fast_left;
 
   // A flush overrides every register the fill writes, so the fill does not wait for it.
-  assign step = !closed_q && !flush_hold_q;
+  assign step = !closed_q && !flush_hold_q && !(StartWait && start_hold && used_q == '0);
   assign cap_short = beat_q == BeatIdxBits'(FlitBeats - 1);
   assign cap_mask = cap_short ? therm_t'((1 << (BeatSlots - 1)) - 1) : therm_t'((1 << BeatSlots) - 1);
   assign fast_left = (fast_cap_q > fast_used_q) ? fast_cap_q - fast_used_q : '0;
