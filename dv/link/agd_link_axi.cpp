@@ -460,10 +460,13 @@ void AxiDriver::drive(AxiPortIn& in, bool traffic) {
     released = false;
   }
 
-  // An early-W write holds its AW until its first W beat is taken, or for 32 cycles at most
+  // An early-W write holds its AW until its first W beat is taken, or for 32 cycles of that beat
+  // presented at most. The count waits while the W beats of older bursts drain, because a limit
+  // from the start of the hold rarely lets the beat reach the head of the W queue.
   if (!aw_queue_.empty()) {
     AxiTxn* txn = aw_queue_.front();
-    bool hold = txn->early_w && txn->w_taken == 0 && txn->aw_held++ < 32;
+    bool w_presented = !w_queue_.empty() && w_queue_.front() == txn;
+    bool hold = txn->early_w && txn->w_taken == 0 && (!w_presented || txn->aw_held++ < 32);
     if (!hold) {
       in.sub_ax[0] = txn->ax;
       in.sub_ax_valid[0] = true;

@@ -101,7 +101,7 @@ struct AxiTxn {
   std::vector<AxiBeat> w;
   bool early_w = false;       // W may go before AW is taken
   bool w_with_aw = false;     // first W beat presented together with AW
-  int aw_held = 0;
+  int aw_held = 0;            // cycles the first W beat waited with AW held
   bool ax_taken = false;
   uint64_t ax_time = 0;       // cycle the subordinate took AW or AR
   int w_taken = 0;
