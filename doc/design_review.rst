@@ -6,7 +6,8 @@ and worked from the requirements and the plan alone. Each finding below was
 shown with a failing case and the plan was fixed. A second reading of the plan
 later added findings 11 to 16. Findings 17 to 19 came from the AXI bridge and
 reconfiguration plans, before their RTL was written or while it was tested,
-and findings 20 and 21 from the soak tests at the top.
+findings 20 and 21 from the soak tests at the top, and findings 22 and 23
+from the packer rate tests and the latency tests at eight seeds.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -215,3 +216,31 @@ The last column names the test or run that covers each finding.
        A request already waiting and an AW whose W beats came first are
        still taken, and everything taken completes.
      - ``axi_sub:close``, ``axi_sub:quiesce``, ``axi_sub:toggle`` (pass)
+
+   * - 22
+     - A stream or coherence data VC sends alone at x32. Its next message is
+       not yet queued when the first beat of a flit is filled, so that beat
+       holds 5 slots, is not full and closes the flit. The VC gets 0.5
+       messages per cycle where its port and the flit format allow 1.
+     - medium
+     - A VC alone in taking more than one slot starts its next message with
+       one slot at most in the last beat of a flit, and a message pushed in
+       the cycle of the beat counts as queued. The allocator registers both
+       sets of requests beside the normal ones.
+     - ``packer:lone_stream``, ``packer:lone_data``,
+       ``link:lone_stream_x32`` (pass)
+
+   * - 23
+     - At x8 three stream beats arrive a few cycles apart. Each flit is
+       filled as soon as the crossbar has room, so each beat closes a flit
+       of its own, and the third waits for two whole flits (41 cycles at
+       seed 4).
+     - medium
+     - With 2-beat flits, no new flit is started while the replay engine
+       holds back the first beat of the previous flit. The next flit is
+       filled once the last beat is offered and takes every beat queued by
+       then.
+     - ``link:latency_x32``, ``link:latency_x16``, ``link:latency_x8`` and
+       ``link_small:latency_x8`` at seeds 1 to 8 (``link:latency_x8`` at
+       seed 4 passes; seed 5 of it and seed 4 of the small bench fail, see
+       the known issues in the README)

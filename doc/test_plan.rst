@@ -120,6 +120,9 @@ bytes, with all 16 IDs, random cache, protection, QoS, region and user
 fields, unaligned INCR and FIXED starts, narrow strobes and exclusive
 accesses. The upper address word is one of three values, so all 64 address
 bits travel. A fifth of the writes present their first W beat before the AW.
+Such a write holds its AW until that beat is taken, or for 32 cycles in which
+the beat is presented. The count starts only when the W beats of the bursts
+before it have drained.
 BREADY and RREADY drop at random and stall for 20 to 300 cycles.
 
 Address bits 29:28 choose the response, so that pass-through of every code is
@@ -386,13 +389,13 @@ Default configuration
      - payload target, design review 1
      - passes
    * - ``latency_x32``, ``latency_x16``, ``latency_x8``
-     - single stream beats through a zero-delay, zero-skew channel; x16 and x8 from dead lanes at bring-up
-     - latency target, design review 9
-     - passes
+     - single stream beats through a zero-delay, zero-skew channel; x16 and x8 from dead lanes at bring-up; every beat must meet the target, at seeds 1 to 8
+     - latency target, design review 9 and 23
+     - passes at seeds 1 to 8 except ``latency_x8`` at seed 5 (known issue); ``latency_x16`` and ``latency_x32`` above seed 1 not run yet
    * - ``lone_stream_x32``
      - A's stream alone and saturated, every other source off, sinks always ready, 200-cycle round trip, 20,000-cycle window; B must deliver at least 98% of the rate that one message end per beat, two beats and two rows per flit, a marker row in 4,097 rows and the port rate of one message per cycle allow
-     - lone 5-slot VC rate
-     - not run yet
+     - lone 5-slot VC rate, design review 22
+     - passes
    * - ``credit_start``
      - one stream beat held at A before the ports open, at bring-up, after a reset of A and after a reset of B, through a zero-delay, zero-skew channel; B sends nothing else, so slot 0 of each of its idle flits must give every VC the buffer depth, and the stream VC at most that plus the beats delivered; the beat must arrive within 40 cycles of B's first idle flit after link up; traffic both ways between the rounds
      - credits at session start, latency target
@@ -402,9 +405,9 @@ Default configuration
      - AXI4 scoreboard self-check
      - passes
    * - ``axi_random``
-     - random AXI4 traffic both ways with backpressure on all five channels at both ends, coherence and stream traffic, 15,000 cycles at 1e-5 per lane and lane 7 cut; every burst type, all 16 IDs, a 256-beat burst, every response code of reads and writes, a W before its AW, narrow strobes, an exclusive access and interleaved R beats must have occurred
+     - random AXI4 traffic both ways with backpressure on all five channels at both ends, coherence and stream traffic, 15,000 cycles at 1e-5 per lane and lane 7 cut; every burst type, all 16 IDs, a 256-beat burst, every response code of reads and writes, a W before its AW, narrow strobes, an exclusive access and interleaved R beats must have occurred; seeds 1 to 8
      - AXI4 bridge, invariants 1 to 3
-     - passes
+     - passes at seeds 1 and 3; seeds 2 and 4 to 8 not run yet
    * - ``axi_outstanding``
      - A issues while B's memory holds every response; 64 reads and 64 writes must be outstanding at A and at B's memory at once, the 65th of each kind waits (printed as ``MEASURE``), then all complete
      - 64 reads and 64 writes outstanding, tags exhausted
@@ -680,9 +683,9 @@ expected at x8.
      - payload, no target
      - passes
    * - ``latency_x8``
-     - single stream beats through a zero-delay, zero-skew channel at x8
+     - single stream beats through a zero-delay, zero-skew channel at x8; every beat must meet the target, at seeds 1 to 8
      - latency target, design review 9
-     - passes
+     - passes at seeds 1 to 8 except seed 4 (known issue)
    * - ``credit_start``
      - as in the default bench, with 64-entry buffers
      - credits at session start, latency target
@@ -983,11 +986,21 @@ first sampled cycle, and the bench now gives one clock edge in reset before
 the PHY model reads the lanes. ``bringup`` at seed 5 and ``reg_map`` at seeds
 2 and 3 pass.
 
-The tests that still fail are listed in the known-issues file:
-``packer:lone_stream`` and ``packer:lone_data`` (a lone 5-slot VC gets half
-the rate the flit format allows), ``link:latency_x8`` at seed 4 (41 cycles for
-the third of three close stream beats at x8) and ``link:axi_random`` at seed 3
-(the stimulus produces no W ahead of its AW).
+``packer:lone_stream`` and ``packer:lone_data`` pass since a lone 5-slot VC
+takes the short last beat and a message pushed in the beat cycle counts as
+queued (design review 22). ``link:lone_stream_x32`` delivers 0.9995 messages
+per cycle at seed 1. ``link:latency_x8`` at seed 4 took 41 cycles for the
+third of three close stream beats and now takes 35, because the packer no
+longer starts a flit while the replay engine holds back the first beat of the
+one before (design review 23). ``link:axi_random`` at seed 3 saw no W ahead of
+its AW, because the driver's 32-cycle AW hold ran out while older bursts
+drained. The hold now counts only cycles in which the W beat is presented, and
+the seed sees 201 such writes.
+
+We ran ``latency_x8`` at seeds 1 to 8 in both benches. The worst beat took 35
+to 38 cycles in the default bench, except 43 at seed 5, and 36 to 40 in the
+small bench, except 41 at seed 4. These two runs are listed in the
+known-issues file.
 
 Not covered yet
 ---------------

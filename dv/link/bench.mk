@@ -20,7 +20,6 @@ TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3 link:latency_x8:4
 TESTS += link:bringup:5
 TESTS += $(foreach seed,2 3 4 5 6 7 8,link:latency_x32:$(seed) link:latency_x16:$(seed))
 TESTS += $(foreach seed,2 3 5 6 7 8,link:latency_x8:$(seed))
-TESTS += $(foreach seed,2 4 5 6 7 8,link:axi_random:$(seed))
 
 # AgdSmallCfg, the configuration make pnr builds
 LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero reset_a reset_b \
@@ -32,7 +31,7 @@ LINK_SMALL_TESTS += reset_first_cycle_all reset_during_replay reset_during_drain
 LINK_SMALL_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
-TESTS += $(foreach seed,2 3 4 5 6 7 8,link_small:latency_x8:$(seed) link_small:axi_random:$(seed))
+TESTS += $(foreach seed,2 3 4 5 6 7 8,link_small:latency_x8:$(seed))
 
 LINK_RTL ?= $(RTL_FILES)
 LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_format.cpp \

@@ -106,6 +106,7 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | stream latency, x32 | at most 40 cycles | 21 | zero delay, zero skew |
 | stream latency, x16 | at most 40 cycles | 26 | zero delay, zero skew |
 | stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
+| stream rate sending alone, x32 | 1 message per cycle (port rate) | 0.9995 | `lone_stream_x32` |
 | first stream beat after link up or a reset | at most 40 cycles | 20 | ports open once their credits are known |
 | repair, one lane cut | at most 5,000 cycles | 3,199 | cut to resumed traffic |
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
@@ -154,18 +155,16 @@ must be killed by their test, two are waived with a reason and one is proved equ
 
 Each failing test is listed in `dv/known_issues.txt` with its reason and does not fail CI:
 
-- `packer:lone_stream` and `packer:lone_data`: a single 5-slot VC sending alone gets 0.5
-  messages per cycle at x32 (and 0.25 of the 0.375 its slots allow at 8 lanes), against the
-  1.0 that one message end per beat and two beats per flit allow, because a beat that is not
-  full closes the flit. A fix that reached 1.0 cost 6.9% more packer cells and was not taken.
-- `link:latency_x8:4`: a burst of three stream beats at x8 puts each beat in a flit of its own
-  (for the reason above), and the third beat takes 41 cycles against the 40-cycle target. An
-  isolated beat takes at most about 35 cycles.
-- `link:axi_random:3`: the stimulus produces no W before its AW at that seed, so the test's own
-  coverage check fails.
+- `link:latency_x8:5`: one stream beat at x8 takes 43 cycles against the 40-cycle target. Seeds
+  1 to 4 and 6 to 8 give 35 to 38.
+- `link_small:latency_x8:4`: one stream beat takes 41 cycles. Seeds 1 to 3 and 5 to 8 give 36 to
+  40. The small packer fills 8-beat flits and has no start hold.
 
 Weaknesses known without a failing test:
 
+- In the small build a lone 5-slot VC gets 0.25 messages per cycle of the 0.375 that its slots
+  allow, because the crossbar holds a flit for all eight beats while the next one is filled
+  (`lone_stream_small` and `lone_data_small` in the packer bench, which are not in the suite).
 - A poisoned flit already on its way when a retrain starts at the receiving end is dropped
   unchecked, and its poison request is lost (stated as a limit in the specification).
 - A retrain started at the transmitting end makes the far receiver frame PRBS rows as flits
