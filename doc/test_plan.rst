@@ -407,7 +407,7 @@ Default configuration
    * - ``axi_random``
      - random AXI4 traffic both ways with backpressure on all five channels at both ends, coherence and stream traffic, 15,000 cycles at 1e-5 per lane and lane 7 cut; every burst type, all 16 IDs, a 256-beat burst, every response code of reads and writes, a W before its AW, narrow strobes, an exclusive access and interleaved R beats must have occurred; seeds 1 to 8
      - AXI4 bridge, invariants 1 to 3
-     - passes at seeds 1 and 3; seeds 2 and 4 to 8 not run yet
+     - passes at seed 3 with the present driver (seed 1 before it); in the small bench at seeds 1, 2 and 3; other seeds not run to the end
    * - ``axi_outstanding``
      - A issues while B's memory holds every response; 64 reads and 64 writes must be outstanding at A and at B's memory at once, the 65th of each kind waits (printed as ``MEASURE``), then all complete
      - 64 reads and 64 writes outstanding, tags exhausted
@@ -882,7 +882,7 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``axi_outstanding``
    * - stream latency at x32, x16 and x8, worst of about 200 beats
      - at most 40 cycles
-     - 21, 26 and 38
+     - 22, 25 and 38
      - ``latency_*``
    * - first stream beat after bring-up, after a reset of A and after a reset of B
      - at most 40 cycles
@@ -1000,7 +1000,10 @@ the seed sees 201 such writes.
 We ran ``latency_x8`` at seeds 1 to 8 in both benches. The worst beat took 35
 to 38 cycles in the default bench, except 43 at seed 5, and 36 to 40 in the
 small bench, except 41 at seed 4. These two runs are listed in the
-known-issues file.
+known-issues file. At seed 5 three beats arrive 2 cycles apart and each closes
+a flit of its own. The second is filled in the cycle after the first flit
+enters the crossbar, one cycle before the start hold sees the crossbar's
+first refused beat, so the third waits two whole flits.
 
 Not covered yet
 ---------------

@@ -32,6 +32,7 @@ LINK_SMALL_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_c
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 TESTS += $(foreach seed,2 3 4 5 6 7 8,link_small:latency_x8:$(seed))
+TESTS += link_small:axi_random:3
 
 LINK_RTL ?= $(RTL_FILES)
 LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_format.cpp \

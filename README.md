@@ -103,8 +103,8 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | --- | --- | --- | --- |
 | payload, x32, all stacks saturated (AXI included), no errors | at least 93% | 93.71% each way | 200-cycle round trip |
 | payload, bit-error rate 1e-7 per lane, AXI included | at least 88% | 91.5% and 91.8% | 200-cycle round trip |
-| stream latency, x32 | at most 40 cycles | 21 | zero delay, zero skew |
-| stream latency, x16 | at most 40 cycles | 26 | zero delay, zero skew |
+| stream latency, x32 | at most 40 cycles | 22 | zero delay, zero skew |
+| stream latency, x16 | at most 40 cycles | 25 | zero delay, zero skew |
 | stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
 | stream rate sending alone, x32 | 1 message per cycle (port rate) | 0.9995 | `lone_stream_x32` |
 | first stream beat after link up or a reset | at most 40 cycles | 20 | ports open once their credits are known |
@@ -155,10 +155,12 @@ must be killed by their test, two are waived with a reason and one is proved equ
 
 Each failing test is listed in `dv/known_issues.txt` with its reason and does not fail CI:
 
-- `link:latency_x8:5`: one stream beat at x8 takes 43 cycles against the 40-cycle target. Seeds
-  1 to 4 and 6 to 8 give 35 to 38.
+- `link:latency_x8:5`: three stream beats arrive 2 cycles apart at x8 and each closes a flit of
+  its own, so the third takes 43 cycles against the 40-cycle target. The second is filled in the
+  cycle after the first flit enters the crossbar, before the start hold has seen a refused beat.
+  Seeds 1 to 4 and 6 to 8 give 35 to 38.
 - `link_small:latency_x8:4`: one stream beat takes 41 cycles. Seeds 1 to 3 and 5 to 8 give 36 to
-  40. The small packer fills 8-beat flits and has no start hold.
+  40. The small packer fills 8-beat flits and has no start hold. This run was not traced.
 
 Weaknesses known without a failing test:
 
