@@ -166,6 +166,11 @@ per beat before the crossbar is free. At x32 the beats are taken every cycle
 and the fill is never held. The small build has 8-beat flits and needs every
 cycle of the offered flit to fill the next one, so it has no hold.
 
+The hold engages only after the crossbar has seen one refused beat. A flit
+filled in the cycle after the previous one entered the crossbar is therefore
+not held, and at seed 5 of ``latency_x8`` three beats 2 cycles apart still
+take a flit each (43 cycles for the third).
+
 The replay engine decides at each flit boundary between a replayed flit, a new
 flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is
 written into the replay buffer as it passes. Every flit gets a fresh trailer
