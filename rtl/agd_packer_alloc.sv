@@ -920,6 +920,10 @@ module agd_packer_alloc
     assert property (arrived[vc] |-> PtrBits'(wr_ptr[vc] - alloc_ptr_q[vc]) == PtrBits'(1));
   end
 
+  // No flit starts while held
+  a_start_held :
+  assert property (StartWait && start_hold && used_q == '0 |-> !closing && used_next == '0);
+
   // Used slots are contiguous from slot 0 and unused slots name VC 0
   for (genvar slot = 0; slot < MsgSlots; slot++) begin : g_slot_assert
     a_unused_slot_clear :
