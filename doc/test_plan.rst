@@ -407,7 +407,7 @@ Default configuration
    * - ``axi_random``
      - random AXI4 traffic both ways with backpressure on all five channels at both ends, coherence and stream traffic, 15,000 cycles at 1e-5 per lane and lane 7 cut; every burst type, all 16 IDs, a 256-beat burst, every response code of reads and writes, a W before its AW, narrow strobes, an exclusive access and interleaved R beats must have occurred; seeds 1 to 8
      - AXI4 bridge, invariants 1 to 3
-     - passes at seed 3 with the present driver (seed 1 before it); in the small bench at seeds 1, 2 and 3; other seeds not run to the end
+     - passes at seeds 1 and 3, and in the small bench at seeds 1, 2 and 3; other seeds not run to the end
    * - ``axi_outstanding``
      - A issues while B's memory holds every response; 64 reads and 64 writes must be outstanding at A and at B's memory at once, the 65th of each kind waits (printed as ``MEASURE``), then all complete
      - 64 reads and 64 writes outstanding, tags exhausted
