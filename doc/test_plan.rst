@@ -391,7 +391,7 @@ Default configuration
    * - ``latency_x32``, ``latency_x16``, ``latency_x8``
      - single stream beats through a zero-delay, zero-skew channel; x16 and x8 from dead lanes at bring-up; every beat must meet the target, at seeds 1 to 8
      - latency target, design review 9 and 23
-     - passes at seeds 1 to 8 except ``latency_x8`` at seed 5 (known issue); ``latency_x16`` and ``latency_x32`` above seed 1 not run yet
+     - ``latency_x8`` and ``latency_x16`` pass at seeds 1 to 8 except ``latency_x8`` at seed 5 (known issue); ``latency_x32`` passes at seeds 1 and 2, seeds 3 to 8 not run yet
    * - ``lone_stream_x32``
      - A's stream alone and saturated, every other source off, sinks always ready, 200-cycle round trip, 20,000-cycle window; B must deliver at least 98% of the rate that one message end per beat, two beats and two rows per flit, a marker row in 4,097 rows and the port rate of one message per cycle allow
      - lone 5-slot VC rate, design review 22
@@ -407,7 +407,7 @@ Default configuration
    * - ``axi_random``
      - random AXI4 traffic both ways with backpressure on all five channels at both ends, coherence and stream traffic, 15,000 cycles at 1e-5 per lane and lane 7 cut; every burst type, all 16 IDs, a 256-beat burst, every response code of reads and writes, a W before its AW, narrow strobes, an exclusive access and interleaved R beats must have occurred; seeds 1 to 8
      - AXI4 bridge, invariants 1 to 3
-     - passes at seeds 1 and 3, and in the small bench at seeds 1, 2 and 3; other seeds not run to the end
+     - passes at seeds 1 and 3, and in the small bench at seeds 1, 2, 3, 6, 7 and 8; other seeds not run to the end
    * - ``axi_outstanding``
      - A issues while B's memory holds every response; 64 reads and 64 writes must be outstanding at A and at B's memory at once, the 65th of each kind waits (printed as ``MEASURE``), then all complete
      - 64 reads and 64 writes outstanding, tags exhausted
@@ -1000,7 +1000,8 @@ the seed sees 201 such writes.
 We ran ``latency_x8`` at seeds 1 to 8 in both benches. The worst beat took 35
 to 38 cycles in the default bench, except 43 at seed 5, and 36 to 40 in the
 small bench, except 41 at seed 4. These two runs are listed in the
-known-issues file. At seed 5 three beats arrive 2 cycles apart and each closes
+known-issues file. ``latency_x16`` gave 24 to 26 cycles at seeds 1 to 8 and
+``latency_x32`` 22 and 21 at seeds 1 and 2. At seed 5 three beats arrive 2 cycles apart and each closes
 a flit of its own. The second is filled in the cycle after the first flit
 enters the crossbar, one cycle before the start hold sees the crossbar's
 first refused beat, so the third waits two whole flits.
