@@ -153,9 +153,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-units``
    * - ``agd_packer``
      - default
-     - 784.9
-     - 163,486
-     - ``make synth-units``
+     - 397.8
+     - 175,672
+     - ``make synth-unit UNIT=agd_packer``
    * - ``agd_replay``
      - default
      - 270.9
@@ -320,8 +320,8 @@ Register names are given without the cell suffix that synthesis adds.
      - 13
    * - ``agd_packer``
      - ``msg_valid[2]`` (port)
-     - ``u_alloc.request_now[58]`` (the registered requests)
-     - 27
+     - ``u_alloc.request_q[36]``
+     - 31
    * - ``agd_replay``
      - ``beat_rows[1]`` (port)
      - ``u_tx.bank_addr_q[6]``
