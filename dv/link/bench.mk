@@ -12,6 +12,7 @@ LINK_TESTS += reg_map irq counters errlog_wrap reconfig_stall drain_far_buffer d
   remote_far_reset reset_remote_pending apb_after_reset
 LINK_TESTS += axi_model axi_random axi_outstanding axi_b_under_r_stall axi_linkdown_retrain axi_far_reset \
   axi_reset_local axi_stack_toggle
+LINK_TESTS += lone_stream_x32
 LINK_TESTS += reset_first_cycle_all reset_during_replay reset_during_width_change reset_during_drain
 LINK_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 LINK_TESTS += down_sideband_reset down_sideband_active down_sideband_train down_sideband_retrain \
@@ -23,6 +24,8 @@ LINK_TESTS += retrain_command_x32 retrain_command_x16 retrain_command_x8 retrain
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3 link:latency_x8:4
 TESTS += link:bringup:5
+TESTS += $(foreach seed,2 3 4 5 6 7 8,link:latency_x32:$(seed) link:latency_x16:$(seed))
+TESTS += $(foreach seed,2 3 5 6 7 8,link:latency_x8:$(seed))
 
 # AgdSmallCfg, the configuration make pnr builds
 LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero reset_a reset_b \
@@ -39,6 +42,8 @@ LINK_SMALL_TESTS += poison_far_retrain poison_near_retrain poison_lane_cut repai
 LINK_SMALL_TESTS += retrain_command_x8 retrain_lane_x8 retrain_command_ber
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
+TESTS += $(foreach seed,2 3 4 5 6 7 8,link_small:latency_x8:$(seed))
+TESTS += link_small:axi_random:3
 
 LINK_RTL ?= $(RTL_FILES)
 LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_format.cpp \

@@ -103,9 +103,10 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | --- | --- | --- | --- |
 | payload, x32, all stacks saturated (AXI included), no errors | at least 93% | 93.71% each way | 200-cycle round trip |
 | payload, bit-error rate 1e-7 per lane, AXI included | at least 88% | 91.5% and 91.8% | 200-cycle round trip |
-| stream latency, x32 | at most 40 cycles | 21 | zero delay, zero skew |
-| stream latency, x16 | at most 40 cycles | 26 | zero delay, zero skew |
+| stream latency, x32 | at most 40 cycles | 22 | zero delay, zero skew |
+| stream latency, x16 | at most 40 cycles | 25 | zero delay, zero skew |
 | stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
+| stream rate sending alone, x32 | 1 message per cycle (port rate) | 0.9995 | `lone_stream_x32` |
 | first stream beat after link up or a reset | at most 40 cycles | 20 | ports open once their credits are known |
 | repair, one lane cut | at most 5,000 cycles | 3,199 | cut to resumed traffic |
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
@@ -159,15 +160,6 @@ must be killed by their test, two are waived with a reason and one is proved equ
 
 Each failing test is listed in `dv/known_issues.txt` with its reason and does not fail CI:
 
-- `packer:lone_stream` and `packer:lone_data`: a single 5-slot VC sending alone gets 0.5
-  messages per cycle at x32 (and 0.25 of the 0.375 its slots allow at 8 lanes), against the
-  1.0 that one message end per beat and two beats per flit allow, because a beat that is not
-  full closes the flit. A fix that reached 1.0 cost 6.9% more packer cells and was not taken.
-- `link:latency_x8:4`: a burst of three stream beats at x8 puts each beat in a flit of its own
-  (for the reason above), and the third beat takes 41 cycles against the 40-cycle target. An
-  isolated beat takes at most about 35 cycles.
-- `link:axi_random:3`: the stimulus produces no W before its AW at that seed, so the test's own
-  coverage check fails.
 - `link:down_sideband_active`: a remote read taken after the sideband has failed ends with
   PSLVERR 6 cycles after its setup phase, 3 more than a local read, where the specification has
   it end in the cycle after it is taken.
@@ -178,10 +170,19 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
   CRC errors where the poison gives 1. The extra one is most likely the flit that its receiver
   cuts short and pads as bad when it leaves ACTIVE. This was not traced.
   `link_small:poison_near_retrain` fails as in the default bench.
+- `link:latency_x8:5`: three stream beats arrive 2 cycles apart at x8 and each closes a flit of
+  its own, so the third takes 43 cycles against the 40-cycle target. The second is filled in the
+  cycle after the first flit enters the crossbar, before the start hold has seen a refused beat.
+  Seeds 1 to 4 and 6 to 8 give 35 to 38.
+- `link_small:latency_x8:4`: one stream beat takes 41 cycles. Seeds 1 to 3 and 5 to 8 give 36 to
+  40. The small packer fills 8-beat flits and has no start hold. This run was not traced.
 
 Weaknesses known without a failing test:
 
-A lane cut right after a stack COMMIT took about 4,400 cycles to repair in the soak
+- In the small build a lone 5-slot VC gets 0.25 messages per cycle of the 0.375 that its slots
+  allow, because the crossbar holds a flit for all eight beats while the next one is filled
+  (`lone_stream_small` and `lone_data_small` in the packer bench, which are not in the suite).
+- A lane cut right after a stack COMMIT took about 4,400 cycles to repair in the soak
   (target 5,000), because the MAP waits on the sideband behind the configuration messages.
   `repair_after_commit` measures 3,335 cycles and `repair_remote_burst` 3,937, so neither
   reproduces that timing. Link-manager messages need a sideband slot of their own.
