@@ -84,6 +84,22 @@ module agd_axi_sub_order #(
   endclocking
   default disable iff (!rst_n); a_remove_nonempty :
   assert property (remove |-> nonempty_q[remove_id]);
+
+  a_append_at_tail :
+  assert property (append |=> tail_q[$past(append_id)] == $past(append_tag));
+
+  logic [TagBits-1:0] append_tail;
+  assign append_tail = tail_q[append_id];
+
+  a_append_linked :
+  assert property (append && nonempty_q[append_id] |=> next_q[$past(
+      append_tail
+  )] == $past(
+      append_tag
+  ));
+
+  a_remove_to_next :
+  assert property (remove && !single[remove_id] |=> head_q[$past(remove_id)] == $past(new_head));
 `endif
 
 endmodule

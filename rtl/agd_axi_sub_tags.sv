@@ -89,6 +89,9 @@ module agd_axi_sub_tags #(
 
   a_all_free_flag :
   assert property (all_free_q == (&free_q));
+
+  a_pick_offered :
+  assert property ((alloc ? others : free_q) != '0 |=> pick_valid_q);
 `endif
 
 endmodule
