@@ -194,6 +194,12 @@ module agd_packer_queue
   a_release_bound :
   assert property (release_msg |-> occupancy != '0);
 
+  a_push_lands :
+  assert property (in_push |=> store_q[$past(wr_ptr_q[EntryBits-1:0])][0] == $past(in_msg[0]));
+
+  a_release_advances :
+  assert property (release_msg && !(FlushEmpties && flush) |=> rd_ptr_q == $past(rd_ptr_q) + 1'b1);
+
   if (VariableLength) begin : g_len_assert
     a_free_only_b :
     assert property (in_push && in_free |-> in_len == 3'd1);

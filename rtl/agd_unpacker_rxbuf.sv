@@ -163,6 +163,13 @@ module agd_unpacker_rxbuf #(
 
   a_clear_empties :
   assert property (clear |=> !msg_valid && free_q == DepthCount);
+
+  a_stored_read :
+  assert property (stored_q != '0 && out_count_q == '0 && !read_pending_q && !clear |=>
+                   read_pending_q);
+
+  a_read_offered :
+  assert property (read_pending_q && out_count_q == '0 && !clear |=> msg_valid);
 `endif
 
 endmodule
