@@ -11,12 +11,25 @@ tasks=(
   fifo_order:skid_cover
   credit:prove
   credit:cover
+  credit_return:prove
+  credit_return:trailers_bmc
+  credit_return:cover
   replay_window:depth4_prove
   replay_window:depth128_prove
   replay_window:lanes8_prove
   replay_window:depth4_cover
   replay_rx:prove
   replay_rx:cover
+  axi_order:tags_prove
+  axi_order:order_prove
+  axi_order:tags_cover
+  axi_order:order_cover
+  queue_order:axi_rsp_prove
+  queue_order:coh_data_prove
+  queue_order:coh_req_prove
+  queue_order:rxbuf_prove
+  queue_order:axi_rsp_cover
+  queue_order:rxbuf_cover
 )
 (($# > 0)) && tasks=("$@")
 
