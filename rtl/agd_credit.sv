@@ -245,6 +245,12 @@ module agd_credit
     assert property (count_t'(avail[vc]) <=
         (limit_valid_q[vc] ? count_t'(limit_q[vc] - consumed_q[vc]) : '0));
 
+    // Progress
+    a_avail_from_gap :
+    assert property (avail[vc] == (!limit_valid_q[vc] ? 5'd0 :
+        count_t'(limit_q[vc] - consumed_q[vc]) >= count_t'(AvailMax) ? 5'(AvailMax) :
+        5'(limit_q[vc] - consumed_q[vc])));
+
     a_returned_all :
     assert property (returned[vc] |->
         limit_valid_q[vc] && count_t'(limit_q[vc] - consumed_q[vc]) == DepthCount);
