@@ -461,6 +461,20 @@ module agd_sideband
   assert property (hello_gate && frame_good && !frame_hello |=> !rx_valid);
   assert property (send_ack && hello_gate |-> ack_hello);
   assert property (!hello_gate |=> !hello_gate);
+
+  // Exactly once
+  a_fail_at_limit :
+  assert property (own_expired && own_retries == ctrl.sb_retry_max && !own_acked && !own_cancel
+                   |=> failed && !own_valid);
+
+  a_new_frame_delivered :
+  assert property (frame_good && frame_taken && frame_known && !frame_duplicate |=>
+                   rx_valid && rx_msg == $past(
+      frame_rx_msg
+  ));
+
+  a_duplicate_dropped :
+  assert property (frame_good && frame_taken && frame_duplicate |=> !rx_valid);
 `endif
 
 endmodule

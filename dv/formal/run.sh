@@ -30,6 +30,8 @@ tasks=(
   queue_order:rxbuf_prove
   queue_order:axi_rsp_cover
   queue_order:rxbuf_cover
+  sideband:prove
+  sideband:cover
 )
 (($# > 0)) && tasks=("$@")
 

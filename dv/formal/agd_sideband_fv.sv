@@ -1,0 +1,240 @@
+// Exactly-once harness for agd_sideband, with received frames cut to free inputs.
+module agd_sideband_fv
+  import agd_pkg::*;
+#(
+    localparam agd_cfg_t Cfg = '{
+        NumLanes: 32,
+        NumSpares: 2,
+        ReplayDepth: 128,
+        RxBufDepth: 256,
+        TxQueueDepth: 4,
+        DeskewDepth: 16,
+        SkewMax: 8,
+        MarkerRows: 4096,
+        AlignMarkerRows: 32,
+        SbBitClocks: 4,
+        BRespDepth: 64,
+        AxiTags: 64
+    },
+    localparam int unsigned ClientBits = $clog2(SbClients)
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input agd_ctrl_t                   ctrl,
+    input logic                        sb_rx,
+    input logic        [SbClients-1:0] req_valid,
+    input agd_sb_msg_t [SbClients-1:0] req_msg,
+    input logic                        cancel
+);
+
+  typedef logic [SbTagBits-1:0] tag_t;
+
+  logic                        sb_tx;
+  logic        [SbClients-1:0] req_ready;
+  logic        [SbClients-1:0] req_done;
+  logic                        rx_valid;
+  agd_sb_msg_t                 rx_msg;
+  logic                        failed;
+  logic                        first_q = 1'b1;
+  agd_ctrl_t                   ctrl_q;
+
+  always_ff @(posedge clk) first_q <= 1'b0;
+  always_ff @(posedge clk) ctrl_q <= ctrl;
+
+  // DESIGN
+  agd_sideband #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctrl     (ctrl),
+      .sb_tx    (sb_tx),
+      .sb_rx    (sb_rx),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_msg  (req_msg),
+      .req_done (req_done),
+      .cancel   (cancel),
+      .rx_valid (rx_valid),
+      .rx_msg   (rx_msg),
+      .failed   (failed)
+  );
+
+  // RECEIVED FRAMES
+  // frame_good and the message register are cut in the script, so a checked frame may carry
+  // any message in any cycle.
+  agd_sb_msg_t frame;
+  agd_sb_ack_t frame_ack;
+  logic        frame_in;
+
+  assign frame     = u_dut.frame_rx_msg;
+  assign frame_ack = frame.payload;
+  assign frame_in  = u_dut.frame_good && u_dut.frame_taken;
+
+  // SENDER MODEL
+  // One message is open from its acceptance until it is done or the sideband has failed. Each
+  // accepted message takes the next tag, and it counts its transmissions.
+  logic                  accept;
+  logic                  open_q;
+  logic [ClientBits-1:0] client_q;
+  tag_t                  tag_q;
+  tag_t                  next_tag_q;
+  logic                  hello_q;
+  logic                  closable_q;
+  logic [           4:0] sends_q;
+  logic                  ack_seen_q;
+  logic                  ack_match;
+  logic                  failed_q;
+  logic                  failing;
+
+  assign failing = failed && !failed_q;
+
+  logic                  ack_q;
+  tag_t                  ack_tag_q;
+  logic                  ack_hello_q;
+  logic                  matched_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q    <= 1'b0;
+      ack_q       <= 1'b0;
+      ack_tag_q   <= '0;
+      ack_hello_q <= 1'b0;
+      matched_q   <= 1'b0;
+    end else begin
+      failed_q    <= failed;
+      ack_q       <= frame_in && frame.msg_type == SbAck;
+      ack_tag_q   <= frame_ack.acked_tag;
+      ack_hello_q <= frame_ack.acked_hello;
+      matched_q   <= ack_match && !accept;
+    end
+  end
+
+  assign accept    = (req_valid & req_ready) != '0;
+  assign ack_match = frame_in && frame.msg_type == SbAck && frame_ack.acked_tag == tag_q &&
+      frame_ack.acked_hello == hello_q && (sends_q != '0 || u_dut.send_own);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q     <= 1'b0;
+      client_q   <= '0;
+      tag_q      <= '0;
+      next_tag_q <= '0;
+      hello_q    <= 1'b0;
+      closable_q <= 1'b0;
+      sends_q    <= '0;
+      ack_seen_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        open_q     <= 1'b1;
+        client_q   <= u_dut.grant_index;
+        tag_q      <= next_tag_q;
+        next_tag_q <= next_tag_q + 1'b1;
+        hello_q    <= req_msg[u_dut.grant_index].msg_type == SbHello;
+        closable_q <= !(req_msg[u_dut.grant_index].msg_type inside {SbHello, SbParam});
+        sends_q    <= '0;
+        ack_seen_q <= 1'b0;
+      end else begin
+        if (req_done != '0 || failing) open_q <= 1'b0;
+        if (u_dut.send_own) sends_q <= sends_q + 1'b1;
+        if (ack_match) ack_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // RECEIVER MODEL
+  // The last tag taken, forgotten on HELLO. Frames of an unknown type are dropped.
+  logic last_valid_q;
+  tag_t last_tag_q;
+  logic known;
+
+  assign known = frame.msg_type inside {SbHello, SbParam, SbRetrain, SbMap, SbCfgPropose,
+                                        SbCfgAccept, SbRegRead, SbRegWrite, SbRegResp};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_tag_q   <= '0;
+    end else if (frame_in && known) begin
+      last_valid_q <= frame.msg_type != SbHello;
+      last_tag_q   <= frame.tag;
+    end
+  end
+
+  logic new_frame_q;
+  tag_t new_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_frame_q <= 1'b0;
+      new_tag_q   <= '0;
+    end else begin
+      new_frame_q <= frame_in && known &&
+          (frame.msg_type == SbHello || !last_valid_q || frame.tag != last_tag_q);
+      new_tag_q <= frame.tag;
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (first_q) assume (!rst_n);
+    if (!first_q) assume (ctrl == ctrl_q);
+    for (int c = 0; c < SbClients; c++) begin
+      if (req_valid[c]) begin
+        assume (req_msg[c].msg_type inside {SbHello, SbParam, SbRetrain, SbMap, SbCfgPropose,
+                                            SbCfgAccept, SbRegRead, SbRegWrite, SbRegResp});
+      end
+    end
+
+    if (rst_n) begin
+      // One message at a time, each finished exactly once
+      if (open_q && req_done == '0) assert (req_ready == '0);
+      if (req_done != '0) assert (open_q && req_done == SbClients'(1) << client_q);
+      if (failing) assert (open_q);
+
+      // Done by its own ACK, or by a cancel where one is allowed
+      if (req_done != '0) assert (ack_seen_q || closable_q);
+
+      // Sent once and retransmitted at most sb_retry_max times, then failed
+      assert (32'(sends_q) <= 32'(ctrl.sb_retry_max) + 1);
+      if (failing) assert (32'(sends_q) == 32'(ctrl.sb_retry_max) + 1);
+
+      // Every new message received is delivered once, and a repeat of its tag is not
+      assert (rx_valid == new_frame_q);
+      if (rx_valid) assert (rx_msg.tag == new_tag_q);
+    end
+
+    // Model against design state, so that induction closes at a small depth
+    if (rst_n) begin
+      assert (u_dut.next_tag == next_tag_q);
+      if (u_dut.own_valid) begin
+        assert (open_q);
+        assert (u_dut.own_client == client_q);
+        assert (32'(client_q) < SbClients);
+        assert (u_dut.own_retries <= ctrl.sb_retry_max);
+        assert (u_dut.own_msg.tag == tag_q);
+        assert (u_dut.own_hello == hello_q);
+        assert (32'(sends_q) == 32'(u_dut.own_retries) + 32'(!u_dut.own_send_pending));
+        assert (u_dut.own_sent == (sends_q != '0));
+        assert (closable_q == !(u_dut.own_msg.msg_type inside {SbHello, SbParam}));
+      end
+      if (open_q && !u_dut.own_valid) assert (req_done != '0 || failing);
+      if (failed_q) assert (failed && !open_q && !u_dut.own_valid);
+      assert (u_dut.ack_in == ack_q);
+      if (ack_q) assert (u_dut.ack_in_tag == ack_tag_q && u_dut.ack_in_hello == ack_hello_q);
+      if (ack_q && ack_tag_q == tag_q && ack_hello_q == hello_q && u_dut.own_valid &&
+          u_dut.own_sent) begin
+        assert (matched_q);
+      end
+      if (matched_q) assert (ack_seen_q);
+      assert (u_dut.rx_tag_valid == last_valid_q);
+      if (last_valid_q) assert (u_dut.rx_last_tag == last_tag_q);
+      if (u_dut.tx_kill) assert (u_dut.tx_busy && u_dut.tx_own_frame);
+      if (u_dut.tx_busy) assert (32'(u_dut.tx_bits_left) <= 75 && 32'(u_dut.tx_clock_count) < 4);
+    end
+
+    cover (rst_n && rx_valid && last_valid_q);
+    cover (rst_n && frame_in && !new_frame_q && u_dut.frame_duplicate);
+  end
+
+endmodule
