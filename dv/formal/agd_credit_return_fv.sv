@@ -4,7 +4,6 @@ module agd_credit_return_fv
 #(
     parameter int unsigned RxBufDepth = 16,
     parameter int unsigned TrailerMax = 7,
-    parameter bit CheckTrailers = 1'b1,
     localparam agd_cfg_t Cfg = '{
         NumLanes: 32,
         NumSpares: 2,
@@ -157,7 +156,7 @@ module agd_credit_return_fv
 
     if (rst_n) begin
       // A freed entry is advertised within TrailerMax trailers
-      if (CheckTrailers) assert (32'(trailers_q) <= TrailerMax);
+      assert (32'(trailers_q) <= TrailerMax);
 
       // No VC starves while its credits are available
       for (int vc = 0; vc < NumVcs; vc++) begin
@@ -181,11 +180,17 @@ module agd_credit_return_fv
         end
       end
       if (pending_q) assert (u_dut.changed_q[watch_vc] || carried);
+      if (!armed_q) assert (trailers_q == '0);
+      if (armed_q) assert (pending_q);
+      if (armed_q && !carried) begin
+        assert (32'(trailers_q) + 32'(VcBits'(watch_vc - u_dut.adv_vc_q)) <= TrailerMax);
+        if (!taken_q) begin
+          assert (32'(trailers_q) + 32'(VcBits'(watch_vc - u_dut.shown_vc_q)) <= TrailerMax);
+        end
+      end
     end
 
     cover (rst_n && carried && trailers_q == 4'(TrailerMax));
-    cover (rst_n && trailers_q == 4'(6));
-    cover (rst_n && trailers_q == 4'(7));
   end
 
 endmodule

@@ -12,7 +12,6 @@ tasks=(
   credit:prove
   credit:cover
   credit_return:prove
-  credit_return:trailers_bmc
   credit_return:cover
   replay_window:depth4_prove
   replay_window:depth128_prove
