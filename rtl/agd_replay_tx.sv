@@ -972,6 +972,17 @@ module agd_replay_tx
   // Lookahead
   assert property (beat_rows inside {3'd1, 3'd2, 3'd4} && 3'(take_wait) < beat_rows);
   assert property (start_direct && start_source == SrcIdle |-> idle_due);
+
+  // Timer and escalation
+  a_timer_replays_oldest :
+  assert property (timer_expired && !flush && !(start_replay && resume_replay) |=>
+                   replaying_q && replay_seq_q == oldest_q);
+
+  a_retrain_at_limit :
+  assert property (retrain_req == $past(!flush && timer_expired && escalate_q >= replay_escalate));
+
+  a_escalate_on_progress :
+  assert property (ack_progress || flush || !link_active |=> escalate_q == '0);
 `endif
 
 endmodule

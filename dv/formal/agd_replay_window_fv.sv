@@ -212,10 +212,11 @@ module agd_replay_window_fv
   logic nak_served;
   logic replay_due;
   logic pending_q;
+  logic timer_due_q;  // a timer expiry in the previous cycle, which replays from the oldest
 
   assign nak_act    = ack_taken && applied_nak_q && !(seen_nak_q && seen_seq_q == applied_seq_q);
   assign nak_served = prev_start_q && prev_head_q == applied_seq_q + seq_t'(1);
-  assign replay_due = (nak_act && !nak_served) || pending_q;
+  assign replay_due = (nak_act && !nak_served) || timer_due_q || pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,6 +225,7 @@ module agd_replay_window_fv
       prev_start_q   <= 1'b0;
       prev_head_q    <= '0;
       prev_nak_act_q <= 1'b0;
+      timer_due_q    <= 1'b0;
       pending_q      <= 1'b0;
     end else begin
       if (prev_flush_q) begin
@@ -235,7 +237,40 @@ module agd_replay_window_fv
       prev_start_q   <= u_dut.start_replay && !flush;
       prev_head_q    <= u_dut.replay_head;
       prev_nak_act_q <= u_dut.nak_act;
+      timer_due_q    <= u_dut.timer_expired && !flush &&
+          !(u_dut.start_replay && u_dut.resume_replay);
       pending_q      <= !flush && replay_due && !u_dut.start_replay && next_now != oldest_seq;
+    end
+  end
+
+  // ESCALATION MODEL
+  // Timer expiries since the last ACK progress. The expiry that finds replay_escalate already
+  // counted requests a retrain. replay_started pulses for every replay request with entries
+  // left, so it bounds the expiries from above at the port.
+  logic [3:0] expiries_q;
+  logic [4:0] replays_q;
+  logic       retrain_due_q;
+  logic [3:0] escalate_q;  // limit the retrain request was decided against
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expiries_q    <= '0;
+      replays_q     <= '0;
+      retrain_due_q <= 1'b0;
+      escalate_q    <= '0;
+    end else begin
+      escalate_q    <= replay_escalate;
+      if (flush || !link_active || u_dut.ack_progress) begin
+        expiries_q <= '0;
+      end else if (u_dut.timer_expired && expiries_q != '1) begin
+        expiries_q <= expiries_q + 1'b1;
+      end
+      if (flush || oldest_seq != prev_oldest_q) begin
+        replays_q <= '0;
+      end else if (replay_started && replays_q != '1) begin
+        replays_q <= replays_q + 1'b1;
+      end
+      retrain_due_q <= !flush && u_dut.timer_expired && expiries_q >= replay_escalate;
     end
   end
 
@@ -292,6 +327,15 @@ module agd_replay_window_fv
       if (nak_act && !nak_served) assert (u_dut.replay_seq_q == oldest_seq);
       if (replay_due && u_dut.start_replay) assert (u_dut.replay_head == oldest_seq);
 
+      // A timer expiry replays from the oldest entry
+      if (timer_due_q && !prev_flush_q) assert (u_dut.replay_seq_q == oldest_seq);
+
+      // Retrain at the expiry after replay_escalate expiries without progress
+      assert (retrain_req == retrain_due_q);
+      if (retrain_req) begin
+        assert (32'(replays_q) + 32'(replay_started) > 32'(escalate_q) || replays_q == '1);
+      end
+
       // A due replay starts within WaitMax cycles
       if (CheckProgress) assert (wait_q <= WaitMax);
 
@@ -318,12 +362,15 @@ module agd_replay_window_fv
       end
       if (new_valid) assert (u_dut.flit_seq_q == seq_t'(u_dut.next_seq_q - 1'b1));
       assert (u_dut.flit_active_q == (u_dut.flit_beat_q != '0));
+      assert (u_dut.escalate_q == expiries_q);
+      assert (32'(replays_q) + 32'(replay_started) >= 32'(expiries_q) || replays_q == '1);
     end
 
     cover (rst_n && replay_due && u_dut.start_replay && oldest_seq != '0);
     cover (rst_n && seq_t'(next_now - oldest_seq) == Depth && u_dut.start_replay);
     cover (rst_n && ack_out_of_window && next_now != oldest_seq);
     cover (rst_n && wait_q == WaitMax);
+    cover (rst_n && retrain_req && replay_escalate == 4'd1);
   end
 
 endmodule
