@@ -10,24 +10,40 @@ compare equal.
 ``make model`` translates each model with rumur (Debian package ``rumur``),
 compiles the checker with ``cc -O2 -mcx16`` and runs it. A model fails when its
 checker exits non-zero, reports an error, or does not print its closing
-report, and a checker still running after 900 s also fails. The C sources,
-checkers and logs are placed in ``build/model``. The target is not part of CI.
+report, and a checker still running after 900 s also fails. The checkers
+allocate their set of seen states at 256 MB from the start
+(``MODEL_SET_BYTES``). The C sources, checkers and logs are placed in
+``build/model``. The target is not part of CI.
 
 Results
 -------
 
 The replay figures were measured by four runs of ``make model`` on an 8-core
 machine that was running other builds at the same time (load average 7 to
-17), so the times vary between runs. The state counts do not vary. The
-reconfiguration model grew when stack traffic and drain were added. Its last
-run of ``make model`` took 326 s at load average 9 to 13, while
-``agd_replay`` took 83 s and ``agd_replay_pipe`` 20 s in the same run, so it
-runs past the five-minute budget on a loaded machine. It has not been cut
-down, and no smaller size has been tried. The obvious cuts (one message
-waiting behind the one in flight instead of two, or no adapter reset) remove
-interleavings of the sideband queue and of a reset with a drain, and we have
-not checked which of them the model can lose. It has not been timed on an
-idle machine.
+17), so the times vary between runs. The state counts do not vary.
+
+The reconfiguration model grew when stack traffic and drain were added, and
+at 5,659,134 states its runs of ``make model`` took 326 s and 468 s on a
+loaded machine, past the five-minute budget. We cut it in three steps and ran
+the cut model once after each step, with the machine at a load average of 25
+to 47 from other builds:
+
+- A queue of one message behind the one in flight reached the same
+  5,659,134 states (637 s at load 25), so the second queue entry was never
+  used. The model keeps one.
+- A sequenced flit without a stack message is sent only when it is the
+  first flit of a new epoch. Other empty flits change no state at the
+  receiver and only hold the one flit place in flight. This left 1,863,970
+  states (253 s and 311 s of checking at load 30 to 35, 356 s for the whole
+  ``make model`` run of this model with its build).
+- Only die 1 resets. This left 1,503,671 states. With the checker's state
+  set sized at start (256 MB) instead of grown from 16,384 slots, the check
+  took 167 s and the whole ``make model`` run of this model 223 s, at a load
+  average of 34 to 41.
+
+The reconfiguration model has not been timed on an idle machine, and the
+other two models were not run again after the cut. The deliberate faults
+listed below for this model were run before the cut and not again.
 
 .. list-table::
    :header-rows: 1
@@ -43,9 +59,9 @@ idle machine.
      - 24 to 52 s
      - no error, liveness holds
    * - ``agd_reconfig``
-     - 5,659,134
-     - 35,616,914
-     - 326 s at load 9 to 13
+     - 1,503,671
+     - 7,469,026
+     - 167 s at load 34 to 41
      - no error, liveness holds
    * - ``agd_replay_pipe``
      - 540,620
@@ -324,9 +340,10 @@ configuration, and the values staged for the next epoch. A configuration is
 named by the die that proposed it (or the reset default) and holds the enable
 of one stack. Every commit toggles that enable, so the model disables and
 enables the stack in turn. Sequenced flits carry the epoch they were packed
-under and a ghost of the configuration used. The replay layer under them is
-taken as delivering flits in order and exactly once, which the replay model
-checks.
+under and a ghost of the configuration used. A flit without a stack message
+is sent only as the switch flit, the first of a new epoch. The replay layer
+under the flits is taken as delivering them in order and exactly once, which
+the replay model checks.
 
 Die 1's stack sends messages to die 0. A message travels in a sequenced flit,
 needs the one credit (one receive buffer entry at die 0) and waits in die 0's
@@ -361,7 +378,7 @@ still acknowledged on the sideband). Die 1, on die 0's propose, withdraws its
 own (unstages it and removes it from its queue if not yet sent), accepts die
 0's, and sends its proposal again once it is idle.
 
-Reset: one adapter reset is allowed in a run, at either end. The reset end
+Reset: one adapter reset of die 1 is allowed in a run. The reset end
 returns to epoch 0 with default values, restarts its tags at 0 and sends
 HELLO. The other end acts on HELLO whatever its tag. It sets its receive tag
 state from the HELLO, performs a link reset (epoch 0, default values, any
@@ -385,7 +402,7 @@ PARAM.
      - 1
      - 1 (a frame outlasts the wire delay)
    * - messages queued behind the one in flight
-     - 2
+     - 1
      - per client
    * - sequenced flits in flight per direction
      - 1
@@ -397,7 +414,7 @@ PARAM.
      - 1
      - receive buffer depth per VC
    * - adapter resets
-     - 1
+     - 1, die 1 only
      - unbounded
 
 Checks:
@@ -447,7 +464,9 @@ Decisions:
   each receiver applies the disable only on the far end's switch flit, which
   follows the far end's drain.
 
-Counterexample 1, pre-reset message acted on after the reset:
+Counterexample 1, pre-reset message acted on after the reset. It was found
+while either end could reset. The cut model resets die 1 only and checks the
+mirror of this trace, in which die 0 proposes and die 1 resets.
 
 #. Die 1 commits and sends CFG propose.
 #. Die 0 resets.
@@ -534,6 +553,12 @@ Left out:
   buffered at a time. A message enters a flit as the stack issues it, so the
   transmit queue is left out, and its rule (empty before the switch) is
   covered by the quiesce check on the flit.
+- A reset of die 0, which is the end that wins a contest and holds the
+  stack's receive buffer. A reset that drops a buffered stack message, or
+  one at the winning end, is not checked.
+- Sequenced flits without a stack message other than the switch flit. They
+  change no state at the receiver, so only the states in which such a flit
+  holds the one place in flight are lost.
 - A second reset in one run. In particular, a second reset of the same end
   before its HELLO is acknowledged is not checked. A HELLO ACK from the first
   HELLO could then open the gate for the second.

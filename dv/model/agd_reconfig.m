@@ -4,10 +4,11 @@ const
   TAG_COUNT: 2;          -- sideband tags, smaller than the real 4 bits
   EPOCH_COUNT: 4;        -- 2-bit configuration epoch
   ID_COUNT: 2;           -- ghost message numbering, for duplicate detection
-  QUEUE_DEPTH: 2;        -- messages waiting behind the one in flight
+  QUEUE_DEPTH: 1;        -- messages waiting behind the one in flight
   WIRE_DEPTH: 1;         -- a frame outlasts the wire delay
   FLIT_DEPTH: 1;         -- sequenced flits in flight, per direction
-  RESET_BUDGET: 1;       -- adapter resets, either end
+  RESET_BUDGET: 1;       -- adapter resets
+  RESET_END: 1;          -- the one end that may reset
   TRAFFIC_END: 1;        -- the one end whose stack sends messages
 
 type
@@ -488,8 +489,9 @@ ruleset e: end_t do
   end;
 
   -- FLIT TRANSMIT
+  -- An empty flit matters only as the switch flit, so no other is sent.
   rule "send sequenced flit"
-    link_up & flit_count[e] < FLIT_DEPTH
+    link_up & flit_count[e] < FLIT_DEPTH & node[e].switch_pending
   ==>
   begin
     send_flit(e, false);
@@ -675,7 +677,7 @@ ruleset e: end_t do
 
   -- LINK
   rule "adapter reset"
-    resets_left > 0
+    e = RESET_END & resets_left > 0
   ==>
   begin
     resets_left := resets_left - 1;

@@ -6,6 +6,9 @@ RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
 
+# The seen-state set starts at this size, so the checkers do not spend their time growing it.
+MODEL_SET_BYTES ?= 268435456
+
 # A checker still running after this many seconds fails; each model is sized to
 # finish in well under five minutes on 8 cores.
 MODEL_TIMEOUT ?= 900
@@ -18,7 +21,7 @@ MODEL_CHECKERS := $(addprefix $(MODEL_BUILD)/,$(MODELS))
 $(MODEL_SOURCES): $(MODEL_BUILD)/%.c: $(MODEL_DIR)/%.m
 	@mkdir -p $(MODEL_BUILD)
 	@command -v $(RUMUR) > /dev/null || { echo "rumur not found (Debian package rumur)"; exit 1; }
-	$(RUMUR) --quiet --colour off --output $@ $<
+	$(RUMUR) --quiet --colour off --set-capacity $(MODEL_SET_BYTES) --output $@ $<
 
 $(MODEL_CHECKERS): $(MODEL_BUILD)/%: $(MODEL_BUILD)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
