@@ -162,13 +162,16 @@ module agd_sideband_fv
   end
 
   logic new_frame_q;
+  logic known_frame_q;
   tag_t new_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      new_frame_q <= 1'b0;
-      new_tag_q   <= '0;
+      new_frame_q   <= 1'b0;
+      known_frame_q <= 1'b0;
+      new_tag_q     <= '0;
     end else begin
+      known_frame_q <= frame_in && known;
       new_frame_q <= frame_in && known &&
           (frame.msg_type == SbHello || !last_valid_q || frame.tag != last_tag_q);
       new_tag_q <= frame.tag;
@@ -202,6 +205,7 @@ module agd_sideband_fv
       // Every new message received is delivered once, and a repeat of its tag is not
       assert (rx_valid == new_frame_q);
       if (rx_valid) assert (rx_msg.tag == new_tag_q);
+      if (known_frame_q) assert (u_dut.ack_owed && u_dut.ack_tag == new_tag_q);
     end
 
     // Model against design state, so that induction closes at a small depth
