@@ -18,11 +18,11 @@ module agd_axi_order_fv #(
   typedef logic [TagBits-1:0] tag_t;
   typedef logic [CountBits-1:0] count_t;
 
-  tag_t               next_head;
-  logic               next_valid;
-  tag_t [    Ids-1:0] head;
-  logic [    Ids-1:0] nonempty;
-  logic               first_q = 1'b1;
+  tag_t           next_head;
+  logic           next_valid;
+  tag_t [Ids-1:0] head;
+  logic [Ids-1:0] nonempty;
+  logic           first_q = 1'b1;
 
   always_ff @(posedge clk) first_q <= 1'b0;
 
@@ -47,9 +47,9 @@ module agd_axi_order_fv #(
   // LIST MODEL
   // Each ID keeps its tags in request order. A tag is in use from its append until its
   // removal, and the bridge never appends a tag in use.
-  tag_t   [Ids-1:0][Tags-1:0] list_q;
-  count_t [Ids-1:0]           count_q;
-  logic   [Tags-1:0]          in_use_q;
+  tag_t   [ Ids-1:0][Tags-1:0] list_q;
+  count_t [ Ids-1:0]           count_q;
+  logic   [Tags-1:0]           in_use_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

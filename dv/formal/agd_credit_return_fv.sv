@@ -102,10 +102,10 @@ module agd_credit_return_fv
   // A free of the watched VC outside the restart window is pending until a trailer that
   // carries it is taken. adv_taken trails its stamp by a cycle, so the stamp must come from a
   // cycle after the free, when the count already includes it.
-  logic              pending_q;
-  logic              armed_q;
-  logic   [3:0]      trailers_q;
-  logic              carried;
+  logic       pending_q;
+  logic       armed_q;
+  logic [3:0] trailers_q;
+  logic       carried;
 
   assign carried = adv_taken && armed_q && u_dut.shown_vc_q == watch_vc;
 

@@ -27,16 +27,16 @@ module agd_packer_queue_fv
   localparam int unsigned StoredSlots = int'(agd_msg_len(VcBits'(Vc), '0));
   localparam bit FlushEmpties = agd_vc_stack(VcBits'(Vc)) == StackAxi;
 
-  logic                                    in_ready;
-  logic                                    in_push;
-  logic     [        2:0]                  in_len;
-  logic                                    in_free;
-  logic     [PtrBits-1:0]                  wr_ptr;
-  logic     [PtrBits-1:0]                  rd_ptr;
-  logic     [  Depth-1:0][            2:0] entry_len;
-  logic     [  Depth-1:0]                  entry_free;
-  logic     [BeatSlots-1:0][SlotBits-1:0] rd_data;
-  logic                                    first_q = 1'b1;
+  logic                               in_ready;
+  logic                               in_push;
+  logic [          2:0]               in_len;
+  logic                               in_free;
+  logic [  PtrBits-1:0]               wr_ptr;
+  logic [  PtrBits-1:0]               rd_ptr;
+  logic [    Depth-1:0][         2:0] entry_len;
+  logic [    Depth-1:0]               entry_free;
+  logic [BeatSlots-1:0][SlotBits-1:0] rd_data;
+  logic                               first_q = 1'b1;
 
   always_ff @(posedge clk) first_q <= 1'b0;
 
@@ -89,14 +89,14 @@ module agd_packer_queue_fv
 
   // TRACKED TOKENS
   // Either token may be any message, so together they cover every pair of pushes.
-  logic   [1:0]                                   mark;
-  logic   [1:0]                                   held_q;
-  count_t [1:0]                                   place_q;
-  logic   [1:0][StoredSlots-1:0][SlotBits-1:0]    data_q;
-  logic   [1:0][2:0]                              len_q;
-  logic   [1:0]                                   free_q;
-  logic   [1:0]                                   leave;
-  logic                                           b_after_a_q;
+  logic   [1:0]                                mark;
+  logic   [1:0]                                held_q;
+  count_t [1:0]                                place_q;
+  logic   [1:0][StoredSlots-1:0][SlotBits-1:0] data_q;
+  logic   [1:0][            2:0]               len_q;
+  logic   [1:0]                                free_q;
+  logic   [1:0]                                leave;
+  logic                                        b_after_a_q;
 
   assign mark = {mark_b, mark_a};
 

@@ -89,10 +89,10 @@ module agd_sideband_fv
 
   assign failing = failed && !failed_q;
 
-  logic                  ack_q;
-  tag_t                  ack_tag_q;
-  logic                  ack_hello_q;
-  logic                  matched_q;
+  logic ack_q;
+  tag_t ack_tag_q;
+  logic ack_hello_q;
+  logic matched_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,7 +110,7 @@ module agd_sideband_fv
     end
   end
 
-  assign accept    = (req_valid & req_ready) != '0;
+  assign accept = (req_valid & req_ready) != '0;
   assign ack_match = frame_in && frame.msg_type == SbAck && frame_ack.acked_tag == tag_q &&
       frame_ack.acked_hello == hello_q && (sends_q != '0 || u_dut.send_own);
 
