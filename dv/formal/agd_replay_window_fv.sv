@@ -243,6 +243,34 @@ module agd_replay_window_fv
     end
   end
 
+  // REPLAY ORDER
+  // After its first flit a replay sends the next seq at every start until it reaches the
+  // newest flit. A flush, a new replay request or an ACK that passes the pointer restarts
+  // it from the oldest entry, which the due-replay checks cover.
+  logic continue_valid_q;
+  seq_t continue_seq_q;
+  logic ended_q;  // a replay was running in the previous cycle and nothing restarted it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= 1'b0;
+    end else begin
+      ended_q <= u_dut.replaying_q && !flush && !u_dut.replay_restart && !u_dut.replay_skip;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      continue_valid_q <= 1'b0;
+      continue_seq_q   <= '0;
+    end else if (flush || u_dut.replay_restart || u_dut.replay_skip) begin
+      continue_valid_q <= 1'b0;
+    end else if (u_dut.start_replay) begin
+      continue_valid_q <= 1'b1;
+      continue_seq_q   <= u_dut.replay_head + seq_t'(1);
+    end
+  end
+
   // ESCALATION MODEL
   // Timer expiries since the last ACK progress. The expiry that finds replay_escalate already
   // counted requests a retrain. replay_started pulses for every replay request with entries
@@ -327,6 +355,15 @@ module agd_replay_window_fv
       if (nak_act && !nak_served) assert (u_dut.replay_seq_q == oldest_seq);
       if (replay_due && u_dut.start_replay) assert (u_dut.replay_head == oldest_seq);
 
+      // A replay sends the unacknowledged flits in seq order, then new flits resume
+      if (u_dut.start_replay && continue_valid_q && !u_dut.resume_replay) begin
+        assert (u_dut.replay_head == continue_seq_q);
+      end
+      if (u_dut.start_sequenced) assert (!u_dut.replaying_q);
+      if (ended_q && !u_dut.replaying_q && continue_valid_q) begin
+        assert (continue_seq_q == u_dut.next_seq_q);
+      end
+
       // A timer expiry replays from the oldest entry
       if (timer_due_q && !prev_flush_q) assert (u_dut.replay_seq_q == oldest_seq);
 
@@ -363,6 +400,7 @@ module agd_replay_window_fv
       if (new_valid) assert (u_dut.flit_seq_q == seq_t'(u_dut.next_seq_q - 1'b1));
       assert (u_dut.flit_active_q == (u_dut.flit_beat_q != '0));
       assert (u_dut.escalate_q == expiries_q);
+      if (continue_valid_q) assert (u_dut.replay_seq_q == continue_seq_q);
       assert (32'(replays_q) + 32'(replay_started) >= 32'(expiries_q) || replays_q == '1);
     end
 
