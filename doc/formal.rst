@@ -3,7 +3,10 @@ Formal proofs
 
 We prove with SymbiYosys the properties that simulation is most likely to
 miss: the replay sequence window and its wrap on both sides of the link,
-credit conservation, and FIFO ordering. Each proof is a harness in
+replay progress and escalation, credit conservation and credit return,
+message order through the FIFOs, the transmit queues and the receive
+buffers, AXI tag ownership and per-ID response order, and exactly-once
+handling of sideband messages. Each proof is a harness in
 ``dv/formal`` that instantiates one RTL module, drives every input freely
 apart from the assumptions listed below, and keeps its own model of the
 specification. The harness states each property as an immediate assertion
@@ -54,6 +57,34 @@ property reads flit data.
      - ``agd_fifo``, ``agd_skid``
      - 4-bit data, FIFO depths 3 and 4, the two-entry skid buffer
      - none
+   * - ``agd_credit_return_fv``
+     - ``agd_credit``
+     - as ``agd_credit_fv``, one VC of the 8 chosen freely and then held
+     - as ``agd_credit_fv``, and ``adv_taken`` never in two consecutive
+       cycles (one trailer per flit of at least 2 beats)
+   * - ``agd_packer_queue_fv``
+     - ``agd_packer_queue``
+     - 8 lanes (2 slots per beat), 4 entries, VC 2 (AXI responses of 1 or
+       5 slots, emptied by a flush), VC 6 (5 slots) and VC 3 (1 slot)
+     - ``release_msg`` only while a message is held, 4 free bits per slot
+   * - ``agd_rxbuf_order_fv``
+     - ``agd_unpacker_rxbuf``
+     - 4-bit messages, 4 entries (flops behind the RAM wrapper)
+     - none
+   * - ``agd_axi_tags_fv``
+     - ``agd_axi_sub_tags``
+     - 8 tags
+     - ``alloc`` only with ``pick_valid``, ``free_set`` only names held
+       tags
+   * - ``agd_axi_order_fv``
+     - ``agd_axi_sub_order``
+     - 4 tags, 2 IDs
+     - ``remove`` only for an ID with tags listed, ``append`` only of a tag
+       not in use
+   * - ``agd_sideband_fv``
+     - ``agd_sideband``
+     - 4 clocks per bit, received frames cut to free inputs
+     - request messages of a known type, ``ctrl`` held
 
 Every harness holds reset in the first cycle and leaves it free afterwards,
 so resets and flushes can fall anywhere.
@@ -84,6 +115,39 @@ The FIFO harness marks two pushes of its choice as tokens and tracks the
 number of entries ahead of each. A token must leave at the pop that finds it
 at place 0, with the data it was pushed with. Because the marks are free,
 the two tokens stand for every pair of pushes.
+
+The transmit queue and receive buffer harnesses use the same two tokens. A
+queue token must be read back through the crossbar ports, slot by slot, while
+it is the head message or the one after it, and its length and free flag must
+stay with it. The queue reads no payload bit other than the length flag in
+bit 0 of the header, so the harness leaves 4 bits of each slot free and ties
+the rest to 0. A flush of an AXI queue drops its tokens, because the
+specification drops those messages. The receive buffer harness counts a
+write as taken only while an entry is free and checks that a write to a full
+buffer is reported as an overrun instead.
+
+The credit return harness watches one VC chosen by a free input. A free of
+that VC outside the restart window is pending until a trailer that was
+stamped after the free, and so carries it, has been taken. The harness
+counts the trailers taken in between. It also keeps the consumed count of
+every VC and checks ``avail`` against the limit.
+
+The tag harness keeps the set of held tags. The order harness keeps, per ID,
+the list of tags in request order and ties it to the head, tail and link
+registers of the module.
+
+The sideband harness cuts ``frame_good`` and the received message register,
+so a checked frame may arrive in any cycle with any content. The serial
+receiver in front of them is left out. The harness gives each accepted
+message the next tag, counts its transmissions and records whether an ACK
+with its tag and HELLO flag has arrived since the first one started. On the
+receive side it keeps the last tag taken.
+
+The transmit window harness also follows the replay timer and the order of a
+replay. A timer expiry, like a NAK that acts, makes a replay due from the
+oldest entry, and the harness counts the expiries since the last ACK
+progress. After each replayed flit it expects the next seq, until the
+replay reaches the newest flit.
 
 Properties
 ----------
@@ -122,10 +186,26 @@ Properties
      - ``a_nak_replay_point`` and
        ``start_replay |-> replay_head - oldest_q < unacked``
    * - Transmit progress
-     - A NAK replay with entries left waits at most 3 cycles of running
-       transmission before it starts at 32 lanes (the rest of the flit in
-       progress and one idle flit).
-     - none, see below
+     - A NAK or timer expiry replay with entries left waits at most 3 cycles
+       of running transmission before it starts at 32 lanes (the rest of the
+       flit in progress and one idle flit), and it starts at the oldest
+       unacknowledged seq.
+     - none for the bound, see below. ``a_timer_replays_oldest``
+       (``agd_replay_tx``)
+   * - Replay order
+     - After its first flit a replay starts the next seq at every flit
+       boundary it uses, until it has sent the newest flit, and no new flit
+       starts while it runs. A flush, a new request or an ACK that passes
+       the pointer starts it again from the oldest entry.
+     - ``start_sequenced |-> !replaying_q && !full`` and the replay pointer
+       assertions (``agd_replay_tx``)
+   * - Transmit escalation
+     - The retrain request is raised exactly at the expiry that finds the
+       escalation limit already counted since the last ACK progress, flush or
+       drop of ``link_active``. At the port, more than ``replay_escalate``
+       replays (``replay_started``) have started since ``oldest_seq`` last
+       moved.
+     - ``a_retrain_at_limit``, ``a_escalate_on_progress``
    * - Receive order
      - Flits are accepted once each and in seq order modulo 1,024, and
        ``local_ack_seq`` is the last seq accepted.
@@ -154,6 +234,50 @@ Properties
      - Outside the reload window the local counts grow by exactly the
        entries freed.
      - ``a_count_by_freed``
+   * - Credit return
+     - A freed entry of any VC is carried by the 8th trailer taken after it
+       at the latest, with 7 other trailers at most in between (one per
+       other VC). A count of any VC is advertised regardless of the others.
+     - none for the bound, see below
+   * - Credit availability
+     - Every VC offers exactly ``min(16, limit - consumed)`` credits once it
+       holds a far count and none before, so no VC waits while its credits
+       are available, whatever the other VCs do.
+     - ``a_avail_from_gap`` (``agd_credit``)
+   * - Queue order
+     - Nothing is lost, duplicated or reordered in a transmit queue. Every
+       slot of a message is read back unchanged while it is the head or the
+       next message, with its length and free flag. ``in_ready`` follows the
+       occupancy, and a flush of an AXI queue empties it.
+     - ``a_push_lands``, ``a_release_advances``, ``a_no_overflow``,
+       ``a_flush_empties`` (``agd_packer_queue``)
+   * - Receive buffer order
+     - Nothing is lost, duplicated or reordered, the free count is the depth
+       less the messages held, an overrun is reported exactly when a write
+       finds the buffer full, and a held message is offered within 2 cycles.
+     - ``a_entries_accounted``, ``a_no_silent_overflow``,
+       ``a_stored_read``, ``a_read_offered`` (``agd_unpacker_rxbuf``)
+   * - Tag ownership
+     - The offered tag is never held, ``allocated`` is exactly the held set,
+       and a free tag is offered the cycle after it is seen.
+     - ``a_pick_is_free``, ``a_never_allocated_twice``,
+       ``a_pick_offered`` (``agd_axi_sub_tags``)
+   * - Per-ID order
+     - The head of every ID is its oldest outstanding tag, and the head after
+       a removal is the next oldest, so responses of one ID leave in request
+       order.
+     - ``a_append_at_tail``, ``a_append_linked``, ``a_remove_to_next``
+       (``agd_axi_sub_order``)
+   * - Sideband
+     - One message is open at a time. It ends with exactly one ``req_done``
+       for its client, after an ACK with its tag and HELLO flag or after a
+       cancel of a cancellable type, or with ``failed`` after exactly
+       ``sb_retry_max + 1`` transmissions. A received message of a known type
+       is delivered once, and a repeat of the last tag is acknowledged but
+       not delivered.
+     - ``a_fail_at_limit``, ``a_new_frame_delivered``,
+       ``a_duplicate_dropped`` and the client handshake assertions
+       (``agd_sideband``)
    * - FIFO ordering
      - Nothing is lost, duplicated or reordered. Ready and valid follow the
        occupancy, each token leaves at its place with its data, and a later
@@ -162,11 +286,11 @@ Properties
        ``agd_fifo``, and ``a_skid_capture``, ``a_skid_first`` and the
        pass-through assertion in ``agd_skid``
 
-The token property has no single concurrent form inside the module. The
-FIFO assertions state the pointer and storage invariants it rests on, and
-the harness proves those invariants as well. The progress bound needs the
-harness count of stall-free cycles, so it has no concurrent form in the
-module either.
+The token properties have no single concurrent form inside a module. The
+module assertions state the pointer and storage invariants they rest on, and
+the harnesses prove those invariants as well. The replay progress bound and
+the credit return bound need a harness count (of stall-free cycles and of
+trailers), so they have no concurrent form in the module either.
 
 The induction proofs also assert that the model state matches the design
 state (the next seq, the ACK stage, the last NAK taken, the replay request,
@@ -182,9 +306,11 @@ every reachable state, which includes the seq wrap from 1,023 to 0, so no
 depth limits the result. The cover tasks are bounded searches from reset and
 show that each harness reaches the states the proofs are about (a NAK replay
 after ACK progress, a full window, an ignored ACK, a replay that waits the
-full 3 cycles, three flits accepted, a NAK and a duplicate after an accepted
-flit, a full far buffer, an over-grant, a token leaving after the other from
-a full FIFO).
+full 3 cycles, a retrain request, three flits accepted, a NAK and a duplicate
+after an accepted flit, a full far buffer, an over-grant, a free carried by
+the last trailer the bound allows, a token leaving after the other from a
+full FIFO, queue or receive buffer, an overrun, every tag held, an append
+and a removal on one ID, a delivered and a duplicate sideband message).
 
 .. list-table::
    :header-rows: 1
@@ -197,7 +323,7 @@ a full FIFO).
    * - ``fifo_order:fifo3_prove``
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 2 s
+     - 1 s
      - PASS
    * - ``fifo_order:fifo4_prove``
      - smtbmc yices, k-induction
@@ -207,7 +333,7 @@ a full FIFO).
    * - ``fifo_order:skid_prove``
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 2 s
+     - 1 s
      - PASS
    * - ``fifo_order:*_cover`` (three tasks)
      - smtbmc yices, cover
@@ -217,50 +343,130 @@ a full FIFO).
    * - ``credit:prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 2)
-     - 36 s
+     - 20 s
      - PASS
    * - ``credit:cover``
      - smtbmc yices, cover
      - both reached by step 6 of 24
+     - 2 s
+     - PASS
+   * - ``credit_return:prove``
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 4)
+     - 8 s
+     - PASS
+   * - ``credit_return:cover``
+     - smtbmc yices, cover
+     - reached at step 17 of 24
      - 5 s
      - PASS
    * - ``replay_window:depth4_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 6)
-     - 7 s
+     - 6 s
      - PASS
    * - ``replay_window:depth128_prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 3)
-     - 19 s
+     - 9 s
      - PASS
    * - ``replay_window:lanes8_prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 3)
-     - 17 s
+     - 7 s
      - PASS
    * - ``replay_window:depth4_cover``
      - smtbmc yices, cover
-     - all four reached by step 8 of 24
-     - 5 s
+     - all five reached by step 8 of 24
+     - 3 s
      - PASS
    * - ``replay_rx:prove``
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 2 s
+     - 1 s
      - PASS
    * - ``replay_rx:cover``
      - smtbmc yices, cover
      - all three reached by step 4 of 16
      - 1 s
      - PASS
+   * - ``axi_order:tags_prove``
+     - smtbmc yices, k-induction
+     - unbounded (k = 2)
+     - 1 s
+     - PASS
+   * - ``axi_order:order_prove``
+     - smtbmc yices, k-induction
+     - unbounded (k = 2)
+     - 1 s
+     - PASS
+   * - ``axi_order:tags_cover``
+     - smtbmc yices, cover
+     - both reached by step 10 of 12
+     - 1 s
+     - PASS
+   * - ``axi_order:order_cover``
+     - smtbmc yices, cover
+     - reached at step 4 of 12
+     - 1 s
+     - PASS
+   * - ``queue_order:axi_rsp_prove``
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 2)
+     - 22 s
+     - PASS
+   * - ``queue_order:coh_data_prove``
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 2)
+     - 14 s
+     - PASS
+   * - ``queue_order:coh_req_prove``
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 2)
+     - 3 s
+     - PASS
+   * - ``queue_order:rxbuf_prove``
+     - smtbmc yices, k-induction
+     - unbounded (k = 2)
+     - 1 s
+     - PASS
+   * - ``queue_order:axi_rsp_cover``
+     - smtbmc bitwuzla, cover
+     - reached at step 7 of 16
+     - 2 s
+     - PASS
+   * - ``queue_order:rxbuf_cover``
+     - smtbmc yices, cover
+     - both reached by step 6 of 16
+     - 1 s
+     - PASS
+   * - ``sideband:prove``
+     - smtbmc yices, k-induction
+     - unbounded (k = 3)
+     - 1 s
+     - PASS
+   * - ``sideband:cover``
+     - smtbmc yices, cover
+     - both reached by step 3 of 12
+     - 1 s
+     - PASS
 
-The figures come from one run of ``make formal``, 103 s in all, on an 8-core
-machine at a load average of 37 to 39 from other builds. The times vary
-with the load: an earlier run at a load average of 41, with one cover fewer, took
-182 s, with 64 s for ``credit:prove`` and 58 s for ``lanes8_prove``. Yices
-took 127 s on ``lanes8_prove`` where bitwuzla took 17 s in the same
-conditions, so the window proofs use bitwuzla.
+The figures come from one run of ``make formal``, 118 s in all for the 28
+tasks, on an 8-core machine at a load average of 30 to 35 from other builds.
+The tasks run one after another and each uses at most two solver processes,
+so we expect about the same time on 4 cores, but we have not measured it
+there. The times vary with the load. During development, at a load average
+near 40, ``credit_return:prove`` took 70 s and ``queue_order:axi_rsp_prove``
+27 s, and an earlier run of the first 14 tasks took 182 s. In the same
+conditions yices took 127 s on ``lanes8_prove`` where bitwuzla took 17 s,
+332 s on a first version of ``credit_return:prove`` where bitwuzla took 13 s,
+and 283 s on ``queue_order:axi_rsp_prove`` where bitwuzla took 27 s, so those
+proofs use bitwuzla.
+
+The sideband cover cuts the HELLO gate as well, because the gate opens only
+after a whole frame each way (about 600 cycles at 4 clocks per bit). Its
+covers show the receive side only. No cover reaches a transmission, so the
+transmit properties rest on the induction alone.
 
 The cover tasks cannot reach a seq wrap, which needs 1,024 flits from reset.
 That the proofs do see it was checked on temporary copies of the RTL: a copy
@@ -275,17 +481,45 @@ grant one credit too many, store a push at the read pointer, drop the FIFO
 pointer wrap or take the skid output from the input first each fail their
 proof with a counterexample within 10 cycles.
 
+The new harnesses were checked the same way, each copy against a bounded
+search of 12 to 24 cycles. Copies that leave the offered tag free for the
+next pick, move a list head to its tail on removal, read the second message
+of a queue from the head entry, bypass the receive RAM while a read is in
+flight, leave the displayed VC out of the credit search, or raise the
+retrain request one expiry late each fail within 6 cycles. A sideband copy
+that fails one transmission late and one that drops a repeated HELLO as a
+duplicate pass the bounded search, because a transmission takes longer than
+the search, and fail the induction instead.
+
 Not proved
 ----------
 
-- The progress bound is proved at 32 lanes with a 4-entry buffer only. At 8
-  lanes the bound is 15 cycles (a bound of 14 fails at step 25 of a bounded
-  search), and the induction for it needs a depth we did not run. A replay
-  after a timer expiry, and the return of credits, are not shown to make
-  progress.
-- The transmit harness does not check flit data. That a replayed flit
-  carries the data and seq it was first sent with is left to the replay and
-  link benches.
-- The receive buffers behind the credit counts are not in a harness, so the
-  free entries that the credit unit reloads from are assumed to lie within
-  the depth.
+- The replay progress bound is proved at 32 lanes with a 4-entry buffer only.
+  At 8 lanes the bound is 15 cycles (a bound of 14 fails at step 25 of a
+  bounded search), and the induction for it needs a depth we did not run.
+- The transmit harness does not check flit data. That every beat leaving the
+  transmitter is the beat written for its seq, and that no entry is
+  overwritten before its acknowledgment, follow here only from the window
+  and replay order properties (a new flit needs a free entry, and entries
+  are freed only by an ACK that covers them). The data itself is left to the
+  replay and link benches. A harness with a chosen seq and beat was not
+  written.
+- The escalation properties are proved against the transmitter's own timer
+  expiry. The timer itself (its clear and expiry conditions) is checked
+  only by the replay bench.
+- The credit return bound counts trailers, not cycles, and assumes that
+  trailers are taken at most every other cycle. With a trailer in every
+  cycle the VC stamped in one cycle is stamped again in the next, and a
+  bounded search finds 11 trailers between a free and the one that carries
+  it. The transport of the count to the far end is not in a harness.
+- The receive buffers behind the credit counts are not in the credit
+  harnesses, so the free entries that the credit unit reloads from are
+  assumed to lie within the depth. The receive buffer harness proves that
+  ``free_entries`` equals the depth less the messages held.
+- The sideband proof covers one end, with its serial receiver cut away and
+  ``ctrl`` held. Delivery exactly once between two ends rests on it
+  together with the one-message-in-flight and tag rules that the
+  reconfiguration model checks. If ``sb_retry_max`` is lowered below the
+  retry count of a message in flight, the count passes the limit and wraps,
+  so up to 16 more copies are sent before ``failed`` is raised. The proof
+  does not cover that case.
