@@ -12,7 +12,8 @@ apart from the assumptions listed below, and keeps its own model of the
 specification. The harness states each property as an immediate assertion
 that Yosys reads. Every property also exists as a concurrent assertion in the
 ASSERTIONS section of the module, so Verilator checks it in every bench that
-builds the module.
+builds the module. The exceptions (two counted bounds and the token orders)
+are named below.
 
 ``make formal`` runs every task in turn through ``dv/formal/run.sh``, with the
 work directories and logs placed in ``build/formal``. ``FORMAL="credit:prove"``
@@ -505,13 +506,12 @@ Not proved
   replay and link benches. A harness with a chosen seq and beat was not
   written.
 - The escalation properties are proved against the transmitter's own timer
-  expiry. The timer itself (its clear and expiry conditions) is checked
-  only by the replay bench.
+  expiry. The timer itself (its clear and expiry conditions) is not in a
+  harness.
 - The credit return bound counts trailers, not cycles, and assumes that
   trailers are taken at most every other cycle. With a trailer in every
   cycle the VC stamped in one cycle is stamped again in the next, and a
-  bounded search finds 11 trailers between a free and the one that carries
-  it. The transport of the count to the far end is not in a harness.
+  bounded search reaches 11 trailers taken while a free is still waiting. The transport of the count to the far end is not in a harness.
 - The receive buffers behind the credit counts are not in the credit
   harnesses, so the free entries that the credit unit reloads from are
   assumed to lie within the depth. The receive buffer harness proves that
