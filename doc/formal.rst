@@ -95,7 +95,7 @@ each far ACK for the two cycles the transmitter takes to apply it, and keeps
 the last ACK taken so that it knows which NAK starts a replay. It checks
 ``oldest_seq``, ``unacked_count``, ``new_seq`` and ``ack_out_of_window`` at
 the ports, and the replay pointer inside the module. For the progress bound it
-counts the cycles a NAK replay with entries left has waited while
+counts the cycles a NAK or timer replay with entries left has waited while
 transmission ran. A cycle in which ``tx_enable`` or ``tx_ready`` is low, a
 flush or resume is raised, or the packer drops valid inside a new flit
 restarts the count.
@@ -122,8 +122,8 @@ queue token must be read back through the crossbar ports, slot by slot, while
 it is the head message or the one after it, and its length and free flag must
 stay with it. The queue reads no payload bit other than the length flag in
 bit 0 of the header, so the harness leaves 4 bits of each slot free and ties
-the rest to 0. A flush of an AXI queue drops its tokens, because the
-specification drops those messages. The receive buffer harness counts a
+the rest to 0. A flush of an AXI queue drops its tokens, because the queue
+drops every message at a link reset. The receive buffer harness counts a
 write as taken only while an entry is free and checks that a write to a full
 buffer is reported as an overrun instead.
 
