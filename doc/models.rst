@@ -41,9 +41,13 @@ to 47 from other builds:
   took 167 s and the whole ``make model`` run of this model 223 s, at a load
   average of 34 to 41.
 
-The reconfiguration model has not been timed on an idle machine, and the
-other two models were not run again after the cut. The deliberate faults
-listed below for this model were run before the cut and not again.
+A full run of ``make model`` after the cut, at a load average of 36 to 40,
+passed all three models. Its checkers took 201 s (``agd_replay``), 143 s
+(``agd_reconfig``) and 40 s (``agd_replay_pipe``), and the whole run took
+409 s, of which the translation and compilation of the three checkers took
+about 200 s. The reconfiguration model has not been timed on an idle
+machine. The deliberate faults listed below for this model were run before
+the cut and not again.
 
 .. list-table::
    :header-rows: 1
@@ -61,7 +65,7 @@ listed below for this model were run before the cut and not again.
    * - ``agd_reconfig``
      - 1,503,671
      - 7,469,026
-     - 167 s at load 34 to 41
+     - 143 to 167 s at load 34 to 41
      - no error, liveness holds
    * - ``agd_replay_pipe``
      - 540,620

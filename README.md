@@ -137,7 +137,7 @@ procedural blocks only), and 63 of the 75 cover points of the test plan are hit.
 are link state transitions: into LINK_DOWN from RESET, ALIGN, ACTIVE and RETRAIN in both
 directions and from TRAIN at the transmitter, into PARAM from ALIGN and RETRAIN at the
 transmitter, and from ACTIVE to ALIGN at the transmitter. `make formal` passes its 28
-SymbiYosys tasks in 118 s. The Murphi models pass `make model`, the reconfiguration model in 223 s after it was cut down. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
+SymbiYosys tasks in 118 s. The Murphi models pass `make model`, the reconfiguration model in 143 s after it was cut down. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
 must be killed by their test, two are waived with a reason and one is proved equivalent.
 
 ## Not yet built
