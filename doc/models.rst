@@ -60,7 +60,7 @@ the cut and not again.
    * - ``agd_replay``
      - 2,478,496
      - 17,819,936
-     - 24 to 52 s
+     - 24 to 52 s at load 7 to 17, 201 s at load 36 to 40
      - no error, liveness holds
    * - ``agd_reconfig``
      - 1,503,671
@@ -70,7 +70,7 @@ the cut and not again.
    * - ``agd_replay_pipe``
      - 540,620
      - 3,420,762
-     - 7 to 10 s
+     - 7 to 10 s at load 7 to 17, 40 s at load 36 to 40
      - no error, liveness holds
 
 Deadlock detection is on in every model (rumur's default, which also reports a
