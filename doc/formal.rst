@@ -523,3 +523,10 @@ Not proved
   retry count of a message in flight, the count passes the limit and wraps,
   so up to 16 more copies are sent before ``failed`` is raised. The proof
   does not cover that case.
+- The sideband controller registers a received ACK and matches it a cycle
+  later against the message in flight. An ACK that ends in the cycle the
+  first copy of a message starts is therefore matched against a message
+  already marked sent, although it arrived before the message went out.
+  The harness accepts ACKs from that cycle on, so the proof does not
+  exclude it. It needs a stale ACK with the tag of the new message, which
+  one message in flight on an in-order wire does not produce.
