@@ -188,9 +188,9 @@ Properties
        ``start_replay |-> replay_head - oldest_q < unacked``
    * - Transmit progress
      - A NAK or timer expiry replay with entries left waits at most 3 cycles
-       of running transmission before it starts at 32 lanes (the rest of the
-       flit in progress and one idle flit), and it starts at the oldest
-       unacknowledged seq.
+       of running transmission before it starts at 32 lanes and 15 cycles at
+       8 lanes (the rest of the flit in progress and one idle flit), and it
+       starts at the oldest unacknowledged seq.
      - none for the bound, see below. ``a_timer_replays_oldest``
        (``agd_replay_tx``)
    * - Replay order
@@ -324,87 +324,87 @@ and a removal on one ID, a delivered and a duplicate sideband message).
    * - ``fifo_order:fifo3_prove``
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 1 s
+     - 4 s
      - PASS
    * - ``fifo_order:fifo4_prove``
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 2 s
+     - 3 s
      - PASS
    * - ``fifo_order:skid_prove``
      - smtbmc yices, k-induction
      - unbounded (k = 4)
-     - 1 s
+     - 3 s
      - PASS
    * - ``fifo_order:*_cover`` (three tasks)
      - smtbmc yices, cover
      - reached at steps 5, 6 and 5 of 16
-     - 1 s each
+     - 3 s each
      - PASS
    * - ``credit:prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 2)
-     - 20 s
+     - 81 s
      - PASS
    * - ``credit:cover``
      - smtbmc yices, cover
      - both reached by step 6 of 24
-     - 2 s
+     - 8 s
      - PASS
    * - ``credit_return:prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 4)
-     - 8 s
+     - 28 s
      - PASS
    * - ``credit_return:cover``
      - smtbmc yices, cover
      - reached at step 17 of 24
-     - 5 s
+     - 8 s
      - PASS
    * - ``replay_window:depth4_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 6)
-     - 6 s
+     - 24 s
      - PASS
    * - ``replay_window:depth128_prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 3)
-     - 9 s
+     - 40 s
      - PASS
-   * - ``replay_window:lanes8_prove``
+   * - ``replay_window:lanes8_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
-     - unbounded (k = 3)
-     - 7 s
+     - unbounded (k = 18)
+     - 62 s
      - PASS
    * - ``replay_window:depth4_cover``
      - smtbmc yices, cover
      - all five reached by step 8 of 24
-     - 3 s
+     - 7 s
      - PASS
    * - ``replay_rx:prove``
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 1 s
+     - 2 s
      - PASS
    * - ``replay_rx:cover``
      - smtbmc yices, cover
      - all three reached by step 4 of 16
-     - 1 s
+     - 2 s
      - PASS
    * - ``axi_order:tags_prove``
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 1 s
+     - 2 s
      - PASS
    * - ``axi_order:order_prove``
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 1 s
+     - 4 s
      - PASS
    * - ``axi_order:tags_cover``
      - smtbmc yices, cover
      - both reached by step 10 of 12
-     - 1 s
+     - 2 s
      - PASS
    * - ``axi_order:order_cover``
      - smtbmc yices, cover
@@ -414,52 +414,55 @@ and a removal on one ID, a delivered and a duplicate sideband message).
    * - ``queue_order:axi_rsp_prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 2)
-     - 22 s
+     - 56 s
      - PASS
    * - ``queue_order:coh_data_prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 2)
-     - 14 s
+     - 51 s
      - PASS
    * - ``queue_order:coh_req_prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 2)
-     - 3 s
+     - 8 s
      - PASS
    * - ``queue_order:rxbuf_prove``
      - smtbmc yices, k-induction
      - unbounded (k = 2)
-     - 1 s
+     - 2 s
      - PASS
    * - ``queue_order:axi_rsp_cover``
      - smtbmc bitwuzla, cover
      - reached at step 7 of 16
-     - 2 s
+     - 7 s
      - PASS
    * - ``queue_order:rxbuf_cover``
      - smtbmc yices, cover
      - both reached by step 6 of 16
-     - 1 s
+     - 2 s
      - PASS
    * - ``sideband:prove``
      - smtbmc yices, k-induction
      - unbounded (k = 3)
-     - 1 s
+     - 3 s
      - PASS
    * - ``sideband:cover``
      - smtbmc yices, cover
      - both reached by step 3 of 12
-     - 1 s
+     - 4 s
      - PASS
 
-The figures come from one run of ``make formal``, 118 s in all for the 28
-tasks, on an 8-core machine at a load average of 30 to 35 from other builds.
+The figures come from one run of ``make formal``, 423 s in all for the 28
+tasks, on an 8-core machine at a load average of 29 to 44 from other builds.
 The tasks run one after another and each uses at most two solver processes,
 so we expect about the same time on 4 cores, but we have not measured it
-there. The times vary with the load. During development, at a load average
-near 40, ``credit_return:prove`` took 70 s and ``queue_order:axi_rsp_prove``
-27 s, and an earlier run of the first 14 tasks took 182 s. In the same
-conditions yices took 127 s on ``lanes8_prove`` where bitwuzla took 17 s,
+there. The times vary with the load. A run at a load average of 30 to 35,
+with ``lanes8_prove`` still at induction depth 3 and without the progress
+bound, took 118 s, and ``lanes8_prove`` alone took 106 s at depth 18. During
+development, at a load average near 40, ``credit_return:prove`` took 70 s
+and ``queue_order:axi_rsp_prove`` 27 s, and an earlier run of the first 14
+tasks took 182 s. In the same conditions yices took 127 s on the earlier
+``lanes8_prove`` (window only) where bitwuzla took 17 s,
 332 s on a first version of ``credit_return:prove`` where bitwuzla took 13 s,
 and 283 s on ``queue_order:axi_rsp_prove`` where bitwuzla took 27 s, so those
 proofs use bitwuzla.
@@ -495,9 +498,9 @@ the search, and fail the induction instead.
 Not proved
 ----------
 
-- The replay progress bound is proved at 32 lanes with a 4-entry buffer only.
-  At 8 lanes the bound is 15 cycles (a bound of 14 fails at step 25 of a
-  bounded search), and the induction for it needs a depth we did not run.
+- The replay progress bound is proved at 32 lanes with a 4-entry buffer and
+  at 8 lanes with a 128-entry buffer. It is not proved at 32 lanes with 128
+  entries (``depth128_prove`` checks the window only) or at 16 lanes.
 - The transmit harness does not check flit data. That every beat leaving the
   transmitter is the beat written for its seq, and that no entry is
   overwritten before its acknowledgment, follow here only from the window

@@ -137,7 +137,7 @@ procedural blocks only), and 63 of the 75 cover points of the test plan are hit.
 are link state transitions: into LINK_DOWN from RESET, ALIGN, ACTIVE and RETRAIN in both
 directions and from TRAIN at the transmitter, into PARAM from ALIGN and RETRAIN at the
 transmitter, and from ACTIVE to ALIGN at the transmitter. `make formal` passes its 28
-SymbiYosys tasks in 118 s. The Murphi models pass `make model`, the reconfiguration model in 143 s after it was cut down. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
+SymbiYosys tasks in 423 s on a loaded machine. The Murphi models pass `make model`, the reconfiguration model in 143 s after it was cut down. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
 must be killed by their test, two are waived with a reason and one is proved equivalent.
 
 ## Not yet built
@@ -182,7 +182,8 @@ Weaknesses known without a failing test:
   takes a direction to LINK_DOWN or a link reset from ALIGN, ACTIVE or RETRAIN.
 - No test at the top drives a counter to saturation (the register unit bench does so for a
   16-bit LANE_ERR counter).
-- The formal progress bound of the replay is proved at 32 lanes with a 4-entry buffer only, and
-  flit data through the replay buffer is not checked by a proof.
+- The formal progress bound of the replay is proved at 32 lanes with a 4-entry buffer and at 8
+  lanes, not at 32 lanes with 128 entries or at 16 lanes, and flit data through the replay
+  buffer is not checked by a proof.
 - The reconfiguration Murphi model was cut down to fit five minutes on a loaded machine. It no
   longer resets die 0, and it has not been timed on an idle machine.
