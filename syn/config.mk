@@ -10,11 +10,33 @@ AGD_CFG ?= default
 ifeq ($(filter default small,$(AGD_CFG)),)
   $(error AGD_CFG must be default or small)
 endif
-unit_files = $(addprefix $(REPO_DIR)/,$(shell cd $(REPO_DIR) && syn/unit_files.sh $(1)))
+unit_files = $(if $(1),$(addprefix $(REPO_DIR)/,$(shell cd $(REPO_DIR) && syn/unit_files.sh $(1))))
+
+# UNIT INSTANCES
+# A unit whose size depends on more than Cfg is laid out at chosen instances of the small top.
+# AGD_INSTANCE names one, and the run is kept apart under that name.
+AGD_INSTANCE ?=
+instance_params.agd_packer_queue.vc0 = Cfg agd_pkg::AgdSmallCfg Vc 0
+instance_params.agd_packer_queue.vc1 = Cfg agd_pkg::AgdSmallCfg Vc 1
+instance_params.agd_unpacker_asm.vc0 = Cfg agd_pkg::AgdSmallCfg Vc 0
+instance_params.agd_unpacker_asm.vc1 = Cfg agd_pkg::AgdSmallCfg Vc 1
+instance_params.agd_unpacker_asm.vc2 = Cfg agd_pkg::AgdSmallCfg Vc 2
+# The receive buffer takes no Cfg. A one-slot entry is 128 bits, a five-slot one 640, and the
+# small configuration has 64 entries per VC.
+instance_params.agd_unpacker_rxbuf.vc0 = Width 128 Depth 64
+instance_params.agd_unpacker_rxbuf.vc1 = Width 640 Depth 64
+ifneq ($(AGD_INSTANCE),)
+  ifeq ($(AGD_CFG),default)
+    $(error AGD_INSTANCE is only laid out in the small configuration)
+  endif
+  ifeq ($(strip $(instance_params.$(AGD_TOP).$(AGD_INSTANCE))),)
+    $(error no instance $(AGD_INSTANCE) of $(AGD_TOP))
+  endif
+endif
 
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(AGD_TOP)
-export FLOW_VARIANT = $(AGD_CFG)
+export FLOW_VARIANT = $(AGD_CFG)$(if $(AGD_INSTANCE),_$(AGD_INSTANCE))
 
 ifeq ($(AGD_TOP)-$(AGD_CFG),agd_adapter-small)
   export DESIGN_NAME = agd_adapter_small
@@ -22,13 +44,18 @@ ifeq ($(AGD_TOP)-$(AGD_CFG),agd_adapter-small)
 else
   export DESIGN_NAME = $(AGD_TOP)
   export VERILOG_FILES := $(call unit_files,$(AGD_TOP))
-  ifeq ($(AGD_CFG),small)
+  ifneq ($(AGD_INSTANCE),)
+    export VERILOG_TOP_PARAMS = $(instance_params.$(AGD_TOP).$(AGD_INSTANCE))
+  else ifeq ($(AGD_CFG),small)
     export VERILOG_TOP_PARAMS = Cfg agd_pkg::AgdSmallCfg
   endif
 endif
 ifeq ($(strip $(VERILOG_FILES)),)
   $(error no source file for $(AGD_TOP))
 endif
+
+# Commit of the RTL, written into the layout report
+export AGD_COMMIT ?=
 
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 

@@ -10,7 +10,9 @@ set_propagated_clock [all_clocks]
 
 set report [open $::env(REPORTS_DIR)/agd_pnr_check.rpt w]
 puts $report "design $::env(DESIGN_NAME)"
+puts $report "commit $::env(AGD_COMMIT)"
 puts $report "cells [llength [get_cells *]]"
+puts $report "area [sta::format_area [rsz::design_area] 1]"
 
 # WORST SLACK PER CORNER
 foreach corner {WC BC} {

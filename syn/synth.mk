@@ -50,13 +50,54 @@ synth-units: syn-flow-check
 	done; \
 	if [[ -n $$failed ]]; then echo "not measured:$$failed"; exit 1; fi
 
-# Layout always uses the small configuration.
+# LAYOUT
+# Layout always uses the small configuration. PNR_INSTANCE picks an instance of a unit whose
+# size depends on more than Cfg (see syn/config.mk), and a PNR_UNITS entry names one as
+# unit:instance.
+PNR_INSTANCE ?=
+PNR_UNITS ?= agd_reconfig agd_remote agd_sideband agd_link_mgr agd_packer_queue:vc0 \
+  agd_unpacker_asm:vc0 agd_packer_xbar agd_unpacker_asm:vc1 agd_unpacker_asm:vc2 agd_crc_gen \
+  agd_crc_chk agd_unpacker_rxbuf:vc0 agd_packer_alloc agd_str_port agd_coh_port agd_credit \
+  agd_lane_dist agd_unpacker_rxbuf:vc1 agd_regs agd_unpacker_route agd_packer_queue:vc1 \
+  agd_replay agd_axi_mgr agd_axi_sub agd_deskew
+PNR_COMMIT := $(shell git rev-parse --short HEAD 2>/dev/null)$(if $(shell git status \
+  --porcelain -- rtl syn 2>/dev/null),-modified)
+pnr_variant = small$(if $(2),_$(2))
+
+# Full flow and check of one unit. $(1) top module, $(2) instance or empty
+define pnr_run
+mkdir -p $(SYN_BUILD); \
+rm -f $(call SYN_REPORTS,$(1),$(call pnr_variant,$(1),$(2)))/agd_pnr_check.rpt; \
+log=$(SYN_BUILD)/$(1)_$(call pnr_variant,$(1),$(2)).log; \
+echo "pnr $(1) $(call pnr_variant,$(1),$(2)), log in $$log"; \
+if $(SYN_FLOW) AGD_TOP=$(1) AGD_CFG=small AGD_INSTANCE=$(2) finish > $$log 2>&1 && \
+  $(SYN_FLOW) AGD_TOP=$(1) AGD_CFG=small AGD_INSTANCE=$(2) AGD_COMMIT=$(PNR_COMMIT) run \
+    RUN_SCRIPT=$(abspath syn/pnr_check.tcl) RUN_LOG_NAME_STEM=agd_pnr_check >> $$log 2>&1; then \
+  syn/timing_summary.sh pnr $(call SYN_REPORTS,$(1),$(call pnr_variant,$(1),$(2)))/agd_pnr_check.rpt; \
+else \
+  tail -n 20 $$log; \
+  echo "$(1): flow failed"; \
+  false; \
+fi
+endef
+
+.PHONY: pnr-units pnr-table
+
 pnr: syn-flow-check
-	@mkdir -p $(SYN_BUILD)
-	@rm -f $(call SYN_REPORTS,$(PNR_TOP),small)/agd_pnr_check.rpt
-	@echo "pnr $(PNR_TOP) small, log in $(SYN_BUILD)/$(PNR_TOP)_small.log"
-	@$(SYN_FLOW) AGD_TOP=$(PNR_TOP) AGD_CFG=small finish > $(SYN_BUILD)/$(PNR_TOP)_small.log 2>&1 || \
-	  { tail -n 20 $(SYN_BUILD)/$(PNR_TOP)_small.log; echo "$(PNR_TOP): flow failed"; exit 1; }
-	@$(SYN_FLOW) AGD_TOP=$(PNR_TOP) AGD_CFG=small run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) \
-	  RUN_LOG_NAME_STEM=agd_pnr_check >> $(SYN_BUILD)/$(PNR_TOP)_small.log 2>&1
-	@syn/timing_summary.sh pnr $(call SYN_REPORTS,$(PNR_TOP),small)/agd_pnr_check.rpt
+	@$(call pnr_run,$(PNR_TOP),$(PNR_INSTANCE))
+
+# Every unit is run even after one fails, and the table then lists what was laid out.
+pnr-units: syn-flow-check
+	@failed=""; \
+	for entry in $(PNR_UNITS); do \
+	  unit=$${entry%%:*}; \
+	  instance=$${entry#$$unit}; \
+	  instance=$${instance#:}; \
+	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit PNR_INSTANCE=$$instance || \
+	    failed="$$failed $$entry"; \
+	done; \
+	syn/pnr_table.sh $(SYN_BUILD)/reports/asap7 $(PNR_UNITS) || failed="$$failed table"; \
+	if [[ -n $$failed ]]; then echo "failed:$$failed"; exit 1; fi
+
+pnr-table:
+	@syn/pnr_table.sh $(SYN_BUILD)/reports/asap7 $(PNR_UNITS)
