@@ -85,3 +85,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+export PRE_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold.tcl
