@@ -22,6 +22,7 @@ rtl/agd_lane_map.sv
 rtl/agd_lane_dist.sv
 rtl/agd_deskew_lane.sv
 rtl/agd_deskew.sv
+rtl/agd_unpacker_route.sv
 rtl/agd_unpacker_asm.sv
 rtl/agd_unpacker_rxbuf.sv
 rtl/agd_unpacker.sv

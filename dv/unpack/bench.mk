@@ -6,7 +6,7 @@ UNPACK_TESTS := random random_small flush flush_small overrun overrun_small disa
 TESTS += $(foreach test,$(UNPACK_TESTS),unpack:$(test):1) \
   $(foreach seed,2 3,unpack:random:$(seed) unpack:random_small:$(seed))
 
-UNPACK_RTL := rtl/agd_pkg.sv rtl/agd_ram_1r1w.sv rtl/agd_unpacker_asm.sv rtl/agd_unpacker_rxbuf.sv \
+UNPACK_RTL := rtl/agd_pkg.sv rtl/agd_ram_1r1w.sv rtl/agd_unpacker_route.sv rtl/agd_unpacker_asm.sv rtl/agd_unpacker_rxbuf.sv \
   rtl/agd_unpacker.sv rtl/agd_credit.sv
 UNPACK_SOURCES := $(UNPACK_RTL) dv/unpack/agd_unpack_tb.sv
 UNPACK_DEFAULT_LIB := build/unpack/default/Vagd_unpack_default__ALL.a
