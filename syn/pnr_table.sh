@@ -9,7 +9,7 @@ number='^-?[0-9]+(\.[0-9]+)?$'
 failed=0
 
 printf '%-28s %-16s %9s %9s %9s %9s %8s %5s %8s %10s %s\n' unit commit \
-  "setup WC" "setup BC" "hold WC" "hold BC" unrouted drc cells area result
+  "setup WC" "setup BC" "hold WC" "hold BC" unrouted drc cells "area um2" result
 
 for entry in "$@"; do
   unit=${entry%%:*}

@@ -60,8 +60,9 @@ PNR_UNITS ?= agd_reconfig agd_remote agd_sideband agd_link_mgr agd_packer_queue:
   agd_crc_chk agd_unpacker_rxbuf:vc0 agd_packer_alloc agd_str_port agd_coh_port agd_credit \
   agd_lane_dist agd_unpacker_rxbuf:vc1 agd_regs agd_unpacker_route agd_packer_queue:vc1 \
   agd_replay agd_axi_mgr agd_axi_sub agd_deskew
+# Commit of the RTL that is laid out
 PNR_COMMIT := $(shell git rev-parse --short HEAD 2>/dev/null)$(if $(shell git status \
-  --porcelain -- rtl syn 2>/dev/null),-modified)
+  --porcelain -- rtl 2>/dev/null),-modified)
 pnr_variant = small$(if $(2),_$(2))
 
 # Full flow and check of one unit. $(1) top module, $(2) instance or empty
