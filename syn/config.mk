@@ -86,6 +86,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Pins go on every track, because the crossbar and the wide ports of other units bring more
+# pins than a die at this utilization has room for at the default spacing of two tracks.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # TIMING REPAIR
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold.tcl
