@@ -81,6 +81,11 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
+# The stream and coherence ports are mostly wide registered ports, so their die is sized by
+# the pins and their routing near the edges, not by the cells.
+ifneq ($(filter agd_str_port agd_coh_port,$(AGD_TOP)),)
+  export CORE_UTILIZATION = 20
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
