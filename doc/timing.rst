@@ -506,72 +506,197 @@ Layout
 ``make pnr`` passes when the routed design has no negative setup or hold slack
 at WC or BC, no unrouted net and no violation in the router DRC report. The
 check reads the extracted parasitics of the final design
-(``syn/pnr_check.tcl``).
+(``syn/pnr_check.tcl``) and writes the commit of the RTL into its report.
 
 The small top has 362,916 cells (``make synth SYN_CFG=small``). It cannot be
 laid out whole on our 24 GB machines, because a layout of 60,000 cells on
-ASAP7 already needs about 18 GB, and it has not been run.
-``PNR_TOP=<module>`` lays out one unit in the small configuration instead,
-and every unit must stay under 40,000 cells. Every unit of the small table
-above fits whole except the packer and the unpacker, and ``agd_axi_sub``
-(35,916 cells) and ``agd_axi_mgr`` (26,455) are laid out whole. The three
-largest are laid out as follows (cells from the small hierarchical runs of the
-area tables):
+ASAP7 already needs about 18 GB. We lay it out unit by unit instead, from the
+same configuration and constraints, with ``make pnr-units``. It runs ``make
+pnr`` on every entry of ``PNR_UNITS`` in turn, goes on past a unit that fails,
+and ends with ``syn/pnr_table.sh``, which reads the check report of every
+entry into one table. A missing or unparsable report fails the table, and so
+does a unit that fails its checks. ``make pnr-table`` prints the table of the
+runs already made.
+
+A unit whose size depends on more than ``Cfg`` is laid out at chosen
+instances of the small top, named by ``PNR_INSTANCE`` (``unit:instance`` in
+``PNR_UNITS``). Their top parameters are set in ``syn/config.mk``:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Laid out as
-     - Cells
-   * - ``agd_deskew``
-     - whole, ``PNR_TOP=agd_deskew``
-     - 37,116
-   * - ``agd_packer``
-     - unit by unit: ``agd_packer_alloc``, ``agd_packer_xbar``,
-       ``agd_packer_queue``
-     - 6,170, 4,691, about 2,600 (one-slot queue) and 15,464 to 16,065
-       (five-slot queue)
-   * - ``agd_unpacker``
-     - unit by unit: ``agd_unpacker_asm``, ``agd_unpacker_rxbuf``; the own
-       level has no layout yet
-     - 5,203 (VC 2), 9,435 (five-slot VC with its RAM wrapper); own level
-       15,372
+     - Instance
+     - Top parameters
+     - Stands for
+   * - ``agd_packer_queue``
+     - ``vc0``
+     - ``Vc`` 0
+     - the queue of a one-slot VC (0, 3, 4, 5)
+   * - ``agd_packer_queue``
+     - ``vc1``
+     - ``Vc`` 1
+     - the queue of a five-slot VC (1, 2, 6, 7)
+   * - ``agd_unpacker_asm``
+     - ``vc0``
+     - ``Vc`` 0
+     - the assembler of a one-slot VC
+   * - ``agd_unpacker_asm``
+     - ``vc1``
+     - ``Vc`` 1
+     - the assembler of VC 1, 6 or 7
+   * - ``agd_unpacker_asm``
+     - ``vc2``
+     - ``Vc`` 2
+     - the assembler of VC 2 (R and B)
+   * - ``agd_unpacker_rxbuf``
+     - ``vc0``
+     - ``Width`` 128, ``Depth`` 64
+     - the receive buffer of a one-slot VC with its RAM
+   * - ``agd_unpacker_rxbuf``
+     - ``vc1``
+     - ``Width`` 640, ``Depth`` 64
+     - the receive buffer of a five-slot VC with its RAM
 
-The deskew unit fits whole since the lane concentrator shrank, so nothing of
-it is left out.
+The packer and the unpacker are laid out by their sub-blocks, and every other
+unit whole. Each of these has fewer than 40,000 cells after synthesis at the
+small size, the largest being ``agd_deskew`` (37,116) and ``agd_axi_sub``
+(35,916). Cutting the packer and the unpacker keeps the paths that matter:
 
-The packer's allocation loop, the only deep logic of the packer, lies entirely
-inside ``agd_packer_alloc``. Laid out alone it keeps every path that matters,
-and its plan outputs see the 500 ps output delay of the constraints in place
-of the crossbar's input flops. The queues and the crossbar are wide but
-shallow selects from flops. ``PNR_TOP=agd_packer_queue`` builds a one-slot
-queue (``Vc`` 0). A five-slot queue also needs ``Vc`` in the top parameters,
-which ``syn/config.mk`` does not pass yet.
+- The packer's allocation loop, its only deep logic, lies entirely inside
+  ``agd_packer_alloc``. Laid out alone, its plan outputs see the 500 ps output
+  delay of the constraints in place of the crossbar's input flops. The queues
+  and the crossbar are wide but shallow selects from flops.
+- The unpacker's own level (flit hold, slot decode and beat routing) is the
+  module ``agd_unpacker_route``. Its deepest path, the slot decode from
+  ``in_data`` to the rank registers, stays whole inside it. What is left in
+  ``agd_unpacker`` is the per-VC stack enable and drop logic, a few gates and
+  one flop per VC.
+  The assemblers get the routed beat as ports, where the top drives them from
+  the rank registers through the beat select.
 
-The unpacker's assemblers and receive buffers are laid out on their own, and
-its deepest path (the slot decode from ``in_data`` to the rank registers) is in
-its own level. That level cannot be laid out alone, because ``PNR_TOP`` always
-brings every child. It needs the flit hold, slot decode and routing moved into
-a module of their own, which has not been done.
+Hold repair in the flow may insert buffers up to 60% of the cells
+(``syn/pnr_hold.tcl``), against a default of 20%. Every input is checked for
+hold with its 50 ps minimum delay against the clock at the port, while the
+flops see the clock after the insertion delay of the tree, so a unit that
+registers many inputs directly needs a delay buffer on most of them. In the
+top these inputs come from flops on the same tree, and most of these buffers
+would not be needed. The constraints and the clock are unchanged.
 
-So far only ``agd_sideband`` has been laid out, to prove the flow. The cell
-count of a layout includes tap and filler cells.
+Pins are placed on every track instead of every second one, and the stream
+and coherence ports get a die at 20% utilization instead of 40%, because
+their pins and not their cells set the size of their die.
+
+Results
+~~~~~~~
+
+The table below is the output of ``make pnr-table`` for the runs that
+finished, one unit of ``PNR_UNITS`` per row. The commit is that of the RTL
+the unit was laid out from. Units that other changes were still reaching
+were laid out last, from the main line as it stood then. Slack is in ps at
+the slow (WC) and fast (BC) corners, and the cell count includes tap, filler
+and hold buffer cells.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Setup slack WC / BC (ps)
-     - Hold slack WC / BC (ps)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
      - Unrouted nets
      - DRC violations
      - Cells
-     - Measured by
+     - Area (um²)
+     - RTL commit
+   * - ``agd_reconfig``
+     - 1421.3 / 1460.9
+     - 7.2 / 25.1
+     - 0
+     - 0
+     - 2,321
+     - 107.8
+     - ``c595b98``
+   * - ``agd_remote``
+     - 1512.0 / 1794.3
+     - 11.8 / 28.5
+     - 0
+     - 0
+     - 4,377
+     - 251.0
+     - ``c595b98``
    * - ``agd_sideband``
-     - 1187.6 / 1367.2
-     - 9.1 / 23.9
+     - 1278.3 / 1389.2
+     - 11.1 / 24.2
      - 0
      - 0
-     - 6,908
-     - ``make pnr PNR_TOP=agd_sideband``
+     - 6,818
+     - 379.9
+     - ``e6a0725``
+   * - ``agd_link_mgr``
+     - 1109.6 / 1323.3
+     - 8.0 / 23.2
+     - 0
+     - 0
+     - 9,470
+     - 479.1
+     - ``e6a0725``
+   * - ``agd_unpacker_asm`` (vc0)
+     - 1663.3 / 1850.1
+     - 17.1 / 35.0
+     - 0
+     - 0
+     - 2,320
+     - 145.6
+     - ``c595b98``
+   * - ``agd_unpacker_rxbuf`` (vc0)
+     - 1341.9 / 1428.8
+     - 19.1 / 12.0
+     - 0
+     - 0
+     - 8,597
+     - 890.9
+     - ``c595b98``
+
+The other entries of ``PNR_UNITS`` have no layout yet. Their runs were
+queued one after another, three at a time, on a machine shared with other
+builds, where a unit of 5,000 cells took 20 to 40 minutes, and had not
+finished when this table was made:
+
+- ``agd_packer_queue`` (vc0)
+- ``agd_packer_xbar``
+- ``agd_unpacker_asm`` (vc1)
+- ``agd_unpacker_asm`` (vc2)
+- ``agd_crc_gen``
+- ``agd_crc_chk``
+- ``agd_packer_alloc``
+- ``agd_str_port``
+- ``agd_coh_port``
+- ``agd_credit``
+- ``agd_lane_dist``
+- ``agd_unpacker_rxbuf`` (vc1)
+- ``agd_regs``
+- ``agd_unpacker_route``, in detailed routing
+- ``agd_packer_queue`` (vc1)
+- ``agd_replay``
+- ``agd_axi_mgr``
+- ``agd_axi_sub``, not started again after the run described below
+- ``agd_deskew``
+
+Five units stopped in earlier runs, and the flow settings above came from
+them:
+
+- ``agd_regs`` and ``agd_axi_sub``, with the flow's default limit on hold
+  buffers, stopped at CTS. ``agd_regs`` had 765 endpoints in violation by up
+  to 166 ps and 99.7 ps was left after 2,433 buffers. ``agd_axi_sub`` had
+  6,273 endpoints in violation by up to 301 ps, most of them at the write data
+  pins of its W beat RAM macros, and 224.9 ps was left after 7,598 buffers. We
+  expect ``agd_axi_sub`` to need many times that number.
+- ``agd_packer_xbar`` (2,553 pins) did not fit its pins on the edge of its
+  die at two tracks per pin, and ``agd_coh_port`` (7,207 pins) not even at
+  one track per pin. ``agd_str_port`` did not finish global routing for
+  congestion next to its pins.
+
+The rows of ``agd_reconfig``, ``agd_remote``, ``agd_link_mgr``,
+``agd_unpacker_asm`` (vc0) and ``agd_unpacker_rxbuf`` (vc0) were laid out
+with pins on every second track, before the change to every track. None of
+them was short of pin positions.

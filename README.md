@@ -126,8 +126,22 @@ more than 250 ps left. The least slack is in `agd_replay` (270.9 ps default, fro
 `make synth-unit UNIT=agd_replay` on the final RTL), and the small top has 561.0 ps and 362,916
 cells. The timing note in `doc/` has every unit and which runs predate the last RTL changes.
 `make synth` of the default top did not finish in two attempts, so its last figure (121.5 ps,
-574,504 cells) predates the register file, the AXI units and the replay bank registers. No
-placed or routed timing exists yet.
+574,504 cells) predates the register file, the AXI units and the replay bank registers.
+
+`make pnr-units` lays out the 8-lane configuration unit by unit, the packer and the unpacker by
+their sub-blocks, and prints one table from the check reports (`make pnr-table` prints it
+again). Each unit is routed and checked at the slow (WC) and fast (BC) corners. The rows below
+are the units that finished, each from the RTL of the commit named, and the timing note in
+`doc/` says how the units are cut and which were not laid out.
+
+| unit | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC violations | cells | area (µm²) | RTL commit |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `agd_reconfig` | 1421.3 / 1460.9 | 7.2 / 25.1 | 0 | 0 | 2,321 | 107.8 | `c595b98` |
+| `agd_remote` | 1512.0 / 1794.3 | 11.8 / 28.5 | 0 | 0 | 4,377 | 251.0 | `c595b98` |
+| `agd_sideband` | 1278.3 / 1389.2 | 11.1 / 24.2 | 0 | 0 | 6,818 | 379.9 | `e6a0725` |
+| `agd_link_mgr` | 1109.6 / 1323.3 | 8.0 / 23.2 | 0 | 0 | 9,470 | 479.1 | `e6a0725` |
+| `agd_unpacker_asm` vc0 | 1663.3 / 1850.1 | 17.1 / 35.0 | 0 | 0 | 2,320 | 145.6 | `c595b98` |
+| `agd_unpacker_rxbuf` vc0 | 1341.9 / 1428.8 | 19.1 / 12.0 | 0 | 0 | 8,597 | 890.9 | `c595b98` |
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). Every link
 test was also run at seeds 2 and 3 on the RTL before the last merges, and the failures found
@@ -142,10 +156,11 @@ must be killed by their test, two are waived with a reason and one is proved equ
 
 ## Not yet built
 
-- Layout: `make pnr` has run on `agd_sideband` alone (routed, no DRC violation, setup and hold
-  met at both corners). The 8-lane top must be laid out unit by unit, and the timing note says
-  which units fit whole and which need reduced sizes. None of it has been run, and neither has
-  the gate-level test of the netlist.
+- Layout of the units that have no row in the layout table above (the timing note lists them),
+  and the gate-level test of the netlist. A unit laid out alone needs hold buffers on the inputs
+  that it registers directly, because the 50 ps minimum input delay is checked against the
+  clock at the port and not at the flops, and `agd_axi_sub` needs many (6,273 endpoints, up to
+  301 ps).
 - Full-top synthesis of the default configuration with every unit in place. Two runs of
   `make synth` did not finish here: the first was stopped by the machine running out of memory,
   and the second was still in technology mapping after more than two hours.
