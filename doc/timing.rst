@@ -640,6 +640,14 @@ and hold buffer cells.
      - 9,470
      - 479.1
      - ``e6a0725``
+   * - ``agd_packer_queue`` (vc0)
+     - 1161.4 / 1434.3
+     - 6.3 / 22.4
+     - 0
+     - 0
+     - 7,800
+     - 444.6
+     - ``e6a0725``
    * - ``agd_unpacker_asm`` (vc0)
      - 1663.3 / 1850.1
      - 17.1 / 35.0
@@ -656,13 +664,20 @@ and hold buffer cells.
      - 8,597
      - 890.9
      - ``c595b98``
+   * - ``agd_unpacker_route``
+     - 977.8 / 1336.6
+     - 33.5 / 26.3
+     - 0
+     - 0
+     - 32,152
+     - 1,886.0
+     - ``a83a630``
 
 The other entries of ``PNR_UNITS`` have no layout yet. Their runs were
 queued one after another, three at a time, on a machine shared with other
 builds, where a unit of 5,000 cells took 20 to 40 minutes, and had not
 finished when this table was made:
 
-- ``agd_packer_queue`` (vc0)
 - ``agd_packer_xbar``
 - ``agd_unpacker_asm`` (vc1)
 - ``agd_unpacker_asm`` (vc2)
@@ -675,7 +690,6 @@ finished when this table was made:
 - ``agd_lane_dist``
 - ``agd_unpacker_rxbuf`` (vc1)
 - ``agd_regs``
-- ``agd_unpacker_route``, in detailed routing
 - ``agd_packer_queue`` (vc1)
 - ``agd_replay``
 - ``agd_axi_mgr``

@@ -140,8 +140,10 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | `agd_remote` | 1512.0 / 1794.3 | 11.8 / 28.5 | 0 | 0 | 4,377 | 251.0 | `c595b98` |
 | `agd_sideband` | 1278.3 / 1389.2 | 11.1 / 24.2 | 0 | 0 | 6,818 | 379.9 | `e6a0725` |
 | `agd_link_mgr` | 1109.6 / 1323.3 | 8.0 / 23.2 | 0 | 0 | 9,470 | 479.1 | `e6a0725` |
+| `agd_packer_queue` vc0 | 1161.4 / 1434.3 | 6.3 / 22.4 | 0 | 0 | 7,800 | 444.6 | `e6a0725` |
 | `agd_unpacker_asm` vc0 | 1663.3 / 1850.1 | 17.1 / 35.0 | 0 | 0 | 2,320 | 145.6 | `c595b98` |
 | `agd_unpacker_rxbuf` vc0 | 1341.9 / 1428.8 | 19.1 / 12.0 | 0 | 0 | 8,597 | 890.9 | `c595b98` |
+| `agd_unpacker_route` | 977.8 / 1336.6 | 33.5 / 26.3 | 0 | 0 | 32,152 | 1,886.0 | `a83a630` |
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). Every link
 test was also run at seeds 2 and 3 on the RTL before the last merges, and the failures found
