@@ -112,6 +112,8 @@ endif
 
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
+-include syn/hier.mk
+-include syn/gate.mk
 
 clean:
 	rm -rf $(BUILD)
