@@ -74,8 +74,9 @@ prints them per RTL file against the 90% target (`COVERAGE=0` builds without cou
 `make formal` runs the SymbiYosys proofs of `dv/formal`. `make mutants` applies each row of the
 mutant table to a copy of the design and runs the test that must catch it, and proves the rows
 marked equivalent with SymbiYosys (`dv/mutants/prove.sh`). `make model` runs the Murphi models
-(it needs Debian's `rumur` package), and `make synth` and `make pnr` run the OpenROAD flow.
-These three run outside CI. CI runs `bash .ci/run`, which installs its packages and runs
+(it needs Debian's `rumur` package), `make synth`, `make synth-hier` and `make pnr` run the
+OpenROAD flow, and `make gate` runs the gate-level tests of the synthesized netlist. These run
+outside CI. CI runs `bash .ci/run`, which installs its packages and runs
 `make lint elab test coverage formal` and then `make mutants` without coverage counters.
 
 | path | contents |
@@ -86,6 +87,7 @@ These three run outside CI. CI runs `bash .ci/run`, which installs its packages 
 | `dv/formal/` | SymbiYosys harnesses and their runner |
 | `dv/coverage/` | cover points, coverage exclusions with their reasons, the report script |
 | `dv/model/` | Murphi models of the replay protocol, the replay pipeline and the reconfiguration handshake |
+| `dv/gate/` | gate-level benches of the synthesized netlist and models of the fake memory macros |
 | `dv/mutants/` | mutant table (deliberate test bugs applied to copies), its runner and the equivalence proofs |
 | `dv/tests/cases/` | test inputs written by the project |
 | `dv/known_issues.txt` | failing tests, each with its reason |
