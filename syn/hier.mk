@@ -13,10 +13,32 @@ HIER_FLOW = $(SYN_FLOW) AGD_TOP=agd_adapter AGD_CFG=default FLOW_VARIANT=$(HIER_
 
 .PHONY: synth-hier
 
+# Units are synthesized one at a time, and the floorplan, timing report and netlist of each
+# unit run in the background while the next unit is synthesized.
 synth-hier: syn-flow-check
-	@failed=""; \
+	@mkdir -p $(SYN_BUILD); \
+	failed=""; \
 	for unit in $(HIER_SYNTH); do \
-	  ( $(call syn_measure,$${unit},default) ) || failed="$$failed $$unit"; \
+	  log=$(SYN_BUILD)/$${unit}_default.log; \
+	  summary=$(SYN_BUILD)/$${unit}_default.hier; \
+	  rm -f $$summary $(call SYN_REPORTS,$${unit},default)/agd_synth_timing.rpt; \
+	  echo "synth $$unit default, log in $$log"; \
+	  if ! $(SYN_FLOW) AGD_TOP=$$unit AGD_CFG=default clean_synth clean_floorplan synth > $$log 2>&1; then \
+	    echo "$$unit: synthesis failed"; failed="$$failed $$unit"; continue; \
+	  fi; \
+	  ( $(SYN_FLOW) AGD_TOP=$$unit AGD_CFG=default 2_1_floorplan >> $$log 2>&1 && \
+	    $(SYN_FLOW) AGD_TOP=$$unit AGD_CFG=default run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
+	      RUN_LOG_NAME_STEM=agd_synth_timing >> $$log 2>&1 && \
+	    $(SYN_FLOW) AGD_TOP=$$unit AGD_CFG=default run RUN_SCRIPT=$(abspath syn/hier_unit.tcl) \
+	      RUN_LOG_NAME_STEM=agd_hier_unit >> $$log 2>&1 && \
+	    syn/timing_summary.sh synth $(call SYN_REPORTS,$${unit},default)/agd_synth_timing.rpt || \
+	    echo "$$unit: flow failed" ) > $$summary 2>&1 & \
+	done; \
+	wait; \
+	for unit in $(HIER_SYNTH); do \
+	  summary=$(SYN_BUILD)/$${unit}_default.hier; \
+	  if [[ -f $$summary ]]; then cat $$summary; fi; \
+	  if [[ -f $$summary ]] && grep -q 'flow failed' $$summary; then failed="$$failed $$unit"; fi; \
 	done; \
 	if [[ -n $$failed ]]; then echo "not synthesized:$$failed"; exit 1; fi
 	@$(MAKE) --no-print-directory $(HIER_NETLISTS)
