@@ -4,7 +4,6 @@
 # read the package.
 GATE_BUILD := $(BUILD)/gate
 GATE_NETLIST ?= $(SYN_BUILD)/results/asap7/agd_adapter/small/1_2_yosys.v
-GATE_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBERTY = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_,AO_RVT_TT_nldm_211120.lib.gz \
   INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib \
   SIMPLE_RVT_TT_nldm_211120.lib.gz)
@@ -35,19 +34,24 @@ $(GATE_NETLIST):
 	@echo "no netlist $@, run make synth SYN_CFG=small first"
 	@exit 1
 
-# LINK TEST
-# The link test runs the netlist flattened with cell models built from the Liberty functions,
-# and every flop starts at a random value as in the RTL benches. A cell without a function
-# stops the flattening.
+# CELL MODELS
+# The netlist is flattened with cell models built from the Liberty functions of the RVT
+# libraries. The reset test takes it with every flop unknown, and the link test with every flop
+# at a random value as in the RTL benches. A cell without a function stops the flattening.
 $(GATE_BUILD)/link/agd_adapter_small_flat.v: $(GATE_NETLIST) syn/fakeram_stubs.sv
-	@mkdir -p $(GATE_BUILD)/link
+	@mkdir -p $(GATE_BUILD)/link $(GATE_BUILD)/x
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 	@echo "flatten $(GATE_NETLIST) with the Liberty cell functions"
-	@$(YOSYS) -q -l $(GATE_BUILD)/link/flatten.log -p "read_liberty -ignore_miss_func $(GATE_LIBERTY); \
+	@$(YOSYS) -q -l $(GATE_BUILD)/flatten.log -p "read_liberty -ignore_miss_func $(GATE_LIBERTY); \
 	  read_verilog -sv -lib syn/fakeram_stubs.sv; read_verilog $(GATE_NETLIST); \
 	  hierarchy -check -top agd_adapter_small; flatten; opt_clean -purge; \
+	  write_verilog -noattr $(GATE_BUILD)/x/agd_adapter_small_flat.v; \
 	  setundef -init -random $(GATE_SEED); write_verilog -noattr $@" > /dev/null
 
+$(GATE_BUILD)/x/agd_adapter_small_flat.v: $(GATE_BUILD)/link/agd_adapter_small_flat.v
+	@test -s $@ || { echo "missing $@"; exit 1; }
+
+# LINK TEST
 $(GATE_BUILD)/link/agd_gate_end.v: dv/gate/agd_gate_end.sv syn/agd_adapter_small.sv syn/fakeram_stubs.sv $(RTL_FILES)
 	$(call gate_wrapper,agd_gate_end,$@)
 
@@ -66,15 +70,14 @@ gate-link: $(GATE_LINK_SIM)
 	grep -q '^TEST PASSED' $$log || { echo "gate link test failed"; exit 1; }
 
 # RESET FROM UNKNOWN STATE
-# The PDK cell models start every flop at X.
 $(GATE_BUILD)/x/agd_gate_xwrap.v: dv/gate/agd_gate_xwrap.sv syn/agd_adapter_small.sv syn/fakeram_stubs.sv $(RTL_FILES)
 	$(call gate_wrapper,agd_gate_xwrap,$@)
 
-$(GATE_X_SIM): $(GATE_NETLIST) $(GATE_BUILD)/x/agd_gate_xwrap.v dv/gate/agd_gate_xtb.sv dv/gate/agd_gate_macros.sv
-	@test -d "$(GATE_STDCELL)" || { echo "no PDK cell models in $(GATE_STDCELL)"; exit 1; }
-	@echo "compile the netlist with the PDK cell models in Icarus"
+$(GATE_X_SIM): $(GATE_BUILD)/x/agd_adapter_small_flat.v $(GATE_BUILD)/x/agd_gate_xwrap.v dv/gate/agd_gate_xtb.sv \
+  dv/gate/agd_gate_macros.sv
+	@echo "compile the reset testbench in Icarus"
 	@iverilog -g2012 -o $@ -s agd_gate_xtb dv/gate/agd_gate_xtb.sv $(GATE_BUILD)/x/agd_gate_xwrap.v \
-	  dv/gate/agd_gate_macros.sv $(GATE_NETLIST) $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v \
+	  dv/gate/agd_gate_macros.sv $(GATE_BUILD)/x/agd_adapter_small_flat.v \
 	  > $(GATE_BUILD)/x/compile.log 2>&1 || { tail -n 20 $(GATE_BUILD)/x/compile.log; rm -f $@; exit 1; }
 
 gate-x: $(GATE_X_SIM)
