@@ -54,6 +54,10 @@ elaborates.
    * - ``make synth``
      - ``agd_adapter`` with ``AgdDefaultCfg``
      - synthesis and floorplan
+   * - ``make synth-hier``
+     - ``agd_adapter`` with ``AgdDefaultCfg``, unit by unit
+     - synthesis and floorplan of each unit, synthesis of the top, timing of the
+       linked netlists
    * - ``make pnr``
      - ``agd_adapter_small`` (``AgdSmallCfg``), or ``PNR_TOP=<module>``
      - full flow to a routed design, corners WC and BC
@@ -75,6 +79,35 @@ sub-block. Nothing is optimized across a module boundary then, so a unit comes
 out a few percent larger and with less slack than in a flat run. The figures
 of ``agd_packer``, ``agd_unpacker`` and ``agd_deskew`` below come from such
 runs.
+
+Default top, unit by unit
+-------------------------
+
+A flat run of the default top does not fit our 24 GB machines (see Results),
+so ``make synth-hier`` builds it in three steps:
+
+- Every unit of ``SYN_UNITS`` is synthesized as its own top at its default
+  parameters, which are the ones the adapter passes, and taken through the
+  floorplan stage as in ``make synth-unit``. Its netlist is written after the
+  gate sizing of that stage. Units are synthesized one at a time, and the
+  floorplan of a unit runs while the next one is synthesized.
+  ``HIER_SYNTH=<units>`` limits this step to some units and takes the others
+  from the netlists of an earlier run.
+- The top is elaborated whole, every unit is emptied to a black box that keeps
+  the plain module name of its own netlist (``syn/hier_top.tcl``), and the
+  stock synthesis script maps what is left: the stream and coherence ports, the
+  reset synchronizer and the wiring. The frontend option for black boxes
+  cannot be used, because it refuses modules with type parameters.
+- The top netlist and the 15 unit netlists are linked in OpenROAD and timed
+  with the constraint file at the WC corner, with the fake RAM libraries, by
+  the same report script as the other runs (``syn/hier_timing.tcl``). A cell
+  without a Liberty view or a missing unit netlist fails the run.
+
+Every path between units is timed in full here, while a unit on its own sees
+the 500 ps input and output delays of the constraints at its ports. The top's
+own cells are not sized by a floorplan stage, and no cross-boundary
+optimization takes place, so the figure is a little pessimistic against a flat
+run.
 
 Timing before placement
 -----------------------
@@ -99,21 +132,25 @@ Results
 We ran ``make synth-units`` at both configurations and ``make synth
 SYN_CFG=small`` with every unit in place, including the register file, the
 reconfiguration and remote units and both AXI units, so ``ctrl`` came from
-the registers of ``agd_regs``. Every unit and the small top met 2,500 ps
-before placement with more than 250 ps left, and no endpoint of the small top
-had less than 250 ps. The least slack is in ``agd_replay``.
+the registers of ``agd_regs``. Every unit met 2,500 ps before placement with
+more than 250 ps left, and the least slack of a unit is in ``agd_replay``. The
+small top meets 2,500 ps with 234.2 ps left, and two endpoints have less than
+250 ps. Both are bits of the write-data balance counter of ``agd_axi_sub``
+(see Worst paths). The unit's own run ends its worst path at the same counter
+with 859.3 ps left and 18 cells, so the flat mapping of the whole top made that
+path deeper (29 cells).
 
 These runs used the RTL as it stood before the last changes to the AXI
 subordinate (area), the skid buffer (flush input, used by the AXI manager),
 the poison retry (``agd_crc_gen``, ``agd_replay``, ``agd_adapter``) and the
 link manager's far retrain request. The units that changed were measured again
 on the final RTL with ``make synth-unit``, and those rows are given below. The
-small top was not run again after these changes. We started ``make synth`` of
-the default top twice. The first run was stopped by the machine running out
-of memory after 55 minutes, and the second was still in technology mapping
-after more than two hours, so the default top has no figure with every unit in
-place. Its last figure (121.5 ps, 574,504 cells) predates the new units and the
-replay bank pins on registers, which removed its worst path.
+small top was run again on main at commit e6a0725, which contains all of these
+changes. We started ``make synth`` of the default top twice. The first run was
+stopped by the machine running out of memory after 55 minutes, and the second
+was still in technology mapping after more than two hours, so the default top
+is synthesized unit by unit instead (``make synth-hier``, see Default top, unit
+by unit).
 
 Paths that start at a ``ctrl`` register were read from the floorplan of the
 small top with a timing script that is not part of the flow. The worst ran from ``replay_timeout`` into
@@ -138,8 +175,8 @@ answers each ID in order). The promises of the specification are unchanged.
      - Measured by
    * - ``agd_adapter``
      - small
-     - 561.0
-     - 362,916
+     - 234.2
+     - 341,959
      - ``make synth SYN_CFG=small``
    * - ``agd_crc_gen``
      - default
@@ -307,9 +344,9 @@ Register names are given without the cell suffix that synthesis adds.
      - Endpoint
      - Logic depth
    * - ``agd_adapter`` (small)
-     - ``u_replay.u_tx.ack_seq_q[6]``
-     - ``u_replay.u_tx.bank_addr_q[1]``
-     - 37
+     - ``u_axi_sub.u_wdata.hold_write_q[1]``
+     - ``u_axi_sub.u_wdata.balance_q[12]``
+     - 29
    * - ``agd_crc_gen``
      - ``out_ready`` (port)
      - ``in_ready`` (port)
