@@ -26,8 +26,8 @@ endef
 
 gate:
 	@status=0; \
-	$(MAKE) --no-print-directory gate-link || status=1; \
 	$(MAKE) --no-print-directory gate-x || status=1; \
+	$(MAKE) --no-print-directory gate-link || status=1; \
 	exit $$status
 
 $(GATE_NETLIST):
