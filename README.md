@@ -91,8 +91,32 @@ outside CI. CI runs `bash .ci/run`, which installs its packages and runs
 | `dv/mutants/` | mutant table (deliberate test bugs applied to copies), its runner and the equivalence proofs |
 | `dv/tests/cases/` | test inputs written by the project |
 | `dv/known_issues.txt` | failing tests, each with its reason |
-| `syn/` | elaboration script, OpenROAD configuration and constraints |
+| `syn/` | elaboration script, OpenROAD configuration, constraints, and the make files and scripts of synthesis, linked timing and the gate-level tests |
 | `doc/` | specification and design notes |
+
+## Gate-level tests
+
+`make gate` runs two tests under Icarus on the netlist that `make synth SYN_CFG=small` writes
+(`build/syn/results/asap7/agd_adapter/small/1_2_yosys.v`), outside CI. No netlist is committed.
+
+| target | test | last result |
+| --- | --- | --- |
+| `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | not run to the end: the Icarus compile of the two netlists was stopped after 13 minutes (3 minutes of CPU time) because the shared machine ran out of memory, and the testbench has only been run against a port stub of the netlist, where it fails as it must |
+| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | not finished: the Icarus compile of the netlist was still running when this was written, on a machine loaded to 38 runnable jobs on 8 cores, and an earlier attempt was stopped for lack of memory |
+
+We use Icarus for both. The C++ link bench would run the netlist under Verilator, but the
+PDK's Verilog models use table primitives that Verilator does not accept, and with cell models
+built from the Liberty functions a 15,000-cell unit took 5 minutes to build on 2 jobs of our
+loaded machine, which puts the two 342,000-cell netlists of the link test well past an hour.
+The link test therefore has a small testbench of its own, written from the specification.
+Both tests run the netlist flattened in Yosys with cell models built from the Liberty functions
+of the RVT libraries. The reset test takes it with no initial values, so every flop starts at
+X, and the link test with every flop at a random value, as in the RTL benches. Icarus needed
+more than 3.5 GB to compile the netlist with the PDK's own models (the `*RVT*.v` files), more
+than our shared machine could spare. The fake memory macros have models in
+`dv/gate/agd_gate_macros.sv`, which give unknown read data after a write and for a read of the
+address written in the same cycle. The Yosys wrappers around the netlist (`agd_gate_end`,
+`agd_gate_xwrap`) exist because Icarus does not read the package.
 
 ## Measured results
 
@@ -123,13 +147,15 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 
 `make synth-units` times every unit before placement against the 2,500 ps clock at the slow
 corner, at the default configuration and with `SYN_CFG=small`, and `make synth SYN_CFG=small`
-times the whole 8-lane top with every unit in place. Every unit and the small top meet it with
-more than 250 ps left. The least slack is in `agd_replay` (270.9 ps default, from
-`make synth-unit UNIT=agd_replay` on the final RTL), and the small top has 561.0 ps and 362,916
-cells. The timing note in `doc/` has every unit and which runs predate the last RTL changes.
-`make synth` of the default top did not finish in two attempts, so its last figure (121.5 ps,
-574,504 cells) predates the register file, the AXI units and the replay bank registers. No
-placed or routed timing exists yet.
+times the whole 8-lane top with every unit in place. Every unit meets it with more than 250 ps
+left, and the least slack of a unit is in `agd_replay` (270.9 ps default, from
+`make synth-unit UNIT=agd_replay`). The small top has 234.2 ps and 341,959 cells
+(`make synth SYN_CFG=small` on main at commit e6a0725), and its two endpoints under 250 ps are
+bits of the write-data balance counter of `agd_axi_sub`. The timing note in `doc/` has every
+unit and which runs predate the last RTL changes. `make synth` of the default top did not
+finish in two attempts, so `make synth-hier` synthesizes it unit by unit and times the linked
+netlists. Its first full run was started on main at commit e6a0725 and had not finished when
+this was written. No placed or routed timing exists yet.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). Every link
 test was also run at seeds 2 and 3 on the RTL before the last merges, and the failures found
@@ -146,11 +172,11 @@ must be killed by their test, two are waived with a reason and one is proved equ
 
 - Layout: `make pnr` has run on `agd_sideband` alone (routed, no DRC violation, setup and hold
   met at both corners). The 8-lane top must be laid out unit by unit, and the timing note says
-  which units fit whole and which need reduced sizes. None of it has been run, and neither has
-  the gate-level test of the netlist.
-- Full-top synthesis of the default configuration with every unit in place. Two runs of
-  `make synth` did not finish here: the first was stopped by the machine running out of memory,
-  and the second was still in technology mapping after more than two hours.
+  which units fit whole and which need reduced sizes. None of it has been run.
+- Timing of the default top with every unit in place. Two flat runs of `make synth` did not
+  finish here (the first was stopped by the machine running out of memory, and the second was
+  still in technology mapping after more than two hours). `make synth-hier` replaces them, and
+  its first full run had not finished when this was written.
 
 ## Known issues
 
@@ -178,6 +204,10 @@ Weaknesses known without a failing test:
   by sideband retransmissions still starts a second retrain.
 - A lane cut right after a stack COMMIT takes about 4,400 cycles to repair (target 5,000),
   because the repair request waits behind the configuration messages on the sideband.
+- The small top has 234.2 ps left before placement (`make synth SYN_CFG=small`), under the
+  250 ps we keep for placement, on the write-data balance counter of `agd_axi_sub`.
+- The fake memory macros are only simulated in the gate-level tests, because the RTL benches
+  use the flop arrays of the RAM wrappers, and the gate-level link test has not run to the end.
 - Registering the replay RAM pins cost about 55,000 cells in `agd_replay` (a prefetch cache
   and write queues of full beats), and its slack is 270.9 ps before placement.
 - 12 of the 75 cover points are not hit (the link state transitions named above), so no test
