@@ -35,31 +35,31 @@ $(GATE_NETLIST):
 	@exit 1
 
 # CELL MODELS
-# The netlist is flattened with cell models built from the Liberty functions of the RVT
-# libraries. The reset test takes it with every flop unknown, and the link test with every flop
-# at a random value as in the RTL benches. A cell without a function stops the flattening.
-$(GATE_BUILD)/link/agd_adapter_small_flat.v: $(GATE_NETLIST) syn/fakeram_stubs.sv
-	@mkdir -p $(GATE_BUILD)/link $(GATE_BUILD)/x
+# Cell models are built from the Liberty functions of the RVT libraries, and a cell without a
+# function is left out, so a netlist that uses one does not compile. The reset test takes them
+# with every flop unknown. The link test gives every flop of one cell type the same random start
+# value, so no data path starts unknown, as in the RTL benches. The netlist is not flattened
+# into the models, because Icarus took more than 20 minutes to emit the single flat scope and
+# did not finish.
+$(GATE_BUILD)/agd_cells.v:
+	@mkdir -p $(GATE_BUILD)
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
-	@echo "flatten $(GATE_NETLIST) with the Liberty cell functions"
-	@$(YOSYS) -q -l $(GATE_BUILD)/flatten.log -p "read_liberty -ignore_miss_func $(GATE_LIBERTY); \
-	  read_verilog -sv -lib syn/fakeram_stubs.sv; read_verilog $(GATE_NETLIST); \
-	  hierarchy -check -top agd_adapter_small; flatten; opt_clean -purge; \
-	  write_verilog -noattr $(GATE_BUILD)/x/agd_adapter_small_flat.v; \
-	  setundef -init -random $(GATE_SEED); write_verilog -noattr $@" > /dev/null
+	@$(YOSYS) -q -l $(GATE_BUILD)/cells.log -p "read_liberty -ignore_miss_func $(GATE_LIBERTY); \
+	  write_verilog -noattr $@; setundef -init -random $(GATE_SEED); \
+	  write_verilog -noattr $(GATE_BUILD)/agd_cells_init.v" > /dev/null
 
-$(GATE_BUILD)/x/agd_adapter_small_flat.v: $(GATE_BUILD)/link/agd_adapter_small_flat.v
+$(GATE_BUILD)/agd_cells_init.v: $(GATE_BUILD)/agd_cells.v
 	@test -s $@ || { echo "missing $@"; exit 1; }
 
 # LINK TEST
 $(GATE_BUILD)/link/agd_gate_end.v: dv/gate/agd_gate_end.sv syn/agd_adapter_small.sv syn/fakeram_stubs.sv $(RTL_FILES)
 	$(call gate_wrapper,agd_gate_end,$@)
 
-$(GATE_LINK_SIM): $(GATE_BUILD)/link/agd_adapter_small_flat.v $(GATE_BUILD)/link/agd_gate_end.v \
+$(GATE_LINK_SIM): $(GATE_NETLIST) $(GATE_BUILD)/agd_cells_init.v $(GATE_BUILD)/link/agd_gate_end.v \
   dv/gate/agd_gate_link_tb.sv dv/gate/agd_gate_macros.sv
 	@echo "compile the link testbench in Icarus"
 	@iverilog -g2012 -o $@ -s agd_gate_link_tb dv/gate/agd_gate_link_tb.sv $(GATE_BUILD)/link/agd_gate_end.v \
-	  dv/gate/agd_gate_macros.sv $(GATE_BUILD)/link/agd_adapter_small_flat.v \
+	  dv/gate/agd_gate_macros.sv $(GATE_BUILD)/agd_cells_init.v $(GATE_NETLIST) \
 	  > $(GATE_BUILD)/link/compile.log 2>&1 || { tail -n 20 $(GATE_BUILD)/link/compile.log; rm -f $@; exit 1; }
 
 gate-link: $(GATE_LINK_SIM)
@@ -73,11 +73,11 @@ gate-link: $(GATE_LINK_SIM)
 $(GATE_BUILD)/x/agd_gate_xwrap.v: dv/gate/agd_gate_xwrap.sv syn/agd_adapter_small.sv syn/fakeram_stubs.sv $(RTL_FILES)
 	$(call gate_wrapper,agd_gate_xwrap,$@)
 
-$(GATE_X_SIM): $(GATE_BUILD)/x/agd_adapter_small_flat.v $(GATE_BUILD)/x/agd_gate_xwrap.v dv/gate/agd_gate_xtb.sv \
+$(GATE_X_SIM): $(GATE_NETLIST) $(GATE_BUILD)/agd_cells.v $(GATE_BUILD)/x/agd_gate_xwrap.v dv/gate/agd_gate_xtb.sv \
   dv/gate/agd_gate_macros.sv
 	@echo "compile the reset testbench in Icarus"
 	@iverilog -g2012 -o $@ -s agd_gate_xtb dv/gate/agd_gate_xtb.sv $(GATE_BUILD)/x/agd_gate_xwrap.v \
-	  dv/gate/agd_gate_macros.sv $(GATE_BUILD)/x/agd_adapter_small_flat.v \
+	  dv/gate/agd_gate_macros.sv $(GATE_BUILD)/agd_cells.v $(GATE_NETLIST) \
 	  > $(GATE_BUILD)/x/compile.log 2>&1 || { tail -n 20 $(GATE_BUILD)/x/compile.log; rm -f $@; exit 1; }
 
 gate-x: $(GATE_X_SIM)

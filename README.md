@@ -109,11 +109,13 @@ PDK's Verilog models use table primitives that Verilator does not accept, and wi
 built from the Liberty functions a 15,000-cell unit took 5 minutes to build on 2 jobs of our
 loaded machine, which puts the two 342,000-cell netlists of the link test well past an hour.
 The link test therefore has a small testbench of its own, written from the specification.
-Both tests run the netlist flattened in Yosys with cell models built from the Liberty functions
-of the RVT libraries. The reset test takes it with no initial values, so every flop starts at
-X, and the link test with every flop at a random value, as in the RTL benches. Icarus needed
-more than 3.5 GB to compile the netlist with the PDK's own models (the `*RVT*.v` files), more
-than our shared machine could spare. The fake memory macros have models in
+Both tests run the netlist with cell models that Yosys builds from the Liberty functions of the
+RVT libraries. The reset test takes them with no initial values, so every flop starts at X,
+and the link test gives every flop of one cell type the same random start value, so that no
+data path starts unknown. Icarus needed more than 3.5 GB to compile the netlist with the PDK's
+own models (the `*RVT*.v` files), more than our shared machine could spare, and the netlist
+flattened into the Liberty models took it more than 20 minutes in code generation without
+finishing. The fake memory macros have models in
 `dv/gate/agd_gate_macros.sv`, which give unknown read data after a write and for a read of the
 address written in the same cycle. The Yosys wrappers around the netlist (`agd_gate_end`,
 `agd_gate_xwrap`) exist because Icarus does not read the package.
