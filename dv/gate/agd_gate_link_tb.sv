@@ -33,7 +33,7 @@ module agd_gate_link_tb;
   // PAYLOADS
   // Every field of a message is a hash of its source end, port and index, so the receiving
   // end can check each message and its order without a queue.
-  function automatic [31:0] agd_mix(input [31:0] value);
+  function automatic logic [31:0] agd_mix(input logic [31:0] value);
     logic [31:0] x;
     x = value;
     x = x ^ (x >> 16);
