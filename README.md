@@ -102,7 +102,7 @@ outside CI. CI runs `bash .ci/run`, which installs its packages and runs
 | target | test | last result |
 | --- | --- | --- |
 | `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | not run to the end: the Icarus compile of the two netlists was stopped after 13 minutes (3 minutes of CPU time) because the shared machine ran out of memory, and the testbench has only been run against a port stub of the netlist, where it fails as it must |
-| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | not finished: the Icarus compile of the netlist with the Liberty cell models had run 10 minutes (3 minutes of CPU time on a machine loaded to 38 runnable jobs on 8 cores) when this was written, and the earlier attempts described below were stopped |
+| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | not finished: the Icarus compile of the netlist with the Liberty cell models had run 18 minutes (6 minutes of CPU time on a machine loaded to 38 runnable jobs on 8 cores) when this was written, and the earlier attempts described below were stopped |
 
 We use Icarus for both. The C++ link bench would run the netlist under Verilator, but the
 PDK's Verilog models use table primitives that Verilator does not accept, and with cell models
