@@ -74,8 +74,9 @@ prints them per RTL file against the 90% target (`COVERAGE=0` builds without cou
 `make formal` runs the SymbiYosys proofs of `dv/formal`. `make mutants` applies each row of the
 mutant table to a copy of the design and runs the test that must catch it, and proves the rows
 marked equivalent with SymbiYosys (`dv/mutants/prove.sh`). `make model` runs the Murphi models
-(it needs Debian's `rumur` package), and `make synth` and `make pnr` run the OpenROAD flow.
-These three run outside CI. CI runs `bash .ci/run`, which installs its packages and runs
+(it needs Debian's `rumur` package), `make synth`, `make synth-hier` and `make pnr` run the
+OpenROAD flow, and `make gate` runs the gate-level tests of the synthesized netlist. These run
+outside CI. CI runs `bash .ci/run`, which installs its packages and runs
 `make lint elab test coverage formal` and then `make mutants` without coverage counters.
 
 | path | contents |
@@ -86,11 +87,38 @@ These three run outside CI. CI runs `bash .ci/run`, which installs its packages 
 | `dv/formal/` | SymbiYosys harnesses and their runner |
 | `dv/coverage/` | cover points, coverage exclusions with their reasons, the report script |
 | `dv/model/` | Murphi models of the replay protocol, the replay pipeline and the reconfiguration handshake |
+| `dv/gate/` | gate-level benches of the synthesized netlist and models of the fake memory macros |
 | `dv/mutants/` | mutant table (deliberate test bugs applied to copies), its runner and the equivalence proofs |
 | `dv/tests/cases/` | test inputs written by the project |
 | `dv/known_issues.txt` | failing tests, each with its reason |
-| `syn/` | elaboration script, OpenROAD configuration and constraints |
+| `syn/` | elaboration script, OpenROAD configuration, constraints, and the make files and scripts of synthesis, linked timing and the gate-level tests |
 | `doc/` | specification and design notes |
+
+## Gate-level tests
+
+`make gate` runs two tests under Icarus on the netlist that `make synth SYN_CFG=small` writes
+(`build/syn/results/asap7/agd_adapter/small/1_2_yosys.v`), outside CI. No netlist is committed.
+
+| target | test | last result |
+| --- | --- | --- |
+| `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | not run to the end: the Icarus compile of the two netlists was stopped after 13 minutes (3 minutes of CPU time) because the shared machine ran out of memory, and the testbench has only been run against a port stub of the netlist, where it fails as it must |
+| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | not finished: the Icarus compile of the netlist with the Liberty cell models had run 18 minutes (6 minutes of CPU time on a machine loaded to 38 runnable jobs on 8 cores) when this was written, and the earlier attempts described below were stopped |
+
+We use Icarus for both. The C++ link bench would run the netlist under Verilator, but the
+PDK's Verilog models use table primitives that Verilator does not accept, and with cell models
+built from the Liberty functions a 15,000-cell unit took 5 minutes to build on 2 jobs of our
+loaded machine, which puts the two 342,000-cell netlists of the link test well past an hour.
+The link test therefore has a small testbench of its own, written from the specification.
+Both tests run the netlist with cell models that Yosys builds from the Liberty functions of the
+RVT libraries. The reset test takes them with no initial values, so every flop starts at X,
+and the link test gives every flop of one cell type the same random start value, so that no
+data path starts unknown. Icarus needed more than 3.5 GB to compile the netlist with the PDK's
+own models (the `*RVT*.v` files), more than our shared machine could spare, and the netlist
+flattened into the Liberty models took it more than 20 minutes in code generation without
+finishing. The fake memory macros have models in
+`dv/gate/agd_gate_macros.sv`, which give unknown read data after a write and for a read of the
+address written in the same cycle. The Yosys wrappers around the netlist (`agd_gate_end`,
+`agd_gate_xwrap`) exist because Icarus does not read the package.
 
 ## Measured results
 
@@ -125,12 +153,15 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 
 `make synth-units` times every unit before placement against the 2,500 ps clock at the slow
 corner, at the default configuration and with `SYN_CFG=small`, and `make synth SYN_CFG=small`
-times the whole 8-lane top with every unit in place. Every unit and the small top meet it with
-more than 250 ps left. The least slack is in `agd_replay` (270.9 ps default, from
-`make synth-unit UNIT=agd_replay` on the final RTL), and the small top has 561.0 ps and 362,916
-cells. The timing note in `doc/` has every unit and which runs predate the last RTL changes.
-`make synth` of the default top did not finish in two attempts, so its last figure (121.5 ps,
-574,504 cells) predates the register file, the AXI units and the replay bank registers.
+times the whole 8-lane top with every unit in place. Every unit meets it with more than 250 ps
+left, and the least slack of a unit is in `agd_replay` (270.9 ps default, from
+`make synth-unit UNIT=agd_replay`). The small top has 234.2 ps and 341,959 cells
+(`make synth SYN_CFG=small` on main at commit e6a0725), and its two endpoints under 250 ps are
+bits of the write-data balance counter of `agd_axi_sub`. The timing note in `doc/` has every
+unit and which runs predate the last RTL changes. `make synth` of the default top did not
+finish in two attempts, so `make synth-hier` synthesizes it unit by unit and times the linked
+netlists. Its first full run was started on main at commit e6a0725 and had not finished when
+this was written. No placed or routed timing exists yet.
 
 `make pnr-units` lays out the 8-lane configuration unit by unit, the packer and the unpacker by
 their sub-blocks, and prints one table from the check reports (`make pnr-table` prints it
@@ -170,9 +201,10 @@ must be killed by their test, two are waived with a reason and one is proved equ
   that it registers directly, because the 50 ps minimum input delay is checked against the
   clock at the port and not at the flops, and `agd_axi_sub` needs many (6,273 endpoints, up to
   301 ps).
-- Full-top synthesis of the default configuration with every unit in place. Two runs of
-  `make synth` did not finish here: the first was stopped by the machine running out of memory,
-  and the second was still in technology mapping after more than two hours.
+- Timing of the default top with every unit in place. Two flat runs of `make synth` did not
+  finish here (the first was stopped by the machine running out of memory, and the second was
+  still in technology mapping after more than two hours). `make synth-hier` replaces them, and
+  its first full run had not finished when this was written.
 
 ## Known issues
 
@@ -204,6 +236,10 @@ Weaknesses known without a failing test:
   (target 5,000), because the MAP waits on the sideband behind the configuration messages.
   `repair_after_commit` measures 3,335 cycles and `repair_remote_burst` 3,937, so neither
   reproduces that timing. Link-manager messages need a sideband slot of their own.
+- The small top has 234.2 ps left before placement (`make synth SYN_CFG=small`), under the
+  250 ps we keep for placement, on the write-data balance counter of `agd_axi_sub`.
+- The fake memory macros are only simulated in the gate-level tests, because the RTL benches
+  use the flop arrays of the RAM wrappers, and the gate-level link test has not run to the end.
 - Registering the replay RAM pins cost about 55,000 cells in `agd_replay` (a prefetch cache
   and write queues of full beats), and its slack is 270.9 ps before placement.
 - The cover point of ACTIVE to ALIGN at the transmitter is not hit by any test, so CI does not
