@@ -27,9 +27,16 @@ MACRO_CHECK_TOP := agd_ram_macro_check
 
 # SIMULATION FLAGS
 VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique \
-  --timescale 1ns/1ps --build-jobs $(NPROC) -CFLAGS -O2 \
-  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2 \
-  $(LINT_WAIVERS)
+  --timescale 1ns/1ps $(LINT_WAIVERS)
+
+# MODEL BUILD
+# Verilator only writes the C++ and its makefile, and this make compiles it in a recursive
+# make, so the compiles of every bench share the job slots of make -j. Verilator's own --build
+# would start each make with a fixed job count. The model files are left ungrouped (no
+# --build-jobs), so a large bench spreads over every slot.
+# $(call model_make,<model directory>,<prefix>)
+MODEL_OPT := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+model_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(MODEL_OPT)
 
 # COVERAGE
 # Every bench is built with line, branch and cover point counters, so each run of make test
@@ -50,11 +57,15 @@ BENCHES :=
 TESTS :=
 -include dv/*/bench.mk
 
-# ONLY=<bench> limits make test to some benches
+# ONLY=<bench> limits make test to some benches. The link benches take longest to build and
+# run, so they start first.
 RUN_BENCHES := $(if $(ONLY),$(filter $(ONLY),$(BENCHES)),$(BENCHES))
-RUN_TESTS := $(filter $(addsuffix :%,$(RUN_BENCHES)),$(TESTS))
+SLOW_BENCHES := link link_small
+BUILD_ORDER := $(filter $(SLOW_BENCHES),$(RUN_BENCHES)) $(filter-out $(SLOW_BENCHES),$(RUN_BENCHES))
+RUN_TESTS := $(foreach bench,$(BUILD_ORDER),$(filter $(bench):%,$(TESTS)))
+BENCH_TARGETS := $(addprefix bench-,$(BENCHES))
 
-.PHONY: lint elab test coverage benches model clean
+.PHONY: lint elab test coverage benches model clean $(BENCH_TARGETS)
 
 $(foreach bench,$(BENCHES),$(BIN_$(bench))) $(ALIGN_DEFAULT_LIB) $(REPLAY_DEFAULT_LIB) $(UNPACK_DEFAULT_LIB) \
   $(LINK_PKG_LIBS): $(COVER_POINTS) $(COVER_CONFIG)
@@ -84,11 +95,15 @@ elab:
 	  -p "read_slang -DSYNTHESIS -f $(RTL_LIST) $(MACRO_CHECK_FILES) --top $(MACRO_CHECK_TOP) --ignore-assertions --ignore-timing; script syn/elab.ys" \
 	  > /dev/null
 
-# A bench that fails to build loses its binary, so its tests fail in the run.
+# The benches build at once on NPROC job slots. A bench that fails to build loses its binary,
+# so its tests fail in the run.
 test:
 	@mkdir -p $(BUILD) $(addprefix $(BUILD)/,$(RUN_BENCHES))
-	@$(foreach bench,$(RUN_BENCHES),$(MAKE) --no-print-directory $(BIN_$(bench)) || rm -f $(BIN_$(bench));)
+	@$(MAKE) --no-print-directory -j$(NPROC) $(addprefix bench-,$(BUILD_ORDER))
 	@dv/run_tests.sh $(BUILD) $(foreach bench,$(RUN_BENCHES),$(bench)=$(BIN_$(bench))) -- $(RUN_TESTS)
+
+$(BENCH_TARGETS): bench-%:
+	@$(MAKE) --no-print-directory $(BIN_$*) || { rm -f $(BIN_$*); echo "bench $* did not build"; }
 
 # COVERAGE_STRICT=1 also fails on a figure below the target.
 coverage: test

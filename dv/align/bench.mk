@@ -19,13 +19,15 @@ ALIGN_DEFAULT_LIB := build/align/default/Vagd_align_default__ALL.a
 # Both configurations are built as separate models and linked into one binary.
 $(ALIGN_DEFAULT_LIB): $(ALIGN_SOURCES) $(LINT_WAIVERS) dv/align/bench.mk
 	rm -rf build/align/default
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --build --top-module agd_align_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --top-module agd_align_tb \
 	  --prefix Vagd_align_default -Mdir build/align/default $(ALIGN_SOURCES)
+	$(call model_make,build/align/default,Vagd_align_default)
 
 $(BIN_align): $(ALIGN_DEFAULT_LIB) dv/align/agd_align_tb.cpp dv/align/lane_model.h
 	rm -rf build/align/small
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_align_tb -GSmall=1 \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --top-module agd_align_tb -GSmall=1 \
 	  --prefix Vagd_align_small -Mdir build/align/small -o ../Vagd_align_tb \
 	  -CFLAGS -I../default -CFLAGS -I../../../dv/align \
 	  -LDFLAGS ../default/Vagd_align_default__ALL.a -LDFLAGS -lz \
 	  $(ALIGN_SOURCES) dv/align/agd_align_tb.cpp
+	$(call model_make,build/align/small,Vagd_align_small)

@@ -10,5 +10,6 @@ AXI_MGR_RTL := rtl/agd_pkg.sv rtl/agd_fifo.sv rtl/agd_skid.sv rtl/agd_axi_mgr_ta
 AXI_MGR_SOURCES := $(AXI_MGR_RTL) dv/axi_mgr/agd_axi_mgr_tb.sv
 
 $(BIN_axi_mgr): $(AXI_MGR_SOURCES) $(LINT_WAIVERS) dv/axi_mgr/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --binary --timing --top-module agd_axi_mgr_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) --main --exe --timing --top-module agd_axi_mgr_tb \
 	  -Mdir build/axi_mgr $(AXI_MGR_SOURCES)
+	$(call model_make,build/axi_mgr,Vagd_axi_mgr_tb)

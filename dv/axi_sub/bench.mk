@@ -10,5 +10,6 @@ AXI_SUB_SOURCES := rtl/agd_pkg.sv rtl/agd_fifo.sv rtl/agd_ram_1r1w.sv rtl/agd_ax
   rtl/agd_axi_sub.sv dv/axi_sub/agd_axi_sub_tb.sv
 
 $(BIN_axi_sub): $(AXI_SUB_SOURCES) $(LINT_WAIVERS) dv/axi_sub/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --binary --timing --top-module agd_axi_sub_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) --main --exe --timing --top-module agd_axi_sub_tb \
 	  -Mdir build/axi_sub $(AXI_SUB_SOURCES)
+	$(call model_make,build/axi_sub,Vagd_axi_sub_tb)

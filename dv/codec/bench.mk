@@ -12,5 +12,6 @@ CODEC_RTL := rtl/agd_pkg.sv rtl/agd_crc_core.sv rtl/agd_crc_gen.sv rtl/agd_crc_c
 CODEC_SOURCES := dv/codec/agd_codec_top.sv dv/codec/codec_main.cpp
 
 $(BIN_codec): $(CODEC_RTL) $(CODEC_SOURCES) $(LINT_WAIVERS) dv/codec/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_codec_top \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --top-module agd_codec_top \
 	  -Mdir build/codec -CFLAGS -std=c++17 -LDFLAGS -lz $(CODEC_RTL) $(CODEC_SOURCES)
+	$(call model_make,build/codec,Vagd_codec_top)

@@ -43,13 +43,15 @@ LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
 # The package functions are verilated apart and linked in, for the format test
 $(LINK_PKG_LIBS): build/%/pkg/Vagd_link_pkg_vectors__ALL.a: rtl/agd_pkg.sv dv/link/agd_link_pkg_vectors.sv \
   dv/link/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --build --top-module agd_link_pkg_vectors \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --top-module agd_link_pkg_vectors \
 	  -Mdir build/$*/pkg rtl/agd_pkg.sv dv/link/agd_link_pkg_vectors.sv
+	$(call model_make,build/$*/pkg,Vagd_link_pkg_vectors)
 
 # One C++ source for both benches; the small one is verilated and compiled at AgdSmallCfg
 $(BIN_link) $(BIN_link_small): build/%/Vagd_link_tb: $(LINK_RTL) dv/link/agd_link_tb.sv $(LINK_CPP) $(LINK_HEADERS) \
   build/%/pkg/Vagd_link_pkg_vectors__ALL.a $(LINT_WAIVERS) dv/link/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_link_tb -Mdir build/$* \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --top-module agd_link_tb -Mdir build/$* \
 	  $(if $(filter link_small,$*),$(LINK_SMALL_FLAGS)) \
 	  -CFLAGS -Ipkg -CFLAGS -I$(CURDIR)/sw -LDFLAGS pkg/Vagd_link_pkg_vectors__ALL.a -LDFLAGS -lz \
 	  $(LINK_RTL) dv/link/agd_link_tb.sv $(LINK_CPP)
+	$(call model_make,build/$*,Vagd_link_tb)

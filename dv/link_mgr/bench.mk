@@ -18,10 +18,12 @@ LINK_MGR_SOURCES := rtl/agd_pkg.sv rtl/agd_sync.sv rtl/agd_sideband.sv rtl/agd_l
   rtl/agd_link_mgr_tx.sv rtl/agd_link_mgr_rx.sv rtl/agd_link_mgr.sv dv/link_mgr/agd_link_mgr_tb.sv
 
 $(BIN_link_mgr): $(LINK_MGR_SOURCES) dv/link_mgr/link_mgr_tb.cpp $(LINT_WAIVERS) dv/link_mgr/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_link_mgr_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --top-module agd_link_mgr_tb \
 	  -Mdir build/link_mgr -o Vagd_link_mgr_tb $(LINK_MGR_SOURCES) dv/link_mgr/link_mgr_tb.cpp
+	$(call model_make,build/link_mgr,Vagd_link_mgr_tb)
 
 $(BIN_link_mgr_small): $(LINK_MGR_SOURCES) dv/link_mgr/link_mgr_tb.cpp $(LINT_WAIVERS) dv/link_mgr/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_link_mgr_tb -GSmall=1 \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --top-module agd_link_mgr_tb -GSmall=1 \
 	  -CFLAGS -DAGD_SMALL -Mdir build/link_mgr_small -o Vagd_link_mgr_tb \
 	  $(LINK_MGR_SOURCES) dv/link_mgr/link_mgr_tb.cpp
+	$(call model_make,build/link_mgr_small,Vagd_link_mgr_tb)

@@ -4,7 +4,7 @@ set -u
 
 table=dv/mutants/mutants.tsv
 out=build/mutants
-jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
+jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-900}
 ((jobs < 1)) && jobs=1
 
@@ -50,7 +50,7 @@ make_tree() {
 
 build_bench() {
   local dir=$1 bench=$2
-  make -C "$dir/tree" --no-print-directory NPROC=2 ONLY="$bench" benches >"$dir/build.log" 2>&1 || return 1
+  make -C "$dir/tree" --no-print-directory -j2 ONLY="$bench" benches >"$dir/build.log" 2>&1 || return 1
   make -s -C "$dir/tree" --no-print-directory ONLY="$bench" \
     --eval 'mutant-binary: ; @echo $(BIN_$(ONLY))' mutant-binary
 }

@@ -13,5 +13,6 @@ PACKER_SOURCES := $(PACKER_RTL) dv/packer/agd_packer_bench.sv dv/packer/agd_port
   dv/packer/agd_packer_tb.sv
 
 $(BIN_packer): $(PACKER_SOURCES) $(LINT_WAIVERS) dv/packer/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --binary --timing --top-module agd_packer_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) --main --exe --timing --top-module agd_packer_tb \
 	  -Mdir build/packer $(PACKER_SOURCES)
+	$(call model_make,build/packer,Vagd_packer_tb)

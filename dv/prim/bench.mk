@@ -9,5 +9,6 @@ PRIM_SOURCES := rtl/agd_sync.sv rtl/agd_rst_sync.sv rtl/agd_ram_1p.sv rtl/agd_ra
   rtl/agd_fifo.sv rtl/agd_skid.sv dv/prim/agd_prim_tb.sv
 
 $(BIN_prim): $(PRIM_SOURCES) $(LINT_WAIVERS) dv/prim/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --binary --timing --no-sched-zero-delay --top-module agd_prim_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) --main --exe --timing --no-sched-zero-delay --top-module agd_prim_tb \
 	  -Mdir build/prim $(PRIM_SOURCES)
+	$(call model_make,build/prim,Vagd_prim_tb)

@@ -10,5 +10,6 @@ RECONFIG_SOURCES := rtl/agd_pkg.sv rtl/agd_sync.sv rtl/agd_sideband.sv rtl/agd_r
   dv/reconfig/agd_reconfig_tb.sv
 
 $(BIN_reconfig): $(RECONFIG_SOURCES) dv/reconfig/reconfig_tb.cpp $(LINT_WAIVERS) dv/reconfig/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_reconfig_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --top-module agd_reconfig_tb \
 	  -Mdir build/reconfig -o Vagd_reconfig_tb $(RECONFIG_SOURCES) dv/reconfig/reconfig_tb.cpp
+	$(call model_make,build/reconfig,Vagd_reconfig_tb)

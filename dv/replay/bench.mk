@@ -17,12 +17,14 @@ REPLAY_DEFAULT_LIB := build/replay/default/Vagd_replay_default__ALL.a
 # Both configurations are built as separate models and linked into one binary.
 $(REPLAY_DEFAULT_LIB): $(REPLAY_SOURCES) $(LINT_WAIVERS) dv/replay/bench.mk
 	@mkdir -p build/replay
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --build --top-module agd_replay_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --top-module agd_replay_tb \
 	  --prefix Vagd_replay_default -Mdir build/replay/default $(REPLAY_SOURCES)
+	$(call model_make,build/replay/default,Vagd_replay_default)
 
 $(BIN_replay): $(REPLAY_DEFAULT_LIB) dv/replay/agd_replay_tb.cpp dv/replay/agd_replay_bench.h
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_replay_tb -GSmall=1 \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --top-module agd_replay_tb -GSmall=1 \
 	  --prefix Vagd_replay_small -Mdir build/replay/small -o ../Vagd_replay_tb \
 	  -CFLAGS -I../default -CFLAGS -I../../../dv/replay \
 	  -LDFLAGS ../default/Vagd_replay_default__ALL.a \
 	  $(REPLAY_SOURCES) dv/replay/agd_replay_tb.cpp
+	$(call model_make,build/replay/small,Vagd_replay_small)

@@ -8,5 +8,6 @@ TESTS += $(foreach test,$(SIDEBAND_TESTS),sideband:$(test):1 sideband:$(test):2 
 SIDEBAND_SOURCES := rtl/agd_pkg.sv rtl/agd_sync.sv rtl/agd_sideband.sv dv/sideband/agd_sideband_tb.sv
 
 $(BIN_sideband): $(SIDEBAND_SOURCES) dv/sideband/sideband_tb.cpp $(LINT_WAIVERS) dv/sideband/bench.mk
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_sideband_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --top-module agd_sideband_tb \
 	  -Mdir build/sideband -o Vagd_sideband_tb $(SIDEBAND_SOURCES) dv/sideband/sideband_tb.cpp
+	$(call model_make,build/sideband,Vagd_sideband_tb)

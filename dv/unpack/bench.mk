@@ -14,11 +14,13 @@ UNPACK_DEFAULT_LIB := build/unpack/default/Vagd_unpack_default__ALL.a
 # Both configurations are built as separate models and linked into one binary.
 $(UNPACK_DEFAULT_LIB): $(UNPACK_SOURCES) $(LINT_WAIVERS) dv/unpack/bench.mk
 	@mkdir -p build/unpack
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --build --top-module agd_unpack_tb \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --top-module agd_unpack_tb \
 	  --prefix Vagd_unpack_default -Mdir build/unpack/default $(UNPACK_SOURCES)
+	$(call model_make,build/unpack/default,Vagd_unpack_default)
 
 $(BIN_unpack): $(UNPACK_DEFAULT_LIB) dv/unpack/agd_unpack_tb.cpp
-	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --build --top-module agd_unpack_tb -GSmall=1 \
+	$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --top-module agd_unpack_tb -GSmall=1 \
 	  --prefix Vagd_unpack_small -Mdir build/unpack/small -o ../Vagd_unpack_tb \
 	  -CFLAGS -I../default -LDFLAGS ../default/Vagd_unpack_default__ALL.a \
 	  $(UNPACK_SOURCES) dv/unpack/agd_unpack_tb.cpp
+	$(call model_make,build/unpack/small,Vagd_unpack_small)
