@@ -10,6 +10,7 @@ rtl/agd_crc_gen.sv
 rtl/agd_crc_chk.sv
 rtl/agd_scrambler.sv
 rtl/agd_prbs_chk.sv
+rtl/agd_replay_buf.sv
 rtl/agd_replay_tx.sv
 rtl/agd_replay_rx.sv
 rtl/agd_replay.sv

@@ -78,16 +78,11 @@ module agd_replay_tx
   localparam int unsigned FlitBeats = agd_flit_beats(Cfg);
   localparam int unsigned BeatIndexBits = $clog2(FlitBeats);
   localparam int unsigned EntryBits = $clog2(Cfg.ReplayDepth);
-  localparam int unsigned BankDepth = Cfg.ReplayDepth * FlitBeats / 2;
-  localparam int unsigned BankAddrBits = $clog2(BankDepth);
   localparam int unsigned TrailerLsb = BeatBits - SlotBits;
   localparam logic [BeatIndexBits-1:0] LastBeat = BeatIndexBits'(FlitBeats - 1);
   localparam logic [SeqBits-1:0] Depth = SeqBits'(Cfg.ReplayDepth);
   localparam int unsigned LeadBits = 5;
   localparam int unsigned TagBits = EntryBits + BeatIndexBits;
-  localparam int unsigned Wants = 3;
-  localparam int unsigned CacheEntries = 3;
-  localparam int unsigned QueueDepth = 2;
   localparam logic [LeadBits-1:0] DirectLead = LeadBits'(OutStages + 1);
 
   typedef enum logic [1:0] {
@@ -151,9 +146,6 @@ module agd_replay_tx
   // BEAT PIPELINE
   logic ram_valid_q;  // a replayed beat waits on the RAM output
   logic ram_last_q;
-  logic ram_bank_q;
-  logic ram_from_bank_q;  // the beat is on the bank output, not in ram_hold_q
-  logic [BeatBits-1:0] ram_hold_q;
   logic out_valid_q;
   logic [BeatBits-1:0] out_data_q;
   logic out_last_q;
@@ -193,53 +185,12 @@ module agd_replay_tx
   logic [BeatIndexBits-1:0] replay_beat;
   logic [EntryBits-1:0] replay_entry;
 
-  // RAM BANKS
-  logic [1:0] bank_en_q;
-  logic [1:0] bank_we_q;
-  logic [1:0][BankAddrBits-1:0] bank_addr_q;
-  logic [1:0][TagBits-1:0] bank_tag_q;
-  logic [1:0] bank_en_d;
-  logic [1:0] bank_we_d;
-  logic [1:0][TagBits-1:0] bank_tag_d;
-  logic [1:0][BeatBits-1:0] bank_rdata;
-  logic [1:0] landed_q;  // the bank output holds the read of the last cycle
-  logic [1:0][TagBits-1:0] landed_tag_q;
+  // REPLAY BUFFER
   logic [TagBits-1:0] write_tag;
   logic [TagBits-1:0] read_tag;
   logic [BeatBits-1:0] write_data;
   logic [BeatBits-1:0] ram_data;
-
-  // WRITE QUEUES
-  logic [1:0][QueueDepth-1:0] queue_valid_q;
-  logic [1:0][QueueDepth-1:0][TagBits-1:0] queue_tag_q;
-  logic [1:0][QueueDepth-1:0][BeatBits-1:0] queue_data_q;
-  logic [1:0][QueueDepth-1:0] queue_valid_d;
-  logic [1:0][QueueDepth-1:0][TagBits-1:0] queue_tag_d;
-  logic [1:0][QueueDepth-1:0][BeatBits-1:0] queue_data_d;
-  logic [1:0] queue_overflow;
-
-  // PREFETCH CACHE
-  logic [CacheEntries-1:0] cache_valid_q;
-  logic [CacheEntries-1:0][TagBits-1:0] cache_tag_q;
-  logic [CacheEntries-1:0][BeatBits-1:0] cache_data_q;
-  logic [CacheEntries-1:0] cache_valid_d;
-  logic [CacheEntries-1:0][TagBits-1:0] cache_tag_d;
-  logic [CacheEntries-1:0][BeatBits-1:0] cache_data_d;
-
-  // READ PLANNING
-  logic [Wants-1:0] want_valid;
-  logic [Wants-1:0][TagBits-1:0] want_tag;
-  logic [Wants-1:0] want_urgent;
-  logic [Wants-1:0] want_ready;  // held, landing or queued next cycle
-  logic [Wants-1:0][1:0] want_order;
   logic boundary_next;
-
-  // READ SOURCE
-  logic source_queue;
-  logic source_landed;
-  logic source_cache;
-  logic source_bank;
-  logic [BeatBits-1:0] source_data;
 
   // STAMPING
   logic [SlotBits-1:0] idle_slot;
@@ -374,278 +325,36 @@ module agd_replay_tx
   assign replay_beat = start_replay ? '0 : flit_beat_q;
   assign replay_entry = start_replay ? replay_head[EntryBits-1:0] : flit_seq_q[EntryBits-1:0];
 
-  // RAM BANKS
-  // Even beats sit in bank 0 and odd beats in bank 1, entry by entry. A tag is the entry and beat,
-  // so its low bit picks the bank and the rest is the bank address. Every bank pin is driven by a
-  // register, so writes wait in a short queue per bank and replayed beats are read a cycle ahead.
+  // REPLAY BUFFER
+  // A tag is the entry and beat. The beats the sequencer can read next cycle are planned from
+  // the next-state values: the beat of a replayed flit in progress, and at a flit boundary the
+  // first beat at the replay pointer and, for a resume, at the oldest entry. While transmission
+  // is off the oldest entry goes first, because the next start will be a resume.
   assign write_tag = {direct_seq[EntryBits-1:0], direct_beat};
   assign read_tag = {replay_entry, replay_beat};
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    agd_ram_1p #(
-        .Width(BeatBits),
-        .Depth(BankDepth)
-    ) u_ram (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (bank_en_q[bank]),
-        .we   (bank_we_q[bank]),
-        .addr (bank_addr_q[bank]),
-        .wdata(queue_data_q[bank][0]),
-        .rdata(bank_rdata[bank])
-    );
-  end
-
-  // WRITE QUEUES
-  always_comb begin
-    queue_valid_d  = queue_valid_q;
-    queue_tag_d    = queue_tag_q;
-    queue_data_d   = queue_data_q;
-    queue_overflow = '0;
-    for (int bank = 0; bank < 2; bank++) begin
-      if (bank_we_q[bank]) begin
-        for (int slot = 0; slot < QueueDepth - 1; slot++) begin
-          queue_valid_d[bank][slot] = queue_valid_q[bank][slot+1];
-          queue_tag_d[bank][slot]   = queue_tag_q[bank][slot+1];
-          queue_data_d[bank][slot]  = queue_data_q[bank][slot+1];
-        end
-        queue_valid_d[bank][QueueDepth-1] = 1'b0;
-      end
-      if (direct_write && direct_beat[0] == bank[0]) begin
-        queue_overflow[bank] = queue_valid_d[bank][QueueDepth-1];
-        for (int slot = QueueDepth - 1; slot >= 0; slot--) begin
-          if (!queue_valid_d[bank][slot] && (slot == 0 || queue_valid_d[bank][slot-1])) begin
-            queue_valid_d[bank][slot] = 1'b1;
-            queue_tag_d[bank][slot]   = write_tag;
-            queue_data_d[bank][slot]  = write_data;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_valid_q <= '0;
-      queue_tag_q   <= '0;
-    end else begin
-      queue_valid_q <= queue_valid_d;
-      queue_tag_q   <= queue_tag_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    queue_data_q <= queue_data_d;
-  end
-
-  // PREFETCH CACHE
-  // A landed read is kept only while a planned read wants it and no newer write to it is queued.
-  function automatic logic wanted(logic [TagBits-1:0] tag);
-    logic hit;
-    hit = 1'b0;
-    for (int want = 0; want < Wants; want++) begin
-      hit |= want_valid[want] && want_tag[want] == tag;
-    end
-    return hit;
-  endfunction
-
-  function automatic logic queued_now(logic [TagBits-1:0] tag);
-    logic hit;
-    hit = direct_write && write_tag == tag;
-    for (int slot = 0; slot < QueueDepth; slot++) begin
-      hit |= queue_valid_q[tag[0]][slot] && queue_tag_q[tag[0]][slot] == tag;
-    end
-    return hit;
-  endfunction
-
-  always_comb begin
-    logic [CacheEntries-1:0] keep;
-    logic placed;
-    placed = 1'b0;
-    cache_valid_d = cache_valid_q;
-    cache_tag_d = cache_tag_q;
-    cache_data_d = cache_data_q;
-    for (int entry = 0; entry < CacheEntries; entry++) begin
-      if (direct_write && cache_tag_q[entry] == write_tag) begin
-        cache_valid_d[entry] = 1'b0;
-      end
-      keep[entry] = cache_valid_d[entry] && wanted(cache_tag_q[entry]);
-    end
-    for (int bank = 0; bank < 2; bank++) begin
-      if (landed_q[bank] && wanted(landed_tag_q[bank]) && !queued_now(landed_tag_q[bank])) begin
-        placed = 1'b0;
-        for (int entry = 0; entry < CacheEntries; entry++) begin
-          if (keep[entry] && cache_tag_d[entry] == landed_tag_q[bank]) begin
-            placed = 1'b1;
-          end
-        end
-        for (int entry = 0; entry < CacheEntries; entry++) begin
-          if (!placed && !keep[entry]) begin
-            placed = 1'b1;
-            keep[entry] = 1'b1;
-            cache_valid_d[entry] = 1'b1;
-            cache_tag_d[entry] = landed_tag_q[bank];
-            cache_data_d[entry] = bank_rdata[bank];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cache_valid_q <= '0;
-      cache_tag_q   <= '0;
-    end else begin
-      cache_valid_q <= cache_valid_d;
-      cache_tag_q   <= cache_tag_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    cache_data_q <= cache_data_d;
-  end
-
-  // READ PLANNING
-  // The beats the sequencer can read next cycle are planned from the next-state values: the
-  // beat of a replayed flit in progress, and at a flit boundary the first beat at the replay
-  // pointer and, for a resume, at the oldest entry. A read that could be taken next cycle goes
-  // ahead of a queued write. While transmission is off the oldest entry goes first, because
-  // the next start will be a resume.
   assign boundary_next = !flit_active_d || (flit_source_d != SrcReplay && flit_beat_d == LastBeat);
 
-  assign want_valid[0] = flit_active_d && flit_source_d == SrcReplay;
-  assign want_tag[0] = {flit_seq_d[EntryBits-1:0], flit_beat_d};
-  assign want_urgent[0] = 1'b1;
-  assign want_valid[1] = replaying_d;
-  assign want_tag[1] = {replay_seq_d[EntryBits-1:0], BeatIndexBits'(0)};
-  assign want_urgent[1] = boundary_next;
-  assign want_valid[2] = unacked_d != '0;
-  assign want_tag[2] = {oldest_d[EntryBits-1:0], BeatIndexBits'(0)};
-  assign want_urgent[2] = boundary_next;
-  assign want_order = tx_enable ? {2'd2, 2'd1, 2'd0} : {2'd1, 2'd2, 2'd0};
-
-  always_comb begin
-    for (int want = 0; want < Wants; want++) begin
-      want_ready[want] = 1'b0;
-      for (int entry = 0; entry < CacheEntries; entry++) begin
-        want_ready[want] |= cache_valid_d[entry] && cache_tag_d[entry] == want_tag[want];
-      end
-      for (int slot = 0; slot < QueueDepth; slot++) begin
-        want_ready[want] |= queue_valid_d[want_tag[want][0]][slot] &&
-            queue_tag_d[want_tag[want][0]][slot] == want_tag[want];
-      end
-      want_ready[want] |= bank_en_q[want_tag[want][0]] && !bank_we_q[want_tag[want][0]] &&
-          bank_tag_q[want_tag[want][0]] == want_tag[want];
-    end
-  end
-
-  always_comb begin
-    logic [1:0] urgent_read;
-    logic [1:0] spare_read;
-    logic [1:0][TagBits-1:0] urgent_tag;
-    logic [1:0][TagBits-1:0] spare_tag;
-    logic [1:0] pick;
-    urgent_read = '0;
-    spare_read  = '0;
-    urgent_tag  = '0;
-    spare_tag   = '0;
-    for (int rank = Wants - 1; rank >= 0; rank--) begin
-      pick = want_order[rank];
-      if (want_valid[pick] && !want_ready[pick]) begin
-        if (want_urgent[pick]) begin
-          urgent_read[want_tag[pick][0]] = 1'b1;
-          urgent_tag[want_tag[pick][0]]  = want_tag[pick];
-        end else begin
-          spare_read[want_tag[pick][0]] = 1'b1;
-          spare_tag[want_tag[pick][0]]  = want_tag[pick];
-        end
-      end
-    end
-    for (int bank = 0; bank < 2; bank++) begin
-      bank_en_d[bank]  = 1'b0;
-      bank_we_d[bank]  = 1'b0;
-      bank_tag_d[bank] = spare_tag[bank];
-      if (urgent_read[bank]) begin
-        bank_en_d[bank]  = 1'b1;
-        bank_tag_d[bank] = urgent_tag[bank];
-      end else if (queue_valid_d[bank][0]) begin
-        bank_en_d[bank]  = 1'b1;
-        bank_we_d[bank]  = 1'b1;
-        bank_tag_d[bank] = queue_tag_d[bank][0];
-      end else if (spare_read[bank]) begin
-        bank_en_d[bank] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_en_q <= '0;
-      bank_we_q <= '0;
-      bank_addr_q <= '0;
-      bank_tag_q <= '0;
-      landed_q <= '0;
-      landed_tag_q <= '0;
-    end else begin
-      bank_en_q <= bank_en_d;
-      bank_we_q <= bank_we_d;
-      for (int bank = 0; bank < 2; bank++) begin
-        bank_addr_q[bank] <= BankAddrBits'(bank_tag_d[bank] >> 1);
-      end
-      bank_tag_q <= bank_tag_d;
-      landed_q <= bank_en_q & ~bank_we_q;
-      landed_tag_q <= bank_tag_q;
-    end
-  end
-
-  // READ SOURCE
-  // A queued write is newer than anything read from the bank, so it goes first.
-  always_comb begin
-    logic [0:0] bank;
-    bank = read_tag[0];
-    source_queue = 1'b0;
-    source_landed = 1'b0;
-    source_cache = 1'b0;
-    source_data = bank_rdata[bank];
-    for (int entry = 0; entry < CacheEntries; entry++) begin
-      if (cache_valid_q[entry] && cache_tag_q[entry] == read_tag) begin
-        source_cache = 1'b1;
-        source_data  = cache_data_q[entry];
-      end
-    end
-    if (landed_q[bank] && landed_tag_q[bank] == read_tag) begin
-      source_landed = 1'b1;
-      source_data   = bank_rdata[bank];
-    end
-    for (int slot = 0; slot < QueueDepth; slot++) begin
-      if (queue_valid_q[bank][slot] && queue_tag_q[bank][slot] == read_tag) begin
-        source_queue = 1'b1;
-        source_data  = queue_data_q[bank][slot];
-      end
-    end
-    source_bank = bank_en_q[bank] && !bank_we_q[bank] && bank_tag_q[bank] == read_tag;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ram_from_bank_q <= 1'b0;
-    end else if (replay_go) begin
-      ram_from_bank_q <= !(source_queue || source_landed || source_cache);
-    end else if (ram_valid_q) begin
-      ram_from_bank_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (replay_go) begin
-      ram_hold_q <= source_data;
-    end else if (ram_from_bank_q) begin
-      ram_hold_q <= bank_rdata[ram_bank_q];
-    end
-  end
-
-  assign ram_data = ram_from_bank_q ? bank_rdata[ram_bank_q] : ram_hold_q;
+  agd_replay_buf #(
+      .Cfg(Cfg)
+  ) u_buf (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_valid      (direct_write),
+      .write_tag        (write_tag),
+      .write_data       (write_data),
+      .read_valid       (replay_go),
+      .read_tag         (read_tag),
+      .read_held        (ram_valid_q),
+      .read_data        (ram_data),
+      .plan_flit_valid  (flit_active_d && flit_source_d == SrcReplay),
+      .plan_flit_tag    ({flit_seq_d[EntryBits-1:0], flit_beat_d}),
+      .plan_replay_valid(replaying_d),
+      .plan_replay_tag  ({replay_seq_d[EntryBits-1:0], BeatIndexBits'(0)}),
+      .plan_oldest_valid(unacked_d != '0),
+      .plan_oldest_tag  ({oldest_d[EntryBits-1:0], BeatIndexBits'(0)}),
+      .plan_boundary    (boundary_next),
+      .plan_oldest_first(!tx_enable)
+  );
 
   // STAMPING
   function automatic logic [SlotBits-1:0] stamp(logic [SlotBits-1:0] slot);
@@ -722,14 +431,12 @@ module agd_replay_tx
     if (!rst_n) begin
       ram_valid_q <= 1'b0;
       ram_last_q  <= 1'b0;
-      ram_bank_q  <= 1'b0;
     end else if (flush) begin
       ram_valid_q <= 1'b0;
       ram_last_q  <= 1'b0;
     end else if (replay_go) begin
       ram_valid_q <= 1'b1;
       ram_last_q  <= replay_beat == LastBeat;
-      ram_bank_q  <= replay_beat[0];
     end else if (ram_to_out) begin
       ram_valid_q <= 1'b0;
     end
@@ -948,9 +655,6 @@ module agd_replay_tx
   assert property (!(direct_write && replay_go && direct_beat[0] == replay_beat[0]));
 
   // Beat store
-  assert property (replay_go |-> source_queue || source_landed || source_cache || source_bank);
-  assert property (queue_overflow == '0);
-  assert property (ram_from_bank_q |-> landed_q[ram_bank_q]);
   assert property (stamp_counts |-> !direct_write && !direct_last);
 
   // Window outputs

@@ -18,9 +18,9 @@ window: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-depth4: read_slang -DSYNTHESIS agd_pkg.sv agd_ram_1p.sv agd_replay_tx.sv agd_replay_window_fv.sv --top agd_replay_window_fv -G ReplayDepth=4
-depth128: read_slang -DSYNTHESIS agd_pkg.sv agd_ram_1p.sv agd_replay_tx.sv fakeram_stubs.sv agd_replay_window_fv.sv --top agd_replay_window_fv -G ReplayDepth=128 -G CheckProgress=0
-lanes8: read_slang -DSYNTHESIS agd_pkg.sv agd_ram_1p.sv agd_replay_tx.sv fakeram_stubs.sv agd_replay_window_fv.sv --top agd_replay_window_fv -G ReplayDepth=128 -G NumLanes=8 -G CheckProgress=0
+depth4: read_slang -DSYNTHESIS agd_pkg.sv agd_ram_1p.sv agd_replay_buf.sv agd_replay_tx.sv agd_replay_window_fv.sv --top agd_replay_window_fv -G ReplayDepth=4
+depth128: read_slang -DSYNTHESIS agd_pkg.sv agd_ram_1p.sv agd_replay_buf.sv agd_replay_tx.sv fakeram_stubs.sv agd_replay_window_fv.sv --top agd_replay_window_fv -G ReplayDepth=128 -G CheckProgress=0
+lanes8: read_slang -DSYNTHESIS agd_pkg.sv agd_ram_1p.sv agd_replay_buf.sv agd_replay_tx.sv fakeram_stubs.sv agd_replay_window_fv.sv --top agd_replay_window_fv -G ReplayDepth=128 -G NumLanes=8 -G CheckProgress=0
 prep -top agd_replay_window_fv
 # Macro outputs become free inputs, which the window properties do not read.
 macros: cutpoint -blackbox
@@ -31,6 +31,7 @@ async2sync
 [files]
 rtl/agd_pkg.sv
 rtl/agd_ram_1p.sv
+rtl/agd_replay_buf.sv
 rtl/agd_replay_tx.sv
 syn/fakeram_stubs.sv
 dv/formal/agd_replay_window_fv.sv

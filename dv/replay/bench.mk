@@ -9,7 +9,7 @@ TESTS += $(foreach test,$(REPLAY_TESTS),replay:$(test):1 replay:$(test)_small:1)
 TESTS += $(foreach test,$(REPLAY_RANDOM_TESTS),$(foreach seed,$(REPLAY_SEEDS),\
   replay:$(test):$(seed) replay:$(test)_small:$(seed)))
 
-REPLAY_RTL := rtl/agd_pkg.sv rtl/agd_ram_1p.sv rtl/agd_replay_tx.sv rtl/agd_replay_rx.sv \
+REPLAY_RTL := rtl/agd_pkg.sv rtl/agd_ram_1p.sv rtl/agd_replay_buf.sv rtl/agd_replay_tx.sv rtl/agd_replay_rx.sv \
   rtl/agd_replay.sv
 REPLAY_SOURCES := $(REPLAY_RTL) dv/replay/agd_replay_tb.sv
 REPLAY_DEFAULT_LIB := build/replay/default/Vagd_replay_default__ALL.a
