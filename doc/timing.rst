@@ -362,9 +362,12 @@ Register names are given without the cell suffix that synthesis adds.
 In the full top, the replay transmit bank enable came from ``oldest_q``
 through the window subtract, and its last two nets each drove 16 or more
 macro pins unbuffered (80 fF, 1.1 ns slew). The enables, write enables,
-addresses and write data of both banks in ``agd_replay_tx`` now come
-straight from registers, so placement only has to buffer a register output
-in front of the macros. Writes wait in a two-entry queue per bank. The
+addresses and write data of both banks now come straight from registers,
+so placement only has to buffer a register output in front of the macros.
+The banks and the logic that drives them sit in ``agd_replay_buf``, below
+``agd_replay_tx``, so their registers are now named
+``u_tx.u_buf.bank_addr_q`` and so on. The figures of this paragraph were
+measured before that move, which changed no logic. Writes wait in a two-entry queue per bank. The
 beats a replay may take in the next cycle are planned from next-state
 values, and a beat not taken at once stays in a three-entry cache. The
 replay bench and both link benches pass as before, with the same latency
@@ -374,6 +377,20 @@ of the cache and queues into ``u_tx.bank_addr_q``, with 34 cells and
 260.7 ps left (``make synth-unit UNIT=agd_replay``). It ends at a register
 with ordinary fanout. The cache, queues and read mux cost about 55,000
 cells, mostly 1,024-bit flops and multiplexers.
+
+We looked for a smaller buffer with the same timing. Beats alternate between
+the banks, so two writes to one bank are at least two cycles apart, and the
+first beats at the replay pointer and at the oldest entry are the only beats
+a flit start can need. A one-entry write queue per bank and a two-entry
+cache would therefore hold everything the sequencer can ask for, and they
+remove 3,072 flops of beat data with their multiplexers. This candidate
+(``QueueDepth`` 1 and ``CacheEntries`` 2 in ``agd_replay_buf``) passed all
+46 replay bench tests with the queue overflow and read source assertions on,
+and so did a one-entry cache. It was not taken, because neither link bench
+could be run on it and its synthesis did not finish in the time we had, so
+the buffer keeps its two-entry queues and three-entry cache. The argument
+above is not a proof: a write held back by bank reads in two cycles running
+would overflow a one-entry queue, and only the assertion rules that out.
 
 The packer's allocation loop used to be the other one, with 41 cells from
 ``u_alloc.holder_q`` to ``u_alloc.beat_q`` and 492 ps left in a flat run. The
