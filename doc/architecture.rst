@@ -68,9 +68,11 @@ Units
      - per-VC transmit queues, credit check, allocation of a flit at a time,
        slot crossbar
    * - replay engine
-     - ``agd_replay``, ``agd_replay_tx``, ``agd_replay_rx``
-     - seqs, replay buffer, ACK and NAK, timer, escalation, trailer stamping,
-       receive seq check
+     - ``agd_replay``, ``agd_replay_tx``, ``agd_replay_buf``,
+       ``agd_replay_rx``
+     - seqs, ACK and NAK, timer, escalation, trailer stamping, receive seq
+       check, and in ``agd_replay_buf`` the replay buffer banks, write queues
+       and read prefetch
    * - CRC
      - ``agd_crc_gen``, ``agd_crc_chk``
      - CRC-32 of every flit, two stages each
@@ -93,9 +95,11 @@ Units
      - ``agd_sideband``
      - serial frames, tags, acknowledge and retransmit
    * - registers
-     - ``agd_regs`` and submodules
-     - APB4 register file, counters, interrupts, error log; drives every
-       control and takes the status and event pulses of the other units
+     - ``agd_status``, ``agd_regs`` and submodules
+     - APB4 register file, counters, interrupts, error log. It drives every
+       control and takes the status and event pulses of the other units,
+       which ``agd_status`` collects. ``agd_status`` also holds ``agd_remote``,
+       so the top level only connects the units.
    * - reconfiguration and remote access
      - ``agd_reconfig``, ``agd_remote``
      - CFG handshake on sideband client 1, stack drain and enable, epoch

@@ -48,4 +48,5 @@ rtl/agd_axi_sub_wresp.sv
 rtl/agd_axi_sub.sv
 rtl/agd_reconfig.sv
 rtl/agd_remote.sv
+rtl/agd_status.sv
 rtl/agd_adapter.sv

@@ -66,12 +66,10 @@ module agd_adapter
   localparam int unsigned BeatBits = agd_beat_bits(Cfg);
 
   // RESET AND CONTROL
-  logic                        rst_sync_n;
-  agd_ctrl_t                   ctrl;
-  logic        [NumStacks-1:0] shadow_stack_enable;
-  logic                        commit;
-  agd_status_t                 status;
-  agd_event_t                  events;
+  logic                      rst_sync_n;
+  agd_ctrl_t                 ctrl;
+  logic      [NumStacks-1:0] shadow_stack_enable;
+  logic                      commit;
 
   agd_rst_sync u_rst_sync (
       .clk       (clk),
@@ -167,30 +165,30 @@ module agd_adapter
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_axi_sub (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
+      .clk(clk),
+      .rst_n(rst_sync_n),
       .enable           (link_up & tx_stack_enable[StackAxi] & rx_stack_enable[StackAxi] &
                          (&credit_held[VcAxiRsp:VcAxiReq])),
-      .link_down        (link_down),
-      .link_flush       (link_flush),
-      .axi_req          (axi_sub_req),
-      .axi_rsp          (axi_sub_rsp),
-      .tx_req_valid     (tx_msg_valid[VcAxiReq]),
-      .tx_req_ready     (tx_msg_ready[VcAxiReq]),
-      .tx_req_msg       (tx_msg[VcAxiReq]),
-      .tx_wr_valid      (tx_msg_valid[VcAxiWr]),
-      .tx_wr_ready      (tx_msg_ready[VcAxiWr]),
-      .tx_wr_msg        (tx_msg[VcAxiWr]),
-      .rx_rsp_valid     (rx_msg_valid[VcAxiRsp]),
-      .rx_rsp_ready     (rx_msg_ready[VcAxiRsp]),
-      .rx_rsp_msg       (rx_msg[VcAxiRsp]),
-      .rx_b_valid       (rx_b_valid),
-      .rx_b_hdr         (rx_b_hdr),
-      .quiesce_req      (quiesce[StackAxi]),
+      .link_down(link_down),
+      .link_flush(link_flush),
+      .axi_req(axi_sub_req),
+      .axi_rsp(axi_sub_rsp),
+      .tx_req_valid(tx_msg_valid[VcAxiReq]),
+      .tx_req_ready(tx_msg_ready[VcAxiReq]),
+      .tx_req_msg(tx_msg[VcAxiReq]),
+      .tx_wr_valid(tx_msg_valid[VcAxiWr]),
+      .tx_wr_ready(tx_msg_ready[VcAxiWr]),
+      .tx_wr_msg(tx_msg[VcAxiWr]),
+      .rx_rsp_valid(rx_msg_valid[VcAxiRsp]),
+      .rx_rsp_ready(rx_msg_ready[VcAxiRsp]),
+      .rx_rsp_msg(rx_msg[VcAxiRsp]),
+      .rx_b_valid(rx_b_valid),
+      .rx_b_hdr(rx_b_hdr),
+      .quiesce_req(quiesce[StackAxi]),
       .stack_quiesce_req(quiesce_req[StackAxi]),
       .stack_quiesce_ack(quiesce_ack[StackAxi]),
-      .quiesced         (stack_quiesced[StackAxi]),
-      .idle             (axi_sub_idle)
+      .quiesced(stack_quiesced[StackAxi]),
+      .idle(axi_sub_idle)
   );
 
   agd_axi_mgr #(
@@ -693,123 +691,10 @@ module agd_adapter
       .axi_idle           (axi_sub_idle & axi_mgr_idle)
   );
 
-  // REMOTE REGISTER ACCESS
-  logic remote_req_valid;
-  logic remote_req_ready;
-  logic remote_req_write;
-  logic [15:0] remote_req_addr;
-  logic [31:0] remote_req_wdata;
-  logic remote_rsp_valid;
-  logic [31:0] remote_rsp_rdata;
-  logic remote_rsp_error;
-  logic remote_timeout;
-  logic far_req_valid;
-  logic far_req_ready;
-  logic far_req_write;
-  logic [15:0] far_req_addr;
-  logic [31:0] far_req_wdata;
-  logic far_rsp_valid;
-  logic [31:0] far_rsp_rdata;
-  logic far_rsp_error;
-
-  agd_remote #(
+  // CONTROL AND STATUS
+  agd_status #(
       .Cfg(Cfg)
-  ) u_remote (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .ctrl         (ctrl),
-      .link_flush   (link_flush),
-      .sb_failed    (sb_failed),
-      .req_valid    (remote_req_valid),
-      .req_ready    (remote_req_ready),
-      .req_write    (remote_req_write),
-      .req_addr     (remote_req_addr),
-      .req_wdata    (remote_req_wdata),
-      .rsp_valid    (remote_rsp_valid),
-      .rsp_rdata    (remote_rsp_rdata),
-      .rsp_error    (remote_rsp_error),
-      .timeout      (remote_timeout),
-      .far_req_valid(far_req_valid),
-      .far_req_ready(far_req_ready),
-      .far_req_write(far_req_write),
-      .far_req_addr (far_req_addr),
-      .far_req_wdata(far_req_wdata),
-      .far_rsp_valid(far_rsp_valid),
-      .far_rsp_rdata(far_rsp_rdata),
-      .far_rsp_error(far_rsp_error),
-      .sb_tx_valid  (sb_req_valid[SbClientRegs]),
-      .sb_tx_ready  (sb_req_ready[SbClientRegs]),
-      .sb_tx_msg    (sb_req_msg[SbClientRegs]),
-      .sb_tx_done   (sb_req_done[SbClientRegs]),
-      .sb_cancel    (sb_cancel),
-      .sb_rx_valid  (sb_rx_valid),
-      .sb_rx_msg    (sb_rx_msg)
-  );
-
-  // STATUS AND EVENTS
-  // Level changes become one-cycle events: LINK_DOWN entered and lanes newly marked failed.
-  logic link_down_q;
-  logic [PhysLanes-1:0] lane_failed_q;
-  logic [PhysLanes-1:0] lane_failed_new;
-  logic [PhysLanes-1:0] lane_error;
-  logic [PhysLanes-1:0] prbs_counted;
-
-  assign lane_failed_new = lane_failed & ~lane_failed_q;
-
-  // A receiver in RETRAIN already checks PRBS on its map lanes, but the far transmitter keeps
-  // sending flits until the retrain request reaches it. Checker errors there are not PRBS
-  // errors, so a map lane counts them only from TRAIN on.
-  assign prbs_counted = rx_state == LinkRetrain ? ~rx_map.mask[PhysLanes-1:0] : '1;
-  assign lane_error = lane_marker_err | (lane_prbs_err & prbs_counted) | lane_valid_drop;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      link_down_q   <= 1'b0;
-      lane_failed_q <= '0;
-    end else begin
-      link_down_q   <= link_down;
-      lane_failed_q <= lane_failed;
-    end
-  end
-
-  always_comb begin
-    status = '0;
-    status.tx_state = tx_state;
-    status.rx_state = rx_state;
-    status.link_up = link_up;
-    status.down_cause = down_cause;
-    status.tx_map = tx_map;
-    status.rx_map = rx_map;
-    status.stack_enable = tx_stack_enable;
-    status.cfg_pending = cfg_pending;
-    status.cfg_epoch = cfg_epoch_status;
-    status.switch_seq = switch_seq;
-    status.lane_failed = MaxPhysLanes'(lane_failed);
-    status.credit_advertised = adv_counts;
-    status.credit_limit = credit_limit;
-
-    events = '0;
-    events.crc_error = ev_crc_error;
-    events.nak_sent = ev_nak_sent;
-    events.replay_started = ev_replay_started;
-    events.duplicate = ev_duplicate;
-    events.retrain = retrain_start;
-    events.lost_flits = lost_flits;
-    events.lost_count = lost_count;
-    events.ack_out_of_window = ev_ack_out_of_window;
-    events.overrun = overrun;
-    events.disabled_drop = disabled_drop;
-    events.link_down = link_down && !link_down_q;
-    events.drain_timeout = drain_timeout;
-    events.lane_failed = MaxPhysLanes'(lane_failed_new);
-    events.remote_timeout = remote_timeout;
-    events.lane_error = MaxPhysLanes'(lane_error);
-  end
-
-  // REGISTER FILE
-  agd_regs #(
-      .Cfg(Cfg)
-  ) u_regs (
+  ) u_status (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .paddr              (paddr),
@@ -822,27 +707,46 @@ module agd_adapter
       .prdata             (prdata),
       .pslverr            (pslverr),
       .irq                (irq),
-      .remote_req_valid   (remote_req_valid),
-      .remote_req_ready   (remote_req_ready),
-      .remote_req_write   (remote_req_write),
-      .remote_req_addr    (remote_req_addr),
-      .remote_req_wdata   (remote_req_wdata),
-      .remote_rsp_valid   (remote_rsp_valid),
-      .remote_rsp_rdata   (remote_rsp_rdata),
-      .remote_rsp_error   (remote_rsp_error),
-      .far_req_valid      (far_req_valid),
-      .far_req_ready      (far_req_ready),
-      .far_req_write      (far_req_write),
-      .far_req_addr       (far_req_addr),
-      .far_req_wdata      (far_req_wdata),
-      .far_rsp_valid      (far_rsp_valid),
-      .far_rsp_rdata      (far_rsp_rdata),
-      .far_rsp_error      (far_rsp_error),
       .ctrl               (ctrl),
       .shadow_stack_enable(shadow_stack_enable),
       .commit             (commit),
-      .status             (status),
-      .events             (events)
+      .link_flush         (link_flush),
+      .sb_failed          (sb_failed),
+      .sb_tx_valid        (sb_req_valid[SbClientRegs]),
+      .sb_tx_ready        (sb_req_ready[SbClientRegs]),
+      .sb_tx_msg          (sb_req_msg[SbClientRegs]),
+      .sb_tx_done         (sb_req_done[SbClientRegs]),
+      .sb_cancel          (sb_cancel),
+      .sb_rx_valid        (sb_rx_valid),
+      .sb_rx_msg          (sb_rx_msg),
+      .tx_state           (tx_state),
+      .rx_state           (rx_state),
+      .link_up            (link_up),
+      .link_down          (link_down),
+      .down_cause         (down_cause),
+      .tx_map             (tx_map),
+      .rx_map             (rx_map),
+      .lane_failed        (lane_failed),
+      .lane_marker_err    (lane_marker_err),
+      .lane_prbs_err      (lane_prbs_err),
+      .lane_valid_drop    (lane_valid_drop),
+      .retrain_start      (retrain_start),
+      .stack_enable       (tx_stack_enable),
+      .cfg_pending        (cfg_pending),
+      .cfg_epoch          (cfg_epoch_status),
+      .switch_seq         (switch_seq),
+      .drain_timeout      (drain_timeout),
+      .credit_advertised  (adv_counts),
+      .credit_limit       (credit_limit),
+      .overrun            (overrun),
+      .disabled_drop      (disabled_drop),
+      .crc_error          (ev_crc_error),
+      .nak_sent           (ev_nak_sent),
+      .replay_started     (ev_replay_started),
+      .duplicate          (ev_duplicate),
+      .lost_flits         (lost_flits),
+      .lost_count         (lost_count),
+      .ack_out_of_window  (ev_ack_out_of_window)
   );
 
   // ASSERTIONS
