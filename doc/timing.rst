@@ -386,11 +386,16 @@ cache would therefore hold everything the sequencer can ask for, and they
 remove 3,072 flops of beat data with their multiplexers. This candidate
 (``QueueDepth`` 1 and ``CacheEntries`` 2 in ``agd_replay_buf``) passed all
 46 replay bench tests with the queue overflow and read source assertions on,
-and so did a one-entry cache. It was not taken, because neither link bench
-could be run on it and its synthesis did not finish in the time we had, so
-the buffer keeps its two-entry queues and three-entry cache. The argument
-above is not a proof: a write held back by bank reads in two cycles running
-would overflow a one-entry queue, and only the assertion rules that out.
+and so did a one-entry cache. At the default configuration it synthesized
+to 53,343 cells with 281.5 ps left, against 72,534 cells and 270.9 ps for
+the buffer in the design (``make synth-unit UNIT=agd_replay SYN_CORES=2``).
+Its worst path runs from ``below_beats[0]`` into
+``u_tx.u_buf.bank_tag_q[3]`` (35 cells), and no endpoint has less than
+250 ps. It was not taken, because neither link bench and no synthesis at
+the small configuration could be run on it in the time we had, so the
+buffer keeps its two-entry queues and three-entry cache. The argument above
+is not a proof: a write held back by bank reads in two cycles running would
+overflow a one-entry queue, and only the assertion rules that out.
 
 The packer's allocation loop used to be the other one, with 41 cells from
 ``u_alloc.holder_q`` to ``u_alloc.beat_q`` and 492 ps left in a flat run. The

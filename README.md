@@ -75,8 +75,29 @@ prints them per RTL file against the 90% target (`COVERAGE=0` builds without cou
 mutant table to a copy of the design and runs the test that must catch it, and proves the rows
 marked equivalent with SymbiYosys (`dv/mutants/prove.sh`). `make model` runs the Murphi models
 (it needs Debian's `rumur` package), and `make synth` and `make pnr` run the OpenROAD flow.
-These three run outside CI. CI runs `bash .ci/run`, which installs its packages and runs
-`make lint elab test coverage formal` and then `make mutants` without coverage counters.
+These three run outside CI. CI runs `bash .ci/run`, which installs its packages, starts
+`make formal` in the background (each proof runs on one core), runs `make lint elab test
+coverage` and then `make mutants` without coverage counters, and fails if any of them fails.
+
+`make test` builds every bench at once on `NPROC` make job slots (all cores by default), and
+the link benches start first. Verilator only writes each model and a recursive make compiles
+it, so the C++ compiles of all benches share the slots. Verilator's own `--build` would have
+started a make with a fixed job count per bench and concatenated the model into that many large
+units. `make mutants` runs one mutant per core. The last clean CI run before this change took
+2,605 s on an 8-core machine. The whole of `.ci/run` has not been timed since, because the
+machine was shared with other builds and layouts (load average 27 to 40 on 8 cores), so the
+figures below are mostly CPU times, which the load inflates far less than wall times.
+
+| step | measured | how |
+| --- | --- | --- |
+| verilating the instrumented link bench | 36 s CPU, 61 MB of C++ in 71 files | Verilator's own report |
+| old build of that model, `NPROC=4` | 4 fast and 4 slow units of 6.1 to 10.8 MB, one fast unit still compiling after 6.7 CPU minutes | `make build/link/Vagd_link_tb NPROC=4`, stopped after 53 minutes |
+| new build, one model file without counters | 0.4 to 66 s CPU, median 5.4 s, over 76 files of both link models | `OBJCACHE` set to a timing wrapper, `make -j4 benches ONLY="link link_small" COVERAGE=0` |
+| Verilator runtime, compiled again for every model | about 25 s CPU | the same timing wrapper |
+| instrumented replay bench, `OPT_FAST=-O2` or `-O1` | 86 s or 84 s CPU | `make build/replay/Vagd_replay_tb` with `time`, so the instrumented build keeps `-O2` |
+| `make lint` and `make elab` | 16 s and 29 s CPU, elab at 0.8 GB | `time make lint`, `/usr/bin/time make elab` |
+| `make formal`, 14 tasks one after another | 450 s wall | `time make formal` on the loaded machine |
+| three replay mutants and their baseline | 227 s CPU | `make mutants MUTANTS="m04 m05 m08"` |
 
 | path | contents |
 | --- | --- |
@@ -177,7 +198,10 @@ Weaknesses known without a failing test:
 - A lane cut right after a stack COMMIT takes about 4,400 cycles to repair (target 5,000),
   because the repair request waits behind the configuration messages on the sideband.
 - Registering the replay RAM pins cost about 55,000 cells in `agd_replay` (a prefetch cache
-  and write queues of full beats), and its slack is 270.9 ps before placement.
+  and write queues of full beats), and its slack is 270.9 ps before placement. A one-entry
+  write queue per bank and a two-entry cache passed the replay bench and synthesized to 53,343
+  cells with 281.5 ps left, but no link bench and no small-configuration synthesis has been
+  run on them, so they are not in the design (see the timing note).
 - 12 of the 75 cover points are not hit (the link state transitions named above), so no test
   takes a direction to LINK_DOWN or a link reset from ALIGN, ACTIVE or RETRAIN.
 - No test at the top drives a counter to saturation (the register unit bench does so for a
