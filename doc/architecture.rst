@@ -230,12 +230,12 @@ RAMs
 
 The replay buffer needs one port because new flits stop while a replay reads
 it. It is split into an even and an odd bank, and every bank pin is driven by a
-register. Writes wait in a two-entry queue per bank and yield to reads. The
+register. Writes wait in a one-entry queue per bank and yield to reads. The
 beats the sequencer may take in the next cycle are planned one cycle early
 from next-state values: the beat of the replay in progress, and at a flit
 boundary the first beat at the replay pointer and the first beat of the oldest
 entry, which a resume starts from. A planned beat that is not taken at once
-stays in a three-entry cache. A replay therefore starts and runs with the same
+stays in a two-entry cache. A replay therefore starts and runs with the same
 timing as with unregistered bank pins.
 
 256 receive entries per VC cover a 225-cycle credit loop at the port's

@@ -158,9 +158,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-units``
    * - ``agd_replay``
      - default
-     - 270.9
-     - 72,534
-     - ``make synth-unit UNIT=agd_replay``
+     - 281.5
+     - 53,343
+     - ``make synth-unit UNIT=agd_replay SYN_CORES=2``
    * - ``agd_lane_dist``
      - default
      - 958.1
@@ -233,9 +233,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-units SYN_CFG=small``
    * - ``agd_replay``
      - small
-     - 314.5
-     - 24,352
-     - ``make synth-units SYN_CFG=small``
+     - 365.1
+     - 18,455
+     - ``make synth-unit UNIT=agd_replay SYN_CFG=small SYN_CORES=2``
    * - ``agd_lane_dist``
      - small
      - 1113.9
@@ -323,9 +323,9 @@ Register names are given without the cell suffix that synthesis adds.
      - ``u_alloc.request_now[58]`` (the registered requests)
      - 27
    * - ``agd_replay``
-     - ``beat_rows[1]`` (port)
-     - ``u_tx.bank_addr_q[6]``
-     - 34
+     - ``below_beats[0]`` (port)
+     - ``u_tx.u_buf.bank_tag_q[3]``
+     - 35
    * - ``agd_lane_dist``
      - ``map[34]`` (port)
      - ``in_ready`` (port)
@@ -378,24 +378,52 @@ of the cache and queues into ``u_tx.bank_addr_q``, with 34 cells and
 with ordinary fanout. The cache, queues and read mux cost about 55,000
 cells, mostly 1,024-bit flops and multiplexers.
 
-We looked for a smaller buffer with the same timing. Beats alternate between
-the banks, so two writes to one bank are at least two cycles apart, and the
-first beats at the replay pointer and at the oldest entry are the only beats
-a flit start can need. A one-entry write queue per bank and a two-entry
-cache would therefore hold everything the sequencer can ask for, and they
-remove 3,072 flops of beat data with their multiplexers. This candidate
-(``QueueDepth`` 1 and ``CacheEntries`` 2 in ``agd_replay_buf``) passed all
-46 replay bench tests with the queue overflow and read source assertions on,
-and so did a one-entry cache. At the default configuration it synthesized
-to 53,343 cells with 281.5 ps left, against 72,534 cells and 270.9 ps for
-the buffer in the design (``make synth-unit UNIT=agd_replay SYN_CORES=2``).
-Its worst path runs from ``below_beats[0]`` into
-``u_tx.u_buf.bank_tag_q[3]`` (35 cells), and no endpoint has less than
-250 ps. It was not taken, because neither link bench and no synthesis at
-the small configuration could be run on it in the time we had, so the
-buffer keeps its two-entry queues and three-entry cache. The argument above
-is not a proof: a write held back by bank reads in two cycles running would
-overflow a one-entry queue, and only the assertion rules that out.
+We then made the buffer smaller with the same timing. Beats alternate
+between the banks, so two writes to one bank are at least two cycles apart,
+and the first beats at the replay pointer and at the oldest entry are the
+only beats a flit start can need. The write queues now hold one beat per
+bank and the cache two beats (``QueueDepth`` and ``CacheEntries`` in
+``agd_replay_buf``), which removes 3,072 flops of beat data at the default
+configuration with their multiplexers. The replay bench (46 tests) and both
+link benches (70 and 41 tests, built without coverage counters) pass with
+the queue overflow and read source assertions on, with the same latency,
+payload and repair figures. A one-entry cache also passed the replay bench
+and was not tried further. The argument above is not a proof: a write held
+back by bank reads in two cycles running would overflow a one-entry queue,
+and only the assertion rules that out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``agd_replay``
+     - Configuration
+     - Worst setup slack at WC (ps)
+     - Cells
+     - Measured by
+   * - before
+     - default
+     - 270.9
+     - 72,534
+     - ``make synth-unit UNIT=agd_replay``
+   * - after
+     - default
+     - 281.5
+     - 53,343
+     - ``make synth-unit UNIT=agd_replay SYN_CORES=2``
+   * - before
+     - small
+     - 314.5
+     - 24,352
+     - ``make synth-units SYN_CFG=small``
+   * - after
+     - small
+     - 365.1
+     - 18,455
+     - ``make synth-unit UNIT=agd_replay SYN_CFG=small SYN_CORES=2``
+
+At the default configuration the worst path now runs from ``below_beats[0]`` into
+``u_tx.u_buf.bank_tag_q[3]`` (35 cells), and no endpoint of either
+configuration has less than 250 ps.
 
 The packer's allocation loop used to be the other one, with 41 cells from
 ``u_alloc.holder_q`` to ``u_alloc.beat_q`` and 492 ps left in a flat run. The

@@ -35,8 +35,8 @@ module agd_replay_buf
   localparam int unsigned BankDepth = Cfg.ReplayDepth * FlitBeats / 2;
   localparam int unsigned BankAddrBits = $clog2(BankDepth);
   localparam int unsigned Wants = 3;
-  localparam int unsigned CacheEntries = 3;
-  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned CacheEntries = 2;
+  localparam int unsigned QueueDepth = 1;
 
   // RAM BANKS
   logic [1:0] bank_en_q;
@@ -111,7 +111,7 @@ module agd_replay_buf
     queue_overflow = '0;
     for (int bank = 0; bank < 2; bank++) begin
       if (bank_we_q[bank]) begin
-        for (int slot = 0; slot < QueueDepth - 1; slot++) begin
+        for (int slot = 0; slot + 1 < int'(QueueDepth); slot++) begin
           queue_valid_d[bank][slot] = queue_valid_q[bank][slot+1];
           queue_tag_d[bank][slot]   = queue_tag_q[bank][slot+1];
           queue_data_d[bank][slot]  = queue_data_q[bank][slot+1];
