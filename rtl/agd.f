@@ -10,6 +10,7 @@ rtl/agd_crc_gen.sv
 rtl/agd_crc_chk.sv
 rtl/agd_scrambler.sv
 rtl/agd_prbs_chk.sv
+rtl/agd_replay_buf.sv
 rtl/agd_replay_tx.sv
 rtl/agd_replay_rx.sv
 rtl/agd_replay.sv
@@ -48,4 +49,5 @@ rtl/agd_axi_sub_wresp.sv
 rtl/agd_axi_sub.sv
 rtl/agd_reconfig.sv
 rtl/agd_remote.sv
+rtl/agd_status.sv
 rtl/agd_adapter.sv
