@@ -8,6 +8,7 @@ export TMPDIR ?= /tmp
 
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 YOSYS ?= yosys
 
 # DESIGN FILES
@@ -81,6 +82,12 @@ lint:
 	@echo "slang lint with SYNTHESIS"
 	@$(SLANG) $(SLANG_FLAGS) -DSYNTHESIS -f $(RTL_LIST) $(MACRO_CHECK_FILES) \
 	  $(if $(TOP),--top $(TOP)) --top $(MACRO_CHECK_TOP)
+	@echo "verible format"
+	@unformatted=""; \
+	for file in $(RTL_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$file >/dev/null 2>&1 || unformatted="$$unformatted $$file"; \
+	done; \
+	if [[ -n $$unformatted ]]; then echo "not formatted by Verible:$$unformatted"; exit 1; fi
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -465,7 +465,7 @@ module agd_link_mgr
       .retrain_sw_done (req_done && req_kind == ReqRetrainSw),
       .map_done        (req_done && req_kind == ReqMap),
       .aligned         (aligned),
-      .prbs_locked     (prbs_locked & ~lane_valid_drop),  // lock shows one cycle past a drop
+      .prbs_locked     (prbs_locked & ~lane_valid_drop),        // lock shows one cycle past a drop
       .candidates      (lane_allowed & ~lane_failed),
       .over            (lane_over),
       .rx_state        (rx_state),

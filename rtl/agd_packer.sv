@@ -167,9 +167,11 @@ module agd_packer
 
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc_assert
     a_msg_held :
-    assert property (msg_valid[vc] && !msg_ready[vc] |=>
-                     (agd_vc_stack(VcBits'(vc)) == StackAxi && flush) ||
-                     (msg_valid[vc] && $stable(msg[vc])));
+    assert property (msg_valid[vc] && !msg_ready[vc] |=> (agd_vc_stack(
+        VcBits'(vc)
+    ) == StackAxi && flush) || (msg_valid[vc] && $stable(
+        msg[vc]
+    )));
 
     a_no_start_without_credit :
     assert property (5'(credit_take[vc]) <= credit_avail[vc]);

@@ -182,8 +182,9 @@ module agd_packer_queue
 
   // The AXI ports withdraw a waiting message in the link reset cycle, since the queue drops it.
   a_in_stable :
-  assert property (in_valid && !in_ready |=> (FlushEmpties && flush) ||
-                   (in_valid && $stable(in_msg)));
+  assert property (in_valid && !in_ready |=> (FlushEmpties && flush) || (in_valid && $stable(
+      in_msg
+  )));
 
   a_no_overflow :
   assert property (in_push |-> occupancy < PtrBits'(Depth));

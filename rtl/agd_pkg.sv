@@ -163,28 +163,28 @@ package agd_pkg;
 
   // FLIT TRAILER
   typedef struct packed {
-    logic [31:0]                      crc;
-    logic [1:0]                       reserved;
-    logic                             seq_empty;
-    logic                             marker_req;
-    logic [MapEpochBits-1:0]          rx_map_epoch;
-    logic                             rx_ready;
-    logic [CfgEpochBits-1:0]          cfg_epoch;
-    logic [CreditBits-1:0]            credit_count;
-    logic [VcBits-1:0]                credit_vc;
-    logic                             nak;
-    logic [SeqBits-1:0]               ack_seq;
-    logic [SeqBits-1:0]               seq;
-    logic [MsgSlots-1:0][VcBits-1:0]  slot_vc;
-    logic [3:0]                       used_slots;
+    logic [31:0]                     crc;
+    logic [1:0]                      reserved;
+    logic                            seq_empty;
+    logic                            marker_req;
+    logic [MapEpochBits-1:0]         rx_map_epoch;
+    logic                            rx_ready;
+    logic [CfgEpochBits-1:0]         cfg_epoch;
+    logic [CreditBits-1:0]           credit_count;
+    logic [VcBits-1:0]               credit_vc;
+    logic                            nak;
+    logic [SeqBits-1:0]              ack_seq;
+    logic [SeqBits-1:0]              seq;
+    logic [MsgSlots-1:0][VcBits-1:0] slot_vc;
+    logic [3:0]                      used_slots;
   } agd_trailer_t;
 
   // Fields fixed when a flit is packed
   typedef struct packed {
-    logic                             seq_empty;
-    logic [CfgEpochBits-1:0]          cfg_epoch;
-    logic [MsgSlots-1:0][VcBits-1:0]  slot_vc;
-    logic [3:0]                       used_slots;
+    logic                            seq_empty;
+    logic [CfgEpochBits-1:0]         cfg_epoch;
+    logic [MsgSlots-1:0][VcBits-1:0] slot_vc;
+    logic [3:0]                      used_slots;
   } agd_flit_hdr_t;
 
   // Fields stamped at every transmission
@@ -241,10 +241,9 @@ package agd_pkg;
     return crc;
   endfunction
 
-  function automatic agd_marker_t agd_marker_make(logic [LaneIdBits-1:0] lane, logic spare,
-                                                  logic [MapEpochBits-1:0] tx_map_epoch,
-                                                  logic [MapEpochBits-1:0] rx_map_epoch,
-                                                  logic rx_ready);
+  function automatic agd_marker_t agd_marker_make(
+      logic [LaneIdBits-1:0] lane, logic spare, logic [MapEpochBits-1:0] tx_map_epoch,
+      logic [MapEpochBits-1:0] rx_map_epoch, logic rx_ready);
     agd_marker_t marker;
     marker.sync = MarkerSync;
     marker.lane = lane;
@@ -261,9 +260,8 @@ package agd_pkg;
   endfunction
 
   // Retrain word: the cause rides in the rx_map_epoch field and rx_ready is 0
-  function automatic agd_marker_t agd_retrain_word_make(logic [LaneIdBits-1:0] lane,
-                                                        logic [MapEpochBits-1:0] tx_map_epoch,
-                                                        logic [3:0] cause);
+  function automatic agd_marker_t agd_retrain_word_make(
+      logic [LaneIdBits-1:0] lane, logic [MapEpochBits-1:0] tx_map_epoch, logic [3:0] cause);
     agd_marker_t word;
     word.sync = RetrainSync;
     word.lane = lane;
@@ -420,22 +418,22 @@ package agd_pkg;
 
   // RUN-TIME CONTROL, driven from the register file
   typedef struct packed {
-    logic [15:0]                  replay_timeout;     // clocks without ACK progress
-    logic [3:0]                   replay_escalate;    // replays without progress before retrain
-    logic [3:0]                   crc_fail_retrain;   // consecutive CRC failures before retrain
-    logic [15:0]                  prbs_test_clocks;
-    logic [15:0]                  lane_err_threshold;
-    logic [NumVcs-1:0][3:0]       wrr_weight;         // slots per round
-    logic [3:0]                   fast_cap;           // fast-path slots per flit
-    logic [15:0]                  sb_timeout;         // clocks before a retransmit
-    logic [3:0]                   sb_retry_max;
-    agd_width_e                   max_width;
-    logic [MaxPhysLanes-1:0]      lane_disable;       // kept out of every map
-    logic                         sw_retrain;         // pulse
-    logic                         poison;             // pulse, corrupts one transmission
-    logic                         clear_failed;       // pulse, drops every failed-lane mark
-    logic                         loopback;
-    logic [23:0]                  drain_timeout;      // clocks before a stack drain gives up
+    logic [15:0]             replay_timeout;      // clocks without ACK progress
+    logic [3:0]              replay_escalate;     // replays without progress before retrain
+    logic [3:0]              crc_fail_retrain;    // consecutive CRC failures before retrain
+    logic [15:0]             prbs_test_clocks;
+    logic [15:0]             lane_err_threshold;
+    logic [NumVcs-1:0][3:0]  wrr_weight;          // slots per round
+    logic [3:0]              fast_cap;            // fast-path slots per flit
+    logic [15:0]             sb_timeout;          // clocks before a retransmit
+    logic [3:0]              sb_retry_max;
+    agd_width_e              max_width;
+    logic [MaxPhysLanes-1:0] lane_disable;        // kept out of every map
+    logic                    sw_retrain;          // pulse
+    logic                    poison;              // pulse, corrupts one transmission
+    logic                    clear_failed;        // pulse, drops every failed-lane mark
+    logic                    loopback;
+    logic [23:0]             drain_timeout;       // clocks before a stack drain gives up
   } agd_ctrl_t;
 
   function automatic agd_ctrl_t agd_ctrl_default(agd_cfg_t cfg);

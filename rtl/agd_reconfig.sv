@@ -23,7 +23,7 @@ module agd_reconfig
     output logic [CfgEpochBits-1:0] cfg_epoch_status,
     output logic [     SeqBits-1:0] switch_seq,
     output logic                    drain_timeout,
-    input  logic [            23:0] drain_limit,  // clocks, from DRAIN_CFG
+    input  logic [            23:0] drain_limit,          // clocks, from DRAIN_CFG
 
     // Sideband client 1
     output logic        sb_tx_valid,

@@ -49,7 +49,7 @@ module agd_status
     input logic            [PhysLanes-1:0] lane_prbs_err,
     input logic            [PhysLanes-1:0] lane_valid_drop,
     input logic                            retrain_start,
-    input logic [3:0]                      retrain_cause,
+    input logic            [          3:0] retrain_cause,
 
     // CONFIGURATION AND CREDIT STATUS
     input logic [   NumStacks-1:0]                 stack_enable,
