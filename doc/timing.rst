@@ -602,7 +602,7 @@ at WC or BC, no unrouted net and no violation in the router DRC report. The
 check reads the extracted parasitics of the final design
 (``syn/pnr_check.tcl``) and writes the commit of the RTL into its report.
 
-The small top has 362,916 cells (``make synth SYN_CFG=small``). It cannot be
+The small top has 341,959 cells (``make synth SYN_CFG=small``). It cannot be
 laid out whole on our 24 GB machines, because a layout of 60,000 cells on
 ASAP7 already needs about 18 GB. We lay it out unit by unit instead, from the
 same configuration and constraints, with ``make pnr-units``. It runs ``make

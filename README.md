@@ -261,8 +261,9 @@ Weaknesses known without a failing test:
   250 ps we keep for placement, on the write-data balance counter of `agd_axi_sub`.
 - The fake memory macros are only simulated in the gate-level tests, because the RTL benches
   use the flop arrays of the RAM wrappers, and the gate-level link test has not run to the end.
-- Registering the replay RAM pins cost about 55,000 cells in `agd_replay` (a prefetch cache
-  and write queues of full beats), and its slack is 270.9 ps before placement.
+- The registered RAM pins of the replay buffer still cost most of the 53,343 cells of
+  `agd_replay` (281.5 ps before placement, `make synth-unit UNIT=agd_replay`). The one-beat
+  write queue per bank rests on an assertion in the benches, not on a proof.
 - The cover point of ACTIVE to ALIGN at the transmitter is not hit by any test, so CI does not
   require every cover point.
 - The 32-bit counters cannot be driven to saturation through the link in simulated time (one
