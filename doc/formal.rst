@@ -6,14 +6,15 @@ miss: the replay sequence window and its wrap on both sides of the link,
 replay progress and escalation, credit conservation and credit return,
 message order through the FIFOs, the transmit queues and the receive
 buffers, AXI tag ownership and per-ID response order, and exactly-once
-handling of sideband messages. Each proof is a harness in
+handling of sideband messages. Flit data through the replay buffer is
+checked by a bounded search. Each proof is a harness in
 ``dv/formal`` that instantiates one RTL module, drives every input freely
 apart from the assumptions listed below, and keeps its own model of the
 specification. The harness states each property as an immediate assertion
 that Yosys reads. Every property also exists as a concurrent assertion in the
 ASSERTIONS section of the module, so Verilator checks it in every bench that
-builds the module. The exceptions (two counted bounds and the token orders)
-are named below.
+builds the module. The exceptions (two counted bounds, the token orders and
+the replay data) are named below.
 
 ``make formal`` runs every task in turn through ``dv/formal/run.sh``, with the
 work directories and logs placed in ``build/formal``. ``FORMAL="credit:prove"``
@@ -30,7 +31,7 @@ the macro instances of the RAM wrappers are left out. At a replay depth of 4
 the replay buffer is built from flops and takes part in the proof. At 128
 entries the wrapper instantiates macros, and we read the port stubs of the
 macros and cut their outputs to free inputs. That is sound because no window
-property reads flit data.
+property reads flit data. The data harness runs at 4 entries only.
 
 .. list-table::
    :header-rows: 1
@@ -44,6 +45,14 @@ property reads flit data.
      - 32 lanes (2 beats per flit) with a 4-entry and a 128-entry replay
        buffer, and 8 lanes (8 beats per flit) with 128 entries
      - ``beat_rows`` is 1, 2 or 4 and ``take_wait`` is below it
+   * - ``agd_replay_data_fv``
+     - ``agd_replay_tx``
+     - 32 lanes with a 4-entry replay buffer. The packer beat carries an
+       8-bit word and the rest is tied to 0, and the idle slot counts are
+       tied to 0.
+     - as ``agd_replay_window_fv``, and ``resume`` exactly in the first
+       cycle of ``tx_enable`` and ``far_valid`` never in two consecutive
+       cycles
    * - ``agd_replay_rx_fv``
      - ``agd_replay_rx``
      - the default configuration (the receiver has no size of its own)
@@ -99,6 +108,28 @@ counts the cycles a NAK or timer replay with entries left has waited while
 transmission ran. A cycle in which ``tx_enable`` or ``tx_ready`` is low, a
 flush or resume is raised, or the packer drops valid inside a new flit
 restarts the count.
+
+The data harness picks a seq and a beat index with two free inputs that are
+held from the first cycle, so one run stands for every seq and index. It
+keeps the beat last written to the replay buffer for that seq and index,
+and drops it when another seq writes the same entry and beat. The beat on the RAM output and the beat in the output
+register are tagged with their seq and index, and the beats taken at
+``tx_data`` are counted, so the harness knows which beat the port shows. A
+beat of the chosen seq and index, first transmission or replay, must carry
+the written packer word and the trailer fields fixed at packing (``seq``,
+``cfg_epoch``, ``seq_empty``, ``slot_vc`` and ``used_slots``). The other
+trailer fields are stamped at every transmission and are not compared. A
+write to the entry of the chosen seq while that seq is unacknowledged must
+be a write of that seq.
+
+The two environment assumptions of the data harness follow the adapter.
+The link manager raises ``resume`` in the first cycle of ``tx_enable``, and
+the receiver raises ``far_valid`` once per received flit, which is at least
+2 beats long. Without the second one, ACK progress in two consecutive
+cycles moves the oldest entry twice, each move makes an urgent read of its
+first beat in bank 0, and the queued write of that bank is held back until
+the next flit writes the bank again. A bounded search then overflows the
+write queue of bank 0 (``queue_overflow`` in ``agd_replay_buf``) at step 9.
 
 The receive harness keeps the expected seq and the open episode as the
 specification states them, classifies every flit end from its trailer, and
@@ -207,6 +238,12 @@ Properties
        replays (``replay_started``) have started since ``oldest_seq`` last
        moved.
      - ``a_retrain_at_limit``, ``a_escalate_on_progress``
+   * - Replay data
+     - Every beat that leaves for a seq and beat index, first transmission
+       or replay, carries the data written for that seq and index. No entry
+       is written while an unacknowledged flit holds it.
+     - none for the data, see below. ``a_write_own_entry``
+       (``agd_replay_tx``) for the entries
    * - Receive order
      - Flits are accepted once each and in seq order modulo 1,024, and
        ``local_ack_seq`` is the last seq accepted.
@@ -291,7 +328,11 @@ The token properties have no single concurrent form inside a module. The
 module assertions state the pointer and storage invariants they rest on, and
 the harnesses prove those invariants as well. The replay progress bound and
 the credit return bound need a harness count (of stall-free cycles and of
-trailers), so they have no concurrent form in the module either.
+trailers), so they have no concurrent form in the module either. The
+replay data property compares with a stored copy of the written beat, so
+it has none as well. The module states the invariants it rests on
+(``queue_overflow == '0`` and a source for every read in ``agd_replay_buf``,
+and ``a_write_own_entry`` in ``agd_replay_tx``).
 
 The induction proofs also assert that the model state matches the design
 state (the next seq, the ACK stage, the last NAK taken, the replay request,
@@ -302,16 +343,18 @@ proved with them.
 Results
 -------
 
-Every proof is unbounded: k-induction with smtbmc proves the property for
-every reachable state, which includes the seq wrap from 1,023 to 0, so no
-depth limits the result. The cover tasks are bounded searches from reset and
-show that each harness reaches the states the proofs are about (a NAK replay
+Every proof apart from ``replay_data:bmc`` is unbounded: k-induction with
+smtbmc proves the property for every reachable state, which includes the seq
+wrap from 1,023 to 0, so no depth limits the result. ``replay_data:bmc`` is
+a bounded search from reset and does not reach the seq wrap. The cover
+tasks are bounded searches from reset and show that each harness reaches the states the proofs are about (a NAK replay
 after ACK progress, a full window, an ignored ACK, a replay that waits the
 full 3 cycles, a retrain request, three flits accepted, a NAK and a duplicate
 after an accepted flit, a full far buffer, an over-grant, a free carried by
 the last trailer the bound allows, a token leaving after the other from a
 full FIFO, queue or receive buffer, an overrun, every tag held, an append
-and a removal on one ID, a delivered and a duplicate sideband message).
+and a removal on one ID, a delivered and a duplicate sideband message, a
+replayed beat of the chosen seq and index at ``tx_data``).
 
 .. list-table::
    :header-rows: 1
@@ -380,6 +423,16 @@ and a removal on one ID, a delivered and a duplicate sideband message).
      - smtbmc yices, cover
      - all five reached by step 8 of 24
      - 7 s
+     - PASS
+   * - ``replay_data:bmc``
+     - smtbmc yices, bounded
+     - 10 steps from reset
+     - 115 s
+     - PASS
+   * - ``replay_data:cover``
+     - smtbmc yices, cover
+     - reached at step 5 of 10
+     - 3 s
      - PASS
    * - ``replay_rx:prove``
      - smtbmc yices, k-induction
@@ -454,6 +507,10 @@ and a removal on one ID, a delivered and a duplicate sideband message).
 
 The figures come from one run of ``make formal``, 423 s in all for the 28
 tasks, on an 8-core machine at a load average of 29 to 44 from other builds.
+The two ``replay_data`` tasks were added later and timed in a run of their
+own, 118 s for both at a load average of about 11. The bounded search
+takes about 30 s for each of its last steps, so a deeper one would exceed
+the 2 minutes we allow a task.
 The tasks run one after another and each uses at most two solver processes,
 so we expect about the same time on 4 cores, but we have not measured it
 there. The times vary with the load. A run at a load average of 30 to 35,
@@ -501,13 +558,19 @@ Not proved
 - The replay progress bound is proved at 32 lanes with a 4-entry buffer and
   at 8 lanes with a 128-entry buffer. It is not proved at 32 lanes with 128
   entries (``depth128_prove`` checks the window only) or at 16 lanes.
-- The transmit harness does not check flit data. That every beat leaving the
-  transmitter is the beat written for its seq, and that no entry is
-  overwritten before its acknowledgment, follow here only from the window
-  and replay order properties (a new flit needs a free entry, and entries
-  are freed only by an ACK that covers them). The data itself is left to the
-  replay and link benches. A harness with a chosen seq and beat was not
-  written.
+- The replay data check is a bounded search of 10 cycles from reset. That
+  reaches the first few flits and their replays but not the seq wrap, so
+  the data property is not proved across the wrap. The window properties
+  show that an entry is reused only after the ACK that frees it. Before the
+  trailer spacing assumption was added, k-induction at depth 4 did not
+  close, because the harness has no inductive invariant for the write
+  queues and the read plan of the replay buffer, and ``abc pdr``
+  proved 23 of the properties and left the rest undecided after 5 minutes.
+  Neither was run again with the assumption.
+- The data harness compares an 8-bit packer word and the fixed trailer
+  fields. The other payload bits are tied to 0 and the stamped trailer
+  fields are not compared. The data path of the buffer treats every bit
+  alike, but the wider word itself is left to the replay and link benches.
 - The escalation properties are proved against the transmitter's own timer
   expiry. The timer itself (its clear and expiry conditions) is not in a
   harness.

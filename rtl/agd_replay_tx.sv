@@ -721,6 +721,10 @@ module agd_replay_tx
   // Beat store
   assert property (stamp_counts |-> !direct_write && !direct_last);
 
+  // A write stays within Depth of the oldest entry, so it never lands on an unacknowledged flit
+  a_write_own_entry :
+  assert property (direct_write && !all_acked |-> direct_seq - oldest_q < Depth);
+
   // Window outputs
   assert property (new_valid |-> tx_valid && flit_source_q inside {SrcNew, SrcEmpty});
   assert property (new_valid |-> new_seq == next_seq_q - SeqBits'(1));

@@ -17,6 +17,8 @@ tasks=(
   replay_window:depth128_prove
   replay_window:lanes8_prove
   replay_window:depth4_cover
+  replay_data:bmc
+  replay_data:cover
   replay_rx:prove
   replay_rx:cover
   axi_order:tags_prove

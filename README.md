@@ -272,7 +272,7 @@ Weaknesses known without a failing test:
   then retrain before its NAK returns, on a cause other than a software retrain at the
   transmitting end (stated in the specification).
 - The formal progress bound of the replay is proved at 32 lanes with a 4-entry buffer and at 8
-  lanes, not at 32 lanes with 128 entries or at 16 lanes, and flit data through the replay
-  buffer is not checked by a proof.
+  lanes, not at 32 lanes with 128 entries or at 16 lanes. Flit data through the replay buffer
+  is checked by a bounded search of 10 cycles at 4 entries, which does not reach a seq wrap.
 - The reconfiguration Murphi model was cut down to fit five minutes on a loaded machine. It no
   longer resets die 0, and it has not been timed on an idle machine.
