@@ -561,12 +561,13 @@ Not proved
 - The replay data check is a bounded search of 10 cycles from reset. That
   reaches the first few flits and their replays but not the seq wrap, so
   the data property is not proved across the wrap. The window properties
-  show that an entry is reused only after the ACK that frees it. Before the
-  trailer spacing assumption was added, k-induction at depth 4 did not
-  close, because the harness has no inductive invariant for the write
-  queues and the read plan of the replay buffer, and ``abc pdr``
-  proved 23 of the properties and left the rest undecided after 5 minutes.
-  Neither was run again with the assumption.
+  show that an entry is reused only after the ACK that frees it.
+  k-induction at depth 4 does not close, with or without the trailer
+  spacing assumption. Its counterexample starts from a write held in the
+  queue of bank 0 since an older flit, which is probably unreachable, but
+  the harness has no invariant that bounds how long a write waits there.
+  ``abc pdr``, run before the assumption was added, proved 23 of the
+  properties and left the rest undecided after 5 minutes.
 - The data harness compares an 8-bit packer word and the fixed trailer
   fields. The other payload bits are tied to 0 and the stamped trailer
   fields are not compared. The data path of the buffer treats every bit
