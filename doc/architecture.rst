@@ -136,45 +136,6 @@ beat has been released. The queues therefore read from those two entries,
 and a one-slot VC, which puts at most one slot in a beat, serves all its read
 ports from one read of its head.
 
-A 5-slot VC sending alone fills the first beat of a flit only when its head
-message has four or five slots left, because the beat may hold just four slots
-of the message after it. We get there with the short last beat of the
-specification. Beside the normal requests, each VC registers the requests of a
-short last beat, and the fill picks them from the beat count and the
-registered legal takes. The fill path gains one multiplexer level and nothing
-else.
-
-At one message per cycle, a four-entry queue holds the messages that ended in
-the two beats before, which wait for the crossbar, and the head. The next
-message is pushed in the cycle of the beat that needs it, one cycle after the
-registered requests were made. Each VC therefore also registers its requests
-for the case that a full-length message arrives behind a lone head, and the
-push selects them. With both sets, a lone stream or coherence data VC moves
-one message per cycle in the packer bench at the default build, with a beat
-taken every cycle as at x32 (``lone_stream`` and ``lone_data``). Before, it
-moved one message per flit.
-
-In the small build the crossbar holds a flit for eight cycles while the next
-one is filled, and a lone 5-slot VC waits for queue entries. It gets two
-messages per flit in the packer bench, of the three that the slots allow.
-
-At x16 and x8 the replay engine takes a beat every second or fourth cycle. A
-flit filled as soon as the crossbar has room then closes after its first
-beat when only one message is queued, and a few stream beats that arrive
-close together each get a flit of their own. The third of them waited two
-whole flits and took 41 cycles at x8. The packer therefore registers that
-the crossbar's beat was refused, and while the crossbar still offers the
-first beat of a 2-beat flit, the allocator starts no new flit. The fill
-resumes when the last beat is offered, which still leaves at least one cycle
-per beat before the crossbar is free. At x32 the beats are taken every cycle
-and the fill is never held. The small build has 8-beat flits and needs every
-cycle of the offered flit to fill the next one, so it has no hold.
-
-The hold engages only after the crossbar has seen one refused beat. A flit
-filled in the cycle after the previous one entered the crossbar is therefore
-not held, and at seed 5 of ``latency_x8`` three beats 2 cycles apart still
-take a flit each (43 cycles for the third).
-
 The replay engine decides at each flit boundary between a replayed flit, a new
 flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is
 written into the replay buffer as it passes. Every flit gets a fresh trailer

@@ -286,12 +286,13 @@ The last column names the test or run that covers each finding.
        holds 5 slots, is not full and closes the flit. The VC gets 0.5
        messages per cycle where its port and the flit format allow 1.
      - medium
-     - A VC alone in taking more than one slot starts its next message with
-       one slot at most in the last beat of a flit, and a message pushed in
-       the cycle of the beat counts as queued. The allocator registers both
-       sets of requests beside the normal ones.
+     - None in the RTL. A fix (a VC alone starts its next message with one
+       slot at most in the last beat of a flit, and a message pushed in the
+       cycle of the beat counts as queued) reached 1.0 messages per cycle,
+       but with it ``link:apb_after_reset`` lost or reordered coherence
+       response messages after a reset, so it was taken out again.
      - ``packer:lone_stream``, ``packer:lone_data``,
-       ``link:lone_stream_x32`` (pass)
+       ``link:lone_stream_x32`` (fail, known issues)
 
    * - 27
      - At x8 three stream beats arrive a few cycles apart. Each flit is
@@ -299,11 +300,11 @@ The last column names the test or run that covers each finding.
        of its own, and the third waits for two whole flits (41 cycles at
        seed 4).
      - medium
-     - With 2-beat flits, no new flit is started while the replay engine
-       holds back the first beat of the previous flit. The next flit is
-       filled once the last beat is offered and takes every beat queued by
-       then.
+     - None in the RTL. A start hold (no new flit while the replay engine
+       holds back the first beat of the previous 2-beat flit) cured seed 4
+       but not seed 5, and it was built on the fix of finding 26, so it was
+       taken out with it.
      - ``link:latency_x32``, ``link:latency_x16``, ``link:latency_x8`` and
        ``link_small:latency_x8`` at seeds 1 to 8 (``link:latency_x8`` at
-       seed 4 passes; seed 5 of it and seed 4 of the small bench fail, see
-       the known issues in the README)
+       seeds 4 and 5 and the small bench at seed 4 fail, see the known
+       issues in the README)

@@ -399,11 +399,11 @@ Default configuration
    * - ``latency_x32``, ``latency_x16``, ``latency_x8``
      - single stream beats through a zero-delay, zero-skew channel; x16 and x8 from dead lanes at bring-up; every beat must meet the target, at seeds 1 to 8
      - latency target, design review 9 and 27
-     - ``latency_x8`` and ``latency_x16`` pass at seeds 1 to 8 except ``latency_x8`` at seed 5 (known issue); ``latency_x32`` passes at seeds 1 and 2, seeds 3 to 8 not run yet
+     - ``latency_x8`` and ``latency_x16`` pass at seeds 1 to 8 except ``latency_x8`` at seeds 4 and 5 (known issues); ``latency_x32`` passes at seeds 1 and 2
    * - ``lone_stream_x32``
      - A's stream alone and saturated, every other source off, sinks always ready, 200-cycle round trip, 20,000-cycle window; B must deliver at least 98% of the rate that one message end per beat, two beats and two rows per flit, a marker row in 4,097 rows and the port rate of one message per cycle allow
      - lone 5-slot VC rate, design review 26
-     - passes
+     - fails, 0.5 messages per cycle (known issue)
    * - ``credit_start``
      - one stream beat held at A before the ports open, at bring-up, after a reset of A and after a reset of B, through a zero-delay, zero-skew channel; B sends nothing else, so slot 0 of each of its idle flits must give every VC the buffer depth, and the stream VC at most that plus the beats delivered; the beat must arrive within 40 cycles of B's first idle flit after link up; traffic both ways between the rounds
      - credits at session start, latency target
@@ -1152,28 +1152,21 @@ first sampled cycle, and the bench now gives one clock edge in reset before
 the PHY model reads the lanes. ``bringup`` at seed 5 and ``reg_map`` at seeds
 2 and 3 pass.
 
-``packer:lone_stream`` and ``packer:lone_data`` pass since a lone 5-slot VC
-takes the short last beat and a message pushed in the beat cycle counts as
-queued (design review 26). ``link:lone_stream_x32`` delivers 0.9995 messages
-per cycle at seed 1. ``link:latency_x8`` at seed 4 took 41 cycles for the
-third of three close stream beats and now takes 35, because the packer no
-longer starts a flit while the replay engine holds back the first beat of the
-one before (design review 27). ``link:axi_random`` at seed 3 saw no W ahead of
-its AW, because the driver's 32-cycle AW hold ran out while older bursts
-drained. The hold now counts only cycles in which the W beat is presented, and
-the seed sees 201 such writes.
+``link:axi_random`` at seed 3 saw no W ahead of its AW, because the driver's
+32-cycle AW hold ran out while older bursts drained. The hold now counts only
+cycles in which the W beat is presented, and the seed sees 201 such writes.
 
-We ran ``latency_x8`` at seeds 1 to 8 in both benches. The worst beat took 35
-to 38 cycles in the default bench, except 43 at seed 5, and 36 to 40 in the
-small bench, except 41 at seed 4. These two runs are listed in the
-known-issues file. ``latency_x16`` gave 24 to 26 cycles at seeds 1 to 8 and
-``latency_x32`` 22 and 21 at seeds 1 and 2. At seed 5 three beats arrive 2 cycles apart and each closes
-a flit of its own. The second is filled in the cycle after the first flit
-enters the crossbar, one cycle before the start hold sees the crossbar's
-first refused beat, so the third waits two whole flits.
+A packer fix for the lone 5-slot VC rate (design review 26) and a start hold
+for close stream beats at x8 (design review 27) passed the packer bench and
+the latency and rate tests, but with them ``link:apb_after_reset`` at seed 1
+delivered coherence response 806 where 621 was due after a reset. The packer
+was put back as it was, so ``packer:lone_stream``, ``packer:lone_data`` and
+``link:lone_stream_x32`` fail again. ``latency_x8`` takes 35 to 38 cycles at
+seeds 1 to 8 of the default bench except 41 at seed 4 and 43 at seed 5, and 36
+to 40 in the small bench except 41 at seed 4.
 
-The tests that still fail are listed in the known-issues file. Besides the two
-latency runs above, they are ``link:down_sideband_active`` (a remote read on a
+The tests that still fail are listed in the known-issues file. Besides the
+packer and latency runs above and ``link_small:axi_b_under_r_stall``, they are ``link:down_sideband_active`` (a remote read on a
 failed sideband ends three cycles later than a local read, where the
 specification has it end in the cycle after it is taken) and the poison tests
 named there.

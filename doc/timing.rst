@@ -197,9 +197,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-units``
    * - ``agd_packer``
      - default
-     - 397.8
-     - 175,672
-     - ``make synth-unit UNIT=agd_packer``
+     - 784.9
+     - 163,486
+     - ``make synth-units``
    * - ``agd_replay``
      - default
      - 281.5
@@ -364,8 +364,8 @@ Register names are given without the cell suffix that synthesis adds.
      - 13
    * - ``agd_packer``
      - ``msg_valid[2]`` (port)
-     - ``u_alloc.request_q[36]``
-     - 31
+     - ``u_alloc.request_now[58]`` (the registered requests)
+     - 27
    * - ``agd_replay``
      - ``below_beats[0]`` (port)
      - ``u_tx.u_buf.bank_tag_q[3]``

@@ -231,49 +231,64 @@ must be killed by their test, two are waived with a reason and one is proved equ
 
 Each failing test is listed in `dv/known_issues.txt` with its reason and does not fail CI:
 
-- `link:down_sideband_active`: a remote read taken after the sideband has failed ends with
-  PSLVERR 6 cycles after its setup phase, 3 more than a local read, where the specification has
-  it end in the cycle after it is taken.
-- `link:poison_near_retrain`: the far end counts 11 CRC errors instead of 1, because it frames
-  the PRBS rows of a retrain started at the transmitter as flits until the retrain request
-  arrives (see below). The poisoned flit goes out once at the pins.
+- `packer:lone_stream`, `packer:lone_data` and `link:lone_stream_x32`: a single 5-slot VC
+  sending alone gets 0.5 messages per cycle at x32, against the 1.0 that one message end per
+  beat and two beats per flit allow, because a beat that is not full closes the flit. A fix
+  reached 1.0, but with it `link:apb_after_reset` lost or reordered coherence responses after a
+  reset, so it was taken out again (design review 26).
+- `link:latency_x8` at seeds 4 and 5 and `link_small:latency_x8` at seed 4: the slowest stream
+  beat at x8 takes 41, 43 and 41 cycles against the 40-cycle target. Three close beats each close
+  a flit of their own, for the reason above (design review 27).
+- `link:down_sideband_active`, also in the small bench: a remote read taken after the sideband
+  has failed ends with PSLVERR 6 cycles after its setup phase, 3 more than a local read, where
+  the specification has it end in the cycle after it is taken. The specification does not say
+  when the register file hands the access to the remote controller.
 - `link_small:poison_far_retrain` and `link_small:poison_lane_cut`: at x8 the far end counts 2
   CRC errors where the poison gives 1. The extra one is most likely the flit that its receiver
   cuts short and pads as bad when it leaves ACTIVE. This was not traced.
-  `link_small:poison_near_retrain` fails as in the default bench.
-- `link:latency_x8:5`: three stream beats arrive 2 cycles apart at x8 and each closes a flit of
-  its own, so the third takes 43 cycles against the 40-cycle target. The second is filled in the
-  cycle after the first flit enters the crossbar, before the start hold has seen a refused beat.
-  Seeds 1 to 4 and 6 to 8 give 35 to 38.
-- `link_small:latency_x8:4`: one stream beat takes 41 cycles. Seeds 1 to 3 and 5 to 8 give 36 to
-  40. The small packer fills 8-beat flits and has no start hold. This run was not traced.
+- `link_small:axi_b_under_r_stall`: the bench no longer reaches 64 writes outstanding at once
+  (17 at most) since the AXI driver holds an early-W write's AW only while its first W beat is
+  presented. Not traced further.
 
 Weaknesses known without a failing test:
 
-- In the small build a lone 5-slot VC gets 0.25 messages per cycle of the 0.375 that its slots
-  allow, because the crossbar holds a flit for all eight beats while the next one is filled
-  (`lone_stream_small` and `lone_data_small` in the packer bench, which are not in the suite).
-- A lane cut right after a stack COMMIT took about 4,400 cycles to repair in the soak
-  (target 5,000), because the MAP waits on the sideband behind the configuration messages.
-  `repair_after_commit` measures 3,335 cycles and `repair_remote_burst` 3,937, so neither
-  reproduces that timing. Link-manager messages need a sideband slot of their own.
-- The small top has 234.2 ps left before placement (`make synth SYN_CFG=small`), under the
-  250 ps we keep for placement, on the write-data balance counter of `agd_axi_sub`.
-- The fake memory macros are only simulated in the gate-level tests, because the RTL benches
-  use the flop arrays of the RAM wrappers, and the gate-level link test has not run to the end.
-- The registered RAM pins of the replay buffer still cost most of the 53,343 cells of
-  `agd_replay` (281.5 ps before placement, `make synth-unit UNIT=agd_replay`). The one-beat
-  write queue per bank rests on an assertion in the benches, not on a proof.
-- The cover point of ACTIVE to ALIGN at the transmitter is not hit by any test, so CI does not
-  require every cover point.
-- The 32-bit counters cannot be driven to saturation through the link in simulated time (one
-  CRC error per flit at best, 2^32 of them), so `counters_saturate` saturates a 16-bit LANE_ERR
-  counter through the link and checks CRC_ERRORS for an exact count and its clear on read only.
+- Link-manager messages have no priority on the sideband. A lane cut right after a stack COMMIT
+  took about 4,400 cycles to repair in an earlier soak run (target 5,000), because the MAP
+  waits behind the configuration messages. `repair_after_commit` measures 3,335 cycles and
+  `repair_remote_burst` 3,937, so neither reproduces that timing. Holding the other clients
+  while a direction trains made both about 1,000 cycles slower and was not kept.
+- `RETRAINS` counts one retrain when both directions of an end start one in the same cycle,
+  where the specification counts one per retrain of either direction. The retrain tests accept
+  1 or 2 there.
+- A receiver that leaves ACTIVE by itself completes the flit it was receiving with bad beats
+  and counts one CRC error. If both retrain rows of a retrain started at the transmitter are
+  lost, the far receiver frames PRBS rows until the retrain request arrives, as before.
 - A poisoned flit still gives two CRC errors if the far receiver checks it and both directions
   then retrain before its NAK returns, on a cause other than a software retrain at the
   transmitting end (stated in the specification).
-- The formal progress bound of the replay is proved at 32 lanes with a 4-entry buffer and at 8
-  lanes, not at 32 lanes with 128 entries or at 16 lanes. Flit data through the replay buffer
-  is checked by a bounded search of 10 cycles at 4 entries, which does not reach a seq wrap.
+- In the small build a lone 5-slot VC gets 0.25 messages per cycle of the 0.375 that its slots
+  allow (`lone_stream_small` and `lone_data_small` in the packer bench, not in the suite).
+- The cover point of ACTIVE to ALIGN at the transmitter is not hit by any test, so CI does not
+  run `make coverage` with `COVERAGE_STRICT=1`.
+- The 32-bit counters cannot be driven to saturation through the link in simulated time, so
+  `counters_saturate` saturates a 16-bit LANE_ERR counter through the link and checks
+  CRC_ERRORS for an exact count and its clear on read only.
+- The registered RAM pins of the replay buffer still cost most of the 53,343 cells of
+  `agd_replay` (281.5 ps before placement, `make synth-unit UNIT=agd_replay`). The one-beat
+  write queue per bank rests on an assertion in the benches, not on a proof, and the bounded
+  replay data check overflows it when ACKs arrive in two cycles running, which flits of two or
+  more beats do not produce.
+- Flit data through the replay buffer is checked by a bounded run of 10 cycles, not across the
+  seq wrap. The replay progress bound is proved at 32 lanes with 4 entries and at 8 lanes, not
+  at 32 lanes with 128 entries or at 16 lanes.
+- The formal notes list three findings that no proof fails on: an ACK matched in the cycle a
+  message is first sent, a lowered `sb_retry_max` passed by the retry count, and the credit
+  return bound holding only while flits have two or more beats.
+- The small top has 234.2 ps left before placement (`make synth SYN_CFG=small`), under the
+  250 ps we keep for placement, on the write-data balance counter of `agd_axi_sub`.
+- A unit laid out alone needs hold buffers on every input that it registers, because the 50 ps
+  minimum input delay is checked against the clock at the port and not at the flops.
+- The fake memory macros are simulated only in the gate-level tests, because the RTL benches
+  use the flop arrays of the RAM wrappers, and neither gate-level test has run to the end.
 - The reconfiguration Murphi model was cut down to fit five minutes on a loaded machine. It no
   longer resets die 0, and it has not been timed on an idle machine.
