@@ -36,7 +36,9 @@ VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique \
 # would start each make with a fixed job count. The model files are left ungrouped (no
 # --build-jobs), so a large bench spreads over every slot.
 # $(call model_make,<model directory>,<prefix>)
-MODEL_OPT := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+# Slow files hold the constructors and the coverage tables, run once per test, and the largest
+# of them took more than 6 minutes at -O1, so they are compiled without optimization.
+MODEL_OPT := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 model_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk $(MODEL_OPT)
 
 # COVERAGE
