@@ -185,13 +185,11 @@ answers each ID in order). The promises of the specification are unchanged.
      - 234.2
      - 341,959
      - ``make synth SYN_CFG=small``
-   * - ``agd_crc_gen``
-     - default
+   *      - default
      - 1325.0
      - 15,458
      - ``make synth-unit UNIT=agd_crc_gen``
-   * - ``agd_crc_chk``
-     - default
+   *      - default
      - 1333.6
      - 18,712
      - ``make synth-units``
@@ -220,8 +218,7 @@ answers each ID in order). The promises of the specification are unchanged.
      - 1338.3
      - 126,958
      - ``make synth-units``
-   * - ``agd_credit``
-     - default
+   *      - default
      - 845.5
      - 7,280
      - ``make synth-units``
@@ -766,21 +763,70 @@ and hold buffer cells.
      - 32,152
      - 1,886.0
      - ``a83a630``
+   * - ``agd_crc_gen``
+     - 1246.5 / 1372.2
+     - 16.3 / 21.2
+     - 0
+     - 0
+     - 14,386
+     - 858.0
+     - ``e6a0725``
+   * - ``agd_crc_chk``
+     - 1373.9 / 1721.1
+     - 24.0 / 23.2
+     - 0
+     - 0
+     - 15,590
+     - 908.7
+     - ``09bf656``
+   * - ``agd_credit``
+     - 704.4 / 1410.4
+     - 16.1 / 16.0
+     - 0
+     - 0
+     - 18,286
+     - 901.2
+     - ``76efb1e``
+   *      - 728.4 / 1386.5
+     - 7.7 / 29.9
+     - 0
+     - 0
+     - 16,295
+     - 737.3
+     - ``76efb1e``
+   *      - -15.3 / 792.7
+     - 9.1 / 18.7
+     - 0
+     - 0
+     - 17,790
+     - 886.1
+     - ``e6a0725``
+   *      - 1056.2 / 1551.3
+     - 23.5 / 22.2
+     - 0
+     - 0
+     - 14,961
+     - 935.9
+     - ``09bf656``
+   *      - 1233.0 / 1625.6
+     - 21.5 / 22.7
+     - 0
+     - 0
+     - 15,335
+     - 942.8
+     - ``76efb1e``
+
+``agd_packer_alloc`` misses setup at WC by 15.3 ps after routing. Its RTL
+(``e6a0725``) is the allocator in the design now, so this is a real miss, and
+``make pnr-units`` fails on it. The path has not been traced.
 
 The other entries of ``PNR_UNITS`` have no layout yet. Their runs were
 queued one after another, three at a time, on a machine shared with other
 builds, where a unit of 5,000 cells took 20 to 40 minutes, and had not
 finished when this table was made:
 
-- ``agd_packer_xbar``
-- ``agd_unpacker_asm`` (vc1)
-- ``agd_unpacker_asm`` (vc2)
-- ``agd_crc_gen``
-- ``agd_crc_chk``
-- ``agd_packer_alloc``
 - ``agd_str_port``
 - ``agd_coh_port``
-- ``agd_credit``
 - ``agd_lane_dist``
 - ``agd_unpacker_rxbuf`` (vc1)
 - ``agd_regs``

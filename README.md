@@ -200,6 +200,17 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | `agd_unpacker_asm` vc0 | 1663.3 / 1850.1 | 17.1 / 35.0 | 0 | 0 | 2,320 | 145.6 | `c595b98` |
 | `agd_unpacker_rxbuf` vc0 | 1341.9 / 1428.8 | 19.1 / 12.0 | 0 | 0 | 8,597 | 890.9 | `c595b98` |
 | `agd_unpacker_route` | 977.8 / 1336.6 | 33.5 / 26.3 | 0 | 0 | 32,152 | 1,886.0 | `a83a630` |
+| `agd_crc_gen` | 1246.5 / 1372.2 | 16.3 / 21.2 | 0 | 0 | 14,386 | 858.0 | `e6a0725` |
+| `agd_crc_chk` | 1373.9 / 1721.1 | 24.0 / 23.2 | 0 | 0 | 15,590 | 908.7 | `09bf656` |
+| `agd_credit` | 704.4 / 1410.4 | 16.1 / 16.0 | 0 | 0 | 18,286 | 901.2 | `76efb1e` |
+| `agd_packer_xbar` | 728.4 / 1386.5 | 7.7 / 29.9 | 0 | 0 | 16,295 | 737.3 | `76efb1e` |
+| `agd_packer_alloc` | **-15.3** / 792.7 | 9.1 / 18.7 | 0 | 0 | 17,790 | 886.1 | `e6a0725` |
+| `agd_unpacker_asm` vc1 | 1056.2 / 1551.3 | 23.5 / 22.2 | 0 | 0 | 14,961 | 935.9 | `09bf656` |
+| `agd_unpacker_asm` vc2 | 1233.0 / 1625.6 | 21.5 / 22.7 | 0 | 0 | 15,335 | 942.8 | `76efb1e` |
+
+`agd_packer_alloc` misses setup at WC by 15.3 ps after routing (RTL of `e6a0725`, which is
+the allocator in the design now), so `make pnr-units` fails on it. The other 17 entries of the
+unit list have no layout yet.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). Every link
 test was also run at seeds 2 and 3 on the RTL before the last merges, and the failures found
