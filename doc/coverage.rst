@@ -148,9 +148,9 @@ transmissions of one frame, each 592 clocks long.
 Results
 -------
 
-The figures below come from ``make coverage`` over the whole suite of
-``make test`` at the final RTL: 468 passing tests of every bench, the link
-benches included, and 478 data files. The four known failures add nothing.
+The figures below come from ``make coverage`` in a run of ``.ci/run`` in a
+fresh clone at the final RTL: 531 passing tests of every bench and 541 data
+files. The 11 known failures add nothing.
 
 .. list-table::
    :header-rows: 1
@@ -159,78 +159,51 @@ benches included, and 478 data files. The four known failures add nothing.
      - Hit
      - Total
      - Coverage
-   * - lines, 48 files with points
-     - 1,744
-     - 1,748
-     - 99.8%
-   * - branches, 48 files with points
-     - 1,116
-     - 1,128
-     - 98.9%
+   * - lines, 50 files with points
+     - 1,780
+     - 1,788
+     - 99.6%
+   * - branches, 50 files with points
+     - 1,137
+     - 1,148
+     - 99.0%
    * - cover points
-     - 63
-     - 75
+     - 72
+     - 73
      -
 
-``agd_pkg`` and ``agd_packer`` have no points in the data, because the first
-holds functions and types only and the second only wires its sub-blocks. The
-files below 100% are ``agd_link_mgr_tx`` (22 of 24 lines), ``agd_regs_count``
-(28 of 30 lines, a counter held at saturation), ``agd_link_mgr_rx`` (58 of 62
-branches), ``agd_link_mgr`` (54 of 56 branches) and ``agd_crc_chk``,
-``agd_replay_tx``, ``agd_packer_alloc``, ``agd_regs_log`` and ``agd_remote``
-with one branch each.
+``agd_pkg``, ``agd_packer`` and ``agd_adapter`` have no points in the data,
+because the first holds functions and types only and the others only wire
+their sub-blocks. The cover point not hit is ACTIVE to ALIGN at the
+transmitter (see below), so the cover points are short of the target, CI does
+not run with ``COVERAGE_STRICT=1``, and the miss is listed in the README.
 
-The cover points not hit are link state transitions:
-
-- transmit: RESET, TRAIN, ALIGN, ACTIVE and RETRAIN to LINK_DOWN, ALIGN and
-  RETRAIN to PARAM, and ACTIVE to ALIGN;
-- receive: RESET, ALIGN, ACTIVE and RETRAIN to LINK_DOWN.
-
-The target is met on lines and branches, and the cover points are short of
-it, so the miss is listed in the README.
-
-The link-down tests of the test plan were written for these arcs after that
-run, and the two RESET arcs were dropped as unreachable (see Cover points).
-``make coverage ONLY=link_small`` with ``TESTS`` set to the seven link-down
-tests of the small bench at seeds 1 and 2 counts nine of the ten remaining arcs
-over its 12 passing runs. The whole suite has not been run with them, so the
-figures above still stand and CI does not run with ``COVERAGE_STRICT=1``. The
-STATUS polls of the default bench, every 200 cycles or closer, show the same
-arcs at seeds 1 and 2.
+The link-down tests of the test plan take the other arcs into LINK_DOWN and
+PARAM:
 
 .. list-table::
    :header-rows: 1
 
    * - Arc
      - Taken in
-     - Count, small bench
    * - transmit TRAIN to LINK_DOWN
      - ``down_sideband_train`` (A)
-     - 2
    * - transmit ALIGN to LINK_DOWN
      - ``down_sideband_train`` (B)
-     - 2
    * - transmit ACTIVE to LINK_DOWN
      - ``down_sideband_active`` (A and B), ``down_sideband_retrain`` (B)
-     - 2
    * - transmit RETRAIN to LINK_DOWN
      - ``down_sideband_retrain`` (A)
-     - 2
    * - transmit ALIGN to PARAM
      - ``down_reset_in_align`` (A)
-     - 6
    * - transmit RETRAIN to PARAM
      - ``down_reset_in_retrain`` (A)
-     - 4
    * - receive ALIGN to LINK_DOWN
      - ``down_sideband_train`` (B)
-     - 2
    * - receive ACTIVE to LINK_DOWN
      - ``down_sideband_train`` (A), ``down_sideband_active`` (A)
-     - 2
    * - receive RETRAIN to LINK_DOWN
      - ``down_sideband_retrain`` (A and B), ``down_sideband_active`` (B)
-     - 4
 
 ``down_sideband_active`` fails on its remote read check, so ``make coverage``
 takes nothing from it, and its arcs are counted from the other tests.

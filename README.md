@@ -84,21 +84,13 @@ coverage` and then `make mutants` without coverage counters, and fails if any of
 the link benches start first. Verilator only writes each model and a recursive make compiles
 it, so the C++ compiles of all benches share the slots. Verilator's own `--build` would have
 started a make with a fixed job count per bench and concatenated the model into that many large
-units. `make mutants` runs one mutant per core. The last clean CI run before this change took
-2,605 s on an 8-core machine. The whole of `.ci/run` has not been timed since, because the
-machine was shared with other builds and layouts (load average 27 to 40 on 8 cores), so the
-figures below are mostly CPU times, which the load inflates far less than wall times.
+units. Slow model files (constructors and coverage tables) are compiled at `-O0`, because the
+largest of them took more than 6 minutes at `-O1`. `make mutants` runs one mutant per core.
 
-| step | measured | how |
-| --- | --- | --- |
-| verilating the instrumented link bench | 36 s CPU, 61 MB of C++ in 71 files | Verilator's own report |
-| old build of that model, `NPROC=4` | 4 fast and 4 slow units of 6.1 to 10.8 MB, one fast unit still compiling after 6.7 CPU minutes | `make build/link/Vagd_link_tb NPROC=4`, stopped after 53 minutes |
-| new build, one model file without counters | 0.4 to 66 s CPU, median 5.4 s, over 76 files of both link models | `OBJCACHE` set to a timing wrapper, `make -j4 benches ONLY="link link_small" COVERAGE=0` |
-| Verilator runtime, compiled again for every model | about 25 s CPU | the same timing wrapper |
-| instrumented replay bench, `OPT_FAST=-O2` or `-O1` | 86 s or 84 s CPU | `make build/replay/Vagd_replay_tb` with `time`, so the instrumented build keeps `-O2` |
-| `make lint` and `make elab` | 16 s and 29 s CPU, elab at 0.8 GB | `time make lint`, `/usr/bin/time make elab` |
-| `make formal`, 14 tasks one after another | 450 s wall | `time make formal` on the loaded machine |
-| three replay mutants and their baseline | 227 s CPU | `make mutants MUTANTS="m04 m05 m08"` |
+A whole `.ci/run` in a fresh clone with an empty HOME took 1,047 s (17.5 minutes) on the
+8-core machine, with one layout and one Icarus compile running beside it: the bench builds
+about 7.5 minutes, `make test` (542 tests) about 5, then coverage, the mutants and the proofs,
+which run beside the rest. The last clean run before these changes took 2,605 s.
 
 | path | contents |
 | --- | --- |
@@ -152,10 +144,10 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | --- | --- | --- | --- |
 | payload, x32, all stacks saturated (AXI included), no errors | at least 93% | 93.71% each way | 200-cycle round trip |
 | payload, bit-error rate 1e-7 per lane, AXI included | at least 88% | 91.5% and 91.8% | 200-cycle round trip |
-| stream latency, x32 | at most 40 cycles | 22 | zero delay, zero skew |
-| stream latency, x16 | at most 40 cycles | 25 | zero delay, zero skew |
-| stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
-| stream rate sending alone, x32 | 1 message per cycle (port rate) | 0.9995 | `lone_stream_x32` |
+| stream latency, x32 | at most 40 cycles | 21 | zero delay, zero skew |
+| stream latency, x16 | at most 40 cycles | 26 | zero delay, zero skew |
+| stream latency, x8 | at most 40 cycles | 38 (41 and 43 at seeds 4 and 5, missed) | zero delay, zero skew, seeds 1 to 8 |
+| stream rate sending alone, x32 | 1 message per cycle (port rate) | 0.5 (missed) | `lone_stream_x32` |
 | first stream beat after link up or a reset | at most 40 cycles | 20 | ports open once their credits are known |
 | repair, one lane cut | at most 5,000 cycles | 3,199 | cut to resumed traffic |
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
@@ -165,9 +157,9 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | repair, lane cut under a poisoned flit | at most 5,000 cycles | 3,196 | `poison_lane_cut` |
 | stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | coherence and stream saturated, no AXI traffic |
 | stack reconfiguration stall, AXI saturated too | at most 64 cycles | 0 | `reconfig_stall_axi` |
-| worst repair in the soak test | at most 5,000 cycles | 3,237 | `soak_mixed`, events under full load and 1e-7 |
+| worst repair in the soak test | at most 5,000 cycles | 4,397 | `soak_mixed`, events under full load and 1e-7 |
 | AXI transactions outstanding at once | 64 reads and 64 writes | 64 and 64 | `axi_outstanding` |
-| 8 lanes: stream latency, x8 | at most 40 cycles | 38 | zero delay, zero skew |
+| 8 lanes: stream latency, x8 | at most 40 cycles | 38 (41 at seed 4, missed) | zero delay, zero skew, seeds 1 to 8 |
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
 | 8 lanes: payload | none stated | 93.70% | |
 | 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 2 | `reconfig_stall_axi` |
@@ -212,17 +204,12 @@ are the units that finished, each from the RTL of the commit named, and the timi
 the allocator in the design now), so `make pnr-units` fails on it. The other 17 entries of the
 unit list have no layout yet.
 
-The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). Every link
-test was also run at seeds 2 and 3 on the RTL before the last merges, and the failures found
-there were fixed or are listed below. `make coverage` counts 99.8% of the line points and 98.9%
-of the branch points of the RTL over the passing tests (Verilator puts line points on
-procedural blocks only), and 63 of the 75 cover points of the test plan were hit in that run.
-The 12 missed were link state transitions into LINK_DOWN, PARAM and ALIGN. The two from RESET to
-LINK_DOWN have since been dropped as unreachable, and the link-down tests were added for the
-others. `make coverage ONLY=link_small` over those tests at seeds 1 and 2 counts nine of the
-ten remaining arcs, and the whole suite has not been run with them. No test reaches ACTIVE to
-ALIGN at the transmitter. `make formal` passes its 28
-SymbiYosys tasks in 423 s on a loaded machine. The Murphi models pass `make model`, the
+The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
+counts 99.6% of the line points and 99.0% of the branch points of the RTL over the passing
+tests (Verilator puts line points on procedural blocks only), and 72 of the 73 cover points of
+the test plan are hit. The two arcs from RESET to LINK_DOWN were dropped as unreachable (the
+coverage note gives the reason), and no test reaches ACTIVE to ALIGN at the transmitter. `make formal` passes its 30
+SymbiYosys tasks. The Murphi models pass `make model`, the
 reconfiguration model in 143 s after it was cut down. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
 must be killed by their test, two are waived with a reason and one is proved equivalent.
 
@@ -263,10 +250,10 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
 
 Weaknesses known without a failing test:
 
-- Link-manager messages have no priority on the sideband. A lane cut right after a stack COMMIT
-  took about 4,400 cycles to repair in an earlier soak run (target 5,000), because the MAP
-  waits behind the configuration messages. `repair_after_commit` measures 3,335 cycles and
-  `repair_remote_burst` 3,937, so neither reproduces that timing. Holding the other clients
+- Link-manager messages have no priority on the sideband. The worst repair in `soak_mixed`
+  takes 4,397 cycles (target 5,000), because the MAP waits behind the configuration messages
+  after a COMMIT. `repair_after_commit` measures 3,335 cycles and `repair_remote_burst` 3,937,
+  so neither reproduces that timing. Holding the other clients
   while a direction trains made both about 1,000 cycles slower and was not kept.
 - `RETRAINS` counts one retrain when both directions of an end start one in the same cycle,
   where the specification counts one per retrain of either direction. The retrain tests accept
