@@ -815,6 +815,14 @@ and hold buffer cells.
      - 15,335
      - 942.8
      - ``76efb1e``
+   * - ``agd_lane_dist``
+     - 879.7 / 1217.3
+     - 13.5 / 15.5
+     - 0
+     - 0
+     - 24,741
+     - 1,435.1
+     - ``e6a0725``
 
 ``agd_packer_alloc`` misses setup at WC by 15.3 ps after routing. Its RTL
 (``e6a0725``) is the allocator in the design now, so this is a real miss, and
@@ -827,7 +835,6 @@ finished when this table was made:
 
 - ``agd_str_port``
 - ``agd_coh_port``
-- ``agd_lane_dist``
 - ``agd_unpacker_rxbuf`` (vc1)
 - ``agd_regs``
 - ``agd_packer_queue`` (vc1)

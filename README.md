@@ -115,7 +115,7 @@ which run beside the rest. The last clean run before these changes took 2,605 s.
 | target | test | last result |
 | --- | --- | --- |
 | `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | not run to the end: the Icarus compile of the two netlists was stopped after 13 minutes (3 minutes of CPU time) because the shared machine ran out of memory, and the testbench has only been run against a port stub of the netlist, where it fails as it must |
-| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | not finished: the Icarus compile of the netlist with the Liberty cell models had run 18 minutes (6 minutes of CPU time on a machine loaded to 38 runnable jobs on 8 cores) when this was written, and the earlier attempts described below were stopped |
+| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | passes on the netlist of `make synth SYN_CFG=small` at commit `e6a0725` (the compile took about an hour); the RTL changed since in the link manager, lane distributor, deskew, replay buffer and top, and the netlist was not synthesized again |
 
 We use Icarus for both. The C++ link bench would run the netlist under Verilator, but the
 PDK's Verilog models use table primitives that Verilator does not accept, and with cell models
@@ -199,10 +199,12 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | `agd_packer_alloc` | **-15.3** / 792.7 | 9.1 / 18.7 | 0 | 0 | 17,790 | 886.1 | `e6a0725` |
 | `agd_unpacker_asm` vc1 | 1056.2 / 1551.3 | 23.5 / 22.2 | 0 | 0 | 14,961 | 935.9 | `09bf656` |
 | `agd_unpacker_asm` vc2 | 1233.0 / 1625.6 | 21.5 / 22.7 | 0 | 0 | 15,335 | 942.8 | `76efb1e` |
+| `agd_lane_dist` | 879.7 / 1217.3 | 13.5 / 15.5 | 0 | 0 | 24,741 | 1,435.1 | `e6a0725` |
 
 `agd_packer_alloc` misses setup at WC by 15.3 ps after routing (RTL of `e6a0725`, which is
-the allocator in the design now), so `make pnr-units` fails on it. The other 17 entries of the
-unit list have no layout yet.
+the allocator in the design now), so `make pnr-units` fails on it. The other 9 entries of the
+unit list have no layout yet, and rows from commits before the last RTL changes of a unit
+(`agd_link_mgr`, `agd_lane_dist`) predate them.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.6% of the line points and 99.0% of the branch points of the RTL over the passing
@@ -215,15 +217,17 @@ must be killed by their test, two are waived with a reason and one is proved equ
 
 ## Not yet built
 
-- Layout of the units that have no row in the layout table above (the timing note lists them),
-  and the gate-level test of the netlist. A unit laid out alone needs hold buffers on the inputs
-  that it registers directly, because the 50 ps minimum input delay is checked against the
-  clock at the port and not at the flops, and `agd_axi_sub` needs many (6,273 endpoints, up to
-  301 ps).
+- Layout of the nine units that have no row in the layout table above (the timing note lists
+  them), and a layout of `agd_packer_alloc` that meets setup. A unit laid out alone needs hold
+  buffers on the inputs that it registers directly, because the 50 ps minimum input delay is
+  checked against the clock at the port and not at the flops, and `agd_axi_sub` needs many
+  (6,273 endpoints, up to 301 ps).
+- The gate-level link test (`make gate-link`) has not run to the end, and the small top has not
+  been synthesized again since commit `e6a0725`.
 - Timing of the default top with every unit in place. Two flat runs of `make synth` did not
   finish here (the first was stopped by the machine running out of memory, and the second was
   still in technology mapping after more than two hours). `make synth-hier` replaces them, and
-  its first full run had not finished when this was written.
+  its first full run was stopped unfinished (nine of 15 units synthesized).
 
 ## Known issues
 
