@@ -227,7 +227,7 @@ must be killed by their test, two are waived with a reason and one is proved equ
 - Timing of the default top with every unit in place. Two flat runs of `make synth` did not
   finish here (the first was stopped by the machine running out of memory, and the second was
   still in technology mapping after more than two hours). `make synth-hier` replaces them, and
-  its first full run was stopped unfinished (nine of 15 units synthesized).
+  its first full run was stopped unfinished, partway through the units.
 
 ## Known issues
 
