@@ -83,8 +83,10 @@ Units
      - ``agd_deskew`` and submodules
      - per-lane FIFOs, marker alignment, slip detection, descrambling, beats
    * - unpacker
-     - ``agd_unpacker``
-     - slot routing, message assembly, receive buffers, egress
+     - ``agd_unpacker``, ``agd_unpacker_route``, ``agd_unpacker_asm``,
+       ``agd_unpacker_rxbuf``
+     - flit hold, slot decode and routing (``agd_unpacker_route``), message
+       assembly, receive buffers, egress
    * - credit manager
      - ``agd_credit``
      - freed counts and their rotation, consumed and limit counts
