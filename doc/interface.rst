@@ -608,8 +608,11 @@ lane's logical number.
   is flushed and the direction realigns. A slip of three or more words shows
   only as marker errors, which lead to a retrain through the lane error
   threshold.
-- A flush in the middle of a flit completes the flit with zero beats marked
-  bad, so everything downstream sees whole flits and the flit fails its CRC.
+- A flit that framing loses before its last row is cut. This happens at a
+  marker or retrain row inside the flit, a flush, a slip, or when the
+  direction leaves ACTIVE. The flit is completed with zero beats marked as
+  cut, so everything downstream sees whole flits, and the receiver drops it
+  unchecked (see Receiver).
 - PRBS errors on a lane count only while its checker was locked before the
   word. A checker locks after 8 clean words in a row and unlocks after 8
   errored words in a row or while the lane's valid is low. A word of all
@@ -911,7 +914,11 @@ Receiver
 ~~~~~~~~
 
 - A flit whose CRC fails is dropped. If no episode is open, an error episode
-  opens with one NAK.
+  opens with one NAK. A poisoned flit fails its CRC (see Poison).
+- A cut flit is dropped unchecked. It counts no CRC error, opens no episode
+  and leaves the count of consecutive CRC failures as it is. It is recovered
+  like any lost flit, by the NAK of the next flit that arrives ahead or by the
+  replay after the retrain.
 - A CRC-good flit with the expected seq is accepted. The expected seq
   advances and an open episode closes.
 - A CRC-good flit whose seq is 1 to 511 ahead of the expected one, modulo
@@ -931,9 +938,39 @@ Receiver
 Poison
 ~~~~~~
 
-Error injection inverts the CRC of one transmission of the next sequenced
-flit to be sent, new or replayed. The replay copy is clean, so the far receiver counts exactly one CRC error and
-no message is lost or duplicated.
+Error injection (CMD ``poison``) sends one transmission of the next
+sequenced flit, new or replayed, with its CRC inverted. The receiver tells a
+poisoned flit from a flit hit by bit errors by its CRC field:
+
+.. list-table::
+   :header-rows: 1
+
+   * - CRC field
+     - Flit
+     - At the receiver
+   * - the CRC
+     - good
+     - as in Receiver
+   * - the CRC inverted
+     - poisoned
+     - a CRC failure
+   * - the CRC XOR 0xFFFF0000
+     - repeat
+     - a CRC-good flit if its seq is the poisoned seq or behind the expected
+       seq, otherwise a poisoned flit
+   * - any other value
+     - bad
+     - a CRC failure
+
+A poisoned flit is a CRC failure in every respect. It is dropped, its trailer
+is not taken, it opens an episode if none is open, it counts toward the
+retrain limit and it counts one CRC error. Its seq can be read, though, and
+unless it is behind the expected seq the receiver keeps it as the poisoned
+seq. A later poisoned flit replaces the poisoned seq. It is cleared when a
+flit with that seq is accepted and at link reset.
+
+Every copy sent on a NAK or a timer expiry carries its good CRC, so a poison
+request normally gives one CRC error at the far receiver and one replay.
 
 A request is held until a poisoned flit starts on the lanes:
 
@@ -946,39 +983,38 @@ A request is held until a poisoned flit starts on the lanes:
 - A link reset cancels a request, held or on its way.
 
 Once the poisoned flit has started on the lanes, the transmitter keeps its seq
-until the far receiver has reported on it. The report is either of:
+until it is settled by one of:
 
-- a NAK of the seq before it, which shows that the far receiver checked the
-  poisoned copy and failed it;
+- a NAK of the seq before it, which shows that the far receiver failed the
+  poisoned copy;
 - an ACK or NAK that frees the flit, which shows that the far receiver has
-  taken a clean copy.
+  taken a copy;
+- CMD ``retrain`` at this end while the transmit direction is ACTIVE. The far
+  receiver stays ACTIVE until the retrain rows reach it, so it checks every
+  flit that started on the lanes before them.
 
-If the transmit direction leaves ACTIVE after the flit has started and
-resumes with no report taken, the far receiver may have left ACTIVE before the
-flit arrived and dropped it unchecked. The request is then restored and poisons the first sequenced flit
-sent after the direction resumes, which is the first replayed flit. This
-covers a retrain started by the far receiver and a lane cut under the flit.
-A report taken while the direction retrains settles the request as well.
-
-A retrain started by software at the transmitting end (CMD ``retrain``
-written while the transmit direction is ACTIVE) settles the request, and
-every request that reaches the lanes until the direction resumes. The far
-receiver stays ACTIVE until the retrain request reaches it on the sideband,
-so it checks every flit that started on the lanes before the transmitter left
-ACTIVE. Its NAK cannot return, because the same command retrains the local
-receive direction, and restoring the request would give a second CRC error. A
-poisoned flit that has not started on the lanes is restored by the
-distributor as above.
+If the transmit direction leaves ACTIVE and resumes with the seq kept, the far
+receiver may have checked the poisoned copy before its NAK was lost, or
+dropped the copy unchecked because it left ACTIVE first or cut the flit. The
+transmitter cannot tell which, so it sends the replayed copy of that seq as a
+repeat (CRC XOR 0xFFFF0000) and keeps the seq again as for the poisoned copy.
+A far receiver that counted the poisoned copy holds it as its poisoned seq and
+takes the repeat as a good flit. One that never checked it counts the repeat
+as the poisoned flit. A settlement taken before the copy goes out cancels the
+repeat, and the copy is sent with its good CRC.
 
 A second request taken after the first has started on the lanes poisons the
-next sequenced flit, and the transmitter then follows the seq of the newer
-flit only.
+next sequenced flit. The transmitter then follows the newer seq only, and a
+repeat not yet sent for the older seq is dropped.
 
-One case still gives two CRC errors: the far receiver checks the poisoned
-flit, and both directions then retrain before its NAK returns, on a cause
-other than software at the transmitting end (for example CMD ``retrain`` at
-the far end within that round trip). The request is then restored although
-the flit was counted.
+The CRC errors counted at the far receiver are therefore:
+
+- exactly one per poison request, for the poisoned copy or for the repeat but
+  never both, whenever both copies arrive free of bit errors;
+- one more for a poisoned copy that also takes a bit error and is followed by
+  a repeat. Its seq cannot be read, so the receiver counts the bit error on
+  the poisoned copy and the poison on the repeat;
+- one more for a repeat that takes a bit error, which is then a bad flit.
 
 Credits
 -------
@@ -1990,7 +2026,7 @@ none is lost.
    * - Counter
      - Adds per event
    * - CRC_ERRORS
-     - 1 per flit with a CRC error
+     - 1 per flit that fails its CRC, poisoned flits included; a cut flit adds nothing
    * - NAKS
      - 1 per NAK episode
    * - REPLAYS
@@ -1998,7 +2034,7 @@ none is lost.
    * - DUPLICATES
      - 1 per duplicate flit dropped
    * - RETRAINS
-     - 1 per retrain of either direction
+     - 1 per direction that starts a retrain, so 2 when both directions of the end start in the same cycle
    * - LOST_FLITS
      - the number of unacknowledged flits dropped at a link reset
    * - ACK_OUT_OF_WINDOW
