@@ -250,6 +250,7 @@ module agd_adapter
   logic [BeatBits-1:0] tx_data;
   logic tx_last;
   logic tx_poison;
+  logic tx_repeat;
   logic poison_retry;
   logic [VcBits-1:0] adv_vc;
   logic [CreditBits-1:0] adv_count;
@@ -262,6 +263,9 @@ module agd_adapter
   logic [BeatBits-1:0] crc_data;
   logic crc_last;
   logic crc_ok;
+  logic crc_poison;
+  logic crc_repeat;
+  logic crc_cut;
   logic rx_flit_done;
   logic rx_accept;
   logic far_valid;
@@ -322,6 +326,7 @@ module agd_adapter
       .tx_data          (tx_data),
       .tx_last          (tx_last),
       .tx_poison        (tx_poison),
+      .tx_repeat        (tx_repeat),
       .take_wait        (take_wait),
       .beat_rows        (beat_rows),
       .below_beats      (crc_held_beats),
@@ -336,6 +341,9 @@ module agd_adapter
       .rx_data          (crc_data),
       .rx_last          (crc_last),
       .rx_crc_ok        (crc_ok),
+      .rx_crc_poison    (crc_poison),
+      .rx_crc_repeat    (crc_repeat),
+      .rx_cut           (crc_cut),
       .rx_flit_done     (rx_flit_done),
       .rx_accept        (rx_accept),
       .far_valid        (far_valid),
@@ -381,6 +389,7 @@ module agd_adapter
       .in_data   (tx_data),
       .in_last   (tx_last),
       .in_poison (tx_poison),
+      .in_repeat (tx_repeat),
       .out_valid (ld_valid),
       .out_ready (ld_ready),
       .out_data  (ld_data),
@@ -392,20 +401,25 @@ module agd_adapter
   logic dsk_valid;
   logic [BeatBits-1:0] dsk_data;
   logic dsk_last;
+  logic dsk_cut;
 
   agd_crc_chk #(
       .Cfg(Cfg)
   ) u_crc_chk (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .flush     (deskew_flush | link_flush),
-      .in_valid  (dsk_valid),
-      .in_data   (dsk_data),
-      .in_last   (dsk_last),
-      .out_valid (crc_valid),
-      .out_data  (crc_data),
-      .out_last  (crc_last),
-      .out_crc_ok(crc_ok)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .flush         (deskew_flush | link_flush),
+      .in_valid      (dsk_valid),
+      .in_data       (dsk_data),
+      .in_last       (dsk_last),
+      .in_cut        (dsk_cut),
+      .out_valid     (crc_valid),
+      .out_data      (crc_data),
+      .out_last      (crc_last),
+      .out_crc_ok    (crc_ok),
+      .out_crc_poison(crc_poison),
+      .out_crc_repeat(crc_repeat),
+      .out_cut       (crc_cut)
   );
 
   // LANE DISTRIBUTOR
@@ -478,6 +492,7 @@ module agd_adapter
       .out_valid        (dsk_valid),
       .out_data         (dsk_data),
       .out_last         (dsk_last),
+      .out_cut          (dsk_cut),
       .aligned          (aligned),
       .overflow         (overflow),
       .overflow_lanes   (overflow_lanes),
@@ -570,6 +585,7 @@ module agd_adapter
   logic [15:0] retrain_count;
   // verilator lint_on UNUSEDSIGNAL
   logic retrain_start;
+  logic retrain_both;
   logic [3:0] retrain_cause;
   logic [PhysLanes-1:0] lane_failed;
 
@@ -631,6 +647,7 @@ module agd_adapter
       .down_cause           (down_cause),
       .retrain_count        (retrain_count),
       .retrain_start        (retrain_start),
+      .retrain_both         (retrain_both),
       .retrain_cause        (retrain_cause),
       .lane_failed          (lane_failed)
   );
@@ -742,6 +759,7 @@ module agd_adapter
       .lane_prbs_err      (lane_prbs_err),
       .lane_valid_drop    (lane_valid_drop),
       .retrain_start      (retrain_start),
+      .retrain_both       (retrain_both),
       .retrain_cause      (retrain_cause),
       .stack_enable       (tx_stack_enable),
       .cfg_pending        (cfg_pending),

@@ -11,6 +11,7 @@ module agd_crc_gen #(
     input  logic [BeatBits-1:0] in_data,
     input  logic                in_last,
     input  logic                in_poison,   // inverts the CRC of this flit
+    input  logic                in_repeat,   // sends the CRC of this flit as a poison repeat
     output logic                out_valid,
     input  logic                out_ready,
     output logic [BeatBits-1:0] out_data,
@@ -29,6 +30,8 @@ module agd_crc_gen #(
   logic [ CrcBits-1:0] crc;
   logic [BeatBits-1:0] data_q;
   logic                poison_q;
+  logic                repeat_q;
+  logic [ CrcBits-1:0] crc_mask;
   logic                out_valid_q;
   logic                out_last_q;
   logic                out_poison_q;
@@ -59,6 +62,7 @@ module agd_crc_gen #(
     if (enable && in_valid) begin
       data_q   <= in_data;
       poison_q <= in_poison;
+      repeat_q <= in_repeat && !in_poison;
     end
   end
 
@@ -79,9 +83,15 @@ module agd_crc_gen #(
     end
   end
 
+  always_comb begin
+    crc_mask = '0;
+    if (poison_q) crc_mask = agd_pkg::CrcPoisonMask;
+    else if (repeat_q) crc_mask = agd_pkg::CrcRepeatMask;
+  end
+
   always_ff @(posedge clk) begin
     if (out_free && beat_valid) begin
-      out_data_q <= beat_last ? {crc ^ {CrcBits{poison_q}}, data_q[PayloadBits-1:0]} : data_q;
+      out_data_q <= beat_last ? {crc ^ crc_mask, data_q[PayloadBits-1:0]} : data_q;
     end
   end
 
@@ -100,7 +110,7 @@ module agd_crc_gen #(
   default disable iff (!rst_n);
 
   assert property (!$isunknown({flush, in_valid, out_ready}));
-  assert property (in_valid && in_ready |-> !$isunknown(in_poison));
+  assert property (in_valid && in_ready |-> !$isunknown({in_poison, in_repeat}));
   assert property (out_valid && !out_ready && !flush |=> out_valid && $stable(
       out_data
   ) && $stable(

@@ -16,6 +16,7 @@ module agd_deskew
     output logic                                        out_valid,
     output logic               [    BeatBits-1:0]       out_data,
     output logic                                        out_last,
+    output logic                                        out_cut,            // padding beat
     output logic                                        aligned,
     output logic                                        overflow,
     output logic               [   PhysLanes-1:0]       overflow_lanes,
@@ -391,6 +392,7 @@ module agd_deskew
   logic [     NumLanes-1:0]       in_row;
   logic                           out_valid_q;
   logic                           out_last_q;
+  logic                           out_cut_q;
   logic [     NumLanes-1:0][31:0] out_data_q;
 
   // A flit that starts while an abandoned one is still being padded is not delivered.
@@ -427,8 +429,8 @@ module agd_deskew
 
   assign beat_done = deliver_row && row_in_beat == last_row_of_beat(width);
 
-  // A flit whose first beat is out is always completed, with zero beats if framing is lost, so
-  // the CRC checker and unpacker never see a short flit.
+  // A flit whose first beat is out is always completed, with zero beats marked as cut if framing
+  // is lost, so the CRC checker and unpacker never see a short flit.
   assign abandon = beats_out_q != '0 && !padding_q && !deliver_row &&
       (frame_q == FrameIdle || restart || !hunt_mode || slip || marker_row || retrain_row);
   assign pad = padding_q || abandon;
@@ -440,9 +442,11 @@ module agd_deskew
       padding_q   <= 1'b0;
       out_valid_q <= 1'b0;
       out_last_q  <= 1'b0;
+      out_cut_q   <= 1'b0;
     end else begin
       out_valid_q <= 1'b0;
       out_last_q  <= 1'b0;
+      out_cut_q   <= 1'b0;
       if (flit_start) begin
         deliver_q <= deliver;
       end
@@ -450,6 +454,7 @@ module agd_deskew
       if (beat_done || pad) begin
         out_valid_q <= 1'b1;
         out_last_q  <= beats_out_q == LastBeat;
+        out_cut_q   <= pad;
         beats_out_q <= (beats_out_q == LastBeat) ? '0 : beats_out_q + 1'b1;
       end
     end
@@ -472,6 +477,7 @@ module agd_deskew
 
   assign out_valid = out_valid_q;
   assign out_last  = out_last_q;
+  assign out_cut   = out_cut_q;
   assign out_data  = out_data_q;
   assign aligned   = align_q == AlignLocked || beats_out_q != '0 || out_valid_q;
 
@@ -604,6 +610,7 @@ module agd_deskew
   // No beat while not aligned, and out_last on every FlitBeats-th beat
   assert property (out_valid |-> aligned);
   assert property (out_valid |-> out_last == (beats_seen_q == LastBeat));
+  assert property (out_valid && out_cut && !out_last |=> out_valid && out_cut);
 
   // Nothing is framed between a retrain row and the next realignment
   assert property (retrain_row && !restart && hunt_mode |=> !framing || row_first_q);

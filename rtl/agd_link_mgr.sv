@@ -78,6 +78,7 @@ module agd_link_mgr
     output logic [          3:0] down_cause,
     output logic [         15:0] retrain_count,
     output logic                 retrain_start,  // pulse, a direction entered RETRAIN
+    output logic                 retrain_both,   // with retrain_start, both directions did
     output logic [          3:0] retrain_cause,  // with retrain_start
     output logic [PhysLanes-1:0] lane_failed
 );
@@ -532,6 +533,7 @@ module agd_link_mgr
   assign retrain_sum = 17'(retrain_count) + 17'(tx_retrain_start) + 17'(rx_retrain_start);
   assign deskew_flush = link_flush || rx_align_flush;
   assign retrain_start = tx_retrain_start || rx_retrain_start;
+  assign retrain_both = tx_retrain_start && rx_retrain_start;
   assign retrain_cause = rx_retrain_start ? rx_retrain_cause : tx_retrain_cause;
   assign link_active = tx_state == LinkActive && rx_state == LinkActive;
   assign link_down = tx_state == LinkDown || rx_state == LinkDown;

@@ -179,6 +179,10 @@ package agd_pkg;
     logic [3:0]                      used_slots;
   } agd_trailer_t;
 
+  // CRC field masks of a poisoned flit and of its repeat
+  localparam logic [31:0] CrcPoisonMask = 32'hFFFF_FFFF;
+  localparam logic [31:0] CrcRepeatMask = 32'hFFFF_0000;
+
   // Fields fixed when a flit is packed
   typedef struct packed {
     logic                            seq_empty;
@@ -477,6 +481,7 @@ package agd_pkg;
     logic                    replay_started;
     logic                    duplicate;
     logic                    retrain;
+    logic                    retrain_both;       // with retrain, both directions started
     logic [3:0]              retrain_cause;      // with retrain
     logic                    lost_flits;
     logic [7:0]              lost_count;         // unacknowledged flits dropped, with lost_flits

@@ -41,7 +41,7 @@ module agd_regs_count
     amount[1] = amount_t'(events.nak_sent);
     amount[2] = amount_t'(events.replay_started);
     amount[3] = amount_t'(events.duplicate);
-    amount[4] = amount_t'(events.retrain);
+    amount[4] = amount_t'(events.retrain) + amount_t'(events.retrain_both);
     amount[5] = events.lost_flits ? events.lost_count : '0;
     amount[6] = amount_t'(events.ack_out_of_window);
     amount[7] = overruns;

@@ -33,6 +33,7 @@ module agd_replay
     output logic [BeatBits-1:0] tx_data,
     output logic                tx_last,
     output logic                tx_poison,
+    output logic                tx_repeat,
 
     // DISTRIBUTOR LOOKAHEAD
     input logic [1:0] take_wait,
@@ -53,6 +54,9 @@ module agd_replay
     input logic [BeatBits-1:0] rx_data,
     input logic                rx_last,
     input logic                rx_crc_ok,
+    input logic                rx_crc_poison,
+    input logic                rx_crc_repeat,
+    input logic                rx_cut,
 
     // RECEIVE VERDICT
     output logic                          rx_flit_done,
@@ -123,6 +127,7 @@ module agd_replay
       .tx_data          (tx_data),
       .tx_last          (tx_last),
       .tx_poison        (tx_poison),
+      .tx_repeat        (tx_repeat),
       .take_wait        (take_wait),
       .beat_rows        (beat_rows),
       .below_beats      (below_beats),
@@ -164,6 +169,9 @@ module agd_replay
       .rx_trailer      (rx_data[BeatBits-1-:SlotBits]),
       .rx_last         (rx_last),
       .rx_crc_ok       (rx_crc_ok),
+      .rx_crc_poison   (rx_crc_poison),
+      .rx_crc_repeat   (rx_crc_repeat),
+      .rx_cut          (rx_cut),
       .rx_flit_done    (rx_flit_done),
       .rx_accept       (rx_accept),
       .far_valid       (far_valid),

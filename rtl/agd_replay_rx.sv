@@ -16,6 +16,9 @@ module agd_replay_rx
     input logic [SlotBits-1:0] rx_trailer,     // highest slot of the beat
     input logic                rx_last,
     input logic                rx_crc_ok,
+    input logic                rx_crc_poison,
+    input logic                rx_crc_repeat,
+    input logic                rx_cut,
 
     // VERDICT
     output logic                          rx_flit_done,
@@ -49,13 +52,19 @@ module agd_replay_rx
   logic                            in_order;
   logic                            ahead;
   logic                            behind;
+  logic                            readable;  // trailer fields hold, whatever the CRC code
+  logic                            poison_known;
+  logic                            good;
   logic                            bad;
+  logic                            poison_keep;
   logic                            episode_open;
   logic                            fail_limit;
 
   logic         [     SeqBits-1:0] expected_q;
   logic         [     SeqBits-1:0] last_accepted_q;
   logic                            episode_q;
+  logic                            poison_valid_q;
+  logic         [     SeqBits-1:0] poison_seq_q;
   logic         [    FailBits-1:0] fail_count_q;
 
   logic                            flit_done_q;
@@ -79,10 +88,18 @@ module agd_replay_rx
   assign flit_end = rx_valid && rx_last && !flush;
   assign sequenced = trailer.used_slots != '0 || trailer.seq_empty;
   assign distance = trailer.seq - expected_q;
-  assign bad = !rx_crc_ok;
-  assign in_order = rx_crc_ok && sequenced && distance == '0;
-  assign ahead = rx_crc_ok && sequenced && distance != '0 && !distance[SeqBits-1];
-  assign behind = rx_crc_ok && sequenced && distance[SeqBits-1];
+
+  // POISON CODES
+  // A repeat is good once this receiver has counted the poison of its seq or taken a copy of it.
+  assign readable = rx_crc_ok || rx_crc_poison || rx_crc_repeat;
+  assign poison_known = poison_valid_q && trailer.seq == poison_seq_q;
+  assign good = rx_crc_ok || (rx_crc_repeat && sequenced && (poison_known || distance[SeqBits-1]));
+  assign bad = !good && !rx_cut;
+  assign poison_keep = flit_end && readable && !good && sequenced && !distance[SeqBits-1];
+
+  assign in_order = good && sequenced && distance == '0;
+  assign ahead = good && sequenced && distance != '0 && !distance[SeqBits-1];
+  assign behind = good && sequenced && distance[SeqBits-1];
   assign episode_open = flit_end && (bad || ahead) && !episode_q;
   assign fail_limit = fail_count_q + FailBits'(1) >= crc_fail_retrain;
 
@@ -107,11 +124,25 @@ module agd_replay_rx
         episode_q <= 1'b1;
       end
 
-      if (!bad || fail_limit) begin
+      if (good || (bad && fail_limit)) begin
         fail_count_q <= '0;
-      end else begin
+      end else if (bad) begin
         fail_count_q <= fail_count_q + FailBits'(1);
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_valid_q <= 1'b0;
+      poison_seq_q   <= '0;
+    end else if (flush) begin
+      poison_valid_q <= 1'b0;
+    end else if (poison_keep) begin
+      poison_valid_q <= 1'b1;
+      poison_seq_q   <= trailer.seq;
+    end else if (flit_end && in_order && expected_q == poison_seq_q) begin
+      poison_valid_q <= 1'b0;
     end
   end
 
@@ -129,8 +160,8 @@ module agd_replay_rx
     end else begin
       flit_done_q <= flit_end;
       accept_q <= flit_end && in_order;
-      far_valid_q <= flit_end && rx_crc_ok;
-      far_counts_valid_q <= flit_end && rx_crc_ok && !sequenced;
+      far_valid_q <= flit_end && good;
+      far_counts_valid_q <= flit_end && good && !sequenced;
       retrain_q <= flit_end && bad && fail_limit;
       crc_error_q <= flit_end && bad;
       nak_sent_q <= episode_open;
@@ -143,7 +174,7 @@ module agd_replay_rx
       far_stamp_q <= '0;
       far_cfg_epoch_q <= '0;
       far_seq_empty_q <= 1'b0;
-    end else if (flit_end && rx_crc_ok) begin
+    end else if (flit_end && good) begin
       far_stamp_q.ack_seq <= trailer.ack_seq;
       far_stamp_q.nak <= trailer.nak;
       far_stamp_q.credit_vc <= trailer.credit_vc;
@@ -206,7 +237,23 @@ module agd_replay_rx
   initial assert (Cfg.ReplayDepth <= 2 ** (SeqBits - 1));
 
   assert property (!$isunknown({rx_valid, flush}));
-  assert property (rx_valid && rx_last |-> !$isunknown(rx_crc_ok));
+  assert property (rx_valid && rx_last |-> !$isunknown(
+      {rx_crc_ok, rx_crc_poison, rx_crc_repeat, rx_cut}
+  ));
+  assert property (rx_valid && rx_last |-> $onehot0(
+      {rx_crc_ok, rx_crc_poison, rx_crc_repeat, rx_cut}
+  ));
+
+  // A cut flit counts nothing and moves no seq state
+  assert property (flit_end && rx_cut |=> !crc_error && !nak_sent && !far_valid && !duplicate);
+  assert property (flit_end && rx_cut |=> $stable(fail_count_q) && $stable(episode_q));
+
+  // A poisoned flit is counted and kept
+  assert property (flit_end && rx_crc_poison |=> crc_error && !far_valid);
+  assert property (flit_end && rx_crc_poison && sequenced && !distance[SeqBits-1] |=>
+      poison_valid_q && poison_seq_q == $past(
+      trailer.seq
+  ));
   assert property (last_accepted_q + SeqBits'(1) == expected_q);
 
   // One NAK per episode
@@ -232,11 +279,11 @@ module agd_replay_rx
   assert property (rx_accept |-> local_ack_seq == $past(trailer.seq));
 
   a_duplicate_behind :
-  assert property (flit_end && rx_crc_ok && sequenced && trailer.seq != expected_q &&
+  assert property (flit_end && good && sequenced && trailer.seq != expected_q &&
       SeqBits'(expected_q - trailer.seq) <= SeqBits'(512) |=> duplicate);
 
   a_ahead_opens :
-  assert property (flit_end && rx_crc_ok && sequenced && !episode_q &&
+  assert property (flit_end && good && sequenced && !episode_q &&
       trailer.seq != expected_q && SeqBits'(trailer.seq - expected_q) < SeqBits'(512) |=>
       nak_sent);
 `endif

@@ -38,6 +38,7 @@ module agd_replay_tx
     output logic [BeatBits-1:0] tx_data,
     output logic                tx_last,
     output logic                tx_poison,
+    output logic                tx_repeat,
 
     // DISTRIBUTOR LOOKAHEAD
     input logic [1:0] take_wait,   // cycles until the distributor takes its next beat
@@ -151,6 +152,7 @@ module agd_replay_tx
   logic [BeatBits-1:0] out_data_q;
   logic out_last_q;
   logic out_poison_q;
+  logic out_repeat_q;
   logic out_free;
   logic ram_to_out;
   logic ram_free;
@@ -207,8 +209,11 @@ module agd_replay_tx
   logic [SeqBits-1:0] poison_flit_seq;
   logic poison_nak;
   logic poison_freed;
+  logic poison_report;
   logic poison_settled;
   logic poison_rearm;
+  logic repeat_pending_q;  // the replayed copy of poison_seq_q goes out as a repeat
+  logic repeat_apply;
   logic local_retrain_q;  // software retrain here, until the direction resumes
   logic credit_stamped_q;
 
@@ -401,19 +406,21 @@ module agd_replay_tx
   assign poison_apply = stamp_now && stamp_sequenced && poison_pending_q;
 
   // POISON OUTCOME
-  // The far receiver has checked the poisoned copy once it NAKs the seq before it, and has
-  // taken a clean copy once an ACK frees it. Any other retrain may have dropped the flit unchecked,
-  // so the request is armed again when the direction resumes. A software retrain here is the
-  // exception: the far receiver stays ACTIVE until the request reaches it over the sideband, so it
-  // checks the flit, and its NAK is lost because the local receiver retrains too.
+  // The far receiver has failed the poisoned copy once it NAKs the seq before it, and has taken a
+  // copy once an ACK frees it. Any other retrain may have dropped the flit unchecked or lost the
+  // NAK, so the replayed copy goes out as a repeat, which the far receiver counts only if it has
+  // not counted the poison. A software retrain here settles the flit, because the far receiver
+  // checks every flit that is ahead of the retrain rows.
   assign poison_flit_seq = trailer_seq(
       ram_to_out ? ram_data[BeatBits-1-:SlotBits] : write_data[BeatBits-1-:SlotBits]
   );
   assign poison_nak = ack_valid_q && ack_nak_q && ack_seq_q == poison_seq_q - SeqBits'(1);
   assign poison_freed = ack_apply && poison_seq_q - oldest_q < ack_freed;
-  assign poison_settled = poison_nak || poison_freed || local_retrain_q ||
-      (local_retrain && tx_enable);
+  assign poison_report = poison_nak || poison_freed;
+  assign poison_settled = poison_report || local_retrain_q || (local_retrain && tx_enable);
   assign poison_rearm = resume && poison_sent_q && poison_left_q && !poison_settled && !poison_apply;
+  assign repeat_apply = stamp_now && ram_to_out && ram_last_q && !poison_apply && !poison_report &&
+      (repeat_pending_q || poison_rearm) && poison_flit_seq == poison_seq_q;
 
   // OUTPUT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -421,18 +428,22 @@ module agd_replay_tx
       out_valid_q  <= 1'b0;
       out_last_q   <= 1'b0;
       out_poison_q <= 1'b0;
+      out_repeat_q <= 1'b0;
     end else if (flush) begin
       out_valid_q  <= 1'b0;
       out_last_q   <= 1'b0;
       out_poison_q <= 1'b0;
+      out_repeat_q <= 1'b0;
     end else if (ram_to_out) begin
       out_valid_q  <= 1'b1;
       out_last_q   <= ram_last_q;
       out_poison_q <= poison_apply;
+      out_repeat_q <= repeat_apply;
     end else if (direct_go) begin
       out_valid_q  <= 1'b1;
       out_last_q   <= direct_last;
       out_poison_q <= poison_apply;
+      out_repeat_q <= 1'b0;
     end else if (tx_ready) begin
       out_valid_q <= 1'b0;
     end
@@ -459,6 +470,7 @@ module agd_replay_tx
   assign tx_data   = out_data_q;
   assign tx_last   = out_last_q;
   assign tx_poison = out_poison_q;
+  assign tx_repeat = out_repeat_q;
 
   // RAM OUTPUT STAGE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -604,9 +616,12 @@ module agd_replay_tx
     if (!rst_n) begin
       marker_pending_q <= 1'b0;
       poison_pending_q <= 1'b0;
+      repeat_pending_q <= 1'b0;
     end else begin
       marker_pending_q <= !flush && (marker_pending_q || marker_req) && !stamp_now;
-      poison_pending_q <= !flush && ((poison_pending_q && !poison_apply) || poison || poison_rearm);
+      poison_pending_q <= !flush && ((poison_pending_q && !poison_apply) || poison);
+      repeat_pending_q <= !flush && !poison_apply && !repeat_apply && !poison_report &&
+          (repeat_pending_q || poison_rearm);
     end
   end
 
@@ -628,7 +643,7 @@ module agd_replay_tx
     end else if (flush) begin
       poison_sent_q <= 1'b0;
       poison_left_q <= 1'b0;
-    end else if (poison_apply) begin
+    end else if (poison_apply || repeat_apply) begin
       poison_sent_q <= 1'b1;
       poison_left_q <= 1'b0;
       poison_seq_q  <= poison_flit_seq;
@@ -733,7 +748,14 @@ module agd_replay_tx
 
   // Handshakes
   assert property (tx_valid && !tx_ready && !flush |=> tx_valid);
-  assert property (tx_valid && !tx_ready && !flush |=> $stable({tx_data, tx_last, tx_poison}));
+  assert property (tx_valid && !tx_ready && !flush |=> $stable(
+      {tx_data, tx_last, tx_poison, tx_repeat}
+  ));
+  assert property (tx_valid |-> !(tx_poison && tx_repeat));
+  assert property (tx_valid && (tx_poison || tx_repeat) |-> tx_last);
+
+  // A repeat goes out only on the replayed copy of the kept seq
+  assert property (repeat_apply |-> ram_to_out && poison_flit_seq == poison_seq_q);
   assert property (tx_valid && tx_ready && !tx_last && !flush |=> tx_valid);
   assert property (pk_valid && !pk_ready && !flush |=> pk_valid);
   assert property (pk_valid && !pk_ready && !flush |=> $stable({pk_data, pk_last, pk_hdr}));

@@ -49,6 +49,7 @@ module agd_status
     input logic            [PhysLanes-1:0] lane_prbs_err,
     input logic            [PhysLanes-1:0] lane_valid_drop,
     input logic                            retrain_start,
+    input logic                            retrain_both,
     input logic            [          3:0] retrain_cause,
 
     // CONFIGURATION AND CREDIT STATUS
@@ -176,6 +177,7 @@ module agd_status
     events.replay_started = replay_started;
     events.duplicate = duplicate;
     events.retrain = retrain_start;
+    events.retrain_both = retrain_both;
     events.retrain_cause = retrain_cause;
     events.lost_flits = lost_flits;
     events.lost_count = lost_count;
@@ -235,6 +237,7 @@ module agd_status
   default disable iff (!rst_n);
 
   assert property (events.link_down |=> !events.link_down);
+  assert property (retrain_both |-> retrain_start);
   assert property (!$isunknown(
       {crc_error, nak_sent, replay_started, duplicate, lost_flits, retrain_start, drain_timeout}
   ));

@@ -101,6 +101,7 @@ module agd_align_tb
       .out_valid      (out_valid),
       .out_data       (out_data),
       .out_last       (out_last),
+      .out_cut        (),
       .aligned        (aligned),
       .overflow       (overflow),
       .overflow_lanes (overflow_lanes),

@@ -212,6 +212,7 @@ module agd_link_mgr_tb
         .down_cause          (down_cause[e]),
         .retrain_count       (retrain_count[e]),
         .retrain_start       (),
+        .retrain_both        (),
         .retrain_cause       (),
         .lane_failed         (lane_failed[e][PhysLanes-1:0])
     );
