@@ -12,6 +12,7 @@ module agd_codec_top #(
     input  logic [  WideBits-1:0]       gen_wide_in_data,
     input  logic                        gen_wide_in_last,
     input  logic                        gen_wide_in_poison,
+    input  logic                        gen_wide_in_repeat,
     output logic                        gen_wide_out_valid,
     input  logic                        gen_wide_out_ready,
     output logic [  WideBits-1:0]       gen_wide_out_data,
@@ -22,16 +23,21 @@ module agd_codec_top #(
     input  logic                        chk_wide_in_valid,
     input  logic [  WideBits-1:0]       chk_wide_in_data,
     input  logic                        chk_wide_in_last,
+    input  logic                        chk_wide_in_cut,
     output logic                        chk_wide_out_valid,
     output logic [  WideBits-1:0]       chk_wide_out_data,
     output logic                        chk_wide_out_last,
     output logic                        chk_wide_out_crc_ok,
+    output logic                        chk_wide_out_crc_poison,
+    output logic                        chk_wide_out_crc_repeat,
+    output logic                        chk_wide_out_cut,
     // generator, 8 lanes
     input  logic                        gen_narrow_in_valid,
     output logic                        gen_narrow_in_ready,
     input  logic [NarrowBits-1:0]       gen_narrow_in_data,
     input  logic                        gen_narrow_in_last,
     input  logic                        gen_narrow_in_poison,
+    input  logic                        gen_narrow_in_repeat,
     output logic                        gen_narrow_out_valid,
     input  logic                        gen_narrow_out_ready,
     output logic [NarrowBits-1:0]       gen_narrow_out_data,
@@ -42,10 +48,14 @@ module agd_codec_top #(
     input  logic                        chk_narrow_in_valid,
     input  logic [NarrowBits-1:0]       chk_narrow_in_data,
     input  logic                        chk_narrow_in_last,
+    input  logic                        chk_narrow_in_cut,
     output logic                        chk_narrow_out_valid,
     output logic [NarrowBits-1:0]       chk_narrow_out_data,
     output logic                        chk_narrow_out_last,
     output logic                        chk_narrow_out_crc_ok,
+    output logic                        chk_narrow_out_crc_poison,
+    output logic                        chk_narrow_out_crc_repeat,
+    output logic                        chk_narrow_out_cut,
     // scrambler with a free seed
     input  logic                        scr_load,
     input  logic [          30:0]       scr_seed,
@@ -79,6 +89,7 @@ module agd_codec_top #(
       .in_data   (gen_wide_in_data),
       .in_last   (gen_wide_in_last),
       .in_poison (gen_wide_in_poison),
+      .in_repeat (gen_wide_in_repeat),
       .out_valid (gen_wide_out_valid),
       .out_ready (gen_wide_out_ready),
       .out_data  (gen_wide_out_data),
@@ -90,16 +101,20 @@ module agd_codec_top #(
   agd_crc_chk #(
       .Cfg(agd_pkg::AgdDefaultCfg)
   ) u_chk_wide (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .in_valid  (chk_wide_in_valid),
-      .in_data   (chk_wide_in_data),
-      .in_last   (chk_wide_in_last),
-      .out_valid (chk_wide_out_valid),
-      .out_data  (chk_wide_out_data),
-      .out_last  (chk_wide_out_last),
-      .out_crc_ok(chk_wide_out_crc_ok)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (1'b0),
+      .in_valid      (chk_wide_in_valid),
+      .in_data       (chk_wide_in_data),
+      .in_last       (chk_wide_in_last),
+      .in_cut        (chk_wide_in_cut),
+      .out_valid     (chk_wide_out_valid),
+      .out_data      (chk_wide_out_data),
+      .out_last      (chk_wide_out_last),
+      .out_crc_ok    (chk_wide_out_crc_ok),
+      .out_crc_poison(chk_wide_out_crc_poison),
+      .out_crc_repeat(chk_wide_out_crc_repeat),
+      .out_cut       (chk_wide_out_cut)
   );
 
   agd_crc_gen #(
@@ -113,6 +128,7 @@ module agd_codec_top #(
       .in_data   (gen_narrow_in_data),
       .in_last   (gen_narrow_in_last),
       .in_poison (gen_narrow_in_poison),
+      .in_repeat (gen_narrow_in_repeat),
       .out_valid (gen_narrow_out_valid),
       .out_ready (gen_narrow_out_ready),
       .out_data  (gen_narrow_out_data),
@@ -124,16 +140,20 @@ module agd_codec_top #(
   agd_crc_chk #(
       .Cfg(agd_pkg::AgdSmallCfg)
   ) u_chk_narrow (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .in_valid  (chk_narrow_in_valid),
-      .in_data   (chk_narrow_in_data),
-      .in_last   (chk_narrow_in_last),
-      .out_valid (chk_narrow_out_valid),
-      .out_data  (chk_narrow_out_data),
-      .out_last  (chk_narrow_out_last),
-      .out_crc_ok(chk_narrow_out_crc_ok)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (1'b0),
+      .in_valid      (chk_narrow_in_valid),
+      .in_data       (chk_narrow_in_data),
+      .in_last       (chk_narrow_in_last),
+      .in_cut        (chk_narrow_in_cut),
+      .out_valid     (chk_narrow_out_valid),
+      .out_data      (chk_narrow_out_data),
+      .out_last      (chk_narrow_out_last),
+      .out_crc_ok    (chk_narrow_out_crc_ok),
+      .out_crc_poison(chk_narrow_out_crc_poison),
+      .out_crc_repeat(chk_narrow_out_crc_repeat),
+      .out_cut       (chk_narrow_out_cut)
   );
 
   // SCRAMBLERS

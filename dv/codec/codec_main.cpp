@@ -43,7 +43,23 @@ std::string hex32(uint32_t value) {
 struct Flit {
   uint8_t bytes[kFlitBytes];
   bool poison = false;
+  bool repeat = false;  // poison repeat, the CRC XOR 0xFFFF0000
+  int cut_from = -1;    // first beat the checker sees marked as cut
 };
+
+// Checker verdict on the last beat of a flit
+enum class Verdict { kGood, kBad, kPoison, kRepeat, kCut };
+
+const char* verdict_name(Verdict verdict) {
+  switch (verdict) {
+    case Verdict::kGood: return "good";
+    case Verdict::kBad: return "bad";
+    case Verdict::kPoison: return "poison";
+    case Verdict::kRepeat: return "repeat";
+    case Verdict::kCut: return "cut";
+  }
+  return "?";
+}
 
 uint32_t zlib_crc(const Flit& flit) {
   return static_cast<uint32_t>(crc32(0L, flit.bytes, kCrcOffset));
@@ -193,6 +209,7 @@ struct CrcPorts {
   uint32_t* gen_in_data;
   CData* gen_in_last;
   CData* gen_in_poison;
+  CData* gen_in_repeat;
   CData* gen_out_valid;
   CData* gen_out_ready;
   uint32_t* gen_out_data;
@@ -202,10 +219,14 @@ struct CrcPorts {
   CData* chk_in_valid;
   uint32_t* chk_in_data;
   CData* chk_in_last;
+  CData* chk_in_cut;
   CData* chk_out_valid;
   uint32_t* chk_out_data;
   CData* chk_out_last;
   CData* chk_out_crc_ok;
+  CData* chk_out_crc_poison;
+  CData* chk_out_crc_repeat;
+  CData* chk_out_cut;
 
   int flit_beats() const { return kFlitBytes / (beat_words * 4); }
 };
@@ -218,6 +239,7 @@ CrcPorts wide_ports(Vagd_codec_top* t) {
           t->gen_wide_in_data.data(),
           &t->gen_wide_in_last,
           &t->gen_wide_in_poison,
+          &t->gen_wide_in_repeat,
           &t->gen_wide_out_valid,
           &t->gen_wide_out_ready,
           t->gen_wide_out_data.data(),
@@ -227,10 +249,14 @@ CrcPorts wide_ports(Vagd_codec_top* t) {
           &t->chk_wide_in_valid,
           t->chk_wide_in_data.data(),
           &t->chk_wide_in_last,
+          &t->chk_wide_in_cut,
           &t->chk_wide_out_valid,
           t->chk_wide_out_data.data(),
           &t->chk_wide_out_last,
-          &t->chk_wide_out_crc_ok};
+          &t->chk_wide_out_crc_ok,
+          &t->chk_wide_out_crc_poison,
+          &t->chk_wide_out_crc_repeat,
+          &t->chk_wide_out_cut};
 }
 
 CrcPorts narrow_ports(Vagd_codec_top* t) {
@@ -241,6 +267,7 @@ CrcPorts narrow_ports(Vagd_codec_top* t) {
           t->gen_narrow_in_data.data(),
           &t->gen_narrow_in_last,
           &t->gen_narrow_in_poison,
+          &t->gen_narrow_in_repeat,
           &t->gen_narrow_out_valid,
           &t->gen_narrow_out_ready,
           t->gen_narrow_out_data.data(),
@@ -250,10 +277,14 @@ CrcPorts narrow_ports(Vagd_codec_top* t) {
           &t->chk_narrow_in_valid,
           t->chk_narrow_in_data.data(),
           &t->chk_narrow_in_last,
+          &t->chk_narrow_in_cut,
           &t->chk_narrow_out_valid,
           t->chk_narrow_out_data.data(),
           &t->chk_narrow_out_last,
-          &t->chk_narrow_out_crc_ok};
+          &t->chk_narrow_out_crc_ok,
+          &t->chk_narrow_out_crc_poison,
+          &t->chk_narrow_out_crc_repeat,
+          &t->chk_narrow_out_cut};
 }
 
 // Receives checker output beats and compares them with the flits sent in
@@ -261,11 +292,14 @@ class CheckerMonitor {
  public:
   explicit CheckerMonitor(const CrcPorts& ports) : ports_(ports) {}
 
-  void expect(const Flit& flit, bool ok) { expected_.push_back({flit, ok}); }
+  void expect(const Flit& flit, bool ok) { expect(flit, ok ? Verdict::kGood : Verdict::kBad); }
+  void expect(const Flit& flit, Verdict verdict) { expected_.push_back({flit, verdict}); }
 
   void sample() {
+    const bool any_flag = *ports_.chk_out_crc_ok || *ports_.chk_out_crc_poison ||
+                          *ports_.chk_out_crc_repeat || *ports_.chk_out_cut;
     if (!*ports_.chk_out_valid) {
-      check(!*ports_.chk_out_crc_ok, std::string(ports_.name) + " crc_ok without out_valid");
+      check(!any_flag, std::string(ports_.name) + " verdict without out_valid");
       return;
     }
     if (expected_.empty()) {
@@ -280,17 +314,25 @@ class CheckerMonitor {
           std::string(ports_.name) + " checker data changed, flit " + std::to_string(flits_));
     check(*ports_.chk_out_last == last, std::string(ports_.name) + " checker out_last");
     if (last) {
-      bool ok = *ports_.chk_out_crc_ok;
-      check(ok == expected_.front().ok, std::string(ports_.name) + " crc_ok " +
-                                            std::to_string(ok) + " on flit " +
-                                            std::to_string(flits_) + " " + expected_.front().note);
-      if (ok) ++ok_count_;
+      Verdict got = Verdict::kBad;
+      int flags = *ports_.chk_out_crc_ok + *ports_.chk_out_crc_poison + *ports_.chk_out_crc_repeat +
+                  *ports_.chk_out_cut;
+      if (*ports_.chk_out_crc_ok) got = Verdict::kGood;
+      if (*ports_.chk_out_crc_poison) got = Verdict::kPoison;
+      if (*ports_.chk_out_crc_repeat) got = Verdict::kRepeat;
+      if (*ports_.chk_out_cut) got = Verdict::kCut;
+      check(flags <= 1 && got == expected_.front().verdict,
+            std::string(ports_.name) + " verdict " + verdict_name(got) + " (" + std::to_string(flags) +
+                " flags), expected " + verdict_name(expected_.front().verdict) + " on flit " +
+                std::to_string(flits_) + " " + expected_.front().note);
+      ++verdicts_[static_cast<int>(got)];
+      if (got == Verdict::kGood) ++ok_count_;
       else ++bad_count_;
       expected_.pop_front();
       ++flits_;
       beat_ = 0;
     } else {
-      check(!*ports_.chk_out_crc_ok, std::string(ports_.name) + " crc_ok before the last beat");
+      check(!any_flag, std::string(ports_.name) + " verdict before the last beat");
       ++beat_;
     }
   }
@@ -302,11 +344,12 @@ class CheckerMonitor {
   bool empty() const { return expected_.empty(); }
   long ok_count() const { return ok_count_; }
   long bad_count() const { return bad_count_; }
+  long verdicts(Verdict verdict) const { return verdicts_[static_cast<int>(verdict)]; }
 
  private:
   struct Expected {
     Flit flit;
-    bool ok;
+    Verdict verdict;
     std::string note;
   };
 
@@ -316,12 +359,14 @@ class CheckerMonitor {
   long flits_ = 0;
   long ok_count_ = 0;
   long bad_count_ = 0;
+  long verdicts_[5] = {};
 };
 
 // TESTS: CRC GENERATOR
 // Random flits go through the generator under random backpressure. Every output beat is
-// compared with the input flit carrying zlib's CRC (inverted when poisoned), and the
-// output is fed to the checker of the same width.
+// compared with the input flit carrying zlib's CRC (inverted when poisoned, upper half inverted
+// for a repeat), and the output is fed to the checker of the same width, some flits with their
+// last beats marked as cut.
 void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
   const int beats = ports.flit_beats();
   std::deque<Flit> to_send;
@@ -330,9 +375,12 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
   for (int i = 0; i < flit_count; ++i) {
     Flit flit = random_flit(bench.rng());
     flit.poison = bench.chance(10);
+    flit.repeat = bench.chance(10);
+    if (bench.chance(8)) flit.cut_from = static_cast<int>(bench.next() % static_cast<uint64_t>(beats));
     to_send.push_back(flit);
     Flit out = flit;
-    put_crc(out, zlib_crc(flit) ^ (flit.poison ? 0xFFFFFFFFu : 0));
+    uint32_t mask = flit.poison ? 0xFFFFFFFFu : flit.repeat ? 0xFFFF0000u : 0;
+    put_crc(out, zlib_crc(flit) ^ mask);
     expected.push_back(out);
   }
 
@@ -346,6 +394,8 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
   int held = 0;  // beats taken in and not yet out
   long out_flits = 0;
   long poisoned = 0;
+  long repeats = 0;
+  long cuts = 0;
   long full_rate_cycles = 0;
   long full_rate_beats = 0;
   std::vector<uint32_t> words(ports.beat_words);
@@ -363,6 +413,7 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
       beat_to_words(junk, in_beat, ports.beat_words, ports.gen_in_data);
       *ports.gen_in_last = in_beat == beats - 1;
       *ports.gen_in_poison = to_send.front().poison;
+      *ports.gen_in_repeat = to_send.front().repeat;
     }
     *ports.gen_out_ready = bench.chance(phase.out_percent);
     bench.settle();
@@ -393,9 +444,19 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
         check(*ports.gen_out_poison == (out_beat == beats - 1 && expected.front().poison), what + " out_poison");
         std::memcpy(ports.chk_in_data, ports.gen_out_data, 4 * ports.beat_words);
         *ports.chk_in_last = *ports.gen_out_last;
-        if (out_beat == 0) monitor.expect(expected.front(), !expected.front().poison);
+        const Flit& sent = expected.front();
+        *ports.chk_in_cut = sent.cut_from >= 0 && out_beat >= sent.cut_from;
+        if (out_beat == 0) {
+          Verdict verdict = sent.cut_from >= 0 ? Verdict::kCut
+                            : sent.poison      ? Verdict::kPoison
+                            : sent.repeat      ? Verdict::kRepeat
+                                               : Verdict::kGood;
+          monitor.expect(sent, verdict);
+        }
         if (++out_beat == beats) {
-          poisoned += expected.front().poison;
+          poisoned += sent.cut_from < 0 && sent.poison;
+          repeats += sent.cut_from < 0 && !sent.poison && sent.repeat;
+          cuts += sent.cut_from >= 0;
           expected.pop_front();
           out_beat = 0;
           ++out_flits;
@@ -423,14 +484,20 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
   check(out_flits == flit_count && poisoned > 0,
         std::string(ports.name) + " flits out " + std::to_string(out_flits) + ", poisoned " +
             std::to_string(poisoned));
-  check(monitor.bad_count() == poisoned,
-        std::string(ports.name) + " checker rejected " + std::to_string(monitor.bad_count()) +
-            " flits, poisoned " + std::to_string(poisoned));
+  check(monitor.verdicts(Verdict::kPoison) == poisoned && monitor.verdicts(Verdict::kRepeat) == repeats &&
+            monitor.verdicts(Verdict::kCut) == cuts && monitor.verdicts(Verdict::kBad) == 0 &&
+            repeats > 0 && cuts > 0,
+        std::string(ports.name) + " checker saw " + std::to_string(monitor.verdicts(Verdict::kPoison)) +
+            " poisoned, " + std::to_string(monitor.verdicts(Verdict::kRepeat)) + " repeats, " +
+            std::to_string(monitor.verdicts(Verdict::kCut)) + " cut, sent " + std::to_string(poisoned) +
+            ", " + std::to_string(repeats) + ", " + std::to_string(cuts));
   check(full_rate_cycles > 0 && full_rate_beats == full_rate_cycles,
         std::string(ports.name) + " full-rate phase moved " + std::to_string(full_rate_beats) +
             " beats in " + std::to_string(full_rate_cycles) + " cycles");
-  std::printf("%s: %ld flits, %ld poisoned, %ld checks\n", ports.name, out_flits, poisoned,
-              checks);
+  *ports.chk_in_cut = 0;
+  *ports.gen_in_repeat = 0;
+  std::printf("%s: %ld flits, %ld poisoned, %ld repeats, %ld cut, %ld checks\n", ports.name, out_flits,
+              poisoned, repeats, cuts, checks);
 }
 
 // TESTS: RESET
