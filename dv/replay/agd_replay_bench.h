@@ -99,11 +99,14 @@ struct Record {
   Flit words;
 };
 
+// CRC checker verdict carried with the last beat of a flit
+enum class Code { kGood, kBad, kPoison, kRepeat, kCut };
+
 struct ChannelBeat {
   uint64_t due;
   Beat words;
   bool last;
-  bool crc_ok;
+  Code code;
   int index;
 };
 
@@ -111,6 +114,7 @@ struct Policy {
   int delay = 100;
   double p_bad = 0.0;
   double p_drop = 0.0;
+  double p_cut = 0.0;  // flits whose framing is lost at the receiver
   uint64_t cut_from = kNever;  // flits started in [cut_from, cut_to) are lost
   uint64_t cut_to = 0;
   int bad_next = 0;            // the next N flits are corrupted
@@ -203,6 +207,8 @@ struct Side {
   uint64_t expected = 0;
   bool episode = false;
   uint32_t fail = 0;
+  bool poison_valid = false;  // seq of the last poisoned flit counted
+  uint32_t poison_seq = 0;
   std::array<StampState, kHistory> stamp_hist{};
   Flit rx_flit{};
   Prediction pred{};
@@ -211,6 +217,7 @@ struct Side {
   uint64_t accepted = 0, naks = 0, crc_errors = 0, dups = 0, replays = 0;
   uint64_t retrain_crc = 0, retrain_replay = 0, out_of_window = 0, lost = 0;
   uint64_t poisoned = 0, poison_pulses = 0, idle_tx = 0, new_tx = 0, replay_tx = 0;
+  uint64_t repeats = 0, cuts = 0, repeats_taken = 0;
   uint64_t idle_held = 0;
   uint64_t idle_bad = 0, counts_passed = 0, counts_good_idle = 0;
   uint64_t empty_recs = 0, se_requests = 0, se_acks = 0;
@@ -262,6 +269,7 @@ class Bench {
     for (auto& p : policy_) {
       p.p_bad = 0;
       p.p_drop = 0;
+      p.p_cut = 0;
       p.bad_next = 0;
       p.bad_first.clear();
       p.forge = nullptr;
@@ -421,6 +429,9 @@ class Bench {
     m->rx_valid = 0;
     m->rx_last = 0;
     m->rx_crc_ok = 0;
+    m->rx_crc_poison = 0;
+    m->rx_crc_repeat = 0;
+    m->rx_cut = 0;
     for (int w = 0; w < kBeatWords; w++) {
       m->pk_data[w] = 0;
       m->rx_data[w] = 0;
@@ -517,12 +528,20 @@ class Bench {
     m->rx_valid = 0;
     m->rx_last = 0;
     m->rx_crc_ok = rng_.below(2);
+    m->rx_crc_poison = rng_.below(2);
+    m->rx_crc_repeat = rng_.below(2);
+    m->rx_cut = rng_.below(2);
     for (int w = 0; w < kBeatWords; w++) m->rx_data[w] = rng_.word();
     if (!ch.empty() && ch.front().due == now_) {
       const ChannelBeat& b = ch.front();
       m->rx_valid = 1;
       m->rx_last = b.last;
-      m->rx_crc_ok = b.last ? b.crc_ok : rng_.below(2);
+      if (b.last) {
+        m->rx_crc_ok = b.code == Code::kGood;
+        m->rx_crc_poison = b.code == Code::kPoison;
+        m->rx_crc_repeat = b.code == Code::kRepeat;
+        m->rx_cut = b.code == Code::kCut;
+      }
       for (int w = 0; w < kBeatWords; w++) m->rx_data[w] = b.words[w];
     }
   }
@@ -540,6 +559,7 @@ class Bench {
       s.expected = 0;
       s.episode = false;
       s.fail = 0;
+      s.poison_valid = false;
       s.window_due.clear();
       s.new_due.clear();
       s.stamp_hist[slot(now_)] = StampState{kSeqMask, false};
@@ -741,6 +761,8 @@ class Bench {
 
     // TRANSMIT HANDSHAKE
     if (m->tx_valid && m->tx_poison && !m->tx_last) error("%s tx_poison on a middle beat", s.name);
+    if (m->tx_valid && m->tx_repeat && !m->tx_last) error("%s tx_repeat on a middle beat", s.name);
+    if (m->tx_valid && m->tx_repeat && m->tx_poison) error("%s tx_repeat with tx_poison", s.name);
     if (m->tx_valid && m->tx_ready && !flush) {
       if (s.tx_beat == 0) {
         s.tx_drop = (now_ >= p.cut_from && now_ < p.cut_to) || rng_.chance(p.p_drop);
@@ -757,18 +779,26 @@ class Bench {
         s.tx_flit[s.tx_beat * kBeatWords + w] = m->tx_data[w];
       }
       cb.last = m->tx_last;
-      cb.crc_ok = true;
+      cb.code = Code::kGood;
       cb.index = s.tx_beat;
       if (m->tx_last) {
         bool poisoned = m->tx_poison;
         uint64_t n = 0;
         Kind kind = check_tx_flit(s, poisoned, n);
         if (kind == Kind::Idle && s.first_held) s.idle_held++;
-        bool bad = decide_bad(s, poisoned, kind, n);
+        if (m->tx_repeat) {
+          s.repeats++;
+          if (kind != Kind::Replay) error("%s repeat on a flit that is not replayed", s.name);
+        }
+        bool hit = decide_bad(s, false, kind, n);
+        bool cut = rng_.chance(p.p_cut);
+        bool bad = hit || cut || poisoned;
         if (kind == Kind::Idle && bad) s.idle_bad++;
-        cb.crc_ok = !bad;
-        // A bad flit also carries a garbled trailer, which the receiver must not use.
-        if (bad) {
+        cb.code = cut ? Code::kCut : hit ? Code::kBad : poisoned ? Code::kPoison
+                  : m->tx_repeat ? Code::kRepeat : Code::kGood;
+        if (cut) s.cuts++;
+        // A bad or cut flit also carries a garbled trailer, which the receiver must not use.
+        if (hit || cut) {
           for (int w = kBeatWords - 4; w < kBeatWords; w++) cb.words[w] ^= rng_.word() | 1u;
         } else if (p.forge) {
           int base = kBeatWords * 32 - 128;
@@ -857,7 +887,23 @@ class Bench {
       for (int w = 0; w < kBeatWords; w++) s.rx_flit[base + w] = m->rx_data[w];
       if (m->rx_last && !flush) {
         pr.valid = true;
-        if (!m->rx_crc_ok) {
+        Code code = m->rx_cut ? Code::kCut : m->rx_crc_ok ? Code::kGood : m->rx_crc_poison ? Code::kPoison
+                    : m->rx_crc_repeat ? Code::kRepeat : Code::kBad;
+        bool readable = code == Code::kGood || code == Code::kPoison || code == Code::kRepeat;
+        Trailer seen = flit_trailer(s.rx_flit);
+        uint32_t seen_distance = (seen.seq - uint32_t(s.expected)) & kSeqMask;
+        bool seen_behind = seen.sequenced() && seen_distance >= 512;
+        bool good = code == Code::kGood ||
+                    (code == Code::kRepeat && seen.sequenced() &&
+                     ((s.poison_valid && seen.seq == s.poison_seq) || seen_behind));
+        if (code == Code::kRepeat && good) s.repeats_taken++;
+        if (readable && !good && seen.sequenced() && !seen_behind) {
+          s.poison_valid = true;
+          s.poison_seq = seen.seq;
+        }
+        if (code == Code::kCut) {
+          // dropped unchecked, nothing counted
+        } else if (!good) {
           pr.crc_error = true;
           if (s.fail + 1 >= crc_limit) {
             pr.retrain_crc = true;
@@ -880,6 +926,7 @@ class Bench {
             if (distance == 0) {
               pr.accept = true;
               pr.accept_seq = uint32_t(s.expected & kSeqMask);
+              if (s.poison_valid && s.poison_seq == pr.accept_seq) s.poison_valid = false;
               if (s.expected < far.recs.size()) {
                 pr.accept_epoch = far.recs[s.expected].epoch;
                 check_message(s, s.rx_flit, far.recs[s.expected], "accept");
@@ -1079,7 +1126,12 @@ std::vector<Test> make_tests() {
                        Side& far = b.side(1 - i);
                        expect(b, far.idle_tx > 200 && far.idle_bad > 5,
                               "good and corrupted idle flits sent");
-                       expect(b, s.counts_passed == s.counts_good_idle && s.counts_passed > 200,
+                       // A verdict predicted in the last cycle is never compared
+                       uint64_t pending = s.pred.far_valid && !s.pred.stamp.sequenced();
+                       std::printf("%s: counts handed on %" PRIu64 ", good idle flits %" PRIu64
+                                   ", %" PRIu64 " still to come\n",
+                                   s.name, s.counts_passed, s.counts_good_idle, pending);
+                       expect(b, s.counts_passed + pending == s.counts_good_idle && s.counts_passed > 200,
                               "counts handed on once per CRC-good idle flit");
                      }
                    }});
@@ -1115,6 +1167,18 @@ std::vector<Test> make_tests() {
                    random_check});
   tests.push_back({"random_slow", 40000 * kScale, random_errors(4, 0.9), random_script,
                    random_check});
+
+  // Random errors with flits cut short at the receiver, which count nothing
+  tests.push_back({"random_cut", 20000 * kScale,
+                   [random_errors](Bench& b) {
+                     random_errors(1, 1.0)(b);
+                     for (int i = 0; i < 2; i++) b.policy(i).p_cut = 0.01;
+                   },
+                   random_script,
+                   [random_check](Bench& b) {
+                     random_check(b);
+                     for (int i = 0; i < 2; i++) expect(b, b.side(i).cuts > 0, "cut flits sent");
+                   }});
 
   // Random delays, rates, readiness, retrains of one or both directions, poison and a flush
   tests.push_back({"random_mix", 60000 * kScale,
@@ -1418,6 +1482,51 @@ std::vector<Test> make_tests() {
                      expect(b, far.crc_errors == a.poison_pulses, "one CRC failure per poison");
                      expect(b, far.naks == a.poison_pulses, "one NAK per poison");
                      expect(b, far.retrain_crc == 0, "no retrain");
+                   }});
+
+  // Poison with a retrain of both directions inside the round trip. Early retrains drop the
+  // poisoned flit before B sees it, late ones drop B's NAK, and either way A sends a repeat
+  // after the retrain. B must count one CRC error per poison.
+  tests.push_back({"poison_retrain", 40000 * kScale,
+                   nullptr,
+                   [](Bench& b, uint64_t now) {
+                     static uint64_t retrain_at = kNever, retrain_end = kNever;
+                     static int round = 0;
+                     const uint64_t kPeriod = 3000 * kScale;
+                     if (now == retrain_end) {
+                       for (int i = 0; i < 2; i++) {
+                         b.side(i).link_active = true;
+                         b.side(i).tx_enable = true;
+                         b.side(i).resume = true;
+                       }
+                       retrain_end = kNever;
+                     }
+                     if (now == retrain_at) {
+                       uint64_t length = 300;
+                       for (int i = 0; i < 2; i++) {
+                         b.side(i).link_active = false;
+                         b.side(i).tx_enable = false;
+                         b.cut(i, now, now + length);
+                       }
+                       retrain_end = now + length;
+                       retrain_at = kNever;
+                     }
+                     if (now >= 1000 && now % kPeriod == 0 && now < 37000u * kScale) {
+                       b.side(0).poison = true;
+                       retrain_at = now + 10 + uint64_t(round % 12) * 25;
+                       round++;
+                     }
+                   },
+                   [](Bench& b) {
+                     Side& a = b.side(0);
+                     Side& far = b.side(1);
+                     std::printf("poisons %" PRIu64 ", repeats sent %" PRIu64 ", taken as good %" PRIu64
+                                 ", far CRC errors %" PRIu64 "\n",
+                                 a.poison_pulses, a.repeats, far.repeats_taken, far.crc_errors);
+                     expect(b, a.poison_pulses >= 10, "poison pulses sent");
+                     expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poison");
+                     expect(b, far.repeats_taken > 0, "a repeat of a counted poison taken as good");
+                     expect(b, a.repeats > far.repeats_taken, "a repeat of an unchecked poison counted");
                    }});
 
   // Link reset under traffic and on a quiet link

@@ -33,6 +33,7 @@ module agd_replay_tb
     output logic [BeatBits-1:0] tx_data,
     output logic                tx_last,
     output logic                tx_poison,
+    output logic                tx_repeat,
 
     // Distributor stand-in, straight on tx_data
     input logic [1:0] take_wait,
@@ -50,6 +51,9 @@ module agd_replay_tb
     input logic [BeatBits-1:0] rx_data,
     input logic                rx_last,
     input logic                rx_crc_ok,
+    input logic                rx_crc_poison,
+    input logic                rx_crc_repeat,
+    input logic                rx_cut,
 
     output logic        rx_flit_done,
     output logic        rx_accept,
@@ -129,6 +133,7 @@ module agd_replay_tb
       .tx_data          (tx_data),
       .tx_last          (tx_last),
       .tx_poison        (tx_poison),
+      .tx_repeat        (tx_repeat),
       .take_wait        (take_wait),
       .beat_rows        (beat_rows),
       .below_beats      (2'd0),
@@ -143,6 +148,9 @@ module agd_replay_tb
       .rx_data          (rx_data),
       .rx_last          (rx_last),
       .rx_crc_ok        (rx_crc_ok),
+      .rx_crc_poison    (rx_crc_poison),
+      .rx_crc_repeat    (rx_crc_repeat),
+      .rx_cut           (rx_cut),
       .rx_flit_done     (rx_flit_done),
       .rx_accept        (rx_accept),
       .far_valid        (far_valid),
