@@ -74,6 +74,7 @@ module agd_regs_tb
     input  logic                    replay_started,
     input  logic                    duplicate,
     input  logic                    retrain,
+    input  logic                    retrain_both,
     input  logic                    lost_flits,
     input  logic [             7:0] lost_count,
     input  logic                    ack_out_of_window,
@@ -120,6 +121,7 @@ module agd_regs_tb
     events.replay_started = replay_started;
     events.duplicate = duplicate;
     events.retrain = retrain;
+    events.retrain_both = retrain_both;
     events.lost_flits = lost_flits;
     events.lost_count = lost_count;
     events.ack_out_of_window = ack_out_of_window;

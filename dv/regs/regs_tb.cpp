@@ -165,6 +165,7 @@ class Bench {
     top_->replay_started = 0;
     top_->duplicate = 0;
     top_->retrain = 0;
+    top_->retrain_both = 0;
     top_->lost_flits = 0;
     top_->lost_count = 0;
     top_->ack_out_of_window = 0;
@@ -641,6 +642,12 @@ void TestCounters(Bench& bench) {
       {AGD_REPLAYS, [&](int) { top.replay_started = 1; }, 1},
       {AGD_DUPLICATES, [&](int) { top.duplicate = 1; }, 1},
       {AGD_RETRAINS, [&](int) { top.retrain = 1; }, 1},
+      {AGD_RETRAINS,
+       [&](int) {
+         top.retrain = 1;
+         top.retrain_both = 1;
+       },
+       2},
       {AGD_LOST_FLITS,
        [&](int) {
          top.lost_flits = 1;
