@@ -79,7 +79,7 @@ void LinkChecker::far_status(uint64_t time, int receiver_end, bool rx_ready, int
 void LinkChecker::flit(const FlitSeen& seen) {
   // A poisoned flit still takes its seq, but the far end never sees its trailer
   if (seen.poisoned) transmitted(seen, direction_[seen.end]);
-  if (!seen.crc_ok) return;
+  if (!seen.crc_ok && !seen.repeat) return;
   int end = seen.end;
   far_status(seen.time, end, seen.trailer.rx_ready, seen.trailer.rx_epoch);
   if (fresh_[end]) far_trailer(seen, direction_[1 - end]);

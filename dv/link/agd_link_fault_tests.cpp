@@ -175,9 +175,10 @@ int run_poison(BenchOptions& options, PoisonFault fault, const char* name) {
   bench.run(4000);
   uint32_t errors = apb[1].read_ok(AGD_CRC_ERRORS);
   uint64_t replayed = bench.checker().stats(0).replayed_flits - replays;
-  std::printf("%s: poisoned flit left the pins at %llu, %zu poisoned flits at the pins, far CRC_ERRORS %u, "
-              "%llu flits replayed\n",
-              name, static_cast<unsigned long long>(sent), poisoned.times.size(), errors,
+  std::printf("%s: poisoned flit left the pins at %llu, %zu poisoned flits and %llu repeats at the pins, "
+              "far CRC_ERRORS %u, %llu flits replayed\n",
+              name, static_cast<unsigned long long>(sent), poisoned.times.size(),
+              static_cast<unsigned long long>(bench.monitor(0).repeats), errors,
               static_cast<unsigned long long>(replayed));
   if (errors != 1) bench.report().error(bench.time(), "%s: far end counted %u CRC errors, expected 1", name, errors);
   if (replayed == 0) bench.report().error(bench.time(), "%s: no flit replayed", name);

@@ -144,6 +144,8 @@ uint32_t flit_crc(const Flit& flit) {
 
 bool flit_crc_ok(const Flit& flit) { return flit_crc(flit) == flit[63]; }
 
+bool flit_repeat_ok(const Flit& flit) { return (flit_crc(flit) ^ 0xFFFF0000u) == flit[63]; }
+
 void flit_seal(Flit& flit) { flit[63] = flit_crc(flit); }
 
 const uint32_t* flit_slot(const Flit& flit, int slot) { return &flit[slot * kSlotWords]; }

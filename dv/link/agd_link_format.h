@@ -89,6 +89,8 @@ struct Trailer {
 
 uint32_t flit_crc(const Flit& flit);
 bool flit_crc_ok(const Flit& flit);
+// A poison repeat carries its CRC XOR 0xFFFF0000
+bool flit_repeat_ok(const Flit& flit);
 void flit_seal(Flit& flit);
 
 const uint32_t* flit_slot(const Flit& flit, int slot);

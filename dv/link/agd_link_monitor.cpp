@@ -187,7 +187,8 @@ void LaneMonitor::data_row(uint64_t time, const uint32_t* data, const uint8_t* l
       candidate_zero = candidate_zero && window_[r][l] == 0;
     }
   }
-  if (!candidate_zero && (flit_crc_ok(candidate) || (window_after_run_ && bad_crc_allowed > 0))) {
+  if (!candidate_zero && (flit_crc_ok(candidate) || flit_repeat_ok(candidate) ||
+                          (window_after_run_ && bad_crc_allowed > 0))) {
     window_.clear();
     locked_ = true;
     report_.note(time, "end %d lanes carry flits under epoch %d", end_, map_.epoch);
@@ -216,10 +217,12 @@ void LaneMonitor::complete_flit(uint64_t time, const Flit& flit) {
   seen.flit = flit;
   seen.trailer = Trailer::decode(flit);
   seen.crc_ok = flit_crc_ok(flit);
+  seen.repeat = !seen.crc_ok && flit_repeat_ok(flit);
   seen.map = map_;
   seen.rows = rows_per_flit_;
   flits++;
-  if (!seen.crc_ok) {
+  repeats += seen.repeat;
+  if (!seen.crc_ok && !seen.repeat) {
     crc_errors++;
     if (bad_crc_allowed > 0) {
       bad_crc_allowed--;

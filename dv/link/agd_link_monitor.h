@@ -38,6 +38,7 @@ struct FlitSeen {
   Trailer trailer;
   bool crc_ok = false;
   bool poisoned = false;  // bad CRC the test asked for; the far receiver drops it
+  bool repeat = false;    // poison repeat, checked like a flit with a good CRC
   LaneMap map;
   int rows = 0;
 };
@@ -67,6 +68,7 @@ class LaneMonitor {
   // COUNTERS
   uint64_t flits = 0;
   uint64_t crc_errors = 0;
+  uint64_t repeats = 0;
   uint64_t marker_rows = 0;
   uint64_t map_changes = 0;
   uint64_t partial_flits = 0;
