@@ -1000,8 +1000,9 @@ transmitter cannot tell which, so it sends the replayed copy of that seq as a
 repeat (CRC XOR 0xFFFF0000) and keeps the seq again as for the poisoned copy.
 A far receiver that counted the poisoned copy holds it as its poisoned seq and
 takes the repeat as a good flit. One that never checked it counts the repeat
-as the poisoned flit. A settlement taken before the copy goes out cancels the
-repeat, and the copy is sent with its good CRC.
+as the poisoned flit. A NAK or ACK of the first two kinds above, taken before
+the copy goes out, cancels the repeat, and the copy is sent with its good CRC.
+CMD ``retrain`` does not cancel a repeat that is waiting for its copy.
 
 A second request taken after the first has started on the lanes poisons the
 next sequenced flit. The transmitter then follows the newer seq only, and a
@@ -1009,12 +1010,15 @@ repeat not yet sent for the older seq is dropped.
 
 The CRC errors counted at the far receiver are therefore:
 
-- exactly one per poison request, for the poisoned copy or for the repeat but
-  never both, whenever both copies arrive free of bit errors;
-- one more for a poisoned copy that also takes a bit error and is followed by
-  a repeat. Its seq cannot be read, so the receiver counts the bit error on
-  the poisoned copy and the poison on the repeat;
-- one more for a repeat that takes a bit error, which is then a bad flit.
+- exactly one per poisoned flit when no copy of it takes a bit error, for the
+  poisoned copy or for the repeat but never both. Requests that merge before
+  the flit starts give one poisoned flit;
+- two when the poisoned copy also takes a bit error and both directions
+  retrain before the NAK returns. The copy is then a bad flit whose seq cannot
+  be read, and the repeat that follows counts the poison;
+- two when the poisoned copy was counted and the repeat takes a bit error,
+  because the repeat is then a bad flit. A repeat with a bit error after a
+  poisoned copy dropped unchecked counts one.
 
 Credits
 -------
