@@ -141,7 +141,11 @@ ports from one read of its head.
 The replay engine decides at each flit boundary between a replayed flit, a new
 flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is
 written into the replay buffer as it passes. Every flit gets a fresh trailer
-stamp. The CRC generator inserts the CRC into the last beat two cycles later.
+stamp. The CRC generator inserts the CRC into the last beat two cycles later,
+inverted for a poisoned flit and with its upper half inverted for a poison
+repeat. The replay engine keeps the seq of the last poisoned flit and marks
+its replayed copy as a repeat when the direction has retrained before the far
+receiver reported on it.
 The distributor cuts beats into rows, scrambles each logical lane, inserts
 marker rows between flits and drives the physical lanes through the lane
 map. At x16 and x8 it takes a beat every 2 or 4 cycles and backpressures the
@@ -169,9 +173,14 @@ a valid retrain word, both with the lane's logical number. A row with a
 majority of retrain words stops the framing and passes the voted cause to
 the link manager, which takes the receive direction from ACTIVE to RETRAIN
 two cycles after the row leaves the FIFOs.
-The CRC checker marks the last beat good or bad. The replay engine's receive
-side checks the seq and passes ACK, NAK, credit and status fields to the local
-transmitter. The unpacker holds the beats of a flit until its verdict, then
+When framing is lost inside a flit, the deskew unit completes the flit with
+zero beats flagged as cut, so the stages below always see whole flits.
+The CRC checker gives the last beat one of five verdicts: good, poisoned,
+repeat, cut or bad. The three CRC compares run side by side in its second
+stage. The replay engine's receive side drops a cut flit without counting it,
+keeps the seq of the last poisoned flit it counted so that a repeat of it is
+taken as good, checks the seq and passes ACK, NAK, credit and status fields to
+the local transmitter. The unpacker holds the beats of a flit until its verdict, then
 routes slots by VC into message assembly registers and writes finished
 messages into the receive buffers. The ports read the buffers.
 

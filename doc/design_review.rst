@@ -8,8 +8,9 @@ later added findings 11 to 16. Findings 17 to 19 came from the AXI bridge and
 reconfiguration plans, before their RTL was written or while it was tested,
 findings 20 and 21 from the soak tests at the top, and findings 22 and 23 from
 later work on poison and on the repair target, findings 24 and 25 from the
-retrain tests at the top, and findings 26 and 27 from the packer rate tests and
-the latency tests at eight seeds.
+retrain tests at the top, findings 26 and 27 from the packer rate tests and
+the latency tests at eight seeds, and findings 28 to 30 from the poison and
+retrain tests at x8.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -308,3 +309,45 @@ The last column names the test or run that covers each finding.
        ``link_small:latency_x8`` at seeds 1 to 8 (``link:latency_x8`` at
        seeds 4 and 5 and the small bench at seed 4 fail, see the known
        issues in the README)
+
+   * - 28
+     - A receiver leaves ACTIVE (CMD ``retrain`` at B, a lane cut) while a
+       flit is coming in. The deskew unit completes the flit with zero beats,
+       it fails its CRC and B counts a CRC error for a flit it never
+       checked. At x8 B counts 2 in ``poison_far_retrain`` and
+       ``poison_lane_cut``, where the poison gives 1.
+     - low
+     - The padding beats are flagged as cut by the deskew unit, and by the
+       CRC checker when it pads at a flush. A cut flit gets its own verdict
+       and is dropped unchecked, with no CRC error, no NAK and no change to
+       the count of consecutive failures. The replay recovers it as any lost
+       flit.
+     - ``link_small:poison_far_retrain``, ``link_small:poison_lane_cut``,
+       ``codec:crc_gen_x32``, ``codec:crc_gen_x8`` (cut verdicts),
+       ``replay:random_cut``
+   * - 29
+     - CMD.poison at A. B checks the poisoned flit, and CMD ``retrain`` at B
+       inside the round trip retrains both directions before B's NAK gets
+       back. A cannot tell this from a flit dropped unchecked, poisons the
+       first replayed flit again and B counts 2 CRC errors for one request.
+     - low
+     - A poisoned flit carries its CRC inverted and B keeps its seq when it
+       counts it. After a retrain with no report A sends the replayed copy
+       of that seq as a repeat (CRC XOR 0xFFFF0000), and B takes a repeat
+       of a seq it has counted, or one behind its expected seq, as good.
+       Copies sent on a NAK or a timer keep their good CRC.
+     - ``replay:poison_retrain``, ``replay:poison``, ``codec:crc_gen_x32``,
+       ``codec:crc_gen_x8``, ``link:poison_far_retrain``,
+       ``link:poison_near_retrain``, ``link:poison_lane_cut``,
+       ``link:poison``, ``link:poison_retrain`` and the small-bench poison
+       tests
+   * - 30
+     - Both directions of an end start a retrain in the same cycle (CMD
+       ``retrain``, or a receive retrain meeting a transmit retrain). The
+       event counter adds 1 to RETRAINS, where each direction's retrain
+       counts.
+     - low
+     - The link manager flags a cycle in which both directions start, and
+       the counter adds 2 in that cycle, saturating as before.
+     - ``link:retrain_command_x32``, ``_x16``, ``_x8`` and
+       ``link_small:retrain_command_x8`` (accept 1 or 2 today)

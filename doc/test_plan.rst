@@ -191,7 +191,8 @@ a flit that starts right after a run of two marker rows, because the first
 flit after a retrain can be the poisoned one. A PRBS row on every map lane means the transmitter went back to
 TRAIN, and so does a retrain row, in which more than half of the live lanes carry a retrain word with a good
 CRC-8. A retrain row inside a flit is an error. Every flit at the pins must carry the CRC that zlib computes, except a
-flit the test poisons on purpose.
+flit the test poisons on purpose and a poison repeat. A repeat carries the CRC XOR 0xFFFF0000. The monitor counts it
+apart, frames on it like on a CRC-good flit and passes it to the checker as a transmission like any other.
 
 We watch the transmit pins rather than the receive pins, so bit errors and
 cuts in the channel never reach the monitor and need no exemption.
@@ -475,18 +476,18 @@ Default configuration
        channel delay); once both directions are ACTIVE again and 4,000 cycles later, B's CRC_ERRORS must
        read exactly 1, A must have replayed flits, and every message must arrive exactly once
      - poison, design review 22
-     - passes at seeds 1 and 2 (B counts 1, two poisoned flits at A's pins); fails on the RTL before the fix (B counts 0, one poisoned flit)
+     - passes at seeds 1 and 2 (B counts 1 for the repeat of the flit it dropped unchecked, the poisoned flit and its repeat at A's pins); fails on the RTL before design review 22 (B counts 0, one poisoned flit)
    * - ``poison_near_retrain``
      - as ``poison_far_retrain`` with CMD.retrain at A, whose transmitter leaves ACTIVE with the poisoned
        flit on the lanes
      - poison, design review 22
-     - fails at seeds 1 and 2, B counts 11: it frames the PRBS rows of the retrain as flits until the retrain request arrives; one poisoned flit at A's pins
+     - passes at seed 1 (B counts 1, one poisoned flit at A's pins and no repeat, because the retrain at A settles the flit)
    * - ``poison_lane_cut``
      - as ``poison_far_retrain`` with no skew and the lane carrying logical lane 7 cut (valid low) at the
        channel output 20 cycles before the poisoned flit gets there, so B stops framing and drops it
        unchecked; the repair is measured as well
      - poison, design review 22, corner case lane cut in the middle of a replay
-     - passes at seeds 1 and 2, repair 3,196 cycles; fails on the RTL before the fix (B counts 0)
+     - passes at seeds 1 and 2, repair 3,196 cycles; fails on the RTL before design review 22 (B counts 0)
    * - ``repair_after_commit``
      - saturated both ways; A writes SHADOW_CTRL and COMMIT and cuts logical lane 7 of A to B at once; the
        repair is measured against 5,000 cycles and the commit must complete
@@ -1166,10 +1167,9 @@ seeds 1 to 8 of the default bench except 41 at seed 4 and 43 at seed 5, and 36
 to 40 in the small bench except 41 at seed 4.
 
 The tests that still fail are listed in the known-issues file. Besides the
-packer and latency runs above and ``link_small:axi_b_under_r_stall``, they are ``link:down_sideband_active`` (a remote read on a
-failed sideband ends three cycles later than a local read, where the
-specification has it end in the cycle after it is taken) and the poison tests
-named there.
+packer and latency runs above and ``link_small:axi_b_under_r_stall``, they are ``link:down_sideband_active`` and
+``link_small:down_sideband_active`` (a remote read on a failed sideband ends three cycles later than a local read, where
+the specification has it end in the cycle after it is taken).
 
 Not covered yet
 ---------------

@@ -159,6 +159,11 @@ was still in technology mapping after more than two hours, so the default top
 is synthesized unit by unit instead (``make synth-hier``, see Default top, unit
 by unit).
 
+``agd_crc_chk`` was measured again at both configurations with ``make
+synth-unit`` after it gained the compares for a poisoned flit and a poison
+repeat and the cut flag. The three compares run side by side in the second
+stage, and the worst path still ends in the CRC core's partial sums.
+
 Paths that start at a ``ctrl`` register were read from the floorplan of the
 small top with a timing script that is not part of the flow. The worst ran from ``replay_timeout`` into
 ``u_replay.u_tx.bank_addr_q`` (36 cells, 707.5 ps left). A written value must
@@ -185,14 +190,16 @@ answers each ID in order). The promises of the specification are unchanged.
      - 234.2
      - 341,959
      - ``make synth SYN_CFG=small``
-   *      - default
+   * - ``agd_crc_gen``
+     - default
      - 1325.0
      - 15,458
      - ``make synth-unit UNIT=agd_crc_gen``
-   *      - default
-     - 1333.6
-     - 18,712
-     - ``make synth-units``
+   * - ``agd_crc_chk``
+     - default
+     - 1369.0
+     - 18,126
+     - ``make synth-unit UNIT=agd_crc_chk SYN_CORES=2``
    * - ``agd_packer``
      - default
      - 784.9
@@ -218,7 +225,8 @@ answers each ID in order). The promises of the specification are unchanged.
      - 1338.3
      - 126,958
      - ``make synth-units``
-   *      - default
+   * - ``agd_credit``
+     - default
      - 845.5
      - 7,280
      - ``make synth-units``
@@ -264,9 +272,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-units SYN_CFG=small``
    * - ``agd_crc_chk``
      - small
-     - 1483.8
-     - 5,725
-     - ``make synth-units SYN_CFG=small``
+     - 1454.0
+     - 5,905
+     - ``make synth-unit UNIT=agd_crc_chk SYN_CFG=small SYN_CORES=2``
    * - ``agd_packer``
      - small
      - 691.3
@@ -356,9 +364,9 @@ Register names are given without the cell suffix that synthesis adds.
      - ``in_ready`` (port)
      - 4
    * - ``agd_crc_chk``
-     - ``in_data[943]`` (port)
-     - ``u_core.partial_q[8]``
-     - 13
+     - ``in_data[125]`` (port)
+     - ``u_core.partial_q[31]``
+     - 14
    * - ``agd_packer``
      - ``msg_valid[2]`` (port)
      - ``u_alloc.request_now[58]`` (the registered requests)
