@@ -808,7 +808,8 @@ expected at x8.
    * - ``poison_far_retrain``, ``poison_lane_cut``, ``poison_near_retrain``
      - as in the default bench
      - poison, design review 22
-     - fail at seed 1: B counts 2, 2 and 10 CRC errors (see the known issues)
+     - pass at seed 1, and ``poison_far_retrain`` and ``poison_lane_cut`` at seed 2 as well: B counts 1 in each. Before
+       design review 28 the first two counted 2, the second for the flit B cut when it left ACTIVE
    * - ``repair_after_commit``, ``repair_remote_burst``, ``counters_saturate``
      - as in the default bench, LANE_ERR on lane 8
      - repair target, counters
