@@ -349,5 +349,6 @@ The last column names the test or run that covers each finding.
      - low
      - The link manager flags a cycle in which both directions start, and
        the counter adds 2 in that cycle, saturating as before.
-     - ``link:retrain_command_x32``, ``_x16``, ``_x8`` and
-       ``link_small:retrain_command_x8`` (accept 1 or 2 today)
+     - ``regs:counters``, ``regs_small:counters`` (2 per event with both
+       directions); ``link:retrain_command_x32``, ``_x16``, ``_x8`` and
+       ``link_small:retrain_command_x8`` read 2 at each end but accept 1 or 2

@@ -56,7 +56,8 @@ property reads flit data. The data harness runs at 4 entries only.
    * - ``agd_replay_rx_fv``
      - ``agd_replay_rx``
      - the default configuration (the receiver has no size of its own)
-     - none
+     - at most one of ``rx_crc_ok``, ``rx_crc_poison``, ``rx_crc_repeat``
+       and ``rx_cut`` on a last beat, as the CRC checker gives them
    * - ``agd_credit_fv``
      - ``agd_credit``
      - 16-entry receive buffers (the smallest the module allows), 32 lanes,
@@ -255,6 +256,12 @@ Properties
        ``local_nak`` stays set until an in-order flit closes it.
      - ``a_duplicate_behind``, ``a_ahead_opens`` and the one-NAK-per-episode
        assertions
+   * - Receive order
+     - A cut flit counts nothing. A poisoned flit, or a repeat whose seq is
+       neither the poisoned seq nor behind, counts one CRC error and sets the
+       poisoned seq, and any other repeat is taken as a CRC-good flit. The
+       poisoned seq clears when that seq is accepted.
+     - the cut and poison assertions of ``agd_replay_rx``
    * - Credit
      - Credits used never exceed what the far end advertised. The far buffer
        never holds more than its depth, and the limit is never ahead of the
@@ -441,7 +448,7 @@ replayed beat of the chosen seq and index at ``tx_data``).
      - PASS
    * - ``replay_rx:cover``
      - smtbmc yices, cover
-     - all three reached by step 4 of 16
+     - all five reached by step 4 of 16
      - 2 s
      - PASS
    * - ``axi_order:tags_prove``
