@@ -128,8 +128,11 @@ fields, unaligned INCR and FIXED starts, narrow strobes and exclusive
 accesses. The upper address word is one of three values, so all 64 address
 bits travel. A fifth of the writes present their first W beat before the AW.
 Such a write holds its AW until that beat is taken, or for 32 cycles in which
-the beat is presented. The count starts only when the W beats of the bursts
-before it have drained.
+the beat is presented, and the count waits while one older burst drains its
+W beats. Behind two or more bursts with W beats still to send, the write
+waits for them to drain only if 128 AWs have been taken since the last such
+wait, and otherwise its AW goes at once. Waiting every time would tie the AW
+channel to the W channel and keep the writes outstanding far below 64.
 BREADY and RREADY drop at random and stall for 20 to 300 cycles.
 
 Address bits 29:28 choose the response, so that pass-through of every code is
@@ -1153,8 +1156,14 @@ the PHY model reads the lanes. ``bringup`` at seed 5 and ``reg_map`` at seeds
 2 and 3 pass.
 
 ``link:axi_random`` at seed 3 saw no W ahead of its AW, because the driver's
-32-cycle AW hold ran out while older bursts drained. The hold now counts only
-cycles in which the W beat is presented, and the seed sees 201 such writes.
+32-cycle AW hold ran out while older bursts drained. Counting only the cycles
+in which the W beat is presented gave the seed 201 such writes, but the hold
+then waited for every older burst to drain, and
+``link_small:axi_b_under_r_stall`` never had more than 17 writes outstanding.
+With the wait behind two or more bursts limited to one per 128 AWs, both
+benches reach 64 writes outstanding in that test, and ``axi_random`` sees 12
+early-W writes at seeds 1 and 3 of the default bench and 5 and 8 in the small
+bench.
 
 A packer fix for the lone 5-slot VC rate (design review 26) and a start hold
 for close stream beats at x8 (design review 27) passed the packer bench and
@@ -1166,7 +1175,7 @@ seeds 1 to 8 of the default bench except 41 at seed 4 and 43 at seed 5, and 36
 to 40 in the small bench except 41 at seed 4.
 
 The tests that still fail are listed in the known-issues file. Besides the
-packer and latency runs above and ``link_small:axi_b_under_r_stall``, they are ``link:down_sideband_active`` (a remote read on a
+packer and latency runs above, they are ``link:down_sideband_active`` (a remote read on a
 failed sideband ends three cycles later than a local read, where the
 specification has it end in the cycle after it is taken) and the poison tests
 named there.

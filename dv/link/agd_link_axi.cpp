@@ -461,15 +461,26 @@ void AxiDriver::drive(AxiPortIn& in, bool traffic) {
   }
 
   // An early-W write holds its AW until its first W beat is taken, or for 32 cycles of that beat
-  // presented at most. The count waits while the W beats of older bursts drain, because a limit
-  // from the start of the hold rarely lets the beat reach the head of the W queue.
+  // presented at most. The count waits while one older burst drains its W beats. Behind two or
+  // more bursts the write waits for them to drain only if 128 AWs have gone since the last such
+  // wait, so W ahead of AW also occurs while the W channel is saturated. Waiting every time would
+  // tie the AW channel to the W channel and cap the writes outstanding far below 64.
   if (!aw_queue_.empty()) {
     AxiTxn* txn = aw_queue_.front();
     bool w_presented = !w_queue_.empty() && w_queue_.front() == txn;
-    bool hold = txn->early_w && txn->w_taken == 0 && (!w_presented || txn->aw_held++ < 32);
+    bool w_next = w_queue_.size() > 1 && w_queue_[1] == txn;
+    if (txn->early_w && !txn->aw_shown && !txn->drain_wait && !w_presented && !w_next &&
+        aws_since_drain_wait_ >= kDrainWaitSpacing) {
+      txn->drain_wait = true;
+      aws_since_drain_wait_ = 0;
+    }
+    bool waiting = w_presented || w_next || txn->drain_wait;
+    bool hold = !txn->aw_shown && txn->early_w && txn->w_taken == 0 && waiting &&
+                (!w_presented || txn->aw_held++ < 32);
     if (!hold) {
       in.sub_ax[0] = txn->ax;
       in.sub_ax_valid[0] = true;
+      txn->aw_shown = true;
     }
   }
   if (!ar_queue_.empty()) {
@@ -527,6 +538,7 @@ void AxiDriver::sample(const AxiPortOut& out, uint64_t time) {
     }
     AxiTxn* txn = queue.front();
     queue.pop_front();
+    if (kind == kWrite) aws_since_drain_wait_++;
     txn->ax_taken = true;
     txn->ax_time = time;
     txn->flagged = txn->flagged || error_window;

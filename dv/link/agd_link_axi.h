@@ -102,6 +102,8 @@ struct AxiTxn {
   bool early_w = false;       // W may go before AW is taken
   bool w_with_aw = false;     // first W beat presented together with AW
   int aw_held = 0;            // cycles the first W beat waited with AW held
+  bool aw_shown = false;      // AWVALID asserted, so it stays until taken
+  bool drain_wait = false;    // AW held while two or more older bursts drain their W beats
   bool ax_taken = false;
   uint64_t ax_time = 0;       // cycle the subordinate took AW or AR
   int w_taken = 0;
@@ -305,6 +307,8 @@ class AxiDriver {
   std::array<int, 2> outstanding_{};
   std::unordered_map<uint64_t, int16_t> shadow_;  // -1: unknown after a cut write
   uint64_t serial_ = 0;
+  static constexpr uint64_t kDrainWaitSpacing = 2 * kAxiTags;
+  uint64_t aws_since_drain_wait_ = kDrainWaitSpacing;
   AxiPortOut previous_{};
   bool previous_valid_ = false;
   std::array<bool, 2> previous_ready_{};
