@@ -196,6 +196,10 @@ TRAIN, and so does a retrain row, in which more than half of the live lanes carr
 CRC-8. A retrain row inside a flit is an error. Every flit at the pins must carry the CRC that zlib computes, except a
 flit the test poisons on purpose.
 
+The monitor also counts the steps of the map epoch in the marker rows of each
+transmitter. Each retrain of a direction moves its epoch by one, so the retrain
+tests take the expected RETRAINS from these steps.
+
 We watch the transmit pins rather than the receive pins, so bit errors and
 cuts in the channel never reach the monitor and need no exemption.
 
@@ -630,7 +634,8 @@ Default configuration
        a time with 1,000 to 6,000 cycles between them, each kind at least once (see Soak); a watchdog fails
        the run when nothing is delivered for 30,000 cycles while messages or transactions are owed
      - invariants 1 to 3 across every kind of reconfiguration
-     - fails at seed 1, a retrain inside a commit renews one map twice
+     - fails at seed 1 on RETRAINS alone: five CMD retrains each read 1 at the commanding end where both
+       epochs moved by 1 (see the known issues)
    * - ``reconfig_stall_axi``
      - ``reconfig_stall`` with AXI4 saturated as well; the AXI4 stack is one of the other stacks watched
        when coherence or stream is reconfigured, and its fabric issues nothing while its own disable drains
@@ -709,17 +714,20 @@ Default configuration
      - saturated both ways with skew up to 2 words; both directions brought to the width by ``max_width``
        first; A writes CMD ``retrain``; both maps change, B's CRC_ERRORS stays 0 and A's is at most 1 (the
        flit its own receiver cuts when it leaves ACTIVE); every retrain entry of both error logs has cause 4;
-       RETRAINS 1 or 2 at each end; the scoreboard checks delivery
+       each map epoch steps by exactly 1 at the pins, and RETRAINS at each end equals the sum of the steps of
+       both directions (2 here); the scoreboard checks delivery
      - retrain started at the transmitting end, design review 24
-     - passes at seeds 1 and 2; on the RTL before retrain rows B counted 9 or 10 CRC errors and logged CRC retrains
+     - fail at seed 1 on RETRAINS alone, A reads 1 where both of its directions retrained (see the known
+       issues); on the RTL before retrain rows B counted 9 or 10 CRC errors and logged CRC retrains
    * - ``retrain_lane_x32``, ``retrain_lane_x16``, ``retrain_lane_x8``
      - as above, A disables lane 5, which is in both maps; neither map keeps it; every retrain entry has
        cause 3
      - repair started at the transmitting end, design review 24
-     - passes at seeds 1 and 2; on the RTL before retrain rows it failed on the logged cause alone
+     - fail at seed 1 on RETRAINS alone, as above; on the RTL before retrain rows they failed on the logged
+       cause alone
    * - ``retrain_width_x32``, ``retrain_width_x16``, ``retrain_width_x8``
-     - as above, A writes ``max_width`` of x16, x8 and x16; A's receive direction changes width; RETRAINS
-       exactly 1 at each end; every retrain entry has cause 3
+     - as above, A writes ``max_width`` of x16, x8 and x16; A's receive direction changes width and its epoch
+       alone steps by 1, so RETRAINS is exactly 1 at each end; every retrain entry has cause 3
      - software width change, design review 24
      - passes at seeds 1 and 2; on the RTL before retrain rows it failed on the logged cause alone
    * - ``retrain_command_ber``
@@ -728,7 +736,8 @@ Default configuration
        injected error on a lane of the map in one of their rows; A's count must not exceed that of B's
        flits plus one
      - CRC count under errors across a retrain, design review 24
-     - passes at seeds 1 and 2; on the RTL before retrain rows B counted 14 CRC errors for 4 flits hit
+     - fails at seed 1 on RETRAINS alone, as above, with B's count equal to the 4 flits hit; on the RTL
+       before retrain rows B counted 14 CRC errors for 4 flits hit
    * - ``retrain_stale_request``
      - A's receive direction at x16 by ``max_width``, then A disables lane 20, which only its transmit map
        holds; the sideband model corrupts the first RETRAIN frame A sends, and the test checks that the
@@ -900,7 +909,7 @@ expected at x8.
    * - ``retrain_command_x8``, ``retrain_lane_x8``, ``retrain_command_ber``
      - as in the default bench at x8, the width of this build; the spare takes lane 5
      - retrain started at the transmitting end, design review 24
-     - passes at seeds 1 and 2
+     - fail at seed 1 on RETRAINS alone, as in the default bench
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -981,7 +990,8 @@ over the whole test, and the drain at the end must deliver every message.
    * - retrain
      - CMD.retrain at a random end
      - each map epoch up by exactly 1, maps on the lowest lanes,
-       IRQ_STATUS.retrain and RETRAINS above 0
+       IRQ_STATUS.retrain, and RETRAINS equal to the epoch steps of both
+       directions since the command
    * - poison
      - CMD.poison at a random end, with the background errors of that
        direction off meanwhile

@@ -123,6 +123,7 @@ void LaneMonitor::marker_row(uint64_t time, const uint32_t* data, const std::vec
   row.rx_ready = reference.rx_ready;
   if (consistent) {
     row.new_map = !have_map_ || !map.same(map_);
+    if (have_map_ && map.epoch != map_.epoch) epoch_steps += static_cast<uint64_t>((map.epoch - map_.epoch) & 0xf);
     if (row.new_map) {
       map_changes++;
       locked_ = false;

@@ -69,6 +69,7 @@ class LaneMonitor {
   uint64_t crc_errors = 0;
   uint64_t marker_rows = 0;
   uint64_t map_changes = 0;
+  uint64_t epoch_steps = 0;  // map epochs advanced, one per retrain of the direction
   uint64_t partial_flits = 0;
   uint64_t unmapped_events = 0;
   uint64_t retrain_rows = 0;

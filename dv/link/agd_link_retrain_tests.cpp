@@ -75,11 +75,13 @@ struct Window {
   std::array<uint32_t, kEnds> retrains{};
   std::array<std::vector<int>, kEnds> causes;  // detail of every retrain entry written
   std::array<int, kEnds> other_entries{};
+  std::array<uint64_t, kEnds> epoch_steps{};    // by transmitting end, as the monitors saw the maps
 };
 
 // Clears the counters and notes where the log goes on
-void open_window(Apb& apb, Window& window) {
+void open_window(Bench& bench, Apb& apb, Window& window) {
   for (int end = 0; end < kEnds; end++) {
+    window.epoch_steps[end] = bench.monitor(end).epoch_steps;
     apb[end].read_ok(AGD_CRC_ERRORS);
     apb[end].read_ok(AGD_RETRAINS);
     window.log_next[end] = apb[end].read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
@@ -88,6 +90,7 @@ void open_window(Apb& apb, Window& window) {
 
 void close_window(Bench& bench, Apb& apb, Window& window) {
   for (int end = 0; end < kEnds; end++) {
+    window.epoch_steps[end] = bench.monitor(end).epoch_steps - window.epoch_steps[end];
     window.crc_errors[end] = apb[end].read_ok(AGD_CRC_ERRORS);
     window.retrains[end] = apb[end].read_ok(AGD_RETRAINS);
     uint32_t next = apb[end].read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
@@ -103,9 +106,23 @@ void close_window(Bench& bench, Apb& apb, Window& window) {
     std::printf("end %d: CRC_ERRORS %u, RETRAINS %u, retrain log causes", end, window.crc_errors[end],
                 window.retrains[end]);
     for (int cause : window.causes[end]) std::printf(" %d", cause);
-    std::printf(", %d other entries\n", window.other_entries[end]);
+    std::printf(", %d other entries, transmit map epoch moved by %llu\n", window.other_entries[end],
+                static_cast<unsigned long long>(window.epoch_steps[end]));
   }
-  (void)bench;
+}
+
+// Each end counts every retrain of either direction, and each retrain of a direction moves its
+// map epoch by one
+void expect_retrains(Bench& bench, const Window& window) {
+  uint64_t expected = window.epoch_steps[0] + window.epoch_steps[1];
+  for (int end = 0; end < kEnds; end++) {
+    if (window.retrains[end] != expected) {
+      bench.report().error(bench.time(), "end %d RETRAINS %u, expected %llu for map epochs moved by %llu and %llu", end,
+                           window.retrains[end], static_cast<unsigned long long>(expected),
+                           static_cast<unsigned long long>(window.epoch_steps[0]),
+                           static_cast<unsigned long long>(window.epoch_steps[1]));
+    }
+  }
 }
 
 void expect_causes(Bench& bench, const Window& window, int cause) {
@@ -192,7 +209,7 @@ int retrain_case(BenchOptions& options, const char* name, Change change, int wid
   bench.run(3000);
 
   Window window;
-  open_window(apb, window);
+  open_window(bench, apb, window);
   HitFlits hits_near(bench, kNear);
   HitFlits hits_far(bench, kFar);
   if (ber > 0.0) {
@@ -279,15 +296,15 @@ int retrain_case(BenchOptions& options, const char* name, Change change, int wid
                            window.crc_errors[kNear], static_cast<unsigned long long>(near_bound));
     }
   }
-  if (change == Change::kWidth && (window.retrains[kNear] != 1 || window.retrains[kFar] != 1)) {
-    bench.report().error(bench.time(), "RETRAINS %u and %u, expected one retrain of one direction at each end",
-                         window.retrains[kNear], window.retrains[kFar]);
+  // One retrain of each direction that changes, so the epochs check the monitors as well
+  uint64_t near_steps = both ? 1 : 0;
+  if (ber == 0.0 && (window.epoch_steps[kNear] != near_steps || window.epoch_steps[kFar] != 1)) {
+    bench.report().error(bench.time(), "map epochs moved by %llu (near transmit) and %llu (near receive), expected "
+                         "%llu and 1", static_cast<unsigned long long>(window.epoch_steps[kNear]),
+                         static_cast<unsigned long long>(window.epoch_steps[kFar]),
+                         static_cast<unsigned long long>(near_steps));
   }
-  for (int end = 0; end < kEnds; end++) {
-    if (window.retrains[end] == 0 || window.retrains[end] > 2) {
-      bench.report().error(bench.time(), "end %d RETRAINS %u after one change", end, window.retrains[end]);
-    }
-  }
+  expect_retrains(bench, window);
   return bench.finish(name);
 }
 
@@ -357,7 +374,7 @@ int test_stale_request(BenchOptions& options) {
   apb[kNear].write_ok(AGD_SB_CFG, (sideband & ~AGD_SB_CFG_TIMEOUT_MASK) | (kLongSbTimeout << AGD_SB_CFG_TIMEOUT_SHIFT));
 
   Window window;
-  open_window(apb, window);
+  open_window(bench, apb, window);
   const int epoch = bench.monitor(kNear).map().epoch;
   const size_t frames_before = bench.sideband(kNear).frames.size();
   bench.sideband(kNear).drop_type = kSbRetrainType;
@@ -397,6 +414,7 @@ int test_stale_request(BenchOptions& options) {
 
   close_window(bench, apb, window);
   expect_causes(bench, window, kCauseLaneErr);
+  expect_retrains(bench, window);
   for (int end = 0; end < kEnds; end++) {
     if (window.retrains[end] != 1 || window.causes[end].size() != 1) {
       bench.report().error(bench.time(), "end %d: RETRAINS %u and %zu retrain log entries, expected one each", end,

@@ -220,6 +220,7 @@ class Soak {
 
   int retrain_end_ = 0;
   std::array<int, kEnds> retrain_epoch_{};
+  std::array<uint64_t, kEnds> retrain_steps_{};
 };
 
 void Soak::run(Event event) {
@@ -518,6 +519,7 @@ void Soak::retrain_start() {
   int end = pick(0, 1);
   retrain_end_ = end;
   retrain_epoch_ = {bench_.monitor(0).map().epoch, bench_.monitor(1).map().epoch};
+  retrain_steps_ = {bench_.monitor(0).epoch_steps, bench_.monitor(1).epoch_steps};
   apb_[end].write_ok(AGD_IRQ_STATUS, AGD_IRQ_RETRAIN);
   apb_[end].read_ok(AGD_RETRAINS);
   apb_[end].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
@@ -544,10 +546,14 @@ void Soak::retrain_finish() {
     check_map(bench_, side, max_width_, {}, "retrain");
   }
   check_status(bench_, apb_, "retrain");
+  // RETRAINS counts every retrain of either direction, the ones another event overlapped included
+  uint64_t expected = 0;
+  for (int side = 0; side < kEnds; side++) expected += bench_.monitor(side).epoch_steps - retrain_steps_[side];
   uint32_t irq = apb_[end].read_ok(AGD_IRQ_STATUS);
   uint32_t retrains = apb_[end].read_ok(AGD_RETRAINS);
-  if (!(irq & AGD_IRQ_RETRAIN) || retrains == 0) {
-    bench_.report().error(bench_.time(), "CMD.retrain at end %d: IRQ_STATUS 0x%02x, RETRAINS %u", end, irq, retrains);
+  if (!(irq & AGD_IRQ_RETRAIN) || retrains != expected) {
+    bench_.report().error(bench_.time(), "CMD.retrain at end %d: IRQ_STATUS 0x%02x, RETRAINS %u, expected %llu", end,
+                          irq, retrains, static_cast<unsigned long long>(expected));
   }
 }
 
