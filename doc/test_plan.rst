@@ -194,7 +194,8 @@ a flit that starts right after a run of two marker rows, because the first
 flit after a retrain can be the poisoned one. A PRBS row on every map lane means the transmitter went back to
 TRAIN, and so does a retrain row, in which more than half of the live lanes carry a retrain word with a good
 CRC-8. A retrain row inside a flit is an error. Every flit at the pins must carry the CRC that zlib computes, except a
-flit the test poisons on purpose.
+flit the test poisons on purpose. The monitor gives each flit its CRC field XOR the computed CRC, so a test tells a
+poisoned copy (all ones) from a repeat (0xFFFF0000) and from any other bad CRC.
 
 The monitor also counts the steps of the map epoch in the marker rows of each
 transmitter. Each retrain of a direction moves its epoch by one, so the retrain
@@ -494,6 +495,18 @@ Default configuration
        unchecked; the repair is measured as well
      - poison, design review 22, corner case lane cut in the middle of a replay
      - passes at seeds 1 and 2, repair 3,196 cycles; fails on the RTL before the fix (B counts 0)
+   * - ``poison_far_retrain_checked``
+     - saturated both ways; 23 rounds of CMD.poison at A and CMD.retrain at B, the write started 0 to 16
+       cycles (one apart), then 20, 24, 32, 48, 64 and 80 cycles after the poisoned flit's last row reaches
+       B's pins, and ended before the round trip; after each round B's CRC_ERRORS must read exactly 1, A's
+       pins must show exactly one poisoned copy of the seq (CRC inverted), at most one repeat and no other
+       bad CRC, and the seq must be resent; at least one round must end the write after the flit reached B
+       with no NAK for it out of B before B's retrain rows; every message must arrive exactly once. The
+       number of good copies is printed, not checked, because the NAK replay and the replay after the
+       retrain may both resend the seq.
+     - poison, one CRC error in every case
+     - fails at seed 1: B counts 2 when the write ends 5 to 12 cycles after the flit reached B (no NAK out
+       yet), and A sends a second poisoned copy at 11 and 12 cycles; the rounds from 13 cycles on pass
    * - ``repair_after_commit``
      - saturated both ways; A writes SHADOW_CTRL and COMMIT and cuts logical lane 7 of A to B at once; the
        repair is measured against 5,000 cycles and the commit must complete
@@ -820,6 +833,11 @@ expected at x8.
      - as in the default bench
      - poison, design review 22
      - fail at seed 1: B counts 2, 2 and 10 CRC errors (see the known issues)
+   * - ``poison_far_retrain_checked``
+     - as in the default bench, at x8
+     - poison, one CRC error in every case
+     - fails at seed 1: B counts 2 or 3 in 21 of the 23 rounds, and A sends a second poisoned copy when the
+       write ends 4 to 8 cycles after the flit reached B
    * - ``repair_after_commit``, ``repair_remote_burst``, ``counters_saturate``
      - as in the default bench, LANE_ERR on lane 8
      - repair target, counters

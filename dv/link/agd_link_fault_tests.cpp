@@ -197,6 +197,144 @@ int test_poison_lane_cut(BenchOptions& options) {
   return run_poison(options, PoisonFault::kLaneCut, "poison_lane_cut");
 }
 
+// POISON CHECKED, THEN A FAR RETRAIN
+// Rounds of CMD.poison at A and CMD.retrain at B, with the write started a given number of cycles
+// after the poisoned flit's last row reaches B's pins. The offsets step through the round trip, one
+// cycle apart where B checks the flit and both directions can retrain before its NAK leaves B.
+// Each round must count exactly one CRC error at B, put exactly one poisoned copy of the flit on
+// A's pins and resend the flit. The resent copy may be a repeat, which B takes as good once it
+// has counted the poisoned copy.
+constexpr uint32_t kPoisonedCrc = 0xffffffffu;  // CRC field XOR the CRC
+constexpr uint32_t kRepeatCrc = 0xffff0000u;
+
+struct PoisonRound {
+  int seq = -1;
+  uint64_t sent = 0;
+  int poisoned = 0;
+  int repeats = 0;
+  int clean = 0;               // good copies of the seq after the poisoned one
+  int other = 0;               // copies with any other CRC
+  bool wrapped = false;        // a new flit took the seq again
+  uint64_t nak_time = 0;       // B's first trailer naming the seq before it
+  uint64_t far_unmapped = 0;   // B's lanes leave the map for the retrain
+  bool open = false;
+};
+
+int test_poison_far_retrain_checked(BenchOptions& options) {
+  const char* name = "poison_far_retrain_checked";
+  std::vector<int> offsets;
+  for (int offset = 0; offset <= 16; offset++) offsets.push_back(offset);
+  for (int offset : {20, 24, 32, 48, 64, 80}) offsets.push_back(offset);
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  Apb apb(bench);
+  PoisonRound round;
+
+  bench.checker().sequenced_listeners.push_back([&round](const FlitSeen& seen, bool first) {
+    if (!round.open || seen.end != 0 || round.wrapped) return;
+    if (round.seq < 0 && seen.crc_xor == kPoisonedCrc) {
+      round.seq = seen.trailer.seq;
+      round.sent = seen.time;
+    } else if (first && seen.trailer.seq == round.seq) {
+      round.wrapped = true;
+      return;
+    }
+    if (round.seq < 0 || seen.trailer.seq != round.seq) return;
+    if (seen.crc_ok) {
+      round.clean++;
+    } else if (seen.crc_xor == kPoisonedCrc) {
+      round.poisoned++;
+    } else if (seen.crc_xor == kRepeatCrc) {
+      round.repeats++;
+    } else {
+      round.other++;
+    }
+  });
+  bench.monitor(1).on_flit.push_back([&round](const FlitSeen& seen) {
+    if (!round.open || round.seq < 0 || round.nak_time || !seen.crc_ok) return;
+    if (seen.trailer.nak && seen.trailer.ack_seq == (round.seq + kSeqMod - 1) % kSeqMod) round.nak_time = seen.time;
+  });
+  bench.monitor(1).on_unmapped.push_back([&round](uint64_t time) {
+    if (round.open && round.sent && !round.far_unmapped) round.far_unmapped = time;
+  });
+
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish(name);
+  bench.run(3000);
+
+  int windows = 0;
+  for (int offset : offsets) {
+    round = PoisonRound();
+    round.open = true;
+    apb[1].read_ok(AGD_CRC_ERRORS);
+    bench.monitor(0).bad_crc_allowed = 2;
+    apb[0].write_ok(AGD_CMD, AGD_CMD_POISON);
+    if (!bench.run_until([&round] { return round.seq >= 0; }, 2000)) {
+      bench.report().error(bench.time(), "offset %d: no poisoned flit at the pins of end 0", offset);
+      break;
+    }
+
+    // Retrain at B with the flit at B's pins for offset cycles
+    uint64_t arrival = round.sent + static_cast<uint64_t>(bench.options().delay[0]);
+    uint64_t start = arrival + static_cast<uint64_t>(offset);
+    if (bench.time() > start) {
+      bench.report().error(bench.time(), "offset %d: cycle %llu already past the start %llu", offset,
+                           static_cast<unsigned long long>(bench.time()), static_cast<unsigned long long>(start));
+    }
+    bench.run_until([&bench, start] { return bench.time() >= start; }, 1000);
+    apb[1].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+    uint64_t written = bench.time();
+    uint64_t round_trip = round.sent + static_cast<uint64_t>(bench.options().delay[0] + bench.options().delay[1]);
+    if (written >= round_trip) {
+      bench.report().error(bench.time(), "offset %d: CMD.retrain at B ended at %llu, after the round trip (%llu)", offset,
+                           static_cast<unsigned long long>(written), static_cast<unsigned long long>(round_trip));
+    }
+
+    if (!wait_active(bench, apb, kRepairLimit)) {
+      bench.report().error(bench.time(), "offset %d: link not ACTIVE again within %llu cycles", offset,
+                           static_cast<unsigned long long>(kRepairLimit));
+      break;
+    }
+    bench.run(4000);
+    round.open = false;
+    uint32_t errors = apb[1].read_ok(AGD_CRC_ERRORS);
+
+    // The NAK left B ahead of its retrain rows, or B retrained with the NAK still unsent
+    bool nak_first = round.nak_time && (!round.far_unmapped || round.nak_time < round.far_unmapped);
+    windows += written > arrival && !nak_first;
+    std::printf("offset %d: seq %d sent at %llu, CMD.retrain at B done %llu cycles after the flit reached B, NAK %s, "
+                "B's CRC_ERRORS %u; copies of the seq at A: %d poisoned, %d repeat, %d good, %d other\n",
+                offset, round.seq, static_cast<unsigned long long>(round.sent),
+                static_cast<unsigned long long>(written - arrival),
+                nak_first ? "ahead of B's retrain rows" : "not sent before B's retrain rows", errors, round.poisoned,
+                round.repeats, round.clean, round.other);
+    if (errors != 1) {
+      bench.report().error(bench.time(), "offset %d: far end counted %u CRC errors for one poison, expected 1", offset,
+                           errors);
+    }
+    if (round.poisoned != 1 || round.other != 0) {
+      bench.report().error(bench.time(), "offset %d: %d poisoned copies and %d with another bad CRC of seq %d, expected "
+                           "one poisoned copy", offset, round.poisoned, round.other, round.seq);
+    }
+    if (round.repeats > 1) {
+      bench.report().error(bench.time(), "offset %d: %d repeats of seq %d after one retrain", offset, round.repeats,
+                           round.seq);
+    }
+    if (round.repeats + round.clean == 0) {
+      bench.report().error(bench.time(), "offset %d: seq %d never resent", offset, round.seq);
+    }
+  }
+  bench.monitor(0).bad_crc_allowed = 0;
+
+  // A check that never met its case fails
+  std::printf("%d rounds retrained B after the flit reached it and before its NAK left\n", windows);
+  if (windows == 0) {
+    bench.report().error(bench.time(), "setup: no round retrained B after the flit reached it and before its NAK left");
+  }
+  return bench.finish(name);
+}
+
 // SIDEBAND PRIORITY
 // A lane cut right after a COMMIT, while the CFG messages hold the sideband
 int test_repair_after_commit(BenchOptions& options) {
@@ -355,6 +493,7 @@ int test_counters_saturate(BenchOptions& options) {
 LinkTestEntry poison_far_retrain_entry("poison_far_retrain", test_poison_far_retrain);
 LinkTestEntry poison_near_retrain_entry("poison_near_retrain", test_poison_near_retrain);
 LinkTestEntry poison_lane_cut_entry("poison_lane_cut", test_poison_lane_cut);
+LinkTestEntry poison_far_retrain_checked_entry("poison_far_retrain_checked", test_poison_far_retrain_checked);
 LinkTestEntry repair_after_commit_entry("repair_after_commit", test_repair_after_commit);
 LinkTestEntry repair_remote_burst_entry("repair_remote_burst", test_repair_remote_burst);
 LinkTestEntry counters_saturate_entry("counters_saturate", test_counters_saturate);

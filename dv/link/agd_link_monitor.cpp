@@ -217,6 +217,7 @@ void LaneMonitor::complete_flit(uint64_t time, const Flit& flit) {
   seen.flit = flit;
   seen.trailer = Trailer::decode(flit);
   seen.crc_ok = flit_crc_ok(flit);
+  seen.crc_xor = flit[kFlitWords - 1] ^ flit_crc(flit);
   seen.map = map_;
   seen.rows = rows_per_flit_;
   flits++;

@@ -38,6 +38,7 @@ struct FlitSeen {
   Trailer trailer;
   bool crc_ok = false;
   bool poisoned = false;  // bad CRC the test asked for; the far receiver drops it
+  uint32_t crc_xor = 0;   // CRC field XOR the CRC: 0xFFFFFFFF poisoned, 0xFFFF0000 repeat
   LaneMap map;
   int rows = 0;
 };
