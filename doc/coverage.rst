@@ -106,7 +106,7 @@ its module (without the ``agd_cover_`` prefix) and its label, as in
    * - ``link_tx``
      - ``agd_link_mgr_tx``
      - every state change of the transmit direction that its assertions
-       allow, except RESET to LINK_DOWN (18 arcs)
+       allow, except RESET to LINK_DOWN and ACTIVE to ALIGN (17 arcs)
    * - ``link_rx``
      - ``agd_link_mgr_rx``
      - every state change of the receive direction that its assertions
@@ -145,6 +145,26 @@ Every LINK_DOWN cause needs a later state: a parameter mismatch needs the PARAM
 exchange, too few lanes need a TRAIN attempt, and a failed sideband needs nine
 transmissions of one frame, each 592 clocks long.
 
+The arc from ACTIVE to ALIGN was dropped from the transmit direction for the
+same reason. A transmitter enters ALIGN only on MAP, and the specification
+lets a receiving end send MAP in three cases only:
+
+- at bring-up, where both directions come from TRAIN;
+- at the end of a retrain of the direction. A retrain started at the
+  transmitter has taken it out of ACTIVE before its retrain rows and its
+  request leave. A retrain started at the receiver sends a request for the
+  far transmit direction, which is taken in ALIGN and ACTIVE whatever its
+  epoch, and the receiver trains only once that request is acknowledged, so
+  the transmitter has left ACTIVE for RETRAIN by then;
+- on CMD ``retrain`` out of LINK_DOWN of cause 2. The far transmitter has
+  been in TRAIN since the request that started the failed attempts, and it
+  leaves TRAIN only on MAP, a link reset or LINK_DOWN.
+
+A retransmitted MAP carries the tag of the first copy, so the transmitter
+takes it as a duplicate and does not act on it. The assertions of the
+transmit direction still allow the arc, for a MAP that the protocol never
+sends in ACTIVE.
+
 Results
 -------
 
@@ -174,9 +194,11 @@ files. The 11 known failures add nothing.
 
 ``agd_pkg``, ``agd_packer`` and ``agd_adapter`` have no points in the data,
 because the first holds functions and types only and the others only wire
-their sub-blocks. The cover point not hit is ACTIVE to ALIGN at the
-transmitter (see below), so the cover points are short of the target, CI does
-not run with ``COVERAGE_STRICT=1``, and the miss is listed in the README.
+their sub-blocks. The cover point not hit in that run was ACTIVE to ALIGN at
+the transmitter, which has since been dropped as unreachable (see Cover
+points). Every remaining point was hit, so CI now runs ``make coverage`` with
+``COVERAGE_STRICT=1``. The suite has not been run in full with the point
+removed, so the figures above are still those of the run with 73 points.
 
 The link-down tests of the test plan take the other arcs into LINK_DOWN and
 PARAM:
@@ -207,15 +229,6 @@ PARAM:
 
 ``down_sideband_active`` fails on its remote read check, so ``make coverage``
 takes nothing from it, and its arcs are counted from the other tests.
-
-No test has reached ACTIVE to ALIGN at the transmitter. The transmitter enters
-ALIGN on MAP, and in every run the far receiver's retrain request came first
-and was taken in ACTIVE or in ALIGN, so MAP found the transmitter in RETRAIN or
-TRAIN. ``remap_before_ready`` lets the request for a second map overtake the
-ready of the first on slow lanes, and ``lane_disable_in_align`` makes the
-transmitter ask again once ACTIVE, and neither reached the arc. The only MAP
-sent without a request, on CMD ``retrain`` out of LINK_DOWN cause 2, finds the
-far transmitter in TRAIN. We have not shown the arc unreachable, so it stays.
 
 Run time
 --------

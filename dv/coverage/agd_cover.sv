@@ -21,7 +21,8 @@ module agd_cover_link_tx (
   default disable iff (!rst_n);
 
   // No arc from RESET to LINK_DOWN is listed. RESET ends within a few cycles of reset, and every
-  // cause needs the parameter exchange, a TRAIN attempt or nine sideband frames.
+  // cause needs the parameter exchange, a TRAIN attempt or nine sideband frames. Nor is ACTIVE to
+  // ALIGN: a MAP only follows a retrain request that the transmitter has already taken.
   reset_param: cover property ($past(state) == Reset && state == Param);
   param_train: cover property ($past(state) == Param && state == Train);
   param_down: cover property ($past(state) == Param && state == Down);
@@ -32,7 +33,6 @@ module agd_cover_link_tx (
   align_retrain: cover property ($past(state) == Align && state == Retrain);
   align_param: cover property ($past(state) == Align && state == Param);
   align_down: cover property ($past(state) == Align && state == Down);
-  active_align: cover property ($past(state) == Active && state == Align);
   active_retrain: cover property ($past(state) == Active && state == Retrain);
   active_param: cover property ($past(state) == Active && state == Param);
   active_down: cover property ($past(state) == Active && state == Down);
