@@ -1205,8 +1205,10 @@ to 40 in the small bench except 41 at seed 4.
 The tests that still fail are listed in the known-issues file. Besides the
 packer and latency runs above, they are ``link:down_sideband_active`` (a remote read on a
 failed sideband ends three cycles later than a local read, where the
-specification has it end in the cycle after it is taken) and the poison tests
-named there.
+specification has it end in the cycle after it is taken), the poison tests
+named there, and the retrain tests and ``soak_mixed``. An end whose two
+directions start a retrain in the same cycle (CMD ``retrain``, or a disabled
+lane in both maps) reads 1 in RETRAINS where the specification counts 2.
 
 Not covered yet
 ---------------
