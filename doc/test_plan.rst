@@ -128,8 +128,11 @@ fields, unaligned INCR and FIXED starts, narrow strobes and exclusive
 accesses. The upper address word is one of three values, so all 64 address
 bits travel. A fifth of the writes present their first W beat before the AW.
 Such a write holds its AW until that beat is taken, or for 32 cycles in which
-the beat is presented. The count starts only when the W beats of the bursts
-before it have drained.
+the beat is presented, and the count waits while one older burst drains its
+W beats. Behind two or more bursts with W beats still to send, the write
+waits for them to drain only if 128 AWs have been taken since the last such
+wait, and otherwise its AW goes at once. Waiting every time would tie the AW
+channel to the W channel and keep the writes outstanding far below 64.
 BREADY and RREADY drop at random and stall for 20 to 300 cycles.
 
 Address bits 29:28 choose the response, so that pass-through of every code is
@@ -191,8 +194,13 @@ a flit that starts right after a run of two marker rows, because the first
 flit after a retrain can be the poisoned one. A PRBS row on every map lane means the transmitter went back to
 TRAIN, and so does a retrain row, in which more than half of the live lanes carry a retrain word with a good
 CRC-8. A retrain row inside a flit is an error. Every flit at the pins must carry the CRC that zlib computes, except a
-flit the test poisons on purpose and a poison repeat. A repeat carries the CRC XOR 0xFFFF0000. The monitor counts it
-apart, frames on it like on a CRC-good flit and passes it to the checker as a transmission like any other.
+flit the test poisons on purpose and a poison repeat. The monitor gives each flit its CRC field XOR the computed CRC,
+so a test tells a poisoned copy (all ones) from a repeat (0xFFFF0000) and from any other bad CRC. A repeat is counted
+apart, framed on like a CRC-good flit and passed to the checker as a transmission like any other.
+
+The monitor also counts the steps of the map epoch in the marker rows of each
+transmitter. Each retrain of a direction moves its epoch by one, so the retrain
+tests take the expected RETRAINS from these steps.
 
 We watch the transmit pins rather than the receive pins, so bit errors and
 cuts in the channel never reach the monitor and need no exemption.
@@ -488,6 +496,20 @@ Default configuration
        unchecked; the repair is measured as well
      - poison, design review 22, corner case lane cut in the middle of a replay
      - passes at seeds 1 and 2, repair 3,196 cycles; fails on the RTL before design review 22 (B counts 0)
+   * - ``poison_far_retrain_checked``
+     - saturated both ways; 23 rounds of CMD.poison at A and CMD.retrain at B, the write started 0 to 16
+       cycles (one apart), then 20, 24, 32, 48, 64 and 80 cycles after the poisoned flit's last row reaches
+       B's pins, and ended before the round trip; after each round B's CRC_ERRORS must read exactly 1, A's
+       pins must show exactly one poisoned copy of the seq (CRC inverted), at most one repeat and no other
+       bad CRC, and the seq must be resent; at least one round must end the write after the flit reached B
+       with no NAK for it out of B before B's retrain rows; every message must arrive exactly once. The
+       number of good copies is printed, not checked, because the NAK replay and the replay after the
+       retrain may both resend the seq.
+     - poison, one CRC error in every case, design review 29
+     - passes at seed 1: B counts 1 in all 23 rounds; the writes ending 4 to 12 cycles after the flit reached B
+       retrain B with its NAK unsent (9 rounds), and 7 of them send a repeat, which B counts only when it had not
+       counted the poisoned copy. On the RTL
+       before design review 29 B counted 2 at 5 to 12 cycles and A poisoned the flit twice at 11 and 12
    * - ``repair_after_commit``
      - saturated both ways; A writes SHADOW_CTRL and COMMIT and cuts logical lane 7 of A to B at once; the
        repair is measured against 5,000 cycles and the commit must complete
@@ -628,7 +650,8 @@ Default configuration
        a time with 1,000 to 6,000 cycles between them, each kind at least once (see Soak); a watchdog fails
        the run when nothing is delivered for 30,000 cycles while messages or transactions are owed
      - invariants 1 to 3 across every kind of reconfiguration
-     - fails at seed 1, a retrain inside a commit renews one map twice
+     - passes at seed 1; before design review 30 five CMD retrains each read 1 in RETRAINS at the commanding
+       end where both epochs moved by 1
    * - ``reconfig_stall_axi``
      - ``reconfig_stall`` with AXI4 saturated as well; the AXI4 stack is one of the other stacks watched
        when coherence or stream is reconfigured, and its fabric issues nothing while its own disable drains
@@ -707,17 +730,20 @@ Default configuration
      - saturated both ways with skew up to 2 words; both directions brought to the width by ``max_width``
        first; A writes CMD ``retrain``; both maps change, B's CRC_ERRORS stays 0 and A's is at most 1 (the
        flit its own receiver cuts when it leaves ACTIVE); every retrain entry of both error logs has cause 4;
-       RETRAINS 1 or 2 at each end; the scoreboard checks delivery
+       each map epoch steps by exactly 1 at the pins, and RETRAINS at each end equals the sum of the steps of
+       both directions (2 here); the scoreboard checks delivery
      - retrain started at the transmitting end, design review 24
-     - passes at seeds 1 and 2; on the RTL before retrain rows B counted 9 or 10 CRC errors and logged CRC retrains
+     - pass at seed 1 with RETRAINS 2 at each end and A's CRC_ERRORS 0; before design review 30 A read 1, and
+       on the RTL before retrain rows B counted 9 or 10 CRC errors and logged CRC retrains
    * - ``retrain_lane_x32``, ``retrain_lane_x16``, ``retrain_lane_x8``
      - as above, A disables lane 5, which is in both maps; neither map keeps it; every retrain entry has
        cause 3
      - repair started at the transmitting end, design review 24
-     - passes at seeds 1 and 2; on the RTL before retrain rows it failed on the logged cause alone
+     - pass at seed 1, RETRAINS 2 at each end; before design review 30 A read 1, and on the RTL before
+       retrain rows they failed on the logged cause alone
    * - ``retrain_width_x32``, ``retrain_width_x16``, ``retrain_width_x8``
-     - as above, A writes ``max_width`` of x16, x8 and x16; A's receive direction changes width; RETRAINS
-       exactly 1 at each end; every retrain entry has cause 3
+     - as above, A writes ``max_width`` of x16, x8 and x16; A's receive direction changes width and its epoch
+       alone steps by 1, so RETRAINS is exactly 1 at each end; every retrain entry has cause 3
      - software width change, design review 24
      - passes at seeds 1 and 2; on the RTL before retrain rows it failed on the logged cause alone
    * - ``retrain_command_ber``
@@ -726,7 +752,8 @@ Default configuration
        injected error on a lane of the map in one of their rows; A's count must not exceed that of B's
        flits plus one
      - CRC count under errors across a retrain, design review 24
-     - passes at seeds 1 and 2; on the RTL before retrain rows B counted 14 CRC errors for 4 flits hit
+     - passes at seed 1, RETRAINS 2 at each end and B's count equal to the 4 flits hit; before design
+       review 30 A read 1, and on the RTL before retrain rows B counted 14 CRC errors for 4 flits hit
    * - ``retrain_stale_request``
      - A's receive direction at x16 by ``max_width``, then A disables lane 20, which only its transmit map
        holds; the sideband model corrupts the first RETRAIN frame A sends, and the test checks that the
@@ -810,6 +837,11 @@ expected at x8.
      - poison, design review 22
      - pass at seed 1, and ``poison_far_retrain`` and ``poison_lane_cut`` at seed 2 as well: B counts 1 in each. Before
        design review 28 the first two counted 2, the second for the flit B cut when it left ACTIVE
+   * - ``poison_far_retrain_checked``
+     - as in the default bench, at x8
+     - poison, one CRC error in every case, design review 29
+     - passes at seed 1: B counts 1 in all 23 rounds, 5 of them with the NAK unsent and a repeat; before design
+       reviews 28 and 29 B counted 2 or 3 in 21 rounds
    * - ``repair_after_commit``, ``repair_remote_burst``, ``counters_saturate``
      - as in the default bench, LANE_ERR on lane 8
      - repair target, counters
@@ -899,7 +931,7 @@ expected at x8.
    * - ``retrain_command_x8``, ``retrain_lane_x8``, ``retrain_command_ber``
      - as in the default bench at x8, the width of this build; the spare takes lane 5
      - retrain started at the transmitting end, design review 24
-     - passes at seeds 1 and 2
+     - pass at seed 1, RETRAINS 2 at each end
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -980,7 +1012,8 @@ over the whole test, and the drain at the end must deliver every message.
    * - retrain
      - CMD.retrain at a random end
      - each map epoch up by exactly 1, maps on the lowest lanes,
-       IRQ_STATUS.retrain and RETRAINS above 0
+       IRQ_STATUS.retrain, and RETRAINS equal to the epoch steps of both
+       directions since the command
    * - poison
      - CMD.poison at a random end, with the background errors of that
        direction off meanwhile
@@ -1155,8 +1188,14 @@ the PHY model reads the lanes. ``bringup`` at seed 5 and ``reg_map`` at seeds
 2 and 3 pass.
 
 ``link:axi_random`` at seed 3 saw no W ahead of its AW, because the driver's
-32-cycle AW hold ran out while older bursts drained. The hold now counts only
-cycles in which the W beat is presented, and the seed sees 201 such writes.
+32-cycle AW hold ran out while older bursts drained. Counting only the cycles
+in which the W beat is presented gave the seed 201 such writes, but the hold
+then waited for every older burst to drain, and
+``link_small:axi_b_under_r_stall`` never had more than 17 writes outstanding.
+With the wait behind two or more bursts limited to one per 128 AWs, both
+benches reach 64 writes outstanding in that test, and ``axi_random`` sees 12
+early-W writes at seeds 1 and 3 of the default bench and 5 and 8 in the small
+bench.
 
 A packer fix for the lone 5-slot VC rate (design review 26) and a start hold
 for close stream beats at x8 (design review 27) passed the packer bench and
@@ -1168,9 +1207,9 @@ seeds 1 to 8 of the default bench except 41 at seed 4 and 43 at seed 5, and 36
 to 40 in the small bench except 41 at seed 4.
 
 The tests that still fail are listed in the known-issues file. Besides the
-packer and latency runs above and ``link_small:axi_b_under_r_stall``, they are ``link:down_sideband_active`` and
-``link_small:down_sideband_active`` (a remote read on a failed sideband ends three cycles later than a local read, where
-the specification has it end in the cycle after it is taken).
+packer and latency runs above, they are ``link:down_sideband_active`` and ``link_small:down_sideband_active`` (a
+remote read on a failed sideband ends three cycles later than a local read, where the specification has it end in the
+cycle after it is taken).
 
 Not covered yet
 ---------------

@@ -123,6 +123,7 @@ void LaneMonitor::marker_row(uint64_t time, const uint32_t* data, const std::vec
   row.rx_ready = reference.rx_ready;
   if (consistent) {
     row.new_map = !have_map_ || !map.same(map_);
+    if (have_map_ && map.epoch != map_.epoch) epoch_steps += static_cast<uint64_t>((map.epoch - map_.epoch) & 0xf);
     if (row.new_map) {
       map_changes++;
       locked_ = false;
@@ -217,6 +218,7 @@ void LaneMonitor::complete_flit(uint64_t time, const Flit& flit) {
   seen.flit = flit;
   seen.trailer = Trailer::decode(flit);
   seen.crc_ok = flit_crc_ok(flit);
+  seen.crc_xor = flit[kFlitWords - 1] ^ flit_crc(flit);
   seen.repeat = !seen.crc_ok && flit_repeat_ok(flit);
   seen.map = map_;
   seen.rows = rows_per_flit_;

@@ -38,6 +38,7 @@ struct FlitSeen {
   Trailer trailer;
   bool crc_ok = false;
   bool poisoned = false;  // bad CRC the test asked for; the far receiver drops it
+  uint32_t crc_xor = 0;   // CRC field XOR the CRC: 0xFFFFFFFF poisoned, 0xFFFF0000 repeat
   bool repeat = false;    // poison repeat, checked like a flit with a good CRC
   LaneMap map;
   int rows = 0;
@@ -71,6 +72,7 @@ class LaneMonitor {
   uint64_t repeats = 0;
   uint64_t marker_rows = 0;
   uint64_t map_changes = 0;
+  uint64_t epoch_steps = 0;  // map epochs advanced, one per retrain of the direction
   uint64_t partial_flits = 0;
   uint64_t unmapped_events = 0;
   uint64_t retrain_rows = 0;
