@@ -8,8 +8,8 @@ later added findings 11 to 16. Findings 17 to 19 came from the AXI bridge and
 reconfiguration plans, before their RTL was written or while it was tested,
 findings 20 and 21 from the soak tests at the top, and findings 22 and 23 from
 later work on poison and on the repair target, findings 24 and 25 from the
-retrain tests at the top, and findings 26 and 27 from the packer rate tests and
-the latency tests at eight seeds.
+retrain tests at the top, findings 26 and 27 from the packer rate tests and
+the latency tests at eight seeds, and finding 28 from the formal notes.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -308,3 +308,15 @@ The last column names the test or run that covers each finding.
        ``link_small:latency_x8`` at seeds 1 to 8 (``link:latency_x8`` at
        seeds 4 and 5 and the small bench at seed 4 fail, see the known
        issues in the README)
+
+   * - 28
+     - Software lowers ``SB_CFG.retry_max`` while a sideband message is being
+       retransmitted, below the retransmissions already made. The retry count
+       is compared for equality, so it passes the new limit and wraps, and up
+       to 16 more copies go out before the sideband fails.
+     - low
+     - The retry limit is read at each retransmit timer expiry and compared
+       with greater-or-equal, so the first expiry after the change fails the
+       sideband. The specification says so under Reliability, and the
+       sideband proof now lets ``ctrl`` change in any cycle.
+     - ``sideband:retry_limit_lowered``, ``sideband:prove``

@@ -94,7 +94,7 @@ property reads flit data. The data harness runs at 4 entries only.
    * - ``agd_sideband_fv``
      - ``agd_sideband``
      - 4 clocks per bit, received frames cut to free inputs
-     - request messages of a known type, ``ctrl`` held
+     - request messages of a known type
 
 Every harness holds reset in the first cycle and leaves it free afterwards,
 so resets and flushes can fall anywhere.
@@ -172,8 +172,11 @@ The sideband harness cuts ``frame_good`` and the received message register,
 so a checked frame may arrive in any cycle with any content. The serial
 receiver in front of them is left out. The harness gives each accepted
 message the next tag, counts its transmissions and records whether an ACK
-with its tag and HELLO flag has arrived since the first one started. On the
-receive side it keeps the last tag taken.
+with its tag and HELLO flag has arrived since the first one started. At each
+retransmit timer expiry it compares the transmissions made with the
+``sb_retry_max`` of that cycle. ``ctrl`` is a free input, so the timeout and
+the retry limit may change in any cycle, also below the retransmissions of
+the message in flight. On the receive side it keeps the last tag taken.
 
 The transmit window harness also follows the replay timer and the order of a
 replay. A timer expiry, like a NAK that acts, makes a replay due from the
@@ -309,11 +312,13 @@ Properties
    * - Sideband
      - One message is open at a time. It ends with exactly one ``req_done``
        for its client, after an ACK with its tag and HELLO flag or after a
-       cancel of a cancellable type, or with ``failed`` after exactly
-       ``sb_retry_max + 1`` transmissions. A received message of a known type
-       is delivered once, and a repeat of the last tag is acknowledged but
-       not delivered.
-     - ``a_fail_at_limit``, ``a_new_frame_delivered``,
+       cancel of a cancellable type, or with ``failed``. A timer expiry
+       that finds ``sb_retry_max`` retransmissions made, as the limit stands
+       in that cycle, raises ``failed`` in the next cycle, and an earlier
+       expiry sends the message again. No message is sent more than 16
+       times. A received message of a known type is delivered once, and a
+       repeat of the last tag is acknowledged but not delivered.
+     - ``a_fail_at_limit``, ``a_resend_below_limit``, ``a_new_frame_delivered``,
        ``a_duplicate_dropped`` and the client handshake assertions
        (``agd_sideband``)
    * - FIFO ordering
@@ -502,7 +507,7 @@ replayed beat of the chosen seq and index at ``tx_data``).
    * - ``sideband:cover``
      - smtbmc yices, cover
      - both reached by step 3 of 12
-     - 4 s
+     - 3 s
      - PASS
 
 The figures come from one run of ``make formal``, 423 s in all for the 28
@@ -510,7 +515,10 @@ tasks, on an 8-core machine at a load average of 29 to 44 from other builds.
 The two ``replay_data`` tasks were added later and timed in a run of their
 own, 118 s for both at a load average of about 11. The bounded search
 takes about 30 s for each of its last steps, so a deeper one would exceed
-the 2 minutes we allow a task.
+the 2 minutes we allow a task. The two sideband tasks were timed again after
+the retry limit change, in a run of
+``make formal FORMAL="sideband:prove sideband:cover"`` at a load average of
+about 18.
 The tasks run one after another and each uses at most two solver processes,
 so we expect about the same time on 4 cores, but we have not measured it
 there. The times vary with the load. A run at a load average of 30 to 35,
@@ -550,7 +558,9 @@ flight, leave the displayed VC out of the credit search, or raise the
 retrain request one expiry late each fail within 6 cycles. A sideband copy
 that fails one transmission late and one that drops a repeated HELLO as a
 duplicate pass the bounded search, because a transmission takes longer than
-the search, and fail the induction instead.
+the search, and fail the induction instead. The sideband controller as it was
+before its retry limit became a greater-or-equal compare fails the induction
+in the same way (``failed`` not raised at an expiry over a lowered limit).
 
 Not proved
 ----------
@@ -583,13 +593,10 @@ Not proved
   harnesses, so the free entries that the credit unit reloads from are
   assumed to lie within the depth. The receive buffer harness proves that
   ``free_entries`` equals the depth less the messages held.
-- The sideband proof covers one end, with its serial receiver cut away and
-  ``ctrl`` held. Delivery exactly once between two ends rests on it
+- The sideband proof covers one end, with its serial receiver cut away.
+  Delivery exactly once between two ends rests on it
   together with the one-message-in-flight and tag rules that the
-  reconfiguration model checks. If ``sb_retry_max`` is lowered below the
-  retry count of a message in flight, the count passes the limit and wraps,
-  so up to 16 more copies are sent before ``failed`` is raised. The proof
-  does not cover that case.
+  reconfiguration model checks.
 - The sideband controller registers a received ACK and matches it a cycle
   later against the message in flight. An ACK that ends in the cycle the
   first copy of a message starts is therefore matched against a message

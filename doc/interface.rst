@@ -1469,7 +1469,10 @@ Reliability
   the next free slot boundary, after any owed ACK. The timeout must be at
   least 1,200 clocks plus twice the wire delay.
 - The expiry that follows the last allowed retransmission (8 by default, so 9
-  transmissions in all) marks the sideband failed. The mark holds until reset.
+  transmissions in all) marks the sideband failed. The limit is read at each
+  expiry, so an expiry that finds at least ``retry_max`` retransmissions
+  already made fails the sideband, also when the limit was lowered below them
+  while the message was in flight. The mark holds until reset.
   Frames are still received and acknowledged, but no new message is sent, and
   both directions go to LINK_DOWN. If the sideband fails before its HELLO is
   acknowledged, frames other than HELLO are still dropped without ACK.

@@ -233,7 +233,8 @@ module agd_sideband
         own_send_pending <= 1'b0;
         req_done[own_client] <= 1'b1;
       end else if (own_expired) begin
-        if (own_retries == ctrl.sb_retry_max) begin
+        // The limit may have been lowered below the count in flight, so it is not an equality.
+        if (own_retries >= ctrl.sb_retry_max) begin
           own_valid <= 1'b0;
           failed <= 1'b1;
         end else begin
@@ -464,8 +465,12 @@ module agd_sideband
 
   // Exactly once
   a_fail_at_limit :
-  assert property (own_expired && own_retries == ctrl.sb_retry_max && !own_acked && !own_cancel
+  assert property (own_expired && own_retries >= ctrl.sb_retry_max && !own_acked && !own_cancel
                    |=> failed && !own_valid);
+
+  a_resend_below_limit :
+  assert property (own_expired && own_retries < ctrl.sb_retry_max && !own_acked && !own_cancel
+                   |=> own_valid && own_send_pending && !failed);
 
   a_new_frame_delivered :
   assert property (frame_good && frame_taken && frame_known && !frame_duplicate |=>

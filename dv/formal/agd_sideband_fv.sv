@@ -36,10 +36,8 @@ module agd_sideband_fv
   agd_sb_msg_t                 rx_msg;
   logic                        failed;
   logic                        first_q = 1'b1;
-  agd_ctrl_t                   ctrl_q;
 
   always_ff @(posedge clk) first_q <= 1'b0;
-  always_ff @(posedge clk) ctrl_q <= ctrl;
 
   // DESIGN
   agd_sideband #(
@@ -86,8 +84,16 @@ module agd_sideband_fv
   logic                  ack_match;
   logic                  failed_q;
   logic                  failing;
+  logic                  expiry;
+  logic                  over_limit;
+  logic                  fail_due_q;
+  logic                  resend_due_q;
 
   assign failing = failed && !failed_q;
+
+  // Retry limit, read at each expiry. ctrl is free, so the limit may change in any cycle.
+  assign expiry = u_dut.own_expired && !u_dut.own_acked && !u_dut.own_cancel;
+  assign over_limit = 32'(sends_q) >= 32'(ctrl.sb_retry_max) + 1;
 
   logic ack_q;
   tag_t ack_tag_q;
@@ -96,17 +102,21 @@ module agd_sideband_fv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      failed_q    <= 1'b0;
-      ack_q       <= 1'b0;
-      ack_tag_q   <= '0;
-      ack_hello_q <= 1'b0;
-      matched_q   <= 1'b0;
+      failed_q     <= 1'b0;
+      fail_due_q   <= 1'b0;
+      resend_due_q <= 1'b0;
+      ack_q        <= 1'b0;
+      ack_tag_q    <= '0;
+      ack_hello_q  <= 1'b0;
+      matched_q    <= 1'b0;
     end else begin
-      failed_q    <= failed;
-      ack_q       <= frame_in && frame.msg_type == SbAck;
-      ack_tag_q   <= frame_ack.acked_tag;
-      ack_hello_q <= frame_ack.acked_hello;
-      matched_q   <= ack_match && !accept;
+      failed_q     <= failed;
+      fail_due_q   <= expiry && over_limit;
+      resend_due_q <= expiry && !over_limit;
+      ack_q        <= frame_in && frame.msg_type == SbAck;
+      ack_tag_q    <= frame_ack.acked_tag;
+      ack_hello_q  <= frame_ack.acked_hello;
+      matched_q    <= ack_match && !accept;
     end
   end
 
@@ -181,7 +191,6 @@ module agd_sideband_fv
   // PROPERTIES
   always_comb begin
     if (first_q) assume (!rst_n);
-    if (!first_q) assume (ctrl == ctrl_q);
     for (int c = 0; c < SbClients; c++) begin
       if (req_valid[c]) begin
         assume (req_msg[c].msg_type inside {SbHello, SbParam, SbRetrain, SbMap, SbCfgPropose,
@@ -198,9 +207,11 @@ module agd_sideband_fv
       // Done by its own ACK, or by a cancel where one is allowed
       if (req_done != '0) assert (ack_seen_q || closable_q);
 
-      // Sent once and retransmitted at most sb_retry_max times, then failed
-      assert (32'(sends_q) <= 32'(ctrl.sb_retry_max) + 1);
-      if (failing) assert (32'(sends_q) == 32'(ctrl.sb_retry_max) + 1);
+      // An expiry with sb_retry_max retransmissions made fails the sideband, any earlier one
+      // sends again, and the count never wraps
+      assert (failing == fail_due_q);
+      if (resend_due_q) assert (u_dut.own_valid && u_dut.own_send_pending);
+      assert (32'(sends_q) <= 16);
 
       // Every new message received is delivered once, and a repeat of its tag is not
       assert (rx_valid == new_frame_q);
@@ -215,7 +226,6 @@ module agd_sideband_fv
         assert (open_q);
         assert (u_dut.own_client == client_q);
         assert (32'(client_q) < SbClients);
-        assert (u_dut.own_retries <= ctrl.sb_retry_max);
         assert (u_dut.own_msg.tag == tag_q);
         assert (u_dut.own_hello == hello_q);
         assert (32'(sends_q) == 32'(u_dut.own_retries) + 32'(!u_dut.own_send_pending));

@@ -518,8 +518,8 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
         }
         ++s.inflight.sends;
         s.inflight.last_end_cycle = d.frame_start_cycle + kSlotClocks;
-        CHECK(s.inflight.sends <= g_retry_max + 1, "side %d sent a message %d times", s.index,
-              s.inflight.sends);
+        CHECK(s.inflight.sends <= g_retry_max + 1, "side %d sent a message %d times with a limit of %d",
+              s.index, s.inflight.sends, g_retry_max);
       }
     }
     if (static_cast<int>(d.samples.size()) == 14 * kBitClocks && !d.frame_is_data && !d.inject) {
@@ -688,7 +688,8 @@ void PostEdge(Side& s) {
   bool failed = s.index == 0 ? g_top->a_failed : g_top->b_failed;
   if (failed && !s.failed) {
     s.failed = true;
-    CHECK(s.inflight.valid && s.inflight.sends == g_retry_max + 1,
+    // The limit is read at each expiry and may have been lowered below the copies already sent.
+    CHECK(s.inflight.valid && s.inflight.sends >= g_retry_max + 1,
           "side %d failed after %d sends", s.index, s.inflight.sends);
     uint64_t wait = s.cycle - s.inflight.last_end_cycle;
     CHECK(wait >= static_cast<uint64_t>(g_timeout) && wait <= static_cast<uint64_t>(g_timeout) + 8,
@@ -752,7 +753,7 @@ void MatchEvents(Side& s, bool final_check) {
   }
   // A message whose last copy timed out must be resent or fail
   if (s.inflight.valid && s.inflight.sends > 0 && !s.failed) {
-    uint64_t limit = s.inflight.sends == g_retry_max + 1
+    uint64_t limit = s.inflight.sends >= g_retry_max + 1
                          ? static_cast<uint64_t>(g_timeout) + 16
                          : static_cast<uint64_t>(g_timeout + 3 * kSlotClocks + 9 * kBitClocks);
     if (s.cycle > s.inflight.last_end_cycle + limit) {
@@ -1145,6 +1146,44 @@ void TestRetryLimit(uint64_t seed, int retry_max) {
   CHECK(data_frames == retry_max + 1, "%d frames before failing, expected %d", data_frames,
         retry_max + 1);
   CHECK(g_side[0].valid[2] && g_side[0].handshake == 0, "failed side accepted a message");
+  CHECK(!g_side[1].failed, "far side failed");
+  EndTest(false);
+}
+
+// The limit is lowered below the copies already sent while every frame of A is lost. A fails at
+// the next expiry instead of sending on.
+void TestRetryLimitLowered(uint64_t seed) {
+  StartTest("retry_limit_lowered", seed, 1300, 8);
+  ReleaseBoth();
+  for (int n = 0; n < 3; ++n) Queue(g_side[0], 1, RandomData());
+  RunUntilQuiet(100000);
+  int sends_before = static_cast<int>(g_stats.frames);
+  g_dir[0].policy = [](const FrameInfo&) {
+    Fate f;
+    f.kind = Fate::kDrop;
+    return f;
+  };
+  Queue(g_side[0], 1, RandomData());
+
+  int lower_at = 3 + static_cast<int>(Rand(4));
+  int lowered = static_cast<int>(Rand(static_cast<uint64_t>(lower_at - 1)));
+  uint64_t waited = 0;
+  while (g_side[0].inflight.sends < lower_at && waited < 20000) {
+    RunCycles(1);
+    ++waited;
+  }
+  CHECK(g_side[0].inflight.sends == lower_at, "copy %d of the message never started", lower_at);
+  g_retry_max = lowered;
+  g_top->sb_retry_max = static_cast<uint8_t>(lowered);
+  std::printf("limit lowered from 8 to %d at copy %d\n", lowered, lower_at);
+
+  RunCycles(static_cast<uint64_t>(1300 + 4 * kSlotClocks));
+  CHECK(g_side[0].failed, "side 0 did not fail at the expiry after the limit was lowered");
+  int data_frames = static_cast<int>(g_stats.frames) - sends_before;
+  CHECK(data_frames == lower_at, "%d frames before failing, expected %d", data_frames, lower_at);
+  RunCycles(static_cast<uint64_t>(17 * (1300 + kSlotClocks)));
+  data_frames = static_cast<int>(g_stats.frames) - sends_before;
+  CHECK(data_frames == lower_at, "%d frames in all, expected %d", data_frames, lower_at);
   CHECK(!g_side[1].failed, "far side failed");
   EndTest(false);
 }
@@ -1613,6 +1652,7 @@ int main(int argc, char** argv) {
       {"duplicates", TestDuplicates},
       {"retry_limit", [](uint64_t s) { TestRetryLimit(s, 3); }},
       {"retry_limit_zero", [](uint64_t s) { TestRetryLimit(s, 0); }},
+      {"retry_limit_lowered", TestRetryLimitLowered},
       {"hello_after_reset", TestHelloAfterReset},
       {"first_cycle", TestFirstCycle},
       {"priority", TestPriority},

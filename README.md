@@ -283,9 +283,9 @@ Weaknesses known without a failing test:
 - Flit data through the replay buffer is checked by a bounded run of 10 cycles, not across the
   seq wrap. The replay progress bound is proved at 32 lanes with 4 entries and at 8 lanes, not
   at 32 lanes with 128 entries or at 16 lanes.
-- The formal notes list three findings that no proof fails on: an ACK matched in the cycle a
-  message is first sent, a lowered `sb_retry_max` passed by the retry count, and the credit
-  return bound holding only while flits have two or more beats.
+- The formal notes list two findings that no proof fails on: an ACK matched in the cycle a
+  message is first sent, and the credit return bound holding only while flits have two or more
+  beats.
 - The small top has 234.2 ps left before placement (`make synth SYN_CFG=small`), under the
   250 ps we keep for placement, on the write-data balance counter of `agd_axi_sub`.
 - A unit laid out alone needs hold buffers on every input that it registers, because the 50 ps
