@@ -9,7 +9,8 @@ reconfiguration plans, before their RTL was written or while it was tested,
 findings 20 and 21 from the soak tests at the top, and findings 22 and 23 from
 later work on poison and on the repair target, findings 24 and 25 from the
 retrain tests at the top, findings 26 and 27 from the packer rate tests and
-the latency tests at eight seeds, and finding 28 from the formal notes.
+the latency tests at eight seeds, finding 28 from the formal notes and
+finding 29 from the link-down tests.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -320,3 +321,19 @@ The last column names the test or run that covers each finding.
        sideband. The specification says so under Reliability, and the
        sideband proof now lets ``ctrl`` change in any cycle.
      - ``sideband:retry_limit_lowered``, ``sideband:prove``
+
+   * - 29
+     - A REMOTE read is started after the sideband has failed. It ends with
+       PSLVERR 6 cycles after its setup phase, 3 more than a local read,
+       because the register file hands the access to the remote controller
+       from a register a cycle after taking it, and the controller spends a
+       busy cycle before it sees the failure. The specification did not say
+       when the access is handed over.
+     - low
+     - The specification now gives the cycles. The register file hands the
+       access over straight from the bus in the cycle it takes it from APB,
+       and the remote controller ends an access taken on a failed sideband
+       in the next cycle, so PREADY comes in the third cycle of the access
+       phase, as for a local access.
+     - ``link:down_sideband_active``, ``link_small:down_sideband_active``,
+       ``regs:remote``

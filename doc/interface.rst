@@ -1333,6 +1333,14 @@ accesses, with its APB write first when both fall in one cycle, and answers
 with the read data (zero for a write) and an error flag. An APB read returns
 the response data, and the error flag gives PSLVERR.
 
+The register file hands a REMOTE access to the remote controller in the
+cycle it takes it from APB, the first cycle of the access phase, and the
+controller takes it in that same cycle. The access ends in the cycle after
+the event that ends it (the response, the timeout, a sideband failure or a
+link reset), and PREADY is asserted with PRDATA and PSLVERR in the cycle
+after the access ends. A response that arrives in cycle t therefore gives
+PREADY in cycle t + 2.
+
 The three messages carry a 4-bit access number in payload bits 51:48. The
 requester increments it for each access, and the far end copies it into its
 response. A response whose number does not match the access waiting is
@@ -1354,7 +1362,8 @@ A remote access ends with PSLVERR and no effect seen locally in these cases:
   failed after about 19,800 clocks, so the access ends well before that.
 - The sideband has failed. An access waiting then ends in the next cycle,
   and every later one ends in the cycle after it is taken, without a
-  message.
+  message. PREADY of such a later access is therefore asserted in the third
+  cycle of its access phase, as for a local access.
 - A link reset cancels the access, whether its message is still in flight or
   already acknowledged. It ends in the cycle after the cancel.
 

@@ -166,15 +166,14 @@ module agd_regs
   end
 
   // TAKEN REQUEST
-  logic             req_valid_q;
-  logic             req_far_q;
-  logic             req_write_q;
-  logic             req_remote_q;
-  logic             req_error_q;
-  reg_mask_t        req_sel_q;
-  logic      [10:2] req_offset_q;
-  word_t            req_wdata_q;
-  logic      [ 3:0] req_strb_q;
+  logic            req_valid_q;
+  logic            req_far_q;
+  logic            req_write_q;
+  logic            req_remote_q;
+  logic            req_error_q;
+  reg_mask_t       req_sel_q;
+  word_t           req_wdata_q;
+  logic      [3:0] req_strb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,9 +205,8 @@ module agd_regs
 
   always_ff @(posedge clk) begin
     if (apb_start || far_take) begin
-      req_offset_q <= in_addr[10:2];
-      req_wdata_q  <= in_wdata;
-      req_strb_q   <= in_strb;
+      req_wdata_q <= in_wdata;
+      req_strb_q  <= in_strb;
     end
   end
 
@@ -459,16 +457,20 @@ module agd_regs
   end
 
   // REMOTE WINDOW
-  logic remote_valid_q;
-  logic remote_wait_q;
-  logic remote_write_q;
-  logic remote_start;
-  logic remote_done;
-  logic [AddrBits-1:0] remote_addr_q;
-  word_t remote_wdata_q;
+  // The access goes to the remote controller in the cycle APB is taken, straight from the bus.
+  // It is held here only while the controller is not ready.
+  logic                 remote_valid_q;
+  logic                 remote_wait_q;
+  logic                 remote_write_q;
+  logic                 remote_start;
+  logic                 remote_done;
+  logic  [AddrBits-1:0] remote_addr_q;
+  logic  [AddrBits-1:0] start_addr;
+  word_t                remote_wdata_q;
 
-  assign remote_start = req_valid_q && req_remote_q && !req_error_q;
+  assign remote_start = apb_start && in_remote && !in_error;
   assign remote_done  = remote_wait_q && remote_rsp_valid;
+  assign start_addr   = {5'd0, paddr[10:2], 2'd0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,9 +479,9 @@ module agd_regs
       remote_write_q <= 1'b0;
     end else begin
       if (remote_start) begin
-        remote_valid_q <= 1'b1;
+        remote_valid_q <= !remote_req_ready;
         remote_wait_q  <= 1'b1;
-        remote_write_q <= req_write_q;
+        remote_write_q <= pwrite;
       end else begin
         if (remote_req_ready) begin
           remote_valid_q <= 1'b0;
@@ -493,15 +495,15 @@ module agd_regs
 
   always_ff @(posedge clk) begin
     if (remote_start) begin
-      remote_addr_q  <= {5'd0, req_offset_q, 2'd0};
-      remote_wdata_q <= req_wdata_q;
+      remote_addr_q  <= start_addr;
+      remote_wdata_q <= pwdata;
     end
   end
 
-  assign remote_req_valid = remote_valid_q;
-  assign remote_req_write = remote_write_q;
-  assign remote_req_addr  = remote_addr_q;
-  assign remote_req_wdata = remote_wdata_q;
+  assign remote_req_valid = remote_start || remote_valid_q;
+  assign remote_req_write = remote_start ? pwrite : remote_write_q;
+  assign remote_req_addr  = remote_start ? start_addr : remote_addr_q;
+  assign remote_req_wdata = remote_start ? pwdata : remote_wdata_q;
 
   // RESPONSES
   logic  local_done;
@@ -592,10 +594,10 @@ module agd_regs
   assert property (remote_rsp_valid |-> remote_wait_q);
 
   a_remote_one_at_a_time :
-  assert property (remote_start |-> !remote_wait_q);
+  assert property (remote_start |-> !remote_wait_q && !remote_valid_q);
 
-  a_remote_only_apb :
-  assert property (remote_start |-> !req_far_q);
+  a_remote_from_apb :
+  assert property (remote_start |=> req_valid_q && req_remote_q && !req_far_q && !req_error_q);
 
   // Far port
   a_far_after_apb :

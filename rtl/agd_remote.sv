@@ -54,17 +54,6 @@ module agd_remote
 
   typedef logic [AccessBits-1:0] access_t;
 
-  logic active_q;
-
-  // Low in reset, so no request is taken while the logic behind it is in reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
   // RECEIVED MESSAGES
   agd_sb_reg_t      rx_reg;
   agd_sb_reg_resp_t rx_resp;
@@ -104,14 +93,18 @@ module agd_remote
   logic                             timeout_q;
 
   logic                             local_take;
+  logic                             local_refuse;
   logic                             local_answer;
   logic                             local_expired;
   logic                             local_abort;
   logic                             local_end;
   logic             [TimerBits-1:0] local_limit;
 
-  assign req_ready = active_q && !local_busy_q;
+  // Ready whenever idle, so that the access is taken in the cycle APB hands it over. A failed
+  // sideband ends it in the next cycle, with no busy cycle between.
+  assign req_ready = !local_busy_q;
   assign local_take = req_valid && req_ready;
+  assign local_refuse = local_take && sb_failed;
   assign local_limit = {ctrl.sb_timeout, 2'b00};
   assign local_answer = local_busy_q && !local_send_q && rx_response && rx_access == local_access_q;
   assign local_expired = local_busy_q && local_timer_q >= local_limit;
@@ -136,8 +129,8 @@ module agd_remote
       timeout_q   <= 1'b0;
 
       if (local_take) begin
-        local_busy_q   <= 1'b1;
-        local_send_q   <= 1'b1;
+        local_busy_q   <= !sb_failed;
+        local_send_q   <= !sb_failed;
         local_write_q  <= req_write;
         local_addr_q   <= req_addr;
         local_wdata_q  <= req_wdata;
@@ -159,6 +152,12 @@ module agd_remote
         rsp_rdata_q  <= (local_answer && !local_abort) ? rx_resp.data : '0;
         rsp_error_q  <= local_abort || !local_answer || rx_resp.error;
         timeout_q    <= local_expired && !local_answer && !local_abort;
+      end
+
+      if (local_refuse) begin
+        rsp_valid_q <= 1'b1;
+        rsp_rdata_q <= '0;
+        rsp_error_q <= 1'b1;
       end
     end
   end
@@ -329,7 +328,8 @@ module agd_remote
   assert property (req_valid && !req_ready |=> req_valid);
 
   // One access in flight each way, and every local access ends exactly once
-  assert property (local_take |=> local_busy_q);
+  assert property (local_take && !sb_failed |=> local_busy_q);
+  assert property (local_refuse |=> rsp_valid && rsp_error && !local_busy_q);
   assert property (rsp_valid |-> !local_busy_q);
   assert property (far_valid_q || far_wait_q || resp_due_q |-> far_busy_q);
   assert property (timeout |-> rsp_valid && rsp_error);

@@ -883,6 +883,7 @@ void TestRemote(Bench& bench) {
     const RemoteRequest& request = bench.remote_requests.back();
     ExpectEq(request.write, 0, "remote read is a read");
     ExpectEq(request.addr, 0x0C, "remote read address");
+    ExpectEq(request.cycle, read.taken_cycle, "remote read handed over in the cycle APB takes it");
     ExpectEq(read.ready_cycle, request.cycle + 1 + bench.remote_latency + 1, "PREADY the cycle after the answer");
   }
   ExpectEq(read.data, 0xCAFE0001, "remote read data");
@@ -904,6 +905,7 @@ void TestRemote(Bench& bench) {
     ExpectEq(request.write, 1, "remote write is a write");
     ExpectEq(request.addr, 0x7FC, "remote write address");
     ExpectEq(request.data, 0xDEADBEEF, "remote write data");
+    ExpectEq(request.cycle, write.taken_cycle + 6, "stalled remote write taken when the controller is ready");
   }
   Expect(write.error, "remote write answered with error");
   ExpectEq(write.data, 0, "PRDATA of a failed remote write");
@@ -918,6 +920,16 @@ void TestRemote(Bench& bench) {
     ExpectEq(response.cycle - response.taken_cycle, kFarLatency, "far response latency");
   }
   bench.check(AGD_IRQ_ENABLE, 0x5A, "IRQ_ENABLE written from the far end");
+
+  // An access that the controller ends in the cycle after it takes it, as on a failed sideband,
+  // takes the wait states of a local access
+  int latency = bench.remote_latency;
+  bench.remote_latency = 0;
+  bench.remote_answer(0, true);
+  Access refused = bench.apb(false, AGD_REMOTE(0x0C), 0);
+  Expect(refused.error, "remote read ended at once without PSLVERR");
+  ExpectEq(refused.waits, kWaitStates, "wait states of a remote read ended at once");
+  bench.remote_latency = latency;
 
   // Far read clears a counter
   top.nak_sent = 1;
