@@ -1127,17 +1127,23 @@ void TestDuplicates(uint64_t seed) {
   EndTest(true);
 }
 
-void TestRetryLimit(uint64_t seed, int retry_max) {
-  StartTest(retry_max ? "retry_limit" : "retry_limit_zero", seed, 1300, retry_max);
+// Brings the link up, passes three messages from A, then loses every later frame of A. Returns the
+// frames seen so far.
+int DropFromA() {
   ReleaseBoth();
   for (int n = 0; n < 3; ++n) Queue(g_side[0], 1, RandomData());
   RunUntilQuiet(100000);
-  int sends_before = static_cast<int>(g_stats.frames);
   g_dir[0].policy = [](const FrameInfo&) {
     Fate f;
     f.kind = Fate::kDrop;
     return f;
   };
+  return static_cast<int>(g_stats.frames);
+}
+
+void TestRetryLimit(uint64_t seed, int retry_max) {
+  StartTest(retry_max ? "retry_limit" : "retry_limit_zero", seed, 1300, retry_max);
+  int sends_before = DropFromA();
   Queue(g_side[0], 2, RandomData());
   Queue(g_side[0], 0, RandomData());
   RunCycles(static_cast<uint64_t>(retry_max + 2) * (1300 + kSlotClocks) + 2000);
@@ -1154,15 +1160,7 @@ void TestRetryLimit(uint64_t seed, int retry_max) {
 // the next expiry instead of sending on.
 void TestRetryLimitLowered(uint64_t seed) {
   StartTest("retry_limit_lowered", seed, 1300, 8);
-  ReleaseBoth();
-  for (int n = 0; n < 3; ++n) Queue(g_side[0], 1, RandomData());
-  RunUntilQuiet(100000);
-  int sends_before = static_cast<int>(g_stats.frames);
-  g_dir[0].policy = [](const FrameInfo&) {
-    Fate f;
-    f.kind = Fate::kDrop;
-    return f;
-  };
+  int sends_before = DropFromA();
   Queue(g_side[0], 1, RandomData());
 
   int lower_at = 3 + static_cast<int>(Rand(4));
