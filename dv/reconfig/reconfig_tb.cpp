@@ -759,9 +759,10 @@ Result DoAccess(int e, const Access& access, int limit) {
   Set(g_top->req_wdata, e, 32, access.data);
   for (int i = 0; i < limit; ++i) {
     const bool ready = Get(g_top->req_ready, e, 1);
+    const uint64_t cycle = g_cycle;
     Step();
     if (ready && Get(g_top->req_valid, e, 1)) {
-      result.taken = g_cycle;
+      result.taken = cycle;  // the cycle of the handshake, before the edge that takes it
       Set(g_top->req_valid, e, 1, 0);
     }
     if (Get(g_top->remote_timeout, e, 1)) result.timeout = true;
