@@ -205,9 +205,6 @@ PARAM:
    * - receive RETRAIN to LINK_DOWN
      - ``down_sideband_retrain`` (A and B), ``down_sideband_active`` (B)
 
-``down_sideband_active`` fails on its remote read check, so ``make coverage``
-takes nothing from it, and its arcs are counted from the other tests.
-
 No test has reached ACTIVE to ALIGN at the transmitter. The transmitter enters
 ALIGN on MAP, and in every run the far receiver's retrain request came first
 and was taken in ACTIVE or in ALIGN, so MAP found the transmitter in RETRAIN or

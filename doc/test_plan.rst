@@ -662,7 +662,8 @@ Default configuration
        with cause 3; checks as in ``down_sideband_reset``, and a remote read on the failed sideband must end
        with PSLVERR at most one cycle later than a local read
      - LINK_DOWN cause 3 from ACTIVE at the transmitter and the receiver, and from RETRAIN at the receiver
-     - fails at seeds 1 and 2, the remote read on the failed sideband takes 6 cycles against 3 for a local read
+     - passes at seed 1, the remote read on the failed sideband takes 3 cycles as a local read (6 before
+       the register file handed the access over in the cycle APB takes it)
    * - ``down_sideband_train``
      - the sideband from B to A cut when A's transmitter is first seen in TRAIN at bring-up, so A gets no
        MAP and no acknowledgment of its own MAP; both ends reach LINK_DOWN with cause 3 in both directions,
@@ -893,7 +894,7 @@ expected at x8.
    * - ``down_sideband_active``
      - as in the default bench
      - LINK_DOWN cause 3 from ACTIVE
-     - fails at seeds 1 and 2, as in the default bench
+     - passes at seed 1, the remote read on the failed sideband takes 3 cycles as a local read
    * - ``retrain_command_x8``, ``retrain_lane_x8``, ``retrain_command_ber``
      - as in the default bench at x8, the width of this build; the spare takes lane 5
      - retrain started at the transmitting end, design review 24
@@ -1166,9 +1167,7 @@ seeds 1 to 8 of the default bench except 41 at seed 4 and 43 at seed 5, and 36
 to 40 in the small bench except 41 at seed 4.
 
 The tests that still fail are listed in the known-issues file. Besides the
-packer and latency runs above and ``link_small:axi_b_under_r_stall``, they are ``link:down_sideband_active`` (a remote read on a
-failed sideband ends three cycles later than a local read, where the
-specification has it end in the cycle after it is taken) and the poison tests
+packer and latency runs above and ``link_small:axi_b_under_r_stall``, they are the poison tests
 named there.
 
 Not covered yet

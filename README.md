@@ -241,10 +241,6 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
 - `link:latency_x8` at seeds 4 and 5 and `link_small:latency_x8` at seed 4: the slowest stream
   beat at x8 takes 41, 43 and 41 cycles against the 40-cycle target. Three close beats each close
   a flit of their own, for the reason above (design review 27).
-- `link:down_sideband_active`, also in the small bench: a remote read taken after the sideband
-  has failed ends with PSLVERR 6 cycles after its setup phase, 3 more than a local read, where
-  the specification has it end in the cycle after it is taken. The specification does not say
-  when the register file hands the access to the remote controller.
 - `link_small:poison_far_retrain` and `link_small:poison_lane_cut`: at x8 the far end counts 2
   CRC errors where the poison gives 1. The extra one is most likely the flit that its receiver
   cuts short and pads as bad when it leaves ACTIVE. This was not traced.
