@@ -304,14 +304,14 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-units SYN_CFG=small``
    * - ``agd_sideband``
      - small
-     - 1301.3
-     - 2,535
-     - ``make synth-units SYN_CFG=small``
+     - 1267.1
+     - 2,544
+     - ``make synth-unit UNIT=agd_sideband SYN_CFG=small SYN_CORES=2``
    * - ``agd_regs``
      - small
-     - 1300.0
-     - 10,834
-     - ``make synth-units SYN_CFG=small``
+     - 1166.1
+     - 10,815
+     - ``make synth-unit UNIT=agd_regs SYN_CFG=small SYN_CORES=2``
    * - ``agd_reconfig``
      - small
      - 1472.9
