@@ -235,21 +235,30 @@ The last column names the test or run that covers each finding.
        ``link:poison_near_retrain`` (fails, see the known issues);
        ``link:poison``, ``link:poison_retrain``, ``replay:random_errors`` (pass)
    * - 23
-     - A lane cut right after a COMMIT. The MAP of the repair waits on the
-       sideband behind CFG propose and CFG accept, because each end keeps one
-       message in flight and serves its clients in priority order only when
-       they meet at the slot. The soak measured about 4,400 cycles against
-       the 5,000-cycle target.
+     - A lane cut in the cycle in which the end that receives on the cut
+       direction commits. Its CFG propose is taken by the sideband 4 cycles
+       before the link manager asks for RETRAIN, so RETRAIN waits about
+       1,200 cycles for the propose's ACK, and the receiver starts training
+       only after RETRAIN is acknowledged. The repair takes 4,395 cycles
+       (4,397 to 4,409 in the soak) against the 5,000-cycle target. The MAP
+       itself is not delayed in that case. Where the committing end is the
+       transmitter, the MAP waits about 130 cycles behind the CFG accept.
      - medium
-     - None yet. Holding the configuration and register clients while the
-       receive direction trains was tried and made both repair tests about
-       1,000 cycles slower, so it was dropped. Link-manager messages need a
-       slot of their own, so that they wait at most for the frame on the
-       wire, and the receiver must then detect duplicates over the last two
-       tags.
-     - ``link:repair_after_commit`` (passes, 3,335 cycles),
-       ``link:repair_remote_burst`` (passes, 3,937 cycles); neither
-       reproduces the soak's 4,400 cycles
+     - None in the RTL. The arbiter already grants the link manager first
+       whenever it asks, so no grant rule helps a message that was taken
+       before the request. A hold of the other clients from the ACK of a
+       receive RETRAIN until the MAP is taken (ended by the grant of the
+       MAP, because a hold ended on the link state let the held message take
+       the slot a cycle before the MAP request, which is why the earlier
+       attempt cost about 1,000 cycles) gained 130 cycles in both measured
+       repairs, but held a far register response for 2,200 cycles and
+       failed ``link:repair_remote_burst``, so it was not kept. Cutting the
+       frame of a first copy before its stop bit and sending it again after
+       the link-manager message would save about 600 cycles in this case,
+       and a slot of their own for link-manager messages about 1,200.
+     - ``link:repair_commit_queued`` (passes, 4,395 cycles),
+       ``link:repair_after_commit`` (passes, 3,335 cycles),
+       ``link:repair_remote_burst`` (passes, 3,935 cycles)
 
    * - 24
      - A retrain starts at the transmitting end (CMD ``retrain``, a disabled

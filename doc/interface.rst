@@ -1492,7 +1492,7 @@ Reliability
   of the HELLO that caused the link reset, so the far end's gate drops it.
   No request is accepted in the cycle of a link reset.
 - Queued messages go out link manager first, then configuration, then
-  register access.
+  register access. A message once taken is never pre-empted.
 
 Errors
 ------

@@ -497,7 +497,15 @@ Default configuration
        and 3,000 cycles later logical lane 7 of A to B is cut; the repair is measured against 5,000 cycles
        and every remote read must return the ID
      - repair target, design review 23
-     - passes at seeds 1 and 2, 3,937 cycles
+     - passes at seeds 1 and 2, 3,937 cycles (3,935 at seed 1 since a REMOTE access is handed over in
+       the cycle APB takes it)
+   * - ``repair_commit_queued``
+     - saturated both ways; B writes SHADOW_CTRL and COMMIT and logical lane 7 of A to B is cut at once, so
+       B's CFG propose is taken by the sideband just before B's link manager asks for RETRAIN, the case
+       behind the worst repair of ``soak_mixed``; the repair is measured against 5,000 cycles, the
+       sideband frames up to it are printed, and the commit must complete at both ends
+     - repair target, design review 23
+     - passes at seed 1, 4,395 cycles (RETRAIN waits about 1,200 cycles for the propose's ACK)
    * - ``counters_saturate``
      - the valid of the last spare of A to B falls every other cycle; after 1,000 cycles B's LANE_ERR of
        that lane must read at least 400, after 1.25 times the cycles that its rate needs for 65,535 it must
@@ -809,10 +817,11 @@ expected at x8.
      - as in the default bench
      - poison, design review 22
      - fail at seed 1: B counts 2, 2 and 10 CRC errors (see the known issues)
-   * - ``repair_after_commit``, ``repair_remote_burst``, ``counters_saturate``
+   * - ``repair_after_commit``, ``repair_remote_burst``, ``repair_commit_queued``, ``counters_saturate``
      - as in the default bench, LANE_ERR on lane 8
      - repair target, counters
-     - pass at seed 1, repairs of 3,347 and 3,949 cycles
+     - pass at seed 1, repairs of 3,347, 3,941 and 4,379 cycles (``repair_remote_burst`` took 3,949
+       before a REMOTE access was handed over in the cycle APB takes it)
    * - ``marginal_lane``
      - lane 3 at 1e-3 in ACTIVE only, otherwise as in the default bench
      - design review 16
@@ -1058,8 +1067,12 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``repair_after_commit``
    * - repair of a cut lane with remote reads in flight both ways
      - at most 5,000 cycles
-     - 3,937
+     - 3,935
      - ``repair_remote_burst``
+   * - repair of a cut lane as the receiving end's COMMIT is queued
+     - at most 5,000 cycles
+     - 4,395
+     - ``repair_commit_queued``
    * - repair with a lane cut during a replay
      - at most 5,000 cycles
      - 3,218
@@ -1099,8 +1112,11 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
 
 A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1
 to 8. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
-seeds 2, 3 and 4, because the MAP waits on the sideband behind CFG propose
-and CFG accept. That is within the target by about 600 cycles.
+seeds 2, 3 and 4. In those events the end that receives on the cut direction
+had committed, and its CFG propose was taken by the sideband a few cycles
+before its link manager asked for RETRAIN, so RETRAIN waited for the
+propose's ACK. That is within the target by about 600 cycles, and
+``repair_commit_queued`` reproduces it.
 
 The payload target is stated for x32 at full size, so the small bench prints
 its payload figure with target ``none`` and fails only on the bench's own

@@ -222,6 +222,59 @@ int test_repair_after_commit(BenchOptions& options) {
   return bench.finish("repair_after_commit");
 }
 
+// Sideband frames of both wires from a given cycle on, type and tag by the cycle of their last
+// message bit
+void print_sideband(Bench& bench, uint64_t from, uint64_t to) {
+  for (int end = 0; end < kEnds; end++) {
+    const SidebandWire& wire = bench.sideband(end);
+    uint64_t offset = bench.time() - wire.steps();
+    for (const auto& frame : wire.frames) {
+      uint64_t time = frame.second + offset;
+      if (time < from || time > to) continue;
+      std::printf("sideband %d to %d: type %2u tag %2u, message ends %lld cycles after the cut\n", end, 1 - end,
+                  static_cast<unsigned>(frame.first & 0xF), static_cast<unsigned>((frame.first >> 4) & 0xF),
+                  static_cast<long long>(time) - static_cast<long long>(from));
+    }
+  }
+}
+
+// The receiving end of the cut direction commits, so its CFG propose takes the sideband a few
+// cycles before the link manager asks for it, as in the soak
+int test_repair_commit_queued(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  Apb apb(bench);
+  RepairWatch repair;
+  watch_repair(bench, 0, repair);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("repair_commit_queued");
+  bench.run(3000);
+
+  apb[1].write_ok(AGD_SHADOW_CTRL, AGD_STACK_COH | AGD_STACK_STREAM);
+  apb[1].write_ok(AGD_COMMIT, 1);
+  cut(bench, 0, repair);
+  measure_repair(bench, 0, repair, "repair_commit_queued");
+  print_sideband(bench, repair.cut_time, repair.resume_time ? repair.resume_time : bench.time());
+
+  // The stack switch completes at both ends
+  bool switched = bench.run_until(
+      [&] {
+        if (bench.time() % 64 != 0) return false;
+        return (apb[0].read_ok(AGD_CFG_STATUS) & 1u) == 0 && (apb[1].read_ok(AGD_CFG_STATUS) & 1u) == 0;
+      },
+      20000);
+  if (!switched) bench.report().error(bench.time(), "COMMIT at end 1 still pending after the repair");
+  for (int end = 0; end < kEnds; end++) {
+    uint32_t ctrl = apb[end].read_ok(AGD_CTRL);
+    if ((ctrl & AGD_CTRL_STACK_ENABLE_MASK) != (AGD_STACK_COH | AGD_STACK_STREAM)) {
+      bench.report().error(bench.time(), "end %d CTRL 0x%08x after the COMMIT", end, ctrl);
+    }
+  }
+  bench.run(3000);
+  return bench.finish("repair_commit_queued");
+}
+
 // A lane cut while both ends keep a remote register read in flight all the time
 int test_repair_remote_burst(BenchOptions& options) {
   options.max_skew = 2;
@@ -357,6 +410,7 @@ LinkTestEntry poison_near_retrain_entry("poison_near_retrain", test_poison_near_
 LinkTestEntry poison_lane_cut_entry("poison_lane_cut", test_poison_lane_cut);
 LinkTestEntry repair_after_commit_entry("repair_after_commit", test_repair_after_commit);
 LinkTestEntry repair_remote_burst_entry("repair_remote_burst", test_repair_remote_burst);
+LinkTestEntry repair_commit_queued_entry("repair_commit_queued", test_repair_commit_queued);
 LinkTestEntry counters_saturate_entry("counters_saturate", test_counters_saturate);
 
 }  // namespace

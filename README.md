@@ -153,7 +153,8 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
 | repair, lane cut during a replay | at most 5,000 cycles | 3,218 | |
 | repair, lane cut right after a COMMIT | at most 5,000 cycles | 3,335 | `repair_after_commit` |
-| repair, lane cut during remote register reads | at most 5,000 cycles | 3,937 | `repair_remote_burst` |
+| repair, lane cut during remote register reads | at most 5,000 cycles | 3,935 | `repair_remote_burst` |
+| repair, lane cut as the receiving end's COMMIT is queued | at most 5,000 cycles | 4,395 | `repair_commit_queued` |
 | repair, lane cut under a poisoned flit | at most 5,000 cycles | 3,196 | `poison_lane_cut` |
 | stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | coherence and stream saturated, no AXI traffic |
 | stack reconfiguration stall, AXI saturated too | at most 64 cycles | 0 | `reconfig_stall_axi` |
@@ -250,11 +251,11 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
 
 Weaknesses known without a failing test:
 
-- Link-manager messages have no priority on the sideband. The worst repair in `soak_mixed`
-  takes 4,397 cycles (target 5,000), because the MAP waits behind the configuration messages
-  after a COMMIT. `repair_after_commit` measures 3,335 cycles and `repair_remote_burst` 3,937,
-  so neither reproduces that timing. Holding the other clients
-  while a direction trains made both about 1,000 cycles slower and was not kept.
+- A link-manager message waits for a configuration or register message that the sideband took
+  before it was asked for, because a message once taken is never pre-empted. The worst repair
+  in `soak_mixed` (4,397 cycles, target 5,000) is a RETRAIN behind the CFG propose of a COMMIT
+  at the receiving end of the cut direction, which `repair_commit_queued` reproduces (4,395).
+  Design review 23 gives what was tried and what would help.
 - `RETRAINS` counts one retrain when both directions of an end start one in the same cycle,
   where the specification counts one per retrain of either direction. The retrain tests accept
   1 or 2 there.
