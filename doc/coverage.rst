@@ -227,8 +227,6 @@ PARAM:
    * - receive RETRAIN to LINK_DOWN
      - ``down_sideband_retrain`` (A and B), ``down_sideband_active`` (B)
 
-``down_sideband_active`` fails on its remote read check, so ``make coverage``
-takes nothing from it, and its arcs are counted from the other tests.
 
 Run time
 --------

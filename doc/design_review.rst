@@ -9,8 +9,9 @@ reconfiguration plans, before their RTL was written or while it was tested,
 findings 20 and 21 from the soak tests at the top, and findings 22 and 23 from
 later work on poison and on the repair target, findings 24 and 25 from the
 retrain tests at the top, findings 26 and 27 from the packer rate tests and
-the latency tests at eight seeds, and findings 28 to 30 from the poison and
-retrain tests at x8.
+the latency tests at eight seeds, findings 28 to 30 from the poison and
+retrain tests at x8, finding 31 from the formal notes and finding 32 from the
+link-down tests.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -235,21 +236,30 @@ The last column names the test or run that covers each finding.
        ``link:poison_near_retrain`` (fails, see the known issues);
        ``link:poison``, ``link:poison_retrain``, ``replay:random_errors`` (pass)
    * - 23
-     - A lane cut right after a COMMIT. The MAP of the repair waits on the
-       sideband behind CFG propose and CFG accept, because each end keeps one
-       message in flight and serves its clients in priority order only when
-       they meet at the slot. The soak measured about 4,400 cycles against
-       the 5,000-cycle target.
+     - A lane cut in the cycle in which the end that receives on the cut
+       direction commits. Its CFG propose is taken by the sideband 4 cycles
+       before the link manager asks for RETRAIN, so RETRAIN waits about
+       1,200 cycles for the propose's ACK, and the receiver starts training
+       only after RETRAIN is acknowledged. The repair takes 4,395 cycles
+       (4,397 to 4,409 in the soak) against the 5,000-cycle target. The MAP
+       itself is not delayed in that case. Where the committing end is the
+       transmitter, the MAP waits about 130 cycles behind the CFG accept.
      - medium
-     - None yet. Holding the configuration and register clients while the
-       receive direction trains was tried and made both repair tests about
-       1,000 cycles slower, so it was dropped. Link-manager messages need a
-       slot of their own, so that they wait at most for the frame on the
-       wire, and the receiver must then detect duplicates over the last two
-       tags.
-     - ``link:repair_after_commit`` (passes, 3,335 cycles),
-       ``link:repair_remote_burst`` (passes, 3,937 cycles); neither
-       reproduces the soak's 4,400 cycles
+     - None in the RTL. The arbiter already grants the link manager first
+       whenever it asks, so no grant rule helps a message that was taken
+       before the request. A hold of the other clients from the ACK of a
+       receive RETRAIN until the MAP is taken (ended by the grant of the
+       MAP, because a hold ended on the link state let the held message take
+       the slot a cycle before the MAP request, which is why the earlier
+       attempt cost about 1,000 cycles) gained 130 cycles in both measured
+       repairs, but held a far register response for 2,200 cycles and
+       failed ``link:repair_remote_burst``, so it was not kept. Cutting the
+       frame of a first copy before its stop bit and sending it again after
+       the link-manager message would save about 600 cycles in this case,
+       and a slot of their own for link-manager messages about 1,200.
+     - ``link:repair_commit_queued`` (passes, 4,395 cycles),
+       ``link:repair_after_commit`` (passes, 3,335 cycles),
+       ``link:repair_remote_burst`` (passes, 3,935 cycles)
 
    * - 24
      - A retrain starts at the transmitting end (CMD ``retrain``, a disabled
@@ -351,4 +361,30 @@ The last column names the test or run that covers each finding.
        the counter adds 2 in that cycle, saturating as before.
      - ``regs:counters``, ``regs_small:counters`` (2 per event with both
        directions); ``link:retrain_command_x32``, ``_x16``, ``_x8`` and
-       ``link_small:retrain_command_x8`` read 2 at each end but accept 1 or 2
+       ``link_small:retrain_command_x8`` require 2 at each end
+   * - 31
+     - Software lowers ``SB_CFG.retry_max`` while a sideband message is being
+       retransmitted, below the retransmissions already made. The retry count
+       is compared for equality, so it passes the new limit and wraps, and up
+       to 16 more copies go out before the sideband fails.
+     - low
+     - The retry limit is read at each retransmit timer expiry and compared
+       with greater-or-equal, so the first expiry after the change fails the
+       sideband. The specification says so under Reliability, and the
+       sideband proof now lets ``ctrl`` change in any cycle.
+     - ``sideband:retry_limit_lowered``, ``sideband:prove``
+   * - 32
+     - A REMOTE read is started after the sideband has failed. It ends with
+       PSLVERR 6 cycles after its setup phase, 3 more than a local read,
+       because the register file hands the access to the remote controller
+       from a register a cycle after taking it, and the controller spends a
+       busy cycle before it sees the failure. The specification did not say
+       when the access is handed over.
+     - low
+     - The specification now gives the cycles. The register file hands the
+       access over straight from the bus in the cycle it takes it from APB,
+       and the remote controller ends an access taken on a failed sideband
+       in the next cycle, so PREADY comes in the third cycle of the access
+       phase, as for a local access.
+     - ``link:down_sideband_active``, ``link_small:down_sideband_active``,
+       ``regs:remote``

@@ -1373,6 +1373,14 @@ accesses, with its APB write first when both fall in one cycle, and answers
 with the read data (zero for a write) and an error flag. An APB read returns
 the response data, and the error flag gives PSLVERR.
 
+The register file hands a REMOTE access to the remote controller in the
+cycle it takes it from APB, the first cycle of the access phase, and the
+controller takes it in that same cycle. The access ends in the cycle after
+the event that ends it (the response, the timeout, a sideband failure or a
+link reset), and PREADY is asserted with PRDATA and PSLVERR in the cycle
+after the access ends. A response that arrives in cycle t therefore gives
+PREADY in cycle t + 2.
+
 The three messages carry a 4-bit access number in payload bits 51:48. The
 requester increments it for each access, and the far end copies it into its
 response. A response whose number does not match the access waiting is
@@ -1394,7 +1402,8 @@ A remote access ends with PSLVERR and no effect seen locally in these cases:
   failed after about 19,800 clocks, so the access ends well before that.
 - The sideband has failed. An access waiting then ends in the next cycle,
   and every later one ends in the cycle after it is taken, without a
-  message.
+  message. PREADY of such a later access is therefore asserted in the third
+  cycle of its access phase, as for a local access.
 - A link reset cancels the access, whether its message is still in flight or
   already acknowledged. It ends in the cycle after the cancel.
 
@@ -1509,7 +1518,10 @@ Reliability
   the next free slot boundary, after any owed ACK. The timeout must be at
   least 1,200 clocks plus twice the wire delay.
 - The expiry that follows the last allowed retransmission (8 by default, so 9
-  transmissions in all) marks the sideband failed. The mark holds until reset.
+  transmissions in all) marks the sideband failed. The limit is read at each
+  expiry, so an expiry that finds at least ``retry_max`` retransmissions
+  already made fails the sideband, also when the limit was lowered below them
+  while the message was in flight. The mark holds until reset.
   Frames are still received and acknowledged, but no new message is sent, and
   both directions go to LINK_DOWN. If the sideband fails before its HELLO is
   acknowledged, frames other than HELLO are still dropped without ACK.
@@ -1520,7 +1532,7 @@ Reliability
   of the HELLO that caused the link reset, so the far end's gate drops it.
   No request is accepted in the cycle of a link reset.
 - Queued messages go out link manager first, then configuration, then
-  register access.
+  register access. A message once taken is never pre-empted.
 
 Errors
 ------

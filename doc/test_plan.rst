@@ -520,7 +520,15 @@ Default configuration
        and 3,000 cycles later logical lane 7 of A to B is cut; the repair is measured against 5,000 cycles
        and every remote read must return the ID
      - repair target, design review 23
-     - passes at seeds 1 and 2, 3,937 cycles
+     - passes at seeds 1 and 2, 3,937 cycles (3,935 at seed 1 since a REMOTE access is handed over in
+       the cycle APB takes it)
+   * - ``repair_commit_queued``
+     - saturated both ways; B writes SHADOW_CTRL and COMMIT and logical lane 7 of A to B is cut at once, so
+       B's CFG propose is taken by the sideband just before B's link manager asks for RETRAIN, the case
+       behind the worst repair of ``soak_mixed``; the repair is measured against 5,000 cycles, the
+       sideband frames up to it are printed, and the commit must complete at both ends
+     - repair target, design review 23
+     - passes at seed 1, 4,395 cycles (RETRAIN waits about 1,200 cycles for the propose's ACK)
    * - ``counters_saturate``
      - the valid of the last spare of A to B falls every other cycle; after 1,000 cycles B's LANE_ERR of
        that lane must read at least 400, after 1.25 times the cycles that its rate needs for 65,535 it must
@@ -686,7 +694,8 @@ Default configuration
        with cause 3; checks as in ``down_sideband_reset``, and a remote read on the failed sideband must end
        with PSLVERR at most one cycle later than a local read
      - LINK_DOWN cause 3 from ACTIVE at the transmitter and the receiver, and from RETRAIN at the receiver
-     - fails at seeds 1 and 2, the remote read on the failed sideband takes 6 cycles against 3 for a local read
+     - passes at seed 1, the remote read on the failed sideband takes 3 cycles as a local read (6 before
+       the register file handed the access over in the cycle APB takes it)
    * - ``down_sideband_train``
      - the sideband from B to A cut when A's transmitter is first seen in TRAIN at bring-up, so A gets no
        MAP and no acknowledgment of its own MAP; both ends reach LINK_DOWN with cause 3 in both directions,
@@ -842,10 +851,11 @@ expected at x8.
      - poison, one CRC error in every case, design review 29
      - passes at seed 1: B counts 1 in all 23 rounds, 5 of them with the NAK unsent and a repeat; before design
        reviews 28 and 29 B counted 2 or 3 in 21 rounds
-   * - ``repair_after_commit``, ``repair_remote_burst``, ``counters_saturate``
+   * - ``repair_after_commit``, ``repair_remote_burst``, ``repair_commit_queued``, ``counters_saturate``
      - as in the default bench, LANE_ERR on lane 8
      - repair target, counters
-     - pass at seed 1, repairs of 3,347 and 3,949 cycles
+     - pass at seed 1, repairs of 3,347, 3,941 and 4,379 cycles (``repair_remote_burst`` took 3,949
+       before a REMOTE access was handed over in the cycle APB takes it)
    * - ``marginal_lane``
      - lane 3 at 1e-3 in ACTIVE only, otherwise as in the default bench
      - design review 16
@@ -927,7 +937,7 @@ expected at x8.
    * - ``down_sideband_active``
      - as in the default bench
      - LINK_DOWN cause 3 from ACTIVE
-     - fails at seeds 1 and 2, as in the default bench
+     - passes at seed 1, the remote read on the failed sideband takes 3 cycles as a local read
    * - ``retrain_command_x8``, ``retrain_lane_x8``, ``retrain_command_ber``
      - as in the default bench at x8, the width of this build; the spare takes lane 5
      - retrain started at the transmitting end, design review 24
@@ -1092,8 +1102,12 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``repair_after_commit``
    * - repair of a cut lane with remote reads in flight both ways
      - at most 5,000 cycles
-     - 3,937
+     - 3,935
      - ``repair_remote_burst``
+   * - repair of a cut lane as the receiving end's COMMIT is queued
+     - at most 5,000 cycles
+     - 4,395
+     - ``repair_commit_queued``
    * - repair with a lane cut during a replay
      - at most 5,000 cycles
      - 3,218
@@ -1133,8 +1147,11 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
 
 A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1
 to 8. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
-seeds 2, 3 and 4, because the MAP waits on the sideband behind CFG propose
-and CFG accept. That is within the target by about 600 cycles.
+seeds 2, 3 and 4. In those events the end that receives on the cut direction
+had committed, and its CFG propose was taken by the sideband a few cycles
+before its link manager asked for RETRAIN, so RETRAIN waited for the
+propose's ACK. That is within the target by about 600 cycles, and
+``repair_commit_queued`` reproduces it.
 
 The payload target is stated for x32 at full size, so the small bench prints
 its payload figure with target ``none`` and fails only on the bench's own
@@ -1207,9 +1224,7 @@ seeds 1 to 8 of the default bench except 41 at seed 4 and 43 at seed 5, and 36
 to 40 in the small bench except 41 at seed 4.
 
 The tests that still fail are listed in the known-issues file. Besides the
-packer and latency runs above, they are ``link:down_sideband_active`` and ``link_small:down_sideband_active`` (a
-remote read on a failed sideband ends three cycles later than a local read, where the specification has it end in the
-cycle after it is taken).
+packer and latency runs above, there are none.
 
 Not covered yet
 ---------------
