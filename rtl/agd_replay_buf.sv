@@ -28,7 +28,12 @@ module agd_replay_buf
     input logic               plan_oldest_valid,
     input logic [TagBits-1:0] plan_oldest_tag,
     input logic               plan_boundary,      // a flit may start
-    input logic               plan_oldest_first   // transmission is off, so a resume comes next
+    input logic               plan_oldest_first,  // transmission is off, so a resume comes next
+
+    // PLANNED READS NOT MADE
+    output logic late_flit,
+    output logic late_replay,
+    output logic late_oldest
 );
 
   localparam int unsigned FlitBeats = agd_flit_beats(Cfg);
@@ -58,6 +63,7 @@ module agd_replay_buf
   logic [1:0][QueueDepth-1:0][TagBits-1:0] queue_tag_d;
   logic [1:0][QueueDepth-1:0][BeatBits-1:0] queue_data_d;
   logic [1:0] queue_overflow;
+  logic [1:0] queue_aged;  // the queued write lost the bank last cycle
 
   // PREFETCH CACHE
   logic [CacheEntries-1:0] cache_valid_q;
@@ -73,6 +79,8 @@ module agd_replay_buf
   logic [Wants-1:0] want_urgent;
   logic [Wants-1:0] want_ready;  // held, landing or queued next cycle
   logic [Wants-1:0][1:0] want_order;
+  logic [Wants-1:0] want_late_d;
+  logic [Wants-1:0] want_late_q;
 
   // READ SOURCE
   logic source_queue;
@@ -104,6 +112,12 @@ module agd_replay_buf
   end
 
   // WRITE QUEUES
+  // A write that lost its bank to a read takes the bank in the next cycle, ahead of any read.
+  // Writes to one bank come at most every other cycle, so the queue is free again in time.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_aged
+    assign queue_aged[bank] = queue_valid_q[bank][0] && !bank_we_q[bank];
+  end
+
   always_comb begin
     queue_valid_d  = queue_valid_q;
     queue_tag_d    = queue_tag_q;
@@ -214,7 +228,7 @@ module agd_replay_buf
   end
 
   // READ PLANNING
-  // A read that could be taken next cycle goes ahead of a queued write.
+  // A read that could be taken next cycle goes ahead of a write that has just arrived.
   assign want_valid[0] = plan_flit_valid;
   assign want_tag[0] = plan_flit_tag;
   assign want_urgent[0] = 1'b1;
@@ -267,7 +281,11 @@ module agd_replay_buf
       bank_en_d[bank]  = 1'b0;
       bank_we_d[bank]  = 1'b0;
       bank_tag_d[bank] = spare_tag[bank];
-      if (urgent_read[bank]) begin
+      if (queue_aged[bank]) begin
+        bank_en_d[bank]  = 1'b1;
+        bank_we_d[bank]  = 1'b1;
+        bank_tag_d[bank] = queue_tag_q[bank][0];
+      end else if (urgent_read[bank]) begin
         bank_en_d[bank]  = 1'b1;
         bank_tag_d[bank] = urgent_tag[bank];
       end else if (queue_valid_d[bank][0]) begin
@@ -279,6 +297,28 @@ module agd_replay_buf
       end
     end
   end
+
+  // A planned read that is neither ready nor issued is reported, so the sequencer holds the
+  // beat back for a cycle instead of reading a stale bank output.
+  always_comb begin
+    for (int want = 0; want < Wants; want++) begin
+      want_late_d[want] = want_valid[want] && want_urgent[want] && !want_ready[want] &&
+          !(bank_en_d[want_tag[want][0]] && !bank_we_d[want_tag[want][0]] &&
+            bank_tag_d[want_tag[want][0]] == want_tag[want]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      want_late_q <= '0;
+    end else begin
+      want_late_q <= want_late_d;
+    end
+  end
+
+  assign late_flit   = want_late_q[0];
+  assign late_replay = want_late_q[1];
+  assign late_oldest = want_late_q[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,7 +404,18 @@ module agd_replay_buf
 
   assert property (read_valid |-> source_queue || source_landed || source_cache || source_bank);
   assert property (queue_overflow == '0);
+
+  // Write queues: one bank write every other cycle at most, and no write waits two cycles
+  a_write_spacing :
+  assert property (write_valid |=> !(write_valid && write_tag[0] == $past(write_tag[0])));
+  a_aged_write_issued :
+  assert property ((queue_aged & ~(bank_en_d & bank_we_d)) == '0);
+  for (genvar bank = 0; bank < 2; bank++) begin : g_wait_check
+    a_write_wait :
+    assert property (queue_valid_q[bank][0] && !bank_we_q[bank] |=> bank_we_q[bank]);
+  end
   assert property (from_bank_q |-> landed_q[from_bank_sel_q]);
+  assert property (&cache_valid_q |-> cache_tag_q[0] != cache_tag_q[CacheEntries-1]);
   assert property (!$isunknown({write_valid, read_valid}));
 `endif
 

@@ -194,6 +194,10 @@ module agd_replay_tx
   logic [BeatBits-1:0] write_data;
   logic [BeatBits-1:0] ram_data;
   logic boundary_next;
+  logic late_flit;  // the read planned for this cycle did not get its bank
+  logic late_replay;
+  logic late_oldest;
+  logic first_late;
 
   // STAMPING
   logic [SlotBits-1:0] idle_slot;
@@ -279,7 +283,7 @@ module agd_replay_tx
   // RAM stage has drained so that beats stay in order.
   assign direct_continue = flit_active_q && flit_source_q != SrcReplay && out_free &&
       !ram_valid_q && (flit_source_q != SrcNew || pk_valid);
-  assign replay_continue = flit_active_q && flit_source_q == SrcReplay && ram_free;
+  assign replay_continue = flit_active_q && flit_source_q == SrcReplay && ram_free && !late_flit;
 
   assign decide = tx_enable && !flush &&
       (!flit_active_q || (direct_continue && flit_beat_q == LastBeat));
@@ -298,7 +302,7 @@ module agd_replay_tx
   // idle flit go first.
   assign replay_late = lead == DirectLead;
   assign start_replay = decide && choice == SrcReplay && ram_free &&
-      (flit_active_q || !replay_late);
+      (flit_active_q || !replay_late) && !first_late;
   assign start_direct = decide && !flit_active_q && out_free && !ram_valid_q &&
       (choice == SrcReplay ? replay_late : choice != SrcIdle || idle_due);
   assign start_source = (choice == SrcReplay) ? SrcIdle : choice;
@@ -348,6 +352,7 @@ module agd_replay_tx
   assign write_tag = {direct_seq[EntryBits-1:0], direct_beat};
   assign read_tag = {replay_entry, replay_beat};
   assign boundary_next = !flit_active_d || (flit_source_d != SrcReplay && flit_beat_d == LastBeat);
+  assign first_late = resume_replay ? late_oldest : late_replay;
 
   agd_replay_buf #(
       .Cfg(Cfg)
@@ -368,7 +373,10 @@ module agd_replay_tx
       .plan_oldest_valid(unacked_d != '0),
       .plan_oldest_tag  ({oldest_d[EntryBits-1:0], BeatIndexBits'(0)}),
       .plan_boundary    (boundary_next),
-      .plan_oldest_first(!tx_enable)
+      .plan_oldest_first(!tx_enable),
+      .late_flit        (late_flit),
+      .late_replay      (late_replay),
+      .late_oldest      (late_oldest)
   );
 
   // STAMPING
