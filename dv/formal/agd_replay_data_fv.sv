@@ -242,17 +242,19 @@ module agd_replay_data_fv
     end
   end
 
-  // ENABLE EDGE AND TRAILER SPACING
-  logic enable_q;
+  // TRAILER SPACING
+  // spaced_q holds while no two far trailers have come in consecutive cycles since reset, as
+  // the receiver guarantees with one trailer per flit of at least 2 beats.
   logic far_valid_q;
+  logic spaced_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q    <= 1'b0;
       far_valid_q <= 1'b0;
+      spaced_q    <= 1'b1;
     end else begin
-      enable_q    <= tx_enable;
       far_valid_q <= far_valid;
+      spaced_q    <= spaced_q && !(far_valid && far_valid_q);
     end
   end
 
@@ -281,11 +283,6 @@ module agd_replay_data_fv
     assume (beat_rows == 3'd1 || beat_rows == 3'd2 || beat_rows == 3'd4);
     assume (3'(take_wait) < beat_rows);
 
-    // The link manager raises resume in the first cycle of tx_enable, and only then
-    assume (resume == (tx_enable && !enable_q));
-
-    // One far trailer per received flit of at least 2 beats
-    assume (!(far_valid && far_valid_q));
 
     if (rst_n) begin
       // Every beat of the chosen seq and index leaves with the data written for it
@@ -306,6 +303,11 @@ module agd_replay_data_fv
       // New flits carry the packer data
       if (u_dut.direct_write && u_dut.direct_source == SourceNew) begin
         assert (u_dut.write_data[TrailerLsb-1:0] == TrailerLsb'(pk_word));
+      end
+
+      // With trailers at most every other cycle, every planned read gets its bank in time
+      if (spaced_q) begin
+        assert (!u_dut.late_flit && !u_dut.late_replay && !u_dut.late_oldest);
       end
 
       // Beats leave in flit order
@@ -385,6 +387,9 @@ module agd_replay_data_fv
     end
 
     cover (rst_n && tx_valid && out_chosen && out_replayed_q);
+    cover (rst_n && u_dut.u_buf.queue_aged != '0 && u_dut.u_buf.want_late_d != '0);
+    cover (rst_n && u_dut.late_replay && u_dut.decide && u_dut.choice == SourceReplay &&
+           !u_dut.resume_replay);
   end
 
 endmodule

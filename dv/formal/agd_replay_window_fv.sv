@@ -5,6 +5,7 @@ module agd_replay_window_fv
     parameter int unsigned NumLanes = 32,
     parameter int unsigned ReplayDepth = 4,
     parameter bit CheckProgress = 1'b1,
+    parameter bit CheckLate = 1'b1,
     localparam agd_cfg_t Cfg = '{
         NumLanes: NumLanes,
         NumSpares: (NumLanes == 32) ? 2 : 1,
@@ -58,6 +59,7 @@ module agd_replay_window_fv
 
   localparam seq_t Depth = seq_t'(ReplayDepth);
   localparam logic [1:0] SourceNew = 2'd1;  // SrcNew of agd_replay_tx
+  localparam logic [1:0] SourceReplay = 2'd3;
   localparam int unsigned FlitBeats = agd_flit_beats(Cfg);
   localparam logic [4:0] WaitMax = 5'(2 * FlitBeats - 1);  // the flit in progress and one idle flit
 
@@ -325,6 +327,28 @@ module agd_replay_window_fv
     end
   end
 
+  // WRITE QUEUES
+  // Bank of the last beat written, for the spacing of writes to one bank. spaced_q holds while
+  // no two far trailers have come in consecutive cycles since reset.
+  logic wrote_q;
+  logic wrote_bank_q;
+  logic far_valid_q;
+  logic spaced_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrote_q      <= 1'b0;
+      wrote_bank_q <= 1'b0;
+      far_valid_q  <= 1'b0;
+      spaced_q     <= 1'b1;
+    end else begin
+      wrote_q      <= u_dut.direct_write;
+      wrote_bank_q <= u_dut.write_tag[0];
+      far_valid_q  <= far_valid;
+      spaced_q     <= spaced_q && !(far_valid && far_valid_q);
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (first_q) assume (!rst_n);
@@ -403,6 +427,32 @@ module agd_replay_window_fv
       assert (u_dut.flit_active_q == (u_dut.flit_beat_q != '0));
       assert (u_dut.escalate_q == expiries_q);
       if (continue_valid_q) assert (u_dut.replay_seq_q == continue_seq_q);
+
+      // A bank takes a write at most every other cycle, a write waits one cycle at most, and
+      // the one-entry queue never overflows
+      if (wrote_q && u_dut.direct_write) assert (u_dut.write_tag[0] != wrote_bank_q);
+      if (wrote_q) begin
+        if (u_dut.flit_active_q && u_dut.flit_source_q != SourceReplay) begin
+          assert (u_dut.flit_beat_q[0] != wrote_bank_q);
+        end else begin
+          assert (wrote_bank_q);
+        end
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (u_dut.u_buf.queue_aged[b]) assert (u_dut.u_buf.bank_we_d[b]);
+        if (u_dut.u_buf.bank_we_q[b]) begin
+          assert (u_dut.u_buf.bank_en_q[b] && u_dut.u_buf.queue_valid_q[b][0]);
+        end
+      end
+      assert (u_dut.u_buf.queue_overflow == '0);
+      if (u_dut.u_buf.cache_valid_q == 2'b11) begin
+        assert (u_dut.u_buf.cache_tag_q[0] != u_dut.u_buf.cache_tag_q[1]);
+      end
+
+      // With trailers at most every other cycle, every planned read gets its bank in time
+      if (CheckLate && spaced_q) begin
+        assert (!u_dut.late_flit && !u_dut.late_replay && !u_dut.late_oldest);
+      end
       assert (32'(replays_q) + 32'(replay_started) >= 32'(expiries_q) || replays_q == '1);
     end
 

@@ -1,15 +1,16 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 10
+prove: mode prove
+prove: depth 6
 cover: mode cover
-cover: depth 10
+cover: depth 12
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS agd_pkg.sv agd_ram_1p.sv agd_replay_buf.sv agd_replay_tx.sv agd_replay_data_fv.sv --top agd_replay_data_fv

@@ -16,8 +16,9 @@ tasks=(
   replay_window:depth4_prove
   replay_window:depth128_prove
   replay_window:lanes8_prove
+  replay_window:lanes16_prove
   replay_window:depth4_cover
-  replay_data:bmc
+  replay_data:prove
   replay_data:cover
   replay_rx:prove
   replay_rx:cover
