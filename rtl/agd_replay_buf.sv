@@ -298,13 +298,31 @@ module agd_replay_buf
     end
   end
 
-  // A planned read that is neither ready nor issued is reported, so the sequencer holds the
-  // beat back for a cycle instead of reading a stale bank output.
+  // A planned read that a waiting write or a higher read keeps from its bank is reported, so
+  // the sequencer holds the beat back for a cycle instead of reading a stale bank output. The
+  // flag is built beside the arbitration, not from its result, to stay off the address path.
   always_comb begin
+    logic [Wants-1:0] needed;
+    logic [Wants-1:0][Wants-1:0] clash;
+    logic [Wants-1:0][Wants-1:0] above;
     for (int want = 0; want < Wants; want++) begin
-      want_late_d[want] = want_valid[want] && want_urgent[want] && !want_ready[want] &&
-          !(bank_en_d[want_tag[want][0]] && !bank_we_d[want_tag[want][0]] &&
-            bank_tag_d[want_tag[want][0]] == want_tag[want]);
+      needed[want] = want_valid[want] && want_urgent[want] && !want_ready[want];
+    end
+    for (int want = 0; want < Wants; want++) begin
+      for (int other = 0; other < Wants; other++) begin
+        clash[want][other] = want_tag[other][0] == want_tag[want][0] &&
+            want_tag[other] != want_tag[want];
+        above[want][other] = 1'b0;
+      end
+    end
+    for (int rank = 0; rank < Wants; rank++) begin
+      for (int lower = rank + 1; lower < Wants; lower++) begin
+        above[want_order[lower]][want_order[rank]] = 1'b1;
+      end
+    end
+    for (int want = 0; want < Wants; want++) begin
+      want_late_d[want] = needed[want] && (queue_aged[want_tag[want][0]] ||
+          |(needed & clash[want] & above[want]));
     end
   end
 
