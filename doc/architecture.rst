@@ -249,13 +249,23 @@ RAMs
 
 The replay buffer needs one port because new flits stop while a replay reads
 it. It is split into an even and an odd bank, and every bank pin is driven by a
-register. Writes wait in a one-entry queue per bank and yield to reads. The
-beats the sequencer may take in the next cycle are planned one cycle early
-from next-state values: the beat of the replay in progress, and at a flit
-boundary the first beat at the replay pointer and the first beat of the oldest
-entry, which a resume starts from. A planned beat that is not taken at once
-stays in a two-entry cache. A replay therefore starts and runs with the same
-timing as with unregistered bank pins.
+register. The beats the sequencer may take in the next cycle are planned one
+cycle early from next-state values: the beat of the replay in progress, and at
+a flit boundary the first beat at the replay pointer and the first beat of the
+oldest entry, which a resume starts from. A planned beat that is not taken at
+once stays in a two-entry cache. A replay therefore starts and runs with the
+same timing as with unregistered bank pins.
+
+Writes wait in a one-entry queue per bank. A write that has just arrived
+yields its bank to a planned read, and a write that has already waited a cycle
+takes the bank ahead of every read. Beats alternate between the banks, so a
+bank gets a write at most every other cycle, and the queue is free again before
+the next write to it arrives. A planned read that loses its bank, to a waiting
+write or to another planned read, is flagged to the sequencer, which holds
+that beat back for one cycle instead of taking it from a stale bank output.
+The far receiver sends one ACK per flit of at least 2 beats, so ACKs are
+never taken in two consecutive cycles, and then no read is held back (proved
+at 32 lanes). New flits go straight to the output and are never held back.
 
 256 receive entries per VC cover a 225-cycle credit loop at the port's
 full rate (the 200-cycle round trip plus the credit rotation).

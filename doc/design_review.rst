@@ -10,8 +10,9 @@ findings 20 and 21 from the soak tests at the top, and findings 22 and 23 from
 later work on poison and on the repair target, findings 24 and 25 from the
 retrain tests at the top, findings 26 and 27 from the packer rate tests and
 the latency tests at eight seeds, findings 28 to 30 from the poison and
-retrain tests at x8, finding 31 from the formal notes and finding 32 from the
-link-down tests.
+retrain tests at x8, finding 31 from the formal notes, finding 32 from the
+link-down tests and finding 33 from the formal data check of the replay
+buffer.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -388,3 +389,21 @@ The last column names the test or run that covers each finding.
        phase, as for a local access.
      - ``link:down_sideband_active``, ``link_small:down_sideband_active``,
        ``regs:remote``
+
+   * - 33
+     - ACK progress in two consecutive cycles moves the oldest entry twice,
+       and each move reads its first beat from the even bank ahead of the
+       write queued there. The next flit writes the bank again while the
+       one-entry queue is still full, and the queued beat is lost
+       (``queue_overflow`` in the replay buffer, reached by a bounded search
+       at step 9). Flits of at least 2 beats never produce such ACKs, but
+       nothing in the buffer relied on that.
+     - medium
+     - A write that has waited one cycle takes its bank ahead of every read,
+       so no write waits longer and the queue cannot overflow. A planned read
+       that loses its bank this way is reported to the sequencer, which holds
+       that beat back for a cycle.
+     - ``replay_data:prove`` (no overflow, and every beat that leaves is the
+       beat written for its seq, across the seq wrap, for any ACK timing),
+       ``replay_window`` proofs (a write waits one cycle at most, no planned
+       read is late while trailers are spaced), ``replay`` bench

@@ -6,8 +6,8 @@ miss: the replay sequence window and its wrap on both sides of the link,
 replay progress and escalation, credit conservation and credit return,
 message order through the FIFOs, the transmit queues and the receive
 buffers, AXI tag ownership and per-ID response order, and exactly-once
-handling of sideband messages. Flit data through the replay buffer is
-checked by a bounded search. Each proof is a harness in
+handling of sideband messages, and flit data through the replay buffer and
+its write queues. Each proof is a harness in
 ``dv/formal`` that instantiates one RTL module, drives every input freely
 apart from the assumptions listed below, and keeps its own model of the
 specification. The harness states each property as an immediate assertion
@@ -43,16 +43,15 @@ property reads flit data. The data harness runs at 4 entries only.
    * - ``agd_replay_window_fv``
      - ``agd_replay_tx``
      - 32 lanes (2 beats per flit) with a 4-entry and a 128-entry replay
-       buffer, and 8 lanes (8 beats per flit) with 128 entries
+       buffer, 16 lanes (4 beats per flit) and 8 lanes (8 beats per flit)
+       with 128 entries
      - ``beat_rows`` is 1, 2 or 4 and ``take_wait`` is below it
    * - ``agd_replay_data_fv``
      - ``agd_replay_tx``
      - 32 lanes with a 4-entry replay buffer. The packer beat carries an
        8-bit word and the rest is tied to 0, and the idle slot counts are
        tied to 0.
-     - as ``agd_replay_window_fv``, and ``resume`` exactly in the first
-       cycle of ``tx_enable`` and ``far_valid`` never in two consecutive
-       cycles
+     - as ``agd_replay_window_fv``
    * - ``agd_replay_rx_fv``
      - ``agd_replay_rx``
      - the default configuration (the receiver has no size of its own)
@@ -123,14 +122,26 @@ trailer fields are stamped at every transmission and are not compared. A
 write to the entry of the chosen seq while that seq is unacknowledged must
 be a write of that seq.
 
-The two environment assumptions of the data harness follow the adapter.
-The link manager raises ``resume`` in the first cycle of ``tx_enable``, and
-the receiver raises ``far_valid`` once per received flit, which is at least
-2 beats long. Without the second one, ACK progress in two consecutive
-cycles moves the oldest entry twice, each move makes an urgent read of its
-first beat in bank 0, and the queued write of that bank is held back until
-the next flit writes the bank again. A bounded search then overflows the
-write queue of bank 0 (``queue_overflow`` in ``agd_replay_buf``) at step 9.
+The data harness makes no assumption about ``resume`` or the timing of far
+ACKs. ACK progress in two consecutive cycles moves the oldest entry twice,
+and each move plans an urgent read of its first beat in the even bank. An
+earlier buffer let such reads hold a queued write back until the next flit
+wrote the bank again, and a bounded search overflowed the one-entry queue at
+step 9. Now a write that has waited one cycle takes the bank, and the
+sequencer holds back a planned beat whose read lost the bank to that write or
+to another planned read (``late_flit``, ``late_replay`` and ``late_oldest`` of
+``agd_replay_buf``). The receiver
+sends one trailer per flit of at least 2 beats, so ``far_valid`` never comes
+in two consecutive cycles. Both transmit harnesses keep a flag that stays set
+while that has held since reset, and assert that no planned read is late
+while it is set. That shows that the hold-back costs no replay or new-flit
+cycle in operation.
+
+The window harness also proves the write queues. It records the bank of the
+last beat written and asserts that the next write goes to the other bank and
+that the flit sequencer's beat index has the other parity. The buffer
+properties then follow: a write that waited a cycle is issued, a bank write
+always has its queue entry, and the queue never overflows.
 
 The receive harness keeps the expected seq and the open episode as the
 specification states them, classifies every flit end from its trailer, and
@@ -223,9 +234,9 @@ Properties
        ``start_replay |-> replay_head - oldest_q < unacked``
    * - Transmit progress
      - A NAK or timer expiry replay with entries left waits at most 3 cycles
-       of running transmission before it starts at 32 lanes and 15 cycles at
-       8 lanes (the rest of the flit in progress and one idle flit), and it
-       starts at the oldest unacknowledged seq.
+       of running transmission before it starts at 32 lanes, 7 cycles at 16
+       lanes and 15 cycles at 8 lanes (the rest of the flit in progress and
+       one idle flit), and it starts at the oldest unacknowledged seq.
      - none for the bound, see below. ``a_timer_replays_oldest``
        (``agd_replay_tx``)
    * - Replay order
@@ -244,10 +255,20 @@ Properties
      - ``a_retrain_at_limit``, ``a_escalate_on_progress``
    * - Replay data
      - Every beat that leaves for a seq and beat index, first transmission
-       or replay, carries the data written for that seq and index. No entry
-       is written while an unacknowledged flit holds it.
+       or replay, carries the data written for that seq and index, across
+       the seq wrap and for any ACK timing. No entry is written while an
+       unacknowledged flit holds it. Every replay read has a source.
      - none for the data, see below. ``a_write_own_entry``
-       (``agd_replay_tx``) for the entries
+       (``agd_replay_tx``) for the entries, and the read source assertion
+       in ``agd_replay_buf``
+   * - Write queues
+     - A bank gets a write at most every other cycle. A write that waited a
+       cycle takes the bank, so no write waits two cycles and the one-entry
+       queue never overflows. While far trailers come at most every other
+       cycle, no planned read is late.
+     - ``a_write_spacing``, ``a_aged_write_issued``, ``a_write_wait`` and
+       ``queue_overflow == '0`` (``agd_replay_buf``). The late reads have
+       none, because the trailer flag is a harness count.
    * - Receive order
      - Flits are accepted once each and in seq order modulo 1,024, and
        ``local_ack_seq`` is the last seq accepted.
@@ -355,10 +376,9 @@ proved with them.
 Results
 -------
 
-Every proof apart from ``replay_data:bmc`` is unbounded: k-induction with
-smtbmc proves the property for every reachable state, which includes the seq
-wrap from 1,023 to 0, so no depth limits the result. ``replay_data:bmc`` is
-a bounded search from reset and does not reach the seq wrap. The cover
+Every proof is unbounded: k-induction with smtbmc proves the property for
+every reachable state, which includes the seq wrap from 1,023 to 0, so no
+depth limits the result. The cover
 tasks are bounded searches from reset and show that each harness reaches the states the proofs are about (a NAK replay
 after ACK progress, a full window, an ignored ACK, a replay that waits the
 full 3 cycles, a retrain request, three flits accepted, a NAK and a duplicate
@@ -366,7 +386,9 @@ after an accepted flit, a full far buffer, an over-grant, a free carried by
 the last trailer the bound allows, a token leaving after the other from a
 full FIFO, queue or receive buffer, an overrun, every tag held, an append
 and a removal on one ID, a delivered and a duplicate sideband message, a
-replayed beat of the chosen seq and index at ``tx_data``).
+replayed beat of the chosen seq and index at ``tx_data``, a waiting write
+that takes its bank from a planned read, and a replay start held back by
+it).
 
 .. list-table::
    :header-rows: 1
@@ -419,32 +441,37 @@ replayed beat of the chosen seq and index at ``tx_data``).
    * - ``replay_window:depth4_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 6)
-     - 24 s
+     - 13 s
      - PASS
-   * - ``replay_window:depth128_prove``
+   * - ``replay_window:depth128_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
-     - unbounded (k = 3)
-     - 40 s
+     - unbounded (k = 6)
+     - 46 s
      - PASS
    * - ``replay_window:lanes8_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 18)
-     - 62 s
+     - 51 s
+     - PASS
+   * - ``replay_window:lanes16_prove`` (with the progress bound)
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 10)
+     - 21 s
      - PASS
    * - ``replay_window:depth4_cover``
      - smtbmc yices, cover
      - all five reached by step 8 of 24
-     - 7 s
+     - 4 s
      - PASS
-   * - ``replay_data:bmc``
-     - smtbmc yices, bounded
-     - 10 steps from reset
-     - 115 s
+   * - ``replay_data:prove``
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 6)
+     - 51 s
      - PASS
    * - ``replay_data:cover``
      - smtbmc yices, cover
-     - reached at step 5 of 10
-     - 3 s
+     - all three reached by step 9 of 12
+     - 14 s
      - PASS
    * - ``replay_rx:prove``
      - smtbmc yices, k-induction
@@ -519,10 +546,10 @@ replayed beat of the chosen seq and index at ``tx_data``).
 
 The figures come from one run of ``make formal``, 423 s in all for the 28
 tasks, on an 8-core machine at a load average of 29 to 44 from other builds.
-The two ``replay_data`` tasks were added later and timed in a run of their
-own, 118 s for both at a load average of about 11. The bounded search
-takes about 30 s for each of its last steps, so a deeper one would exceed
-the 2 minutes we allow a task. The two sideband tasks were timed again after
+The rows of ``replay_window`` and ``replay_data`` come from a later run of
+all 31 tasks, 359 s in all at a load average of about 20, in which the other
+tasks took about the same time as before. The 7 replay transmit tasks took
+200 s of it. The two sideband tasks were timed again after
 the retry limit change, in a run of
 ``make formal FORMAL="sideband:prove sideband:cover"`` at a load average of
 about 18.
@@ -562,7 +589,15 @@ search of 12 to 24 cycles. Copies that leave the offered tag free for the
 next pick, move a list head to its tail on removal, read the second message
 of a queue from the head entry, bypass the receive RAM while a read is in
 flight, leave the displayed VC out of the credit search, or raise the
-retrain request one expiry late each fail within 6 cycles. A sideband copy
+retrain request one expiry late each fail within 6 cycles.
+
+Three copies of the replay buffer and transmitter were run against
+``replay_data:prove``. A buffer that lets reads hold a write back for any
+number of cycles fails the queue overflow assertion, and a transmitter that
+starts a replay whose first beat was not read fails the read source
+assertion. A transmitter that writes seq 1,023 to the entry of another seq,
+so only the wrap is wrong, fails the data assertions. Each fails the
+induction, and the unchanged design passes it at the same depth. A sideband copy
 that fails one transmission late and one that drops a repeated HELLO as a
 duplicate pass the bounded search, because a transmission takes longer than
 the search, and fail the induction instead. The sideband controller as it was
@@ -572,23 +607,22 @@ in the same way (``failed`` not raised at an expiry over a lowered limit).
 Not proved
 ----------
 
-- The replay progress bound is proved at 32 lanes with a 4-entry buffer and
-  at 8 lanes with a 128-entry buffer. It is not proved at 32 lanes with 128
-  entries (``depth128_prove`` checks the window only) or at 16 lanes.
-- The replay data check is a bounded search of 10 cycles from reset. That
-  reaches the first few flits and their replays but not the seq wrap, so
-  the data property is not proved across the wrap. The window properties
-  show that an entry is reused only after the ACK that frees it.
-  k-induction at depth 4 does not close, with or without the trailer
-  spacing assumption. Its counterexample starts from a write held in the
-  queue of bank 0 since an older flit, which is probably unreachable, but
-  the harness has no invariant that bounds how long a write waits there.
-  ``abc pdr``, run before the assumption was added, proved 23 of the
-  properties and left the rest undecided after 5 minutes.
 - The data harness compares an 8-bit packer word and the fixed trailer
   fields. The other payload bits are tied to 0 and the stamped trailer
   fields are not compared. The data path of the buffer treats every bit
   alike, but the wider word itself is left to the replay and link benches.
+- The data property is proved at 32 lanes with a 4-entry buffer only. At 128
+  entries the buffer is built from macros, which the harnesses cut. The
+  write queue properties are proved at every width and depth of the window
+  harness.
+- That no planned read is late while far trailers are spaced is proved at 32
+  lanes only (``CheckLate`` of the window harness is off at 16 and 8 lanes).
+  At 16 lanes k-induction did not close at depth 10 or 14 (5 minutes), and
+  its base case found no late read within 14 cycles of reset. The
+  counterexamples to induction start from an empty flit held by
+  ``tx_ready`` during a replay request, and we have not found the invariant
+  that excludes them. A late read at those widths would hold a replayed
+  beat back by one cycle.
 - The escalation properties are proved against the transmitter's own timer
   expiry. The timer itself (its clear and expiry conditions) is not in a
   harness.

@@ -437,9 +437,21 @@ configuration with their multiplexers. The replay bench (46 tests) and both
 link benches (70 and 41 tests, built without coverage counters) pass with
 the queue overflow and read source assertions on, with the same latency,
 payload and repair figures. A one-entry cache also passed the replay bench
-and was not tried further. The argument above is not a proof: a write held
-back by bank reads in two cycles running would overflow a one-entry queue,
-and only the assertion rules that out.
+and was not tried further.
+
+A write held back by bank reads in two cycles running would still have
+overflowed a one-entry queue, so a write that has waited a cycle now takes its
+bank ahead of every read, and the sequencer holds back a replayed beat whose
+planned read lost the bank. That costs three flops and one registered term in
+the replay start and the replay beat enable, and it never holds a beat back
+while ACKs come at most every other cycle, as they do from flits of at least 2
+beats. The late flags are built beside the bank arbitration from the same
+plan terms, because a first version that compared them with the chosen bank
+address left 183.2 ps on ``u_tx.u_buf.want_late_q``. The rows marked
+"write wait" below were measured on the final RTL. Both configurations keep
+more than 250 ps on every endpoint, and the worst path now runs from
+``resume`` (default) or ``below_beats[1]`` (small) into
+``u_tx.u_buf.bank_tag_q`` with 32 and 33 cells.
 
 .. list-table::
    :header-rows: 1
@@ -469,10 +481,19 @@ and only the assertion rules that out.
      - 365.1
      - 18,455
      - ``make synth-unit UNIT=agd_replay SYN_CFG=small SYN_CORES=2``
+   * - write wait
+     - default
+     - 504.7
+     - 53,809
+     - ``make synth-unit UNIT=agd_replay SYN_CORES=2``
+   * - write wait
+     - small
+     - 497.4
+     - 18,554
+     - ``make synth-unit UNIT=agd_replay SYN_CFG=small SYN_CORES=2``
 
-At the default configuration the worst path now runs from ``below_beats[0]`` into
-``u_tx.u_buf.bank_tag_q[3]`` (35 cells), and no endpoint of either
-configuration has less than 250 ps.
+In the "after" runs the worst path of the default configuration ran from
+``below_beats[0]`` into ``u_tx.u_buf.bank_tag_q[3]`` (35 cells).
 
 The packer's allocation loop used to be the other one, with 41 cells from
 ``u_alloc.holder_q`` to ``u_alloc.beat_q`` and 492 ps left in a flat run. The
