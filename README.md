@@ -168,8 +168,9 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 `make synth-units` times every unit before placement against the 2,500 ps clock at the slow
 corner, at the default configuration and with `SYN_CFG=small`, and `make synth SYN_CFG=small`
 times the whole 8-lane top with every unit in place. Every unit meets it with more than 250 ps
-left, and the least slack of a unit is in `agd_replay` (281.5 ps default, from
-`make synth-unit UNIT=agd_replay` on its smaller buffer). The small top has 234.2 ps and 341,959 cells
+left. `agd_replay`, which had the least (281.5 ps default), now has 504.7 ps default and
+497.4 ps small after the change to its write queues (`make synth-unit UNIT=agd_replay
+SYN_CORES=2`). The small top has 234.2 ps and 341,959 cells
 (`make synth SYN_CFG=small` on main at commit e6a0725), and its two endpoints under 250 ps are
 bits of the write-data balance counter of `agd_axi_sub`. The timing note in `doc/` has every
 unit and which runs predate the last RTL changes. `make synth` of the default top did not
@@ -211,7 +212,7 @@ The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3
 counts 99.6% of the line points and 99.0% of the branch points of the RTL over the passing
 tests (Verilator puts line points on procedural blocks only), and 72 of the 73 cover points of
 the test plan are hit. The two arcs from RESET to LINK_DOWN were dropped as unreachable (the
-coverage note gives the reason), and no test reaches ACTIVE to ALIGN at the transmitter. `make formal` passes its 30
+coverage note gives the reason), and no test reaches ACTIVE to ALIGN at the transmitter. `make formal` passes its 31
 SymbiYosys tasks. The Murphi models pass `make model`, the
 reconfiguration model in 143 s after it was cut down. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
 must be killed by their test, two are waived with a reason and one is proved equivalent.
@@ -272,14 +273,11 @@ Weaknesses known without a failing test:
 - The 32-bit counters cannot be driven to saturation through the link in simulated time, so
   `counters_saturate` saturates a 16-bit LANE_ERR counter through the link and checks
   CRC_ERRORS for an exact count and its clear on read only.
-- The registered RAM pins of the replay buffer still cost most of the 53,343 cells of
-  `agd_replay` (281.5 ps before placement, `make synth-unit UNIT=agd_replay`). The one-beat
-  write queue per bank rests on an assertion in the benches, not on a proof, and the bounded
-  replay data check overflows it when ACKs arrive in two cycles running, which flits of two or
-  more beats do not produce.
-- Flit data through the replay buffer is checked by a bounded run of 10 cycles, not across the
-  seq wrap. The replay progress bound is proved at 32 lanes with 4 entries and at 8 lanes, not
-  at 32 lanes with 128 entries or at 16 lanes.
+- The registered RAM pins of the replay buffer still cost most of the 53,809 cells of
+  `agd_replay` (504.7 ps before placement, `make synth-unit UNIT=agd_replay SYN_CORES=2`).
+- Flit data through the replay buffer is proved at 32 lanes with 4 entries only, on an 8-bit
+  packer word. That no replayed beat is ever held back while ACKs come at most every other
+  cycle is proved at 32 lanes, not at 16 or 8 lanes.
 - The formal notes list two findings that no proof fails on: an ACK matched in the cycle a
   message is first sent, and the credit return bound holding only while flits have two or more
   beats.
