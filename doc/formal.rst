@@ -134,14 +134,19 @@ to another planned read (``late_flit``, ``late_replay`` and ``late_oldest`` of
 sends one trailer per flit of at least 2 beats, so ``far_valid`` never comes
 in two consecutive cycles. Both transmit harnesses keep a flag that stays set
 while that has held since reset, and assert that no planned read is late
-while it is set. That shows that the hold-back costs no replay or new-flit
-cycle in operation.
+while it is set. At 32 lanes that shows that the hold-back costs no replay or
+new-flit cycle in operation.
 
 The window harness also proves the write queues. It records the bank of the
 last beat written and asserts that the next write goes to the other bank and
 that the flit sequencer's beat index has the other parity. The buffer
 properties then follow: a write that waited a cycle is issued, a bank write
-always has its queue entry, and the queue never overflows.
+always has its queue entry, and the queue never overflows. For the late read
+check it also asserts that the two cache entries never hold the same tag,
+because induction otherwise starts from a full cache with one beat twice.
+The data harness needed no new invariant. Its induction failed before only
+because a write could wait in the queue for any number of cycles, and with
+the one-cycle bound it closes at depth 6.
 
 The receive harness keeps the expected seq and the open episode as the
 specification states them, classifies every flit end from its trailer, and
@@ -589,7 +594,12 @@ search of 12 to 24 cycles. Copies that leave the offered tag free for the
 next pick, move a list head to its tail on removal, read the second message
 of a queue from the head entry, bypass the receive RAM while a read is in
 flight, leave the displayed VC out of the credit search, or raise the
-retrain request one expiry late each fail within 6 cycles.
+retrain request one expiry late each fail within 6 cycles. A sideband copy
+that fails one transmission late and one that drops a repeated HELLO as a
+duplicate pass the bounded search, because a transmission takes longer than
+the search, and fail the induction instead. The sideband controller as it was
+before its retry limit became a greater-or-equal compare fails the induction
+in the same way (``failed`` not raised at an expiry over a lowered limit).
 
 Three copies of the replay buffer and transmitter were run against
 ``replay_data:prove``. A buffer that lets reads hold a write back for any
@@ -597,12 +607,7 @@ number of cycles fails the queue overflow assertion, and a transmitter that
 starts a replay whose first beat was not read fails the read source
 assertion. A transmitter that writes seq 1,023 to the entry of another seq,
 so only the wrap is wrong, fails the data assertions. Each fails the
-induction, and the unchanged design passes it at the same depth. A sideband copy
-that fails one transmission late and one that drops a repeated HELLO as a
-duplicate pass the bounded search, because a transmission takes longer than
-the search, and fail the induction instead. The sideband controller as it was
-before its retry limit became a greater-or-equal compare fails the induction
-in the same way (``failed`` not raised at an expiry over a lowered limit).
+induction, and the unchanged design passes it at the same depth.
 
 Not proved
 ----------
@@ -617,8 +622,8 @@ Not proved
   harness.
 - That no planned read is late while far trailers are spaced is proved at 32
   lanes only (``CheckLate`` of the window harness is off at 16 and 8 lanes).
-  At 16 lanes k-induction did not close at depth 10 or 14 (5 minutes), and
-  its base case found no late read within 14 cycles of reset. The
+  At 16 lanes k-induction did not close at depth 14 (5 minutes), and its
+  base case found no late read within 14 cycles of reset. The
   counterexamples to induction start from an empty flit held by
   ``tx_ready`` during a replay request, and we have not found the invariant
   that excludes them. A late read at those widths would hold a replayed
