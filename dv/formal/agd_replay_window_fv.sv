@@ -329,25 +329,39 @@ module agd_replay_window_fv
 
   // WRITE QUEUES
   // Bank of the last beat written, for the spacing of writes to one bank. spaced_q holds while
-  // no two far trailers have come in consecutive cycles since reset.
+  // no two far trailers have come in consecutive cycles since reset, and calm_q while besides
+  // resume has come only in the first cycle of tx_enable, as the link manager raises it.
   logic wrote_q;
   logic wrote_bank_q;
   logic far_valid_q;
+  logic enable_q;
   logic spaced_q;
+  logic calm_q;
+  logic held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrote_q      <= 1'b0;
       wrote_bank_q <= 1'b0;
       far_valid_q  <= 1'b0;
+      enable_q     <= 1'b0;
       spaced_q     <= 1'b1;
+      calm_q       <= 1'b1;
     end else begin
       wrote_q      <= u_dut.direct_write;
       wrote_bank_q <= u_dut.write_tag[0];
       far_valid_q  <= far_valid;
+      enable_q     <= tx_enable;
       spaced_q     <= spaced_q && !(far_valid && far_valid_q);
+      calm_q       <= calm_q && !(far_valid && far_valid_q) && resume == (tx_enable && !enable_q);
     end
   end
+
+  // A replayed beat that would go in this cycle but for a late read
+  assign held = (u_dut.decide && u_dut.choice == SourceReplay && u_dut.ram_free &&
+                 (u_dut.flit_active_q || !u_dut.replay_late) && u_dut.first_late) ||
+      (u_dut.flit_active_q && u_dut.flit_source_q == SourceReplay && u_dut.ram_free &&
+       u_dut.late_flit);
 
   // PROPERTIES
   always_comb begin
@@ -453,6 +467,8 @@ module agd_replay_window_fv
       if (CheckLate && spaced_q) begin
         assert (!u_dut.late_flit && !u_dut.late_replay && !u_dut.late_oldest);
       end
+      if (calm_q) assert (spaced_q);
+      if (!CheckLate && calm_q && resume == (tx_enable && !enable_q)) assert (!held);
       assert (32'(replays_q) + 32'(replay_started) >= 32'(expiries_q) || replays_q == '1);
     end
 
