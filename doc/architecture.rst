@@ -264,8 +264,8 @@ the next write to it arrives. A planned read that loses its bank, to a waiting
 write or to another planned read, is flagged to the sequencer, which holds
 that beat back for one cycle instead of taking it from a stale bank output.
 The far receiver sends one ACK per flit of at least 2 beats, so ACKs are
-never taken in two consecutive cycles, and then no read is held back (proved
-at 32 lanes). New flits go straight to the output and are never held back.
+never taken in two consecutive cycles, and then no replayed beat is held
+back. New flits go straight to the output and are never held back.
 
 256 receive entries per VC cover a 225-cycle credit loop at the port's
 full rate (the 200-cycle round trip plus the credit rotation).

@@ -405,5 +405,6 @@ The last column names the test or run that covers each finding.
        that beat back for a cycle.
      - ``replay_data:prove`` (no overflow, and every beat that leaves is the
        beat written for its seq, across the seq wrap, for any ACK timing),
-       ``replay_window`` proofs (a write waits one cycle at most, no planned
-       read is late while trailers are spaced), ``replay`` bench
+       ``replay_window`` proofs (a write waits one cycle at most, no replayed
+       beat is held back while trailers are spaced), ``replay`` bench and
+       seven link tests

@@ -133,9 +133,14 @@ to another planned read (``late_flit``, ``late_replay`` and ``late_oldest`` of
 ``agd_replay_buf``). The receiver
 sends one trailer per flit of at least 2 beats, so ``far_valid`` never comes
 in two consecutive cycles. Both transmit harnesses keep a flag that stays set
-while that has held since reset, and assert that no planned read is late
-while it is set. At 32 lanes that shows that the hold-back costs no replay or
-new-flit cycle in operation.
+while that has held since reset. At 32 lanes they assert that no planned read
+is late while it is set. At 16 and 8 lanes a read of the oldest entry can
+still lose its bank to the next replayed flit at a boundary, which holds
+nothing back because only a resume starts from that entry. There the window
+harness asserts that no replayed beat is held back while the flag is set and
+``resume`` has come only in the first cycle of ``tx_enable``, as the link
+manager raises it. So the hold-back costs no replay or new-flit cycle in
+operation at any width.
 
 The window harness also proves the write queues. It records the bank of the
 last beat written and asserts that the next write goes to the other bank and
@@ -143,7 +148,8 @@ that the flit sequencer's beat index has the other parity. The buffer
 properties then follow: a write that waited a cycle is issued, a bank write
 always has its queue entry, and the queue never overflows. For the late read
 check it also asserts that the two cache entries never hold the same tag,
-because induction otherwise starts from a full cache with one beat twice.
+because induction otherwise starts from a full cache with one beat twice,
+and that the trailer flag with the resume condition implies the plain one.
 The data harness needed no new invariant. Its induction failed before only
 because a write could wait in the queue for any number of cycles, and with
 the one-cycle bound it closes at depth 6.
@@ -270,7 +276,8 @@ Properties
      - A bank gets a write at most every other cycle. A write that waited a
        cycle takes the bank, so no write waits two cycles and the one-entry
        queue never overflows. While far trailers come at most every other
-       cycle, no planned read is late.
+       cycle (and resume follows the link manager), no replayed beat is
+       held back, and at 32 lanes no planned read is late.
      - ``a_write_spacing``, ``a_aged_write_issued``, ``a_write_wait`` and
        ``queue_overflow == '0`` (``agd_replay_buf``). The late reads have
        none, because the trailer flag is a harness count.
@@ -620,14 +627,9 @@ Not proved
   entries the buffer is built from macros, which the harnesses cut. The
   write queue properties are proved at every width and depth of the window
   harness.
-- That no planned read is late while far trailers are spaced is proved at 32
-  lanes only (``CheckLate`` of the window harness is off at 16 and 8 lanes).
-  At 16 lanes k-induction did not close at depth 14 (5 minutes), and its
-  base case found no late read within 14 cycles of reset. The
-  counterexamples to induction start from an empty flit held by
-  ``tx_ready`` during a replay request, and we have not found the invariant
-  that excludes them. A late read at those widths would hold a replayed
-  beat back by one cycle.
+- At 16 and 8 lanes the no-hold-back property assumes that ``resume`` comes
+  only in the first cycle of ``tx_enable``. A resume while transmission runs,
+  which the link manager never raises, can be held back by one cycle there.
 - The escalation properties are proved against the transmitter's own timer
   expiry. The timer itself (its clear and expiry conditions) is not in a
   harness.

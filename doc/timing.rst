@@ -445,13 +445,16 @@ bank ahead of every read, and the sequencer holds back a replayed beat whose
 planned read lost the bank. That costs three flops and one registered term in
 the replay start and the replay beat enable, and it never holds a beat back
 while ACKs come at most every other cycle, as they do from flits of at least 2
-beats. The late flags are built beside the bank arbitration from the same
-plan terms, because a first version that compared them with the chosen bank
-address left 183.2 ps on ``u_tx.u_buf.want_late_q``. The rows marked
-"write wait" below were measured on the final RTL. Both configurations keep
-more than 250 ps on every endpoint, and the worst path now runs from
-``resume`` (default) or ``below_beats[1]`` (small) into
-``u_tx.u_buf.bank_tag_q`` with 32 and 33 cells.
+beats. The late flags are built beside the bank arbitration from the same plan
+terms, because a first version that compared them with the chosen bank address
+left 183.2 ps on ``u_tx.u_buf.want_late_q``. The rows marked "write wait"
+below were measured with both changes in. Both configurations keep more than
+250 ps on every endpoint, and the worst path now runs from ``resume``
+(default) or ``below_beats[1]`` (small) into ``u_tx.u_buf.bank_tag_q`` with 32
+and 33 cells. The replay bench (46 tests) and the link tests ``payload_x32``,
+``payload_ber``, ``cut_during_replay``, ``nak_wrap``, ``bit_errors``,
+``reset_during_replay`` and ``soak_mixed`` pass with the same payload and
+repair figures as before.
 
 .. list-table::
    :header-rows: 1

@@ -276,8 +276,7 @@ Weaknesses known without a failing test:
 - The registered RAM pins of the replay buffer still cost most of the 53,809 cells of
   `agd_replay` (504.7 ps before placement, `make synth-unit UNIT=agd_replay SYN_CORES=2`).
 - Flit data through the replay buffer is proved at 32 lanes with 4 entries only, on an 8-bit
-  packer word. That no replayed beat is ever held back while ACKs come at most every other
-  cycle is proved at 32 lanes, not at 16 or 8 lanes.
+  packer word.
 - The formal notes list two findings that no proof fails on: an ACK matched in the cycle a
   message is first sent, and the credit return bound holding only while flits have two or more
   beats.
