@@ -453,32 +453,32 @@ it).
    * - ``replay_window:depth4_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 6)
-     - 13 s
+     - 7 s
      - PASS
    * - ``replay_window:depth128_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 6)
-     - 46 s
+     - 30 s
      - PASS
    * - ``replay_window:lanes8_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 18)
-     - 51 s
+     - 96 s
      - PASS
    * - ``replay_window:lanes16_prove`` (with the progress bound)
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 10)
-     - 21 s
+     - 53 s
      - PASS
    * - ``replay_window:depth4_cover``
      - smtbmc yices, cover
      - all five reached by step 8 of 24
-     - 4 s
+     - 5 s
      - PASS
    * - ``replay_data:prove``
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 6)
-     - 51 s
+     - 44 s
      - PASS
    * - ``replay_data:cover``
      - smtbmc yices, cover
@@ -559,10 +559,11 @@ it).
 The figures come from one run of ``make formal``, 423 s in all for the 28
 tasks, on an 8-core machine at a load average of 29 to 44 from other builds.
 The rows of ``replay_window`` and ``replay_data`` come from a later run of
-all 31 tasks, 359 s in all at a load average of about 20, in which the other
+all 31 tasks, 366 s in all at a load average of 18 to 23, in which the other
 tasks took about the same time as before. The 7 replay transmit tasks took
-200 s of it. The two sideband tasks were timed again after
-the retry limit change, in a run of
+249 s of it. In a run of their own at a load average near 25,
+``lanes16_prove`` took 178 s and ``lanes8_prove`` 256 s. The two sideband
+tasks were timed again after the retry limit change, in a run of
 ``make formal FORMAL="sideband:prove sideband:cover"`` at a load average of
 about 18.
 The tasks run one after another and each uses at most two solver processes,
