@@ -449,12 +449,13 @@ beats. The late flags are built beside the bank arbitration from the same plan
 terms, because a first version that compared them with the chosen bank address
 left 183.2 ps on ``u_tx.u_buf.want_late_q``. The rows marked "write wait"
 below were measured with both changes in. Both configurations keep more than
-250 ps on every endpoint, and the worst path now runs from ``resume``
-(default) or ``below_beats[1]`` (small) into ``u_tx.u_buf.bank_tag_q`` with 32
-and 33 cells. The replay bench (46 tests) and the link tests ``payload_x32``,
+250 ps on every endpoint, and the worst path still runs from ``below_beats``
+into ``u_tx.u_buf.bank_tag_q[3]``, with 30 cells (default) and 34 cells
+(small). The replay bench (54 tests) and the link tests ``payload_x32``,
 ``payload_ber``, ``cut_during_replay``, ``nak_wrap``, ``bit_errors``,
-``reset_during_replay`` and ``soak_mixed`` pass with the same payload and
-repair figures as before.
+``reset_during_replay`` and ``soak_mixed`` pass. Run before the poison
+repeat of the transmitter was merged in, the link tests gave exactly the
+payload and repair figures of the design without this change.
 
 .. list-table::
    :header-rows: 1
@@ -486,13 +487,13 @@ repair figures as before.
      - ``make synth-unit UNIT=agd_replay SYN_CFG=small SYN_CORES=2``
    * - write wait
      - default
-     - 504.7
-     - 53,809
+     - 504.0
+     - 52,704
      - ``make synth-unit UNIT=agd_replay SYN_CORES=2``
    * - write wait
      - small
-     - 497.4
-     - 18,554
+     - 330.1
+     - 17,982
      - ``make synth-unit UNIT=agd_replay SYN_CFG=small SYN_CORES=2``
 
 In the "after" runs the worst path of the default configuration ran from

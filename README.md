@@ -168,8 +168,8 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 `make synth-units` times every unit before placement against the 2,500 ps clock at the slow
 corner, at the default configuration and with `SYN_CFG=small`, and `make synth SYN_CFG=small`
 times the whole 8-lane top with every unit in place. Every unit meets it with more than 250 ps
-left. `agd_replay`, which had the least (281.5 ps default), now has 504.7 ps default and
-497.4 ps small after the change to its write queues (`make synth-unit UNIT=agd_replay
+left. `agd_replay`, which had the least (281.5 ps default), now has 504.0 ps default and
+330.1 ps small after the change to its write queues (`make synth-unit UNIT=agd_replay
 SYN_CORES=2`). The small top has 234.2 ps and 341,959 cells
 (`make synth SYN_CFG=small` on main at commit e6a0725), and its two endpoints under 250 ps are
 bits of the write-data balance counter of `agd_axi_sub`. The timing note in `doc/` has every
@@ -273,8 +273,8 @@ Weaknesses known without a failing test:
 - The 32-bit counters cannot be driven to saturation through the link in simulated time, so
   `counters_saturate` saturates a 16-bit LANE_ERR counter through the link and checks
   CRC_ERRORS for an exact count and its clear on read only.
-- The registered RAM pins of the replay buffer still cost most of the 53,809 cells of
-  `agd_replay` (504.7 ps before placement, `make synth-unit UNIT=agd_replay SYN_CORES=2`).
+- The registered RAM pins of the replay buffer still cost most of the 52,704 cells of
+  `agd_replay` (504.0 ps before placement, `make synth-unit UNIT=agd_replay SYN_CORES=2`).
 - Flit data through the replay buffer is proved at 32 lanes with 4 entries only, on an 8-bit
   packer word.
 - The formal notes list two findings that no proof fails on: an ACK matched in the cycle a
