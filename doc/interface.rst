@@ -400,6 +400,10 @@ the first slot of the beat.
   message is queued and a credit covers it, all but the last slot of that
   message. So at most one message per VC ends in a beat, and starting a
   message costs one credit.
+- In the last beat of a flit, if no more than one VC may take more than one
+  slot, a VC takes at most one slot of its next message. The next flit then
+  starts with four or five slots of that message, which fill the first beat
+  together with the message after it.
 - VCs 4 and 5 (snoop and response) are served first, one slot each per beat,
   while the flit's fast-path count is below the fast-path cap (4 by default,
   counted over both). The one served alone in a beat goes first in the next.
@@ -420,8 +424,8 @@ the first slot of the beat.
   still queued restarts from its first slot.
 
 With every VC saturated and credited, every flit carries 15 message slots.
-Note that a single 5-slot VC sending alone gets one message per flit at x32,
-because a beat that is not full closes the flit.
+A single 5-slot VC sending alone ends one message in every beat of a
+2-beat flit, which is one message per cycle at x32, its port rate.
 
 AXI B responses travel on VC 2 but are stored apart at the receiver, in a
 64-entry B store that the 64 write tags bound, and take no VC 2 credit. The
