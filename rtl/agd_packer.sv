@@ -90,6 +90,23 @@ module agd_packer
   logic [MsgSlots-1:0][2:0] plan_slot;
   logic [agd_flit_beats(Cfg)-1:0][NumVcs-1:0] plan_ends;
 
+  // START HOLD
+  // While the replay engine takes the beats of the offered flit slower than one a cycle (x16
+  // and x8), the next flit is started only once the last beat is offered. Messages that arrive
+  // in the meantime then share that flit rather than each closing a flit of their own.
+  logic paced_q;
+  logic start_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      paced_q <= 1'b0;
+    end else begin
+      paced_q <= out_valid && !out_ready && !flush;
+    end
+  end
+
+  assign start_hold = paced_q && out_valid && !out_last;
+
   agd_packer_alloc #(
       .Cfg(Cfg)
   ) u_alloc (
@@ -98,6 +115,7 @@ module agd_packer
       .wrr_weight  (ctrl.wrr_weight),
       .fast_cap    (ctrl.fast_cap),
       .flush       (flush),
+      .start_hold  (start_hold),
       .push        (push),
       .push_len    (push_len),
       .push_free   (push_free),

@@ -12,6 +12,7 @@ module agd_packer_alloc
     input logic [NumVcs-1:0][3:0] wrr_weight,
     input logic [       3:0]      fast_cap,
     input logic                   flush,
+    input logic                   start_hold,
 
     // Queue state
     input logic [NumVcs-1:0]                   push,
@@ -49,6 +50,10 @@ module agd_packer_alloc
   // At two slots per beat the fill is short enough to start from the legal takes of this
   // cycle, which saves a cycle for a five-slot message that spans three beats.
   localparam bit LegalBypass = BeatSlots <= 2;
+  // A last beat of one message slot can start no message, so the short form only matters above.
+  localparam bit LastBeatShort = BeatSlots > 2;
+  // An eight-beat flit needs every cycle of the offered flit to fill, so only two beats wait.
+  localparam bit StartWait = FlitBeats <= 2;
 
   typedef logic [3:0] take_t;
 
@@ -70,19 +75,25 @@ module agd_packer_alloc
 
   // Slots a VC may take in one beat: the rest of its head message and, with a credit for it,
   // all but the last slot of the next one, so that at most one message ends in the beat. A
-  // credit-free message (a B response) starts without one.
+  // credit-free message (a B response) starts without one. The short form starts the next
+  // message with one slot at most.
   function automatic take_t legal_take(logic [PtrBits-1:0] count, logic [2:0] done,
                                        logic [2:0] head_len, logic [2:0] next_len, logic head_free,
-                                       logic next_free, logic [4:0] credit);
+                                       logic next_free, logic [4:0] credit, logic short_next);
     take_t rest;
+    take_t next_part;
     logic  head_needs;
     head_needs = done == '0 && !head_free;
     rest = take_t'(head_len - done);
+    next_part = take_t'(next_len) - take_t'(1);
+    if (short_next && next_part > take_t'(1)) begin
+      next_part = take_t'(1);
+    end
     if (count == '0 || (head_needs && credit == '0)) begin
       return '0;
     end
     if (count >= PtrBits'(2) && credit >= 5'(head_needs) + 5'(!next_free)) begin
-      return rest + take_t'(next_len) - take_t'(1);
+      return rest + next_part;
     end
     return rest;
   endfunction
@@ -179,6 +190,10 @@ module agd_packer_alloc
   logic [NumVcs-1:0][PtrBits-1:0] alloc_ptr_q;
   logic [NumVcs-1:0][2:0] head_done_q;
   request_t [NumVcs-1:0] request_q;
+  request_t [NumVcs-1:0] short_q;  // requests of a short last beat
+  logic [NumVcs-1:0] arrive_ok_q;
+  request_t [NumVcs-1:0] arrive_q;  // requests with a message pushed in the beat cycle
+  request_t [NumVcs-1:0] arrive_short_q;
   logic [NumVcs-1:0][3:0] take_q;
   logic [RingSize-1:0] holder_q;  // one-hot ring index
   take_t quota_q;
@@ -203,10 +218,14 @@ module agd_packer_alloc
   logic [NumVcs-1:0][BeatSlots:0][1:0] starts_tab;
   take_t [NumVcs-1:0][BeatSlots:0] legal_tab;
   request_t [NumVcs-1:0][BeatSlots:0] request_tab;
+  request_t [NumVcs-1:0][BeatSlots:0] short_tab;
+  logic [NumVcs-1:0][BeatSlots:0] arrive_ok_tab;
+  request_t [NumVcs-1:0][BeatSlots:0] arrive_tab;
+  request_t [NumVcs-1:0][BeatSlots:0] arrive_short_tab;
   take_t [NumVcs-1:0] second_end_tab;
 
-  always_comb begin
-    for (int vc = 0; vc < int'(NumVcs); vc++) begin
+  for (genvar vc = 0; vc < NumVcs; vc++) begin : g_table
+    always_comb begin
       logic [PtrBits-1:0] stored;
       logic [PtrBits-1:0] count;
       logic [2:0] len[3];
@@ -214,9 +233,11 @@ module agd_packer_alloc
       logic [4:0] budget;
       take_t first_end;
       take_t second_end;
+      logic [2:0] full_len;
 
+      full_len = agd_msg_len(VcBits'(vc), '0);
       stored = wr_ptr[vc] - alloc_ptr_q[vc];
-      count  = stored + PtrBits'(push[vc]);
+      count = stored + PtrBits'(push[vc]);
       for (int ahead = 0; ahead < 3; ahead++) begin
         logic [EntryBits-1:0] entry;
         entry = EntryBits'(alloc_ptr_q[vc] + PtrBits'(ahead));
@@ -239,6 +260,8 @@ module agd_packer_alloc
         logic [1:0] starts;
         logic [4:0] credit_left;
         logic [2:0] done;
+        logic [2:0] head_len;
+        logic head_free;
 
         ended = take_t'(k) >= first_end;
         done = ended ? 3'(take_t'(k) - first_end) : head_done_q[vc] + 3'(k);
@@ -249,26 +272,91 @@ module agd_packer_alloc
         ends_tab[vc][k] = ended;
         done_tab[vc][k] = done;
         starts_tab[vc][k] = starts;
+        head_len = ended ? len[1] : len[0];
+        head_free = ended ? free[1] : free[0];
         legal_tab[vc][k] = legal_take(
           count - PtrBits'(ended),
           done,
-          ended ? len[1] : len[0],
+          head_len,
           ended ? len[2] : len[1],
-          ended ? free[1] : free[0],
+          head_free,
           ended ? free[2] : free[1],
-          credit_left
+          credit_left,
+          1'b0
         );
         request_tab[vc][k] = make_request(legal_tab[vc][k], weight_next[vc]);
+        short_tab[vc][k] = make_request(
+          legal_take(
+            count - PtrBits'(ended),
+            done,
+            head_len,
+            ended ? len[2] : len[1],
+            head_free,
+            ended ? free[2] : free[1],
+            credit_left,
+            1'b1
+          ),
+          weight_next[vc]
+        );
+
+        // Requests if a full-length message arrives in the cycle of the beat, behind a head
+        // that is alone in the queue
+        arrive_ok_tab[vc][k] = full_len > 3'd1 && count - PtrBits'(ended) == PtrBits'(1);
+        arrive_tab[vc][k] = make_request(
+          legal_take(
+            PtrBits'(2), done, head_len, full_len, head_free, 1'b0, credit_left, 1'b0
+          ),
+          weight_next[vc]
+        );
+        arrive_short_tab[vc][k] = make_request(
+          legal_take(
+            PtrBits'(2), done, head_len, full_len, head_free, 1'b0, credit_left, 1'b1
+          ),
+          weight_next[vc]
+        );
       end
     end
   end
 
   // Requests of this beat
+  // In the last beat of a flit, a VC that is alone in asking for more than one slot starts its
+  // next message with one slot at most. The next flit then begins with four or five slots of
+  // that message, enough to fill its first beat, which a lone VC could not do otherwise.
+  // A message pushed in this cycle behind a lone head counts as queued, because a four-entry
+  // queue holds the next message one cycle too late for the registered requests at full rate.
   request_t [NumVcs-1:0] request_now;
+  logic [NumVcs-1:0] arrived;
+  logic short_last;
+
+  always_comb begin
+    logic one_multi;
+    logic two_multi;
+    one_multi = 1'b0;
+    two_multi = 1'b0;
+    for (int vc = 0; vc < int'(NumVcs); vc++) begin
+      logic multi;
+      arrived[vc] = arrive_ok_q[vc] && push[vc] && !push_free[vc];
+      multi = request_q[vc].legal[1] || (arrived[vc] && arrive_q[vc].legal[1]);
+      two_multi = two_multi | (one_multi & multi);
+      one_multi = one_multi | multi;
+    end
+    short_last = LastBeatShort && beat_q == BeatIdxBits'(FlitBeats - 1) && !two_multi;
+  end
 
   always_comb begin
     for (int vc = 0; vc < int'(NumVcs); vc++) begin
-      request_now[vc] = LegalBypass ? make_request(legal_tab[vc][0], weight_q[vc]) : request_q[vc];
+      if (LegalBypass) begin
+        request_now[vc] = make_request(legal_tab[vc][0], weight_q[vc]);
+      end else begin
+        case ({
+          arrived[vc], short_last
+        })
+          2'b00:   request_now[vc] = request_q[vc];
+          2'b01:   request_now[vc] = short_q[vc];
+          2'b10:   request_now[vc] = arrive_q[vc];
+          default: request_now[vc] = arrive_short_q[vc];
+        endcase
+      end
     end
   end
 
@@ -290,7 +378,7 @@ module agd_packer_alloc
   take_t fast_left;
 
   // A flush overrides every register the fill writes, so the fill does not wait for it.
-  assign step = !closed_q && !flush_hold_q;
+  assign step = !closed_q && !flush_hold_q && !(StartWait && start_hold && used_q == '0);
   assign cap_short = beat_q == BeatIdxBits'(FlitBeats - 1);
   assign cap_mask = cap_short ? therm_t'((1 << (BeatSlots - 1)) - 1) : therm_t'((1 << BeatSlots) - 1);
   assign fast_left = (fast_cap_q > fast_used_q) ? fast_cap_q - fast_used_q : '0;
@@ -611,15 +699,19 @@ module agd_packer_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_ptr_q  <= '0;
-      head_done_q  <= '0;
-      request_q    <= '0;
-      take_q       <= '0;
-      holder_q     <= RingSize'(1);
-      quota_q      <= take_t'(1);
-      fast_used_q  <= '0;
-      fast_first_q <= 1'b0;
-      flush_hold_q <= 1'b0;
+      alloc_ptr_q    <= '0;
+      head_done_q    <= '0;
+      request_q      <= '0;
+      short_q        <= '0;
+      arrive_ok_q    <= '0;
+      arrive_q       <= '0;
+      arrive_short_q <= '0;
+      take_q         <= '0;
+      holder_q       <= RingSize'(1);
+      quota_q        <= take_t'(1);
+      fast_used_q    <= '0;
+      fast_first_q   <= 1'b0;
+      flush_hold_q   <= 1'b0;
     end else begin
       flush_hold_q <= flush;
       if (flush) begin
@@ -627,32 +719,52 @@ module agd_packer_alloc
           alloc_ptr_q[vc] <= (agd_vc_stack(VcBits'(vc)) == StackAxi) ?
               wr_ptr[vc] + PtrBits'(push[vc]) : rd_ptr[vc];
         end
-        head_done_q <= '0;
-        request_q   <= '0;
-        take_q      <= '0;
-        fast_used_q <= '0;
+        head_done_q    <= '0;
+        request_q      <= '0;
+        short_q        <= '0;
+        arrive_ok_q    <= '0;
+        arrive_q       <= '0;
+        arrive_short_q <= '0;
+        take_q         <= '0;
+        fast_used_q    <= '0;
       end else begin
         for (int vc = 0; vc < int'(NumVcs); vc++) begin
           logic [PtrBits-1:0] ptr_step;
           logic [2:0] done;
           request_t request;
+          request_t short_request;
+          logic arrive_ok;
+          request_t arrive_request;
+          request_t arrive_short_request;
           logic [3:0] starts;
           ptr_step = '0;
           done = '0;
           request = '0;
+          short_request = '0;
+          arrive_ok = 1'b0;
+          arrive_request = '0;
+          arrive_short_request = '0;
           starts = '0;
           for (int k = 0; k <= int'(BeatSlots); k++) begin
             if (vc_grant[vc][k]) begin
               ptr_step = ptr_step | PtrBits'(ends_tab[vc][k]);
               done = done | done_tab[vc][k];
               request = request | request_tab[vc][k];
+              short_request = short_request | short_tab[vc][k];
+              arrive_ok = arrive_ok | arrive_ok_tab[vc][k];
+              arrive_request = arrive_request | arrive_tab[vc][k];
+              arrive_short_request = arrive_short_request | arrive_short_tab[vc][k];
               starts = starts | 4'(starts_tab[vc][k]);
             end
           end
-          alloc_ptr_q[vc] <= alloc_ptr_q[vc] + ptr_step;
-          head_done_q[vc] <= done;
-          request_q[vc]   <= request;
-          take_q[vc]      <= starts;
+          alloc_ptr_q[vc]    <= alloc_ptr_q[vc] + ptr_step;
+          head_done_q[vc]    <= done;
+          request_q[vc]      <= request;
+          short_q[vc]        <= short_request;
+          arrive_ok_q[vc]    <= arrive_ok;
+          arrive_q[vc]       <= arrive_request;
+          arrive_short_q[vc] <= arrive_short_request;
+          take_q[vc]         <= starts;
         end
         if (step) begin
           holder_q <= holder_next;
@@ -803,7 +915,14 @@ module agd_packer_alloc
 
     a_alloc_within_queue :
     assert property (PtrBits'(alloc_ptr_q[vc] - rd_ptr[vc]) <= PtrBits'(wr_ptr[vc] - rd_ptr[vc]));
+
+    a_arrival_behind_head :
+    assert property (arrived[vc] |-> PtrBits'(wr_ptr[vc] - alloc_ptr_q[vc]) == PtrBits'(1));
   end
+
+  // No flit starts while held
+  a_start_held :
+  assert property (StartWait && start_hold && used_q == '0 |-> !closing && used_next == '0);
 
   // Used slots are contiguous from slot 0 and unused slots name VC 0
   for (genvar slot = 0; slot < MsgSlots; slot++) begin : g_slot_assert
