@@ -191,7 +191,9 @@ bool Bench::drain(uint64_t timeout) {
 void Bench::set_reset(int end, bool asserted) {
   if (asserted && !in_reset_[end]) {
     model_->reset_event(time_, end, false);
-    for (int vc = 0; vc < kNumVcs; vc++) model_->must_deliver(end, vc, checker_->acked_index(end, vc));
+    for (int vc = 0; vc < kNumVcs; vc++) {
+      model_->must_deliver(end, vc, checker_->first_acked_index(end, vc), checker_->acked_index(end, vc));
+    }
     checker_->reset_event(time_, end, false);
     axi_->reset(end, true, false);
 

@@ -27,6 +27,7 @@ void LinkChecker::clear(Direction& direction) {
   direction.nak_open = false;
   direction.resend_pending = false;
   direction.quiet_cycles = 0;
+  direction.first_acked_index.fill(-1);
   direction.acked_index.fill(-1);
   direction.completed.clear();
 }
@@ -225,7 +226,9 @@ void LinkChecker::far_trailer(const FlitSeen& seen, Direction& direction) {
     direction.quiet_cycles = 0;
     while (!direction.completed.empty() &&
            seq_diff(ack, static_cast<int>(direction.completed.front()[0])) <= kSeqWindow) {
-      direction.acked_index[direction.completed.front()[1]] = direction.completed.front()[2];
+      int vc = static_cast<int>(direction.completed.front()[1]);
+      if (direction.first_acked_index[vc] < 0) direction.first_acked_index[vc] = direction.completed.front()[2];
+      direction.acked_index[vc] = direction.completed.front()[2];
       direction.completed.pop_front();
     }
   } else if (!in_window) {

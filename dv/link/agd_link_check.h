@@ -43,7 +43,9 @@ class LinkChecker {
 
   const DirectionStats& stats(int end) const { return direction_[end].stats; }
   int credit_left(int end, int vc) const;
-  // Newest message index of a VC whose flit the far end has acknowledged, or -1
+  // Oldest and newest message index of a VC whose flit the far end has acknowledged in this
+  // session, or -1
+  int64_t first_acked_index(int end, int vc) const { return direction_[end].first_acked_index[vc]; }
   int64_t acked_index(int end, int vc) const { return direction_[end].acked_index[vc]; }
   bool session_fresh(int end) const { return fresh_[end]; }
   int last_seq(int end) const { return direction_[end].last_new; }
@@ -73,6 +75,7 @@ class LinkChecker {
     int64_t resend_budget = 0;
     uint64_t quiet_cycles = 0;
     std::array<uint32_t, kNumVcs> message_index{};
+    std::array<int64_t, kNumVcs> first_acked_index{};
     std::array<int64_t, kNumVcs> acked_index{};
     std::deque<std::array<int64_t, 3>> completed;  // seq, VC, message index
     int ready_epoch = -1;  // epoch the far receiver last reported ready on

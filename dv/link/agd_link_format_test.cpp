@@ -537,12 +537,28 @@ void check_model() {
   RefModel lossy(loss_report);
   for (uint32_t i = 0; i < 3; i++) lossy.accept(i, 0, message(i));
   lossy.reset_event(5, 0, false);
-  lossy.must_deliver(0, kVcCohReq, 0);
+  lossy.must_deliver(0, kVcCohReq, 0, 0);
   lossy.accept(6, 0, message(3));
   lossy.deliver(7, 1, message(0));
   lossy.deliver(8, 1, message(2));
   lossy.final_check(9);
   expect(loss_report.errors() == 1, "model allows loss across a reset but not after it");
+
+  // A message lost at one reset is not revived by the acknowledgements of a later session
+  Report stale_report;
+  stale_report.silent = true;
+  stale_report.quiet = true;
+  RefModel stale(stale_report);
+  for (uint32_t i = 0; i < 2; i++) stale.accept(i, 0, message(i));
+  stale.reset_event(2, 0, false);
+  stale.accept(3, 0, message(2));
+  stale.session_up(4);
+  stale.accept(5, 0, message(3));
+  stale.reset_event(6, 1, false);
+  stale.must_deliver(0, kVcCohReq, 2, 3);
+  stale.deliver(7, 1, message(2));
+  stale.final_check(8);
+  expect(stale_report.errors() == 1, "model keeps a message lost at an earlier reset lossy");
   Report order_report;
   order_report.silent = true;
   RefModel ordered(order_report);

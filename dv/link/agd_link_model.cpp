@@ -100,9 +100,10 @@ void RefModel::session_up(uint64_t time) {
   loss_window_.fill(false);
 }
 
-void RefModel::must_deliver(int source, int vc, int64_t up_to_index) {
+void RefModel::must_deliver(int source, int vc, int64_t from_index, int64_t up_to_index) {
   for (auto& expected : queue_[source][vc]) {
-    if (static_cast<int64_t>(expected.message.index()) <= up_to_index) expected.lossy = false;
+    int64_t index = static_cast<int64_t>(expected.message.index());
+    if (index >= from_index && index <= up_to_index) expected.lossy = false;
   }
 }
 

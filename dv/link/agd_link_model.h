@@ -45,8 +45,9 @@ class RefModel {
   // surviving end accepts until the new session carries flits both ways.
   void reset_event(uint64_t time, int end, bool both);
   void session_up(uint64_t time);
-  // Messages the far end acknowledged before a reset sit in its receive buffer and must still arrive
-  void must_deliver(int source, int vc, int64_t up_to_index);
+  // Messages the far end acknowledged in the session a reset ends sit in its receive buffer and
+  // must still arrive. Older ones still listed were lost at an earlier reset and stay lossy.
+  void must_deliver(int source, int vc, int64_t from_index, int64_t up_to_index);
   // Messages of a disabled stack are dropped at the far end, so what a source still has queued on
   // that VC may be lost
   void may_lose(int source, int vc);
