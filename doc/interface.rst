@@ -419,6 +419,12 @@ the first slot of the beat.
   served.
 - A flit closes after its last beat or after a beat that is not full, and
   messages continue in the next flit.
+- With 2-beat flits, a new flit is not started while the previous flit waits
+  at its first beat because the replay engine refused that beat in the cycle
+  before, nor while the previous flit is still offered and at most one
+  message waits to be packed. Messages that arrive in the meantime then share
+  the new flit rather than each closing a flit of their own. This matters at
+  x16 and x8, where the replay engine takes a beat every 2 or 4 cycles.
 - A message leaves its queue when the beat holding its last slot is accepted.
   At a link reset, every flit not yet accepted is dropped and every message
   still queued restarts from its first slot.
