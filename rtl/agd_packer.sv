@@ -116,6 +116,7 @@ module agd_packer
       .fast_cap    (ctrl.fast_cap),
       .flush       (flush),
       .start_hold  (start_hold),
+      .xbar_busy   (out_valid),
       .push        (push),
       .push_len    (push_len),
       .push_free   (push_free),

@@ -13,6 +13,7 @@ module agd_packer_alloc
     input logic [       3:0]      fast_cap,
     input logic                   flush,
     input logic                   start_hold,
+    input logic                   xbar_busy,
 
     // Queue state
     input logic [NumVcs-1:0]                   push,
@@ -192,6 +193,7 @@ module agd_packer_alloc
   request_t [NumVcs-1:0] request_q;
   request_t [NumVcs-1:0] short_q;  // requests of a short last beat
   logic [NumVcs-1:0] arrive_ok_q;
+  logic [NumVcs-1:0][1:0] left_q;  // messages left after the beat: one or more, two or more
   request_t [NumVcs-1:0] arrive_q;  // requests with a message pushed in the beat cycle
   request_t [NumVcs-1:0] arrive_short_q;
   logic [NumVcs-1:0][3:0] take_q;
@@ -220,6 +222,7 @@ module agd_packer_alloc
   request_t [NumVcs-1:0][BeatSlots:0] request_tab;
   request_t [NumVcs-1:0][BeatSlots:0] short_tab;
   logic [NumVcs-1:0][BeatSlots:0] arrive_ok_tab;
+  logic [NumVcs-1:0][BeatSlots:0][1:0] left_tab;
   request_t [NumVcs-1:0][BeatSlots:0] arrive_tab;
   request_t [NumVcs-1:0][BeatSlots:0] arrive_short_tab;
   take_t [NumVcs-1:0] second_end_tab;
@@ -302,6 +305,7 @@ module agd_packer_alloc
         // Requests if a full-length message arrives in the cycle of the beat, behind a head
         // that is alone in the queue
         arrive_ok_tab[vc][k] = full_len > 3'd1 && count - PtrBits'(ended) == PtrBits'(1);
+        left_tab[vc][k] = {count - PtrBits'(ended) >= PtrBits'(2), count != PtrBits'(ended)};
         arrive_tab[vc][k] = make_request(
           legal_take(
             PtrBits'(2), done, head_len, full_len, head_free, 1'b0, credit_left, 1'b0
@@ -343,6 +347,21 @@ module agd_packer_alloc
     short_last = LastBeatShort && beat_q == BeatIdxBits'(FlitBeats - 1) && !two_multi;
   end
 
+  // At most one message waits over all queues, so a flit started now would close after it
+  logic lone_single;
+
+  always_comb begin
+    logic some;
+    logic two;
+    some = 1'b0;
+    two  = 1'b0;
+    for (int vc = 0; vc < int'(NumVcs); vc++) begin
+      two  = two | left_q[vc][1] | (some & left_q[vc][0]);
+      some = some | left_q[vc][0];
+    end
+    lone_single = !two && arrived == '0;
+  end
+
   always_comb begin
     for (int vc = 0; vc < int'(NumVcs); vc++) begin
       if (LegalBypass) begin
@@ -378,7 +397,8 @@ module agd_packer_alloc
   take_t fast_left;
 
   // A flush overrides every register the fill writes, so the fill does not wait for it.
-  assign step = !closed_q && !flush_hold_q && !(StartWait && start_hold && used_q == '0);
+  assign step = !closed_q && !flush_hold_q && !(StartWait && used_q == '0 && (start_hold ||
+      (xbar_busy && lone_single)));
   assign cap_short = beat_q == BeatIdxBits'(FlitBeats - 1);
   assign cap_mask = cap_short ? therm_t'((1 << (BeatSlots - 1)) - 1) : therm_t'((1 << BeatSlots) - 1);
   assign fast_left = (fast_cap_q > fast_used_q) ? fast_cap_q - fast_used_q : '0;
@@ -704,6 +724,7 @@ module agd_packer_alloc
       request_q      <= '0;
       short_q        <= '0;
       arrive_ok_q    <= '0;
+      left_q         <= '0;
       arrive_q       <= '0;
       arrive_short_q <= '0;
       take_q         <= '0;
@@ -723,6 +744,7 @@ module agd_packer_alloc
         request_q      <= '0;
         short_q        <= '0;
         arrive_ok_q    <= '0;
+        left_q         <= '0;
         arrive_q       <= '0;
         arrive_short_q <= '0;
         take_q         <= '0;
@@ -734,6 +756,7 @@ module agd_packer_alloc
           request_t request;
           request_t short_request;
           logic arrive_ok;
+          logic [1:0] left;
           request_t arrive_request;
           request_t arrive_short_request;
           logic [3:0] starts;
@@ -742,6 +765,7 @@ module agd_packer_alloc
           request = '0;
           short_request = '0;
           arrive_ok = 1'b0;
+          left = '0;
           arrive_request = '0;
           arrive_short_request = '0;
           starts = '0;
@@ -752,6 +776,7 @@ module agd_packer_alloc
               request = request | request_tab[vc][k];
               short_request = short_request | short_tab[vc][k];
               arrive_ok = arrive_ok | arrive_ok_tab[vc][k];
+              left = left | left_tab[vc][k];
               arrive_request = arrive_request | arrive_tab[vc][k];
               arrive_short_request = arrive_short_request | arrive_short_tab[vc][k];
               starts = starts | 4'(starts_tab[vc][k]);
@@ -762,6 +787,7 @@ module agd_packer_alloc
           request_q[vc]      <= request;
           short_q[vc]        <= short_request;
           arrive_ok_q[vc]    <= arrive_ok;
+          left_q[vc]         <= left;
           arrive_q[vc]       <= arrive_request;
           arrive_short_q[vc] <= arrive_short_request;
           take_q[vc]         <= starts;
@@ -922,7 +948,8 @@ module agd_packer_alloc
 
   // No flit starts while held
   a_start_held :
-  assert property (StartWait && start_hold && used_q == '0 |-> !closing && used_next == '0);
+  assert property (StartWait && (start_hold || (xbar_busy && lone_single)) && used_q == '0 |->
+      !closing && used_next == '0);
 
   // Used slots are contiguous from slot 0 and unused slots name VC 0
   for (genvar slot = 0; slot < MsgSlots; slot++) begin : g_slot_assert
