@@ -265,6 +265,9 @@ module agd_packer_alloc
         logic [2:0] done;
         logic [2:0] head_len;
         logic head_free;
+        logic [2:0] next_len;
+        logic next_free;
+        logic [PtrBits-1:0] left;
 
         ended = take_t'(k) >= first_end;
         done = ended ? 3'(take_t'(k) - first_end) : head_done_q[vc] + 3'(k);
@@ -277,35 +280,23 @@ module agd_packer_alloc
         starts_tab[vc][k] = starts;
         head_len = ended ? len[1] : len[0];
         head_free = ended ? free[1] : free[0];
-        legal_tab[vc][k] = legal_take(
-          count - PtrBits'(ended),
-          done,
-          head_len,
-          ended ? len[2] : len[1],
-          head_free,
-          ended ? free[2] : free[1],
-          credit_left,
-          1'b0
-        );
+        next_len = ended ? len[2] : len[1];
+        next_free = ended ? free[2] : free[1];
+        left = count - PtrBits'(ended);
+        legal_tab[vc][k] =
+            legal_take(left, done, head_len, next_len, head_free, next_free, credit_left, 1'b0);
         request_tab[vc][k] = make_request(legal_tab[vc][k], weight_next[vc]);
         short_tab[vc][k] = make_request(
           legal_take(
-            count - PtrBits'(ended),
-            done,
-            head_len,
-            ended ? len[2] : len[1],
-            head_free,
-            ended ? free[2] : free[1],
-            credit_left,
-            1'b1
+            left, done, head_len, next_len, head_free, next_free, credit_left, 1'b1
           ),
           weight_next[vc]
         );
 
         // Requests if a full-length message arrives in the cycle of the beat, behind a head
         // that is alone in the queue
-        arrive_ok_tab[vc][k] = full_len > 3'd1 && count - PtrBits'(ended) == PtrBits'(1);
-        left_tab[vc][k] = {count - PtrBits'(ended) >= PtrBits'(2), count != PtrBits'(ended)};
+        arrive_ok_tab[vc][k] = full_len > 3'd1 && left == PtrBits'(1);
+        left_tab[vc][k] = {left >= PtrBits'(2), left != '0};
         arrive_tab[vc][k] = make_request(
           legal_take(
             PtrBits'(2), done, head_len, full_len, head_free, 1'b0, credit_left, 1'b0
