@@ -88,6 +88,8 @@ module agd_packer_bench
   bit check_shares;
   bit check_latency;
   bit check_rate;  // messages per cycle of the one enabled VC
+  bit check_end_beats;  // a lone VC must end a message in nearly every beat
+  bit check_split;
   int unsigned rate_vc;
   int unsigned reset_period;  // 0: no reset after the first
   bit rsp_credit_none;  // VC 2 is never granted a credit
@@ -127,6 +129,8 @@ module agd_packer_bench
   int unsigned errors;
   int unsigned flits;
   int unsigned short_flits;
+  int unsigned beats;
+  int unsigned end_beats;
   int unsigned split_messages;
   int unsigned rate_msgs;
   int unsigned rate_cycles;
@@ -168,6 +172,8 @@ module agd_packer_bench
     check_shares = 0;
     check_latency = 0;
     check_rate = 0;
+    check_end_beats = 0;
+    check_split = 1;
     rate_vc = 0;
     reset_period = 0;
     rsp_credit_none = 0;
@@ -221,17 +227,28 @@ module agd_packer_bench
         gap_percent[VcAxiRsp] = 0;
         ready_percent = 100;
       end
-      "lone_stream", "lone_data": begin
+      "lone_stream", "lone_data", "lone_flush": begin
         // One saturated five-slot VC with a beat taken every cycle, as at x32
-        rate_vc = (base_name == "lone_stream") ? int'(VcStream) : int'(VcCohData);
+        rate_vc = (base_name == "lone_data") ? int'(VcCohData) : int'(VcStream);
         vc_enabled = '0;
         vc_enabled[rate_vc] = 1'b1;
         gap_percent[rate_vc] = 0;
-        msgs_per_vc = 0;
-        run_cycles = 6000;
-        warmup_cycles = 200;
         ready_percent = 100;
-        check_rate = 1;
+        if (base_name == "lone_flush") begin
+          // Flushes and resets land between the registered requests of a short last beat or an
+          // arrival and the beat that uses them. At 2 beats per flit a lone VC ends a message in
+          // every beat only with the fill, and the small build's lone VC never splits a message.
+          msgs_per_vc = 1500;
+          flush_period = 40;
+          reset_period = 600;
+          check_end_beats = FlitBeats == 2;
+          check_split = FlitBeats == 2;
+        end else begin
+          msgs_per_vc = 0;
+          run_cycles = 6000;
+          warmup_cycles = 200;
+          check_rate = 1;
+        end
       end
       "latency": begin
         // One message at a time into an idle packer
@@ -437,13 +454,14 @@ module agd_packer_bench
               ));
         end
       end
-      if (split_messages == 0 && !check_latency) begin
+      if (split_messages == 0 && check_split && !check_latency) begin
         error("no message was split across flits");
       end
       if (flush_period != 0 && flushes == 0) begin
         error("no flush happened");
       end
-      if (flush_period != 0 && emptied[VcAxiReq] + emptied[VcAxiWr] + emptied[VcAxiRsp] == 0) begin
+      if (flush_period != 0 && vc_enabled[VcAxiReq] &&
+          emptied[VcAxiReq] + emptied[VcAxiWr] + emptied[VcAxiRsp] == 0) begin
         error("no flush found an AXI message queued");
       end
       if (cap_period != 0 && cap_cut_flits == 0) begin
@@ -454,6 +472,12 @@ module agd_packer_bench
       end
       if (reset_period != 0 && resets != 4) begin
         error($sformatf("%0d resets in traffic instead of 3", resets - 1));
+      end
+    end
+    if (check_end_beats) begin
+      $display("%0d of %0d beats end a message", end_beats, beats);
+      if (end_beats * 10 < beats * 9) begin
+        error($sformatf("only %0d of %0d beats end a message", end_beats, beats));
       end
     end
     if (check_saturation && flits < 1000) begin
@@ -694,6 +718,8 @@ module agd_packer_bench
         end
       end
     end
+    beats++;
+    end_beats += int'(beat_ends != '0);
     vcs_in_beat = $countones(beat_vcs);
     if (vcs_in_beat > MaxVcsPerBeat) begin
       error($sformatf("%0d VCs in one beat", vcs_in_beat));
