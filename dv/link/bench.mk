@@ -22,10 +22,9 @@ LINK_TESTS += poison_far_retrain poison_near_retrain poison_lane_cut repair_afte
 LINK_TESTS += retrain_command_x32 retrain_command_x16 retrain_command_x8 retrain_lane_x32 retrain_lane_x16 \
   retrain_lane_x8 retrain_width_x32 retrain_width_x16 retrain_width_x8 retrain_command_ber retrain_stale_request
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
-TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3 link:latency_x8:4
+TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3
 TESTS += link:bringup:5
-TESTS += $(foreach seed,2 3 4 5 6 7 8,link:latency_x32:$(seed) link:latency_x16:$(seed))
-TESTS += $(foreach seed,2 3 5 6 7 8,link:latency_x8:$(seed))
+TESTS += $(foreach seed,2 3 4 5 6 7 8,link:latency_x32:$(seed) link:latency_x16:$(seed) link:latency_x8:$(seed))
 
 # AgdSmallCfg, the configuration make pnr builds
 LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero reset_a reset_b \
