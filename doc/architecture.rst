@@ -138,6 +138,57 @@ beat has been released. The queues therefore read from those two entries,
 and a one-slot VC, which puts at most one slot in a beat, serves all its read
 ports from one read of its head.
 
+A 5-slot VC sending alone ends at most one message per beat, so it reaches
+one message per cycle at x32 only if both beats of every flit are full. The
+first beat can hold just four slots of the message after the head, so it is
+full only when the head still has four or five slots to go. The short last
+beat of the specification gets it there. Beside its normal requests, each VC
+registers the requests of a short last beat, and the beat count and the
+registered legal takes choose between the two sets, one multiplexer level in
+front of the fill.
+
+At one message per cycle a four-entry queue holds the two messages that ended
+in the beats before, which wait for the crossbar, and the head. The next
+message is pushed in the cycle of the beat that needs it, one cycle after the
+registered requests were made. Each VC therefore also registers its requests
+for a full-length message arriving behind a lone head, and a push in the beat
+cycle selects them. With both sets a lone stream or coherence data VC moves
+one message per cycle in the packer bench at the default build, with a beat
+taken every cycle as at x32.
+
+In the small build the crossbar holds a flit for eight cycles while the next
+one is filled, and a lone 5-slot VC waits for queue entries. It gets two
+messages per flit, of the three that the slots allow.
+
+A flush clears all three sets of registered requests with the other state of
+the fill, and in the cycle after it the fill stands still and every VC's
+budget is zero. The first beat after a flush is therefore filled from
+requests computed on the queues as the flush left them.
+
+At x16 and x8 the replay engine takes a beat every 2 or 4 cycles. A flit that
+is started as soon as the crossbar has room closes after its first beat when
+only one message waits, so stream beats that arrive a few cycles apart each
+get a flit of their own, and the third waits behind two whole flits (43
+cycles at seed 5 of ``latency_x8``). With 2-beat flits the allocator
+therefore starts no flit in two cases:
+
+- while the crossbar offers the first beat of a flit and that beat was
+  refused in the cycle before; the fill resumes when the last beat is
+  offered, which still leaves a cycle per beat before the crossbar is free;
+- while the crossbar holds a flit and at most one message waits over all
+  queues. Each VC registers whether one, or two or more, of its messages are
+  left after its beat, and a push behind a lone head counts as a second
+  message.
+
+The second case covers a flit whose beats were taken back to back because the
+stages below the replay engine had room, which the first cannot see. A
+saturated flow has more than one message waiting, so the x32 rate is kept.
+
+The small build has 8-beat flits and needs every cycle of the offered flit to
+fill the next one, so it has no hold. Holding a lone message there until
+three beats of the offered flit were left cured seed 4 of the small
+``latency_x8`` but made seeds 5 and 8 worse, so it was not kept.
+
 The replay engine decides at each flit boundary between a replayed flit, a new
 flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is
 written into the replay buffer as it passes. Every flit gets a fresh trailer

@@ -8,8 +8,9 @@ later added findings 11 to 16. Findings 17 to 19 came from the AXI bridge and
 reconfiguration plans, before their RTL was written or while it was tested,
 findings 20 and 21 from the soak tests at the top, and findings 22 and 23 from
 later work on poison and on the repair target, findings 24 and 25 from the
-retrain tests at the top, and findings 26 and 27 from the packer rate tests and
-the latency tests at eight seeds.
+retrain tests at the top, findings 26 and 27 from the packer rate tests and
+the latency tests at eight seeds, and finding 28 from a reset test run with the
+fix of finding 26.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -286,13 +287,15 @@ The last column names the test or run that covers each finding.
        holds 5 slots, is not full and closes the flit. The VC gets 0.5
        messages per cycle where its port and the flit format allow 1.
      - medium
-     - None in the RTL. A fix (a VC alone starts its next message with one
-       slot at most in the last beat of a flit, and a message pushed in the
-       cycle of the beat counts as queued) reached 1.0 messages per cycle,
-       but with it ``link:apb_after_reset`` lost or reordered coherence
-       response messages after a reset, so it was taken out again.
+     - A VC alone in taking more than one slot starts its next message with
+       one slot at most in the last beat of a flit, and a message pushed in
+       the cycle of the beat behind a lone head counts as queued. The
+       allocator registers both sets of requests beside the normal ones.
+       The ``link:apb_after_reset`` failure seen with this fix was the
+       model's (finding 28).
      - ``packer:lone_stream``, ``packer:lone_data``,
-       ``link:lone_stream_x32`` (fail, known issues)
+       ``link:lone_stream_x32``, ``packer:lone_flush`` (flushes and resets
+       while the fill runs)
 
    * - 27
      - At x8 three stream beats arrive a few cycles apart. Each flit is
@@ -300,11 +303,28 @@ The last column names the test or run that covers each finding.
        of its own, and the third waits for two whole flits (41 cycles at
        seed 4).
      - medium
-     - None in the RTL. A start hold (no new flit while the replay engine
-       holds back the first beat of the previous 2-beat flit) cured seed 4
-       but not seed 5, and it was built on the fix of finding 26, so it was
-       taken out with it.
+     - With 2-beat flits no new flit is started while the replay engine
+       holds back the first beat of the previous flit, nor while the
+       previous flit is offered and at most one message waits. The next
+       flit then takes every beat queued by then. At seed 5 the first
+       flit's beats were taken back to back, so only the second rule
+       holds the second beat back.
      - ``link:latency_x32``, ``link:latency_x16``, ``link:latency_x8`` and
-       ``link_small:latency_x8`` at seeds 1 to 8 (``link:latency_x8`` at
-       seeds 4 and 5 and the small bench at seed 4 fail, see the known
-       issues in the README)
+       ``link_small:latency_x8`` at seeds 1 to 8 (the small bench at seed 4
+       fails, see the known issues; the small build has no hold)
+
+   * - 28
+     - With the fix of finding 26, ``link:apb_after_reset`` at seed 1
+       reported coherence response 806 delivered where 621 was due. B's
+       responses 621 to 805 were lost as the specification allows, in
+       flight at a reset of A or taken by B before its link reset, and A's
+       response sink then stalled for 1,023 cycles of the next session, so
+       the model never matched past them. At the following reset, of B, the
+       model made every message up to the newest one A had acknowledged
+       (1063) due, which revived the lost ones.
+     - medium
+     - The link checker records the oldest and the newest message index
+       acknowledged in the current session, and a reset makes only that
+       range due. No RTL change.
+     - ``link:format`` (model check of a message lost at an earlier
+       reset), ``link:apb_after_reset``

@@ -399,11 +399,11 @@ Default configuration
    * - ``latency_x32``, ``latency_x16``, ``latency_x8``
      - single stream beats through a zero-delay, zero-skew channel; x16 and x8 from dead lanes at bring-up; every beat must meet the target, at seeds 1 to 8
      - latency target, design review 9 and 27
-     - ``latency_x8`` and ``latency_x16`` pass at seeds 1 to 8 except ``latency_x8`` at seeds 4 and 5 (known issues); ``latency_x32`` passes at seeds 1 and 2
+     - pass at seeds 1 to 8
    * - ``lone_stream_x32``
      - A's stream alone and saturated, every other source off, sinks always ready, 200-cycle round trip, 20,000-cycle window; B must deliver at least 98% of the rate that one message end per beat, two beats and two rows per flit, a marker row in 4,097 rows and the port rate of one message per cycle allow
      - lone 5-slot VC rate, design review 26
-     - fails, 0.5 messages per cycle (known issue)
+     - passes, 1.000 messages per cycle
    * - ``credit_start``
      - one stream beat held at A before the ports open, at bring-up, after a reset of A and after a reset of B, through a zero-delay, zero-skew channel; B sends nothing else, so slot 0 of each of its idle flits must give every VC the buffer depth, and the stream VC at most that plus the beats delivered; the beat must arrive within 40 cycles of B's first idle flit after link up; traffic both ways between the rounds
      - credits at session start, latency target
@@ -1156,17 +1156,22 @@ the PHY model reads the lanes. ``bringup`` at seed 5 and ``reg_map`` at seeds
 32-cycle AW hold ran out while older bursts drained. The hold now counts only
 cycles in which the W beat is presented, and the seed sees 201 such writes.
 
-A packer fix for the lone 5-slot VC rate (design review 26) and a start hold
-for close stream beats at x8 (design review 27) passed the packer bench and
-the latency and rate tests, but with them ``link:apb_after_reset`` at seed 1
-delivered coherence response 806 where 621 was due after a reset. The packer
-was put back as it was, so ``packer:lone_stream``, ``packer:lone_data`` and
-``link:lone_stream_x32`` fail again. ``latency_x8`` takes 35 to 38 cycles at
-seeds 1 to 8 of the default bench except 41 at seed 4 and 43 at seed 5, and 36
-to 40 in the small bench except 41 at seed 4.
+With the packer fix for the lone 5-slot VC rate (design review 26),
+``link:apb_after_reset`` at seed 1 reported coherence response 806 delivered
+where 621 was due. The responses before 806 had been lost as allowed at an
+earlier reset, and the model made them due again at the next one (design
+review 28). The model now makes due only what was acknowledged in the
+session that the reset ends, and ``link:format`` checks this on the model
+alone. With the fix and the start hold of design review 27,
+``link:lone_stream_x32`` delivers 1.000 messages per cycle at seed 1, and
+``latency_x8`` takes 35 to 38 cycles at seeds 1 to 8 of the default bench
+(37 at seed 5, where it took 43 before the second hold rule). In the small
+bench it takes 36 to 40 cycles at seeds 1 to 8 except 41 at seed 4, where
+three close stream beats still get an 8-beat flit each (known issue).
 
-The tests that still fail are listed in the known-issues file. Besides the
-packer and latency runs above and ``link_small:axi_b_under_r_stall``, they are ``link:down_sideband_active`` (a remote read on a
+The tests that still fail are listed in the known-issues file. Besides
+``link_small:latency_x8`` at seed 4 and ``link_small:axi_b_under_r_stall``,
+they are ``link:down_sideband_active`` (a remote read on a
 failed sideband ends three cycles later than a local read, where the
 specification has it end in the cycle after it is taken) and the poison tests
 named there.
@@ -1185,6 +1190,51 @@ Not covered yet
 - The 32-bit saturation of the flit counters, which would take 2^32 events.
   Saturation is checked on a 16-bit LANE_ERR counter only, in the register
   unit bench and through the link in ``counters_saturate``.
+
+Packer unit bench
+-----------------
+
+The bench in ``dv/packer`` drives ``agd_packer`` at the default and at the
+small configuration (test names ending in ``_small``), and the stream and
+coherence ports alone in ``ports``. Every source makes messages with its VC,
+index and slot number in each slot, and a credit model grants and counts
+credits as the credit unit reports them. Each beat taken is checked slot by
+slot against the messages sent, in order per VC, with at most one message end
+per VC and five VCs per beat, zero in unused slots and in the trailer slot,
+a credit for every message started and a stable beat under backpressure. A
+flush loses the messages that ended in beats of the cut flit already taken,
+every other message comes again from its first slot, and the AXI queues are
+emptied.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - ``random``, ``credit``, ``flush``, ``reset``
+     - random weights, cap and backpressure; scarce credits; a flush about
+       every 250 cycles, one of which must find an AXI message queued; three
+       resets in traffic
+   * - ``lone``, ``latency``, ``b_free``, ``fast_cap``
+     - VC 2 alone with one- and five-slot messages; one message at a time
+       into an idle packer, at the output within 3 cycles; B responses
+       without VC 2 credit; the fast-path cap changed every 7 cycles
+   * - ``saturate``, ``saturate_mixed``, ``wrr``
+     - every VC saturated and 15 slots in every flit; the fast-path cap
+       reached and the WRR shares within 5% except in ``saturate_mixed``
+   * - ``lone_stream``, ``lone_data``
+     - VC 7 or VC 6 alone and saturated, a beat taken every cycle; at least
+       98% of one message per cycle (default build only)
+   * - ``lone_flush``
+     - VC 7 alone at full rate, a flush about every 60 cycles and three
+       resets, so that flushes land between the registered requests of a
+       short last beat or an arrival and the beat that would use them; every
+       message once and in order, and at the default build at least 90% of
+       beats end a message (design review 26)
+
+``lone_flush`` passes at seeds 1 and 2 in both builds. With the allocator as
+it was before the fill of design review 26, the default build ends a message
+in 53% of the beats at seeds 1 and 2, and the last check fails.
 
 AXI subordinate unit bench
 --------------------------
