@@ -479,6 +479,25 @@ left). In the small configuration the legal takes are not registered, so the
 same port reaches the crossbar's plan registers through the whole fill (37
 cells, 297 ps left).
 
+The lone-VC fill adds two more sets of registered requests per VC, and the
+start hold two bits per VC of messages left after the beat. Both are built at
+the default configuration only, where they select among registered requests
+in front of the fill, and the hold gates the fill's step from registers and
+the push. In the small configuration the last beat cannot be short, the
+requests come straight from the legal takes of the cycle and there is no
+hold, so the small allocator has the same logic as before the fill.
+
+``make synth-unit UNIT=agd_packer_alloc SYN_CFG=small SYN_CORES=2`` gives
+-56.1 ps at WC before placement (6,595 cells, 32 levels), from the ``wr_ptr``
+port through the tables, the fill and the merged plan to the ``plan_ends``
+port, and 158 endpoints under 250 ps. Synthesized alone, this path sees
+both 500 ps port budgets of the constraints. The 15.3 ps miss after routing
+in the layout table is on this unit, and we have not fixed it yet. Registering the small build's
+requests as in the default build would cost a cycle of stream latency at x8,
+where the small bench has none to spare, so the fix must keep a message pushed
+in the beat cycle, for example with arrival requests for any push as in the
+default build.
+
 Area
 ----
 
