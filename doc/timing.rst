@@ -487,6 +487,12 @@ the push. In the small configuration the last beat cannot be short, the
 requests come straight from the legal takes of the cycle and there is no
 hold, so the small allocator has the same logic as before the fill.
 
+``make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1`` gives
+344.4 ps at WC before placement for the default packer with the fill and the
+hold (205,810 cells, 33 levels), and no endpoint under 250 ps. The worst path
+now runs from the ``msg_valid`` port through the push into the registered
+arrival requests (``u_alloc.arrive_q``), not through the allocation loop.
+
 ``make synth-unit UNIT=agd_packer_alloc SYN_CFG=small SYN_CORES=2`` gives
 -56.1 ps at WC before placement (6,595 cells, 32 levels), from the ``wr_ptr``
 port through the tables, the fill and the merged plan to the ``plan_ends``
