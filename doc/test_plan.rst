@@ -1218,7 +1218,7 @@ With the packer fix for the lone 5-slot VC rate (design review 26),
 ``link:apb_after_reset`` at seed 1 reported coherence response 806 delivered
 where 621 was due. The responses before 806 had been lost as allowed at an
 earlier reset, and the model made them due again at the next one (design
-review 28). The model now makes due only what was acknowledged in the
+review 34). The model now makes due only what was acknowledged in the
 session that the reset ends, and ``link:format`` checks this on the model
 alone. With the fix and the start hold of design review 27,
 ``link:lone_stream_x32`` delivers 1.000 messages per cycle at seed 1, and
