@@ -185,11 +185,13 @@ answers each ID in order). The promises of the specification are unchanged.
      - 234.2
      - 341,959
      - ``make synth SYN_CFG=small``
-   *      - default
+   * - ``agd_crc_gen``
+     - default
      - 1325.0
      - 15,458
      - ``make synth-unit UNIT=agd_crc_gen``
-   *      - default
+   * - ``agd_crc_chk``
+     - default
      - 1333.6
      - 18,712
      - ``make synth-units``
@@ -218,7 +220,8 @@ answers each ID in order). The promises of the specification are unchanged.
      - 1338.3
      - 126,958
      - ``make synth-units``
-   *      - default
+   * - ``agd_credit``
+     - default
      - 845.5
      - 7,280
      - ``make synth-units``
@@ -607,7 +610,8 @@ pnr`` on every entry of ``PNR_UNITS`` in turn, goes on past a unit that fails,
 and ends with ``syn/pnr_table.sh``, which reads the check report of every
 entry into one table. A missing or unparsable report fails the table, and so
 does a unit that fails its checks. ``make pnr-table`` prints the table of the
-runs already made.
+runs already made, and with ``PNR_TABLE_FORMAT=rst`` (or ``md``) it prints the
+rows of the results table below (or of the one in the README).
 
 A unit whose size depends on more than ``Cfg`` is laid out at chosen
 instances of the small top, named by ``PNR_INSTANCE`` (``unit:instance`` in
@@ -787,28 +791,32 @@ and hold buffer cells.
      - 18,286
      - 901.2
      - ``76efb1e``
-   *      - 728.4 / 1386.5
+   * - ``agd_packer_xbar``
+     - 728.4 / 1386.5
      - 7.7 / 29.9
      - 0
      - 0
      - 16,295
      - 737.3
      - ``76efb1e``
-   *      - -15.3 / 792.7
+   * - ``agd_packer_alloc``
+     - -15.3 / 792.7
      - 9.1 / 18.7
      - 0
      - 0
      - 17,790
      - 886.1
      - ``e6a0725``
-   *      - 1056.2 / 1551.3
+   * - ``agd_unpacker_asm`` (vc1)
+     - 1056.2 / 1551.3
      - 23.5 / 22.2
      - 0
      - 0
      - 14,961
      - 935.9
      - ``09bf656``
-   *      - 1233.0 / 1625.6
+   * - ``agd_unpacker_asm`` (vc2)
+     - 1233.0 / 1625.6
      - 21.5 / 22.7
      - 0
      - 0

@@ -1,6 +1,14 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
+# --rst and --md print the rows of the list-table in the timing note and of the table in
+# README.md instead of the plain table.
+format=text
+case ${1:-} in
+  --rst) format=rst; shift ;;
+  --md) format=md; shift ;;
+esac
+
 reports=$1
 shift
 
@@ -8,8 +16,26 @@ fields=(setup_WC setup_BC hold_WC hold_BC unrouted drc cells area)
 number='^-?[0-9]+(\.[0-9]+)?$'
 failed=0
 
-printf '%-28s %-16s %9s %9s %9s %9s %8s %5s %8s %10s %s\n' unit commit \
-  "setup WC" "setup BC" "hold WC" "hold BC" unrouted drc cells "area um2" result
+# Thousands separators for the documents
+grouped() {
+  local whole=${1%%.*} fraction=""
+  [[ $1 == *.* ]] && fraction=.${1#*.}
+  while [[ $whole =~ ^(-?[0-9]+)([0-9]{3})($|,) ]]; do
+    whole=${BASH_REMATCH[1]},${BASH_REMATCH[2]}${whole:${#BASH_REMATCH[1]}+3}
+  done
+  echo "$whole$fraction"
+}
+
+# Negative slack is set in bold in README.md
+slack_md() {
+  if [[ $1 == -* ]]; then echo "**$1**"; else echo "$1"; fi
+}
+
+# UNIT ROWS
+if [[ $format == text ]]; then
+  printf '%-28s %-16s %9s %9s %9s %9s %8s %5s %8s %10s %s\n' unit commit \
+    "setup WC" "setup BC" "hold WC" "hold BC" unrouted drc cells "area um2" result
+fi
 
 for entry in "$@"; do
   unit=${entry%%:*}
@@ -19,7 +45,7 @@ for entry in "$@"; do
   report=$reports/$unit/$variant/agd_pnr_check.rpt
 
   if [[ ! -s $report ]]; then
-    printf '%-28s no report %s\n' "$entry" "$report"
+    printf '%-28s no report %s\n' "$entry" "$report" >&2
     failed=1
     continue
   fi
@@ -37,7 +63,7 @@ for entry in "$@"; do
     [[ ${value[$name]} =~ $number ]] || bad="$bad $name"
   done
   if [[ -n $bad ]]; then
-    printf '%-28s unparsable (%s) in %s\n' "$entry" "${bad# }" "$report"
+    printf '%-28s unparsable (%s) in %s\n' "$entry" "${bad# }" "$report" >&2
     failed=1
     continue
   fi
@@ -50,9 +76,26 @@ for entry in "$@"; do
     failed=1
   fi
 
-  printf '%-28s %-16s %9s %9s %9s %9s %8s %5s %8s %10s %s\n' "$entry" "${value[commit]}" \
-    "${value[setup_WC]}" "${value[setup_BC]}" "${value[hold_WC]}" "${value[hold_BC]}" \
-    "${value[unrouted]}" "${value[drc]}" "${value[cells]}" "${value[area]}" "$result"
+  case $format in
+    text)
+      printf '%-28s %-16s %9s %9s %9s %9s %8s %5s %8s %10s %s\n' "$entry" "${value[commit]}" \
+        "${value[setup_WC]}" "${value[setup_BC]}" "${value[hold_WC]}" "${value[hold_BC]}" \
+        "${value[unrouted]}" "${value[drc]}" "${value[cells]}" "${value[area]}" "$result"
+      ;;
+    rst)
+      printf '   * - ``%s``%s\n' "$unit" "${instance:+ ($instance)}"
+      printf '     - %s\n' "${value[setup_WC]} / ${value[setup_BC]}" \
+        "${value[hold_WC]} / ${value[hold_BC]}" "${value[unrouted]}" "${value[drc]}" \
+        "$(grouped "${value[cells]}")" "$(grouped "${value[area]}")" "\`\`${value[commit]}\`\`"
+      ;;
+    md)
+      printf '| `%s`%s | %s / %s | %s / %s | %s | %s | %s | %s | `%s` |\n' "$unit" \
+        "${instance:+ $instance}" "$(slack_md "${value[setup_WC]}")" \
+        "$(slack_md "${value[setup_BC]}")" "$(slack_md "${value[hold_WC]}")" \
+        "$(slack_md "${value[hold_BC]}")" "${value[unrouted]}" "${value[drc]}" \
+        "$(grouped "${value[cells]}")" "$(grouped "${value[area]}")" "${value[commit]}"
+      ;;
+  esac
   unset value
 done
 

@@ -100,5 +100,8 @@ pnr-units: syn-flow-check
 	syn/pnr_table.sh $(SYN_BUILD)/reports/asap7 $(PNR_UNITS) || failed="$$failed table"; \
 	if [[ -n $$failed ]]; then echo "failed:$$failed"; exit 1; fi
 
+# PNR_TABLE_FORMAT=rst or md prints the rows of the timing note or of README.md.
+PNR_TABLE_FORMAT ?= text
 pnr-table:
-	@syn/pnr_table.sh $(SYN_BUILD)/reports/asap7 $(PNR_UNITS)
+	@syn/pnr_table.sh $(if $(filter-out text,$(PNR_TABLE_FORMAT)),--$(PNR_TABLE_FORMAT)) \
+	  $(SYN_BUILD)/reports/asap7 $(PNR_UNITS)
