@@ -80,20 +80,29 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
-# The stream and coherence ports are mostly wide registered ports, so their die is sized by
-# the pins and their routing near the edges, not by the cells.
-ifneq ($(filter agd_str_port agd_coh_port,$(AGD_TOP)),)
-  export CORE_UTILIZATION = 20
+# The stream and coherence ports are mostly wide registered ports, so their pins and not their
+# cells set the size of their die. Their pins keep the default spacing of two tracks, because
+# pins on every track left the stream port congested next to its edges. The die is square with
+# a quarter more edge than the pins take on the 48 nm tracks of M4 and M5, which leaves room for
+# the corners and the power straps.
+port_pins.agd_str_port = 2513
+port_pins.agd_coh_port = 7207
+ifneq ($(port_pins.$(AGD_TOP)),)
+  die_side := $(shell awk 'BEGIN { printf "%.3f", $(port_pins.$(AGD_TOP)) * 2 * 0.048 * 1.25 / 4 }')
+  core_side := $(shell awk 'BEGIN { printf "%.3f", $(die_side) - 2 }')
+  export DIE_AREA = 0 0 $(die_side) $(die_side)
+  export CORE_AREA = 2 2 $(core_side) $(core_side)
+  export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+else
+  export CORE_UTILIZATION = 40
+  export CORE_ASPECT_RATIO = 1
+  export CORE_MARGIN = 2
+  # Pins go on every track, because the crossbar and the wide ports of other units bring more
+  # pins than a die at this utilization has room for at the default spacing of two tracks.
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
-
-# Pins go on every track, because the crossbar and the wide ports of other units bring more
-# pins than a die at this utilization has room for at the default spacing of two tracks.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
