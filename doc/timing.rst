@@ -20,12 +20,58 @@ cycle to the logic on the far side of the port.
    * - Ports
      - Maximum delay (ps)
      - Minimum delay (ps)
+     - Clock
    * - Inputs other than ``clk``
      - 500
      - 50
+     - ``io_in_clock``
    * - Outputs
      - 500
      - -50
+     - ``io_out_clock``
+
+The port delays refer to two virtual clocks of the same period. In the chip
+the flops on the far side of a port sit behind the same clock tree as the
+unit's own flops, so the virtual clocks arrive with the insertion delay of
+that tree. Without it, a unit laid out alone sees its inputs launched at the
+clock port while its flops are clocked a tree later, and hold repair puts a
+delay buffer on nearly every input that is registered directly.
+
+The latency is a source latency (``set_clock_latency -source``), so it applies
+to the ideal clocks before CTS and stays when the flow propagates the clocks
+afterwards. We checked both cases in OpenSTA on the CTS result of
+``agd_reconfig``: the input and output paths showed the same virtual clock
+arrival with ideal and with propagated clocks, and the SDC that the flow
+writes after CTS keeps the latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Source latency (ps)
+     - Used for
+   * - ``io_in_clock``
+     - 45 early, 90 late
+     - launch of every input, 45 ps for hold and 90 ps for setup
+   * - ``io_out_clock``
+     - 45
+     - capture at every output
+
+The figures come from the clock tree of ``agd_reconfig`` after CTS (the flow's
+``cts`` stage, ``report_clock_latency`` on the result). Its earliest sink is
+reached after 91.4 ps at WC and 47.5 ps at BC, its latest after 102.8 ps and
+52.9 ps, and we rounded the earliest down. The tree of the smallest unit is
+the shortest, so a larger unit sees its ports launched no later than its own
+flops are clocked, and the hold checks are never optimistic.
+
+The tree is about twice as slow at WC as at BC, and a single figure would be
+wrong by that difference at one corner. Setup binds at WC and hold at BC, so
+an input launches at the WC figure for setup and at the BC figure for hold.
+An output is captured at the BC figure for both checks. A range there would
+capture hold at the WC figure and ask for a buffer on every registered
+output, while the BC figure only costs its outputs 45 ps of setup at WC. The
+remaining pessimism is in hold at WC, where an input still launches at 45 ps
+against a tree that takes 90 ps or more.
 
 No timing exception is set.
 
@@ -678,9 +724,29 @@ registers many inputs directly needs a delay buffer on most of them. In the
 top these inputs come from flops on the same tree, and most of these buffers
 would not be needed. The constraints and the clock are unchanged.
 
-Pins are placed on every track instead of every second one, and the stream
-and coherence ports get a die at 20% utilization instead of 40%, because
-their pins and not their cells set the size of their die.
+Pins are placed on every track instead of every second one, because the
+crossbar and the wide ports of other units bring more pins than a die at 40%
+utilization has room for at two tracks per pin. The stream and coherence
+ports are mostly wide registered ports, so their pins and not their cells set
+their die. Each gets a square die with a quarter more edge than its pins take
+at two tracks per pin on the 48 nm tracks of M4 and M5, which leaves room for
+the corners and the power straps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pins
+     - Die (um)
+   * - ``agd_str_port``
+     - 2,513
+     - 75.4 x 75.4
+   * - ``agd_coh_port``
+     - 7,207
+     - 216.2 x 216.2
+
+Most of the coherence port's die is empty, and its cell count in the table
+below is mostly filler cells.
 
 Results
 ~~~~~~~

@@ -1,6 +1,7 @@
-# Allow hold repair more buffers than the flow's default of a fifth of the cells. Every input is
-# checked for hold with its 50 ps minimum delay against a clock that reaches the flops through
-# the tree, so a unit that registers its inputs directly needs a delay buffer on most of them.
+# Allow hold repair more buffers than the flow's default of a fifth of the cells. Inputs launch
+# for hold at the BC insertion delay of the smallest clock tree, so at WC a unit with a deeper
+# tree still needs a delay buffer on most inputs that it registers directly, and the fake RAM
+# macros ask for 50 ps of hold on every pin.
 if { [info commands repair_timing_flow] eq "" } {
   rename repair_timing_helper repair_timing_flow
   proc repair_timing_helper { args } {
