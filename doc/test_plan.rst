@@ -128,8 +128,11 @@ fields, unaligned INCR and FIXED starts, narrow strobes and exclusive
 accesses. The upper address word is one of three values, so all 64 address
 bits travel. A fifth of the writes present their first W beat before the AW.
 Such a write holds its AW until that beat is taken, or for 32 cycles in which
-the beat is presented. The count starts only when the W beats of the bursts
-before it have drained.
+the beat is presented, and the count waits while one older burst drains its
+W beats. Behind two or more bursts with W beats still to send, the write
+waits for them to drain only if 128 AWs have been taken since the last such
+wait, and otherwise its AW goes at once. Waiting every time would tie the AW
+channel to the W channel and keep the writes outstanding far below 64.
 BREADY and RREADY drop at random and stall for 20 to 300 cycles.
 
 Address bits 29:28 choose the response, so that pass-through of every code is
@@ -191,7 +194,13 @@ a flit that starts right after a run of two marker rows, because the first
 flit after a retrain can be the poisoned one. A PRBS row on every map lane means the transmitter went back to
 TRAIN, and so does a retrain row, in which more than half of the live lanes carry a retrain word with a good
 CRC-8. A retrain row inside a flit is an error. Every flit at the pins must carry the CRC that zlib computes, except a
-flit the test poisons on purpose.
+flit the test poisons on purpose and a poison repeat. The monitor gives each flit its CRC field XOR the computed CRC,
+so a test tells a poisoned copy (all ones) from a repeat (0xFFFF0000) and from any other bad CRC. A repeat is counted
+apart, framed on like a CRC-good flit and passed to the checker as a transmission like any other.
+
+The monitor also counts the steps of the map epoch in the marker rows of each
+transmitter. Each retrain of a direction moves its epoch by one, so the retrain
+tests take the expected RETRAINS from these steps.
 
 We watch the transmit pins rather than the receive pins, so bit errors and
 cuts in the channel never reach the monitor and need no exemption.
@@ -475,18 +484,32 @@ Default configuration
        channel delay); once both directions are ACTIVE again and 4,000 cycles later, B's CRC_ERRORS must
        read exactly 1, A must have replayed flits, and every message must arrive exactly once
      - poison, design review 22
-     - passes at seeds 1 and 2 (B counts 1, two poisoned flits at A's pins); fails on the RTL before the fix (B counts 0, one poisoned flit)
+     - passes at seeds 1 and 2 (B counts 1 for the repeat of the flit it dropped unchecked, the poisoned flit and its repeat at A's pins); fails on the RTL before design review 22 (B counts 0, one poisoned flit)
    * - ``poison_near_retrain``
      - as ``poison_far_retrain`` with CMD.retrain at A, whose transmitter leaves ACTIVE with the poisoned
        flit on the lanes
      - poison, design review 22
-     - fails at seeds 1 and 2, B counts 11: it frames the PRBS rows of the retrain as flits until the retrain request arrives; one poisoned flit at A's pins
+     - passes at seed 1 (B counts 1, one poisoned flit at A's pins and no repeat, because the retrain at A settles the flit)
    * - ``poison_lane_cut``
      - as ``poison_far_retrain`` with no skew and the lane carrying logical lane 7 cut (valid low) at the
        channel output 20 cycles before the poisoned flit gets there, so B stops framing and drops it
        unchecked; the repair is measured as well
      - poison, design review 22, corner case lane cut in the middle of a replay
-     - passes at seeds 1 and 2, repair 3,196 cycles; fails on the RTL before the fix (B counts 0)
+     - passes at seeds 1 and 2, repair 3,196 cycles; fails on the RTL before design review 22 (B counts 0)
+   * - ``poison_far_retrain_checked``
+     - saturated both ways; 23 rounds of CMD.poison at A and CMD.retrain at B, the write started 0 to 16
+       cycles (one apart), then 20, 24, 32, 48, 64 and 80 cycles after the poisoned flit's last row reaches
+       B's pins, and ended before the round trip; after each round B's CRC_ERRORS must read exactly 1, A's
+       pins must show exactly one poisoned copy of the seq (CRC inverted), at most one repeat and no other
+       bad CRC, and the seq must be resent; at least one round must end the write after the flit reached B
+       with no NAK for it out of B before B's retrain rows; every message must arrive exactly once. The
+       number of good copies is printed, not checked, because the NAK replay and the replay after the
+       retrain may both resend the seq.
+     - poison, one CRC error in every case, design review 29
+     - passes at seed 1: B counts 1 in all 23 rounds; the writes ending 4 to 12 cycles after the flit reached B
+       retrain B with its NAK unsent (9 rounds), and 7 of them send a repeat, which B counts only when it had not
+       counted the poisoned copy. On the RTL
+       before design review 29 B counted 2 at 5 to 12 cycles and A poisoned the flit twice at 11 and 12
    * - ``repair_after_commit``
      - saturated both ways; A writes SHADOW_CTRL and COMMIT and cuts logical lane 7 of A to B at once; the
        repair is measured against 5,000 cycles and the commit must complete
@@ -497,7 +520,15 @@ Default configuration
        and 3,000 cycles later logical lane 7 of A to B is cut; the repair is measured against 5,000 cycles
        and every remote read must return the ID
      - repair target, design review 23
-     - passes at seeds 1 and 2, 3,937 cycles
+     - passes at seeds 1 and 2, 3,937 cycles (3,935 at seed 1 since a REMOTE access is handed over in
+       the cycle APB takes it)
+   * - ``repair_commit_queued``
+     - saturated both ways; B writes SHADOW_CTRL and COMMIT and logical lane 7 of A to B is cut at once, so
+       B's CFG propose is taken by the sideband just before B's link manager asks for RETRAIN, the case
+       behind the worst repair of ``soak_mixed``; the repair is measured against 5,000 cycles, the
+       sideband frames up to it are printed, and the commit must complete at both ends
+     - repair target, design review 23
+     - passes at seed 1, 4,395 cycles (RETRAIN waits about 1,200 cycles for the propose's ACK)
    * - ``counters_saturate``
      - the valid of the last spare of A to B falls every other cycle; after 1,000 cycles B's LANE_ERR of
        that lane must read at least 400, after 1.25 times the cycles that its rate needs for 65,535 it must
@@ -627,7 +658,8 @@ Default configuration
        a time with 1,000 to 6,000 cycles between them, each kind at least once (see Soak); a watchdog fails
        the run when nothing is delivered for 30,000 cycles while messages or transactions are owed
      - invariants 1 to 3 across every kind of reconfiguration
-     - fails at seed 1, a retrain inside a commit renews one map twice
+     - passes at seed 1; before design review 30 five CMD retrains each read 1 in RETRAINS at the commanding
+       end where both epochs moved by 1
    * - ``reconfig_stall_axi``
      - ``reconfig_stall`` with AXI4 saturated as well; the AXI4 stack is one of the other stacks watched
        when coherence or stream is reconfigured, and its fabric issues nothing while its own disable drains
@@ -662,7 +694,8 @@ Default configuration
        with cause 3; checks as in ``down_sideband_reset``, and a remote read on the failed sideband must end
        with PSLVERR at most one cycle later than a local read
      - LINK_DOWN cause 3 from ACTIVE at the transmitter and the receiver, and from RETRAIN at the receiver
-     - fails at seeds 1 and 2, the remote read on the failed sideband takes 6 cycles against 3 for a local read
+     - passes at seed 1, the remote read on the failed sideband takes 3 cycles as a local read (6 before
+       the register file handed the access over in the cycle APB takes it)
    * - ``down_sideband_train``
      - the sideband from B to A cut when A's transmitter is first seen in TRAIN at bring-up, so A gets no
        MAP and no acknowledgment of its own MAP; both ends reach LINK_DOWN with cause 3 in both directions,
@@ -706,17 +739,20 @@ Default configuration
      - saturated both ways with skew up to 2 words; both directions brought to the width by ``max_width``
        first; A writes CMD ``retrain``; both maps change, B's CRC_ERRORS stays 0 and A's is at most 1 (the
        flit its own receiver cuts when it leaves ACTIVE); every retrain entry of both error logs has cause 4;
-       RETRAINS 1 or 2 at each end; the scoreboard checks delivery
+       each map epoch steps by exactly 1 at the pins, and RETRAINS at each end equals the sum of the steps of
+       both directions (2 here); the scoreboard checks delivery
      - retrain started at the transmitting end, design review 24
-     - passes at seeds 1 and 2; on the RTL before retrain rows B counted 9 or 10 CRC errors and logged CRC retrains
+     - pass at seed 1 with RETRAINS 2 at each end and A's CRC_ERRORS 0; before design review 30 A read 1, and
+       on the RTL before retrain rows B counted 9 or 10 CRC errors and logged CRC retrains
    * - ``retrain_lane_x32``, ``retrain_lane_x16``, ``retrain_lane_x8``
      - as above, A disables lane 5, which is in both maps; neither map keeps it; every retrain entry has
        cause 3
      - repair started at the transmitting end, design review 24
-     - passes at seeds 1 and 2; on the RTL before retrain rows it failed on the logged cause alone
+     - pass at seed 1, RETRAINS 2 at each end; before design review 30 A read 1, and on the RTL before
+       retrain rows they failed on the logged cause alone
    * - ``retrain_width_x32``, ``retrain_width_x16``, ``retrain_width_x8``
-     - as above, A writes ``max_width`` of x16, x8 and x16; A's receive direction changes width; RETRAINS
-       exactly 1 at each end; every retrain entry has cause 3
+     - as above, A writes ``max_width`` of x16, x8 and x16; A's receive direction changes width and its epoch
+       alone steps by 1, so RETRAINS is exactly 1 at each end; every retrain entry has cause 3
      - software width change, design review 24
      - passes at seeds 1 and 2; on the RTL before retrain rows it failed on the logged cause alone
    * - ``retrain_command_ber``
@@ -725,7 +761,8 @@ Default configuration
        injected error on a lane of the map in one of their rows; A's count must not exceed that of B's
        flits plus one
      - CRC count under errors across a retrain, design review 24
-     - passes at seeds 1 and 2; on the RTL before retrain rows B counted 14 CRC errors for 4 flits hit
+     - passes at seed 1, RETRAINS 2 at each end and B's count equal to the 4 flits hit; before design
+       review 30 A read 1, and on the RTL before retrain rows B counted 14 CRC errors for 4 flits hit
    * - ``retrain_stale_request``
      - A's receive direction at x16 by ``max_width``, then A disables lane 20, which only its transmit map
        holds; the sideband model corrupts the first RETRAIN frame A sends, and the test checks that the
@@ -807,11 +844,18 @@ expected at x8.
    * - ``poison_far_retrain``, ``poison_lane_cut``, ``poison_near_retrain``
      - as in the default bench
      - poison, design review 22
-     - fail at seed 1: B counts 2, 2 and 10 CRC errors (see the known issues)
-   * - ``repair_after_commit``, ``repair_remote_burst``, ``counters_saturate``
+     - pass at seed 1, and ``poison_far_retrain`` and ``poison_lane_cut`` at seed 2 as well: B counts 1 in each. Before
+       design review 28 the first two counted 2, the second for the flit B cut when it left ACTIVE
+   * - ``poison_far_retrain_checked``
+     - as in the default bench, at x8
+     - poison, one CRC error in every case, design review 29
+     - passes at seed 1: B counts 1 in all 23 rounds, 5 of them with the NAK unsent and a repeat; before design
+       reviews 28 and 29 B counted 2 or 3 in 21 rounds
+   * - ``repair_after_commit``, ``repair_remote_burst``, ``repair_commit_queued``, ``counters_saturate``
      - as in the default bench, LANE_ERR on lane 8
      - repair target, counters
-     - pass at seed 1, repairs of 3,347 and 3,949 cycles
+     - pass at seed 1, repairs of 3,347, 3,941 and 4,379 cycles (``repair_remote_burst`` took 3,949
+       before a REMOTE access was handed over in the cycle APB takes it)
    * - ``marginal_lane``
      - lane 3 at 1e-3 in ACTIVE only, otherwise as in the default bench
      - design review 16
@@ -893,11 +937,11 @@ expected at x8.
    * - ``down_sideband_active``
      - as in the default bench
      - LINK_DOWN cause 3 from ACTIVE
-     - fails at seeds 1 and 2, as in the default bench
+     - passes at seed 1, the remote read on the failed sideband takes 3 cycles as a local read
    * - ``retrain_command_x8``, ``retrain_lane_x8``, ``retrain_command_ber``
      - as in the default bench at x8, the width of this build; the spare takes lane 5
      - retrain started at the transmitting end, design review 24
-     - passes at seeds 1 and 2
+     - pass at seed 1, RETRAINS 2 at each end
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -978,7 +1022,8 @@ over the whole test, and the drain at the end must deliver every message.
    * - retrain
      - CMD.retrain at a random end
      - each map epoch up by exactly 1, maps on the lowest lanes,
-       IRQ_STATUS.retrain and RETRAINS above 0
+       IRQ_STATUS.retrain, and RETRAINS equal to the epoch steps of both
+       directions since the command
    * - poison
      - CMD.poison at a random end, with the background errors of that
        direction off meanwhile
@@ -1057,8 +1102,12 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``repair_after_commit``
    * - repair of a cut lane with remote reads in flight both ways
      - at most 5,000 cycles
-     - 3,937
+     - 3,935
      - ``repair_remote_burst``
+   * - repair of a cut lane as the receiving end's COMMIT is queued
+     - at most 5,000 cycles
+     - 4,395
+     - ``repair_commit_queued``
    * - repair with a lane cut during a replay
      - at most 5,000 cycles
      - 3,218
@@ -1098,8 +1147,11 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
 
 A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1
 to 8. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
-seeds 2, 3 and 4, because the MAP waits on the sideband behind CFG propose
-and CFG accept. That is within the target by about 600 cycles.
+seeds 2, 3 and 4. In those events the end that receives on the cut direction
+had committed, and its CFG propose was taken by the sideband a few cycles
+before its link manager asked for RETRAIN, so RETRAIN waited for the
+propose's ACK. That is within the target by about 600 cycles, and
+``repair_commit_queued`` reproduces it.
 
 The payload target is stated for x32 at full size, so the small bench prints
 its payload figure with target ``none`` and fails only on the bench's own
@@ -1153,8 +1205,14 @@ the PHY model reads the lanes. ``bringup`` at seed 5 and ``reg_map`` at seeds
 2 and 3 pass.
 
 ``link:axi_random`` at seed 3 saw no W ahead of its AW, because the driver's
-32-cycle AW hold ran out while older bursts drained. The hold now counts only
-cycles in which the W beat is presented, and the seed sees 201 such writes.
+32-cycle AW hold ran out while older bursts drained. Counting only the cycles
+in which the W beat is presented gave the seed 201 such writes, but the hold
+then waited for every older burst to drain, and
+``link_small:axi_b_under_r_stall`` never had more than 17 writes outstanding.
+With the wait behind two or more bursts limited to one per 128 AWs, both
+benches reach 64 writes outstanding in that test, and ``axi_random`` sees 12
+early-W writes at seeds 1 and 3 of the default bench and 5 and 8 in the small
+bench.
 
 A packer fix for the lone 5-slot VC rate (design review 26) and a start hold
 for close stream beats at x8 (design review 27) passed the packer bench and
@@ -1166,10 +1224,7 @@ seeds 1 to 8 of the default bench except 41 at seed 4 and 43 at seed 5, and 36
 to 40 in the small bench except 41 at seed 4.
 
 The tests that still fail are listed in the known-issues file. Besides the
-packer and latency runs above and ``link_small:axi_b_under_r_stall``, they are ``link:down_sideband_active`` (a remote read on a
-failed sideband ends three cycles later than a local read, where the
-specification has it end in the cycle after it is taken) and the poison tests
-named there.
+packer and latency runs above, there are none.
 
 Not covered yet
 ---------------

@@ -175,9 +175,10 @@ int run_poison(BenchOptions& options, PoisonFault fault, const char* name) {
   bench.run(4000);
   uint32_t errors = apb[1].read_ok(AGD_CRC_ERRORS);
   uint64_t replayed = bench.checker().stats(0).replayed_flits - replays;
-  std::printf("%s: poisoned flit left the pins at %llu, %zu poisoned flits at the pins, far CRC_ERRORS %u, "
-              "%llu flits replayed\n",
-              name, static_cast<unsigned long long>(sent), poisoned.times.size(), errors,
+  std::printf("%s: poisoned flit left the pins at %llu, %zu poisoned flits and %llu repeats at the pins, "
+              "far CRC_ERRORS %u, %llu flits replayed\n",
+              name, static_cast<unsigned long long>(sent), poisoned.times.size(),
+              static_cast<unsigned long long>(bench.monitor(0).repeats), errors,
               static_cast<unsigned long long>(replayed));
   if (errors != 1) bench.report().error(bench.time(), "%s: far end counted %u CRC errors, expected 1", name, errors);
   if (replayed == 0) bench.report().error(bench.time(), "%s: no flit replayed", name);
@@ -195,6 +196,144 @@ int test_poison_near_retrain(BenchOptions& options) {
 
 int test_poison_lane_cut(BenchOptions& options) {
   return run_poison(options, PoisonFault::kLaneCut, "poison_lane_cut");
+}
+
+// POISON CHECKED, THEN A FAR RETRAIN
+// Rounds of CMD.poison at A and CMD.retrain at B, with the write started a given number of cycles
+// after the poisoned flit's last row reaches B's pins. The offsets step through the round trip, one
+// cycle apart where B checks the flit and both directions can retrain before its NAK leaves B.
+// Each round must count exactly one CRC error at B, put exactly one poisoned copy of the flit on
+// A's pins and resend the flit. The resent copy may be a repeat, which B takes as good once it
+// has counted the poisoned copy.
+constexpr uint32_t kPoisonedCrc = 0xffffffffu;  // CRC field XOR the CRC
+constexpr uint32_t kRepeatCrc = 0xffff0000u;
+
+struct PoisonRound {
+  int seq = -1;
+  uint64_t sent = 0;
+  int poisoned = 0;
+  int repeats = 0;
+  int clean = 0;               // good copies of the seq after the poisoned one
+  int other = 0;               // copies with any other CRC
+  bool wrapped = false;        // a new flit took the seq again
+  uint64_t nak_time = 0;       // B's first trailer naming the seq before it
+  uint64_t far_unmapped = 0;   // B's lanes leave the map for the retrain
+  bool open = false;
+};
+
+int test_poison_far_retrain_checked(BenchOptions& options) {
+  const char* name = "poison_far_retrain_checked";
+  std::vector<int> offsets;
+  for (int offset = 0; offset <= 16; offset++) offsets.push_back(offset);
+  for (int offset : {20, 24, 32, 48, 64, 80}) offsets.push_back(offset);
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  Apb apb(bench);
+  PoisonRound round;
+
+  bench.checker().sequenced_listeners.push_back([&round](const FlitSeen& seen, bool first) {
+    if (!round.open || seen.end != 0 || round.wrapped) return;
+    if (round.seq < 0 && seen.crc_xor == kPoisonedCrc) {
+      round.seq = seen.trailer.seq;
+      round.sent = seen.time;
+    } else if (first && seen.trailer.seq == round.seq) {
+      round.wrapped = true;
+      return;
+    }
+    if (round.seq < 0 || seen.trailer.seq != round.seq) return;
+    if (seen.crc_ok) {
+      round.clean++;
+    } else if (seen.crc_xor == kPoisonedCrc) {
+      round.poisoned++;
+    } else if (seen.crc_xor == kRepeatCrc) {
+      round.repeats++;
+    } else {
+      round.other++;
+    }
+  });
+  bench.monitor(1).on_flit.push_back([&round](const FlitSeen& seen) {
+    if (!round.open || round.seq < 0 || round.nak_time || !seen.crc_ok) return;
+    if (seen.trailer.nak && seen.trailer.ack_seq == (round.seq + kSeqMod - 1) % kSeqMod) round.nak_time = seen.time;
+  });
+  bench.monitor(1).on_unmapped.push_back([&round](uint64_t time) {
+    if (round.open && round.sent && !round.far_unmapped) round.far_unmapped = time;
+  });
+
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish(name);
+  bench.run(3000);
+
+  int windows = 0;
+  for (int offset : offsets) {
+    round = PoisonRound();
+    round.open = true;
+    apb[1].read_ok(AGD_CRC_ERRORS);
+    bench.monitor(0).bad_crc_allowed = 2;
+    apb[0].write_ok(AGD_CMD, AGD_CMD_POISON);
+    if (!bench.run_until([&round] { return round.seq >= 0; }, 2000)) {
+      bench.report().error(bench.time(), "offset %d: no poisoned flit at the pins of end 0", offset);
+      break;
+    }
+
+    // Retrain at B with the flit at B's pins for offset cycles
+    uint64_t arrival = round.sent + static_cast<uint64_t>(bench.options().delay[0]);
+    uint64_t start = arrival + static_cast<uint64_t>(offset);
+    if (bench.time() > start) {
+      bench.report().error(bench.time(), "offset %d: cycle %llu already past the start %llu", offset,
+                           static_cast<unsigned long long>(bench.time()), static_cast<unsigned long long>(start));
+    }
+    bench.run_until([&bench, start] { return bench.time() >= start; }, 1000);
+    apb[1].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+    uint64_t written = bench.time();
+    uint64_t round_trip = round.sent + static_cast<uint64_t>(bench.options().delay[0] + bench.options().delay[1]);
+    if (written >= round_trip) {
+      bench.report().error(bench.time(), "offset %d: CMD.retrain at B ended at %llu, after the round trip (%llu)", offset,
+                           static_cast<unsigned long long>(written), static_cast<unsigned long long>(round_trip));
+    }
+
+    if (!wait_active(bench, apb, kRepairLimit)) {
+      bench.report().error(bench.time(), "offset %d: link not ACTIVE again within %llu cycles", offset,
+                           static_cast<unsigned long long>(kRepairLimit));
+      break;
+    }
+    bench.run(4000);
+    round.open = false;
+    uint32_t errors = apb[1].read_ok(AGD_CRC_ERRORS);
+
+    // The NAK left B ahead of its retrain rows, or B retrained with the NAK still unsent
+    bool nak_first = round.nak_time && (!round.far_unmapped || round.nak_time < round.far_unmapped);
+    windows += written > arrival && !nak_first;
+    std::printf("offset %d: seq %d sent at %llu, CMD.retrain at B done %llu cycles after the flit reached B, NAK %s, "
+                "B's CRC_ERRORS %u; copies of the seq at A: %d poisoned, %d repeat, %d good, %d other\n",
+                offset, round.seq, static_cast<unsigned long long>(round.sent),
+                static_cast<unsigned long long>(written - arrival),
+                nak_first ? "ahead of B's retrain rows" : "not sent before B's retrain rows", errors, round.poisoned,
+                round.repeats, round.clean, round.other);
+    if (errors != 1) {
+      bench.report().error(bench.time(), "offset %d: far end counted %u CRC errors for one poison, expected 1", offset,
+                           errors);
+    }
+    if (round.poisoned != 1 || round.other != 0) {
+      bench.report().error(bench.time(), "offset %d: %d poisoned copies and %d with another bad CRC of seq %d, expected "
+                           "one poisoned copy", offset, round.poisoned, round.other, round.seq);
+    }
+    if (round.repeats > 1) {
+      bench.report().error(bench.time(), "offset %d: %d repeats of seq %d after one retrain", offset, round.repeats,
+                           round.seq);
+    }
+    if (round.repeats + round.clean == 0) {
+      bench.report().error(bench.time(), "offset %d: seq %d never resent", offset, round.seq);
+    }
+  }
+  bench.monitor(0).bad_crc_allowed = 0;
+
+  // A check that never met its case fails
+  std::printf("%d rounds retrained B after the flit reached it and before its NAK left\n", windows);
+  if (windows == 0) {
+    bench.report().error(bench.time(), "setup: no round retrained B after the flit reached it and before its NAK left");
+  }
+  return bench.finish(name);
 }
 
 // SIDEBAND PRIORITY
@@ -220,6 +359,59 @@ int test_repair_after_commit(BenchOptions& options) {
   if (!switched) bench.report().error(bench.time(), "COMMIT still pending after the repair");
   bench.run(3000);
   return bench.finish("repair_after_commit");
+}
+
+// Sideband frames of both wires from a given cycle on, type and tag by the cycle of their last
+// message bit
+void print_sideband(Bench& bench, uint64_t from, uint64_t to) {
+  for (int end = 0; end < kEnds; end++) {
+    const SidebandWire& wire = bench.sideband(end);
+    uint64_t offset = bench.time() - wire.steps();
+    for (const auto& frame : wire.frames) {
+      uint64_t time = frame.second + offset;
+      if (time < from || time > to) continue;
+      std::printf("sideband %d to %d: type %2u tag %2u, message ends %lld cycles after the cut\n", end, 1 - end,
+                  static_cast<unsigned>(frame.first & 0xF), static_cast<unsigned>((frame.first >> 4) & 0xF),
+                  static_cast<long long>(time) - static_cast<long long>(from));
+    }
+  }
+}
+
+// The receiving end of the cut direction commits, so its CFG propose takes the sideband a few
+// cycles before the link manager asks for it, as in the soak
+int test_repair_commit_queued(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  Apb apb(bench);
+  RepairWatch repair;
+  watch_repair(bench, 0, repair);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("repair_commit_queued");
+  bench.run(3000);
+
+  apb[1].write_ok(AGD_SHADOW_CTRL, AGD_STACK_COH | AGD_STACK_STREAM);
+  apb[1].write_ok(AGD_COMMIT, 1);
+  cut(bench, 0, repair);
+  measure_repair(bench, 0, repair, "repair_commit_queued");
+  print_sideband(bench, repair.cut_time, repair.resume_time ? repair.resume_time : bench.time());
+
+  // The stack switch completes at both ends
+  bool switched = bench.run_until(
+      [&] {
+        if (bench.time() % 64 != 0) return false;
+        return (apb[0].read_ok(AGD_CFG_STATUS) & 1u) == 0 && (apb[1].read_ok(AGD_CFG_STATUS) & 1u) == 0;
+      },
+      20000);
+  if (!switched) bench.report().error(bench.time(), "COMMIT at end 1 still pending after the repair");
+  for (int end = 0; end < kEnds; end++) {
+    uint32_t ctrl = apb[end].read_ok(AGD_CTRL);
+    if ((ctrl & AGD_CTRL_STACK_ENABLE_MASK) != (AGD_STACK_COH | AGD_STACK_STREAM)) {
+      bench.report().error(bench.time(), "end %d CTRL 0x%08x after the COMMIT", end, ctrl);
+    }
+  }
+  bench.run(3000);
+  return bench.finish("repair_commit_queued");
 }
 
 // A lane cut while both ends keep a remote register read in flight all the time
@@ -355,8 +547,10 @@ int test_counters_saturate(BenchOptions& options) {
 LinkTestEntry poison_far_retrain_entry("poison_far_retrain", test_poison_far_retrain);
 LinkTestEntry poison_near_retrain_entry("poison_near_retrain", test_poison_near_retrain);
 LinkTestEntry poison_lane_cut_entry("poison_lane_cut", test_poison_lane_cut);
+LinkTestEntry poison_far_retrain_checked_entry("poison_far_retrain_checked", test_poison_far_retrain_checked);
 LinkTestEntry repair_after_commit_entry("repair_after_commit", test_repair_after_commit);
 LinkTestEntry repair_remote_burst_entry("repair_remote_burst", test_repair_remote_burst);
+LinkTestEntry repair_commit_queued_entry("repair_commit_queued", test_repair_commit_queued);
 LinkTestEntry counters_saturate_entry("counters_saturate", test_counters_saturate);
 
 }  // namespace
