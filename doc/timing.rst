@@ -61,17 +61,24 @@ The figures come from the clock tree of ``agd_reconfig`` after CTS (the flow's
 ``cts`` stage, ``report_clock_latency`` on the result). Its earliest sink is
 reached after 91.4 ps at WC and 47.5 ps at BC, its latest after 102.8 ps and
 52.9 ps, and we rounded the earliest down. The tree of the smallest unit is
-the shortest, so a larger unit sees its ports launched no later than its own
-flops are clocked, and the hold checks are never optimistic.
+the shortest, so a larger unit never sees its ports launched later than its
+own flops are clocked, and no hold check at BC is optimistic. The stream port
+(``agd_str_port``, 1,834 flops) has a deeper tree, whose earliest sink is
+reached after 162.3 ps at WC and 108.9 ps at BC.
 
 The tree is about twice as slow at WC as at BC, and a single figure would be
 wrong by that difference at one corner. Setup binds at WC and hold at BC, so
 an input launches at the WC figure for setup and at the BC figure for hold.
 An output is captured at the BC figure for both checks. A range there would
 capture hold at the WC figure and ask for a buffer on every registered
-output, while the BC figure only costs its outputs 45 ps of setup at WC. The
-remaining pessimism is in hold at WC, where an input still launches at 45 ps
-against a tree that takes 90 ps or more.
+output, while the BC figure only costs its outputs 45 ps of setup at WC.
+
+What is left is pessimism in hold at WC, where an input still launches at
+45 ps against a tree that takes 90 ps or more, and up to 160 ps in the larger
+units. One constraint file serves both corners, so a latency per corner would
+need a timing mode per corner in the flow, which it does not have. Until then
+a unit with a deep tree still gets hold buffers on the inputs that it
+registers directly (see Layout).
 
 No timing exception is set.
 
@@ -756,12 +763,17 @@ below is mostly filler cells.
 Results
 ~~~~~~~
 
-The table below is the output of ``make pnr-table`` for the runs that
-finished, one unit of ``PNR_UNITS`` per row. The commit is that of the RTL
-the unit was laid out from. Units that other changes were still reaching
-were laid out last, from the main line as it stood then. Slack is in ps at
-the slow (WC) and fast (BC) corners, and the cell count includes tap, filler
-and hold buffer cells.
+The table below is the output of ``make pnr-table PNR_TABLE_FORMAT=rst`` for
+the runs that finished, one unit of ``PNR_UNITS`` per row. The commit is that
+of the RTL the unit was laid out from. Slack is in ps at the slow (WC) and
+fast (BC) corners, and the cell count includes tap, filler and hold buffer
+cells.
+
+Only ``agd_str_port`` was laid out with the I/O clocks of the constraints
+above, from the RTL of the main line at ``36fee1e`` (its commit ``d68130b``
+adds only flow changes). Every other row was laid out before them, with the
+port delays referred to ``core_clock`` and no latency, and has not been run
+again.
 
 .. list-table::
    :header-rows: 1
@@ -902,25 +914,43 @@ and hold buffer cells.
      - 24,741
      - 1,435.1
      - ``e6a0725``
+   * - ``agd_str_port``
+     - 1131.5 / 1333.5
+     - 32.1 / 45.1
+     - 0
+     - 0
+     - 35,015
+     - 1,641.8
+     - ``d68130b``
 
 ``agd_packer_alloc`` misses setup at WC by 15.3 ps after routing. Its RTL
 (``e6a0725``) is the allocator in the design now, so this is a real miss, and
-``make pnr-units`` fails on it. The path has not been traced.
+``make pnr-units`` fails on it. The path has not been traced, and the
+allocator has not been laid out again.
 
-The other entries of ``PNR_UNITS`` have no layout yet. Their runs were
-queued one after another, three at a time, on a machine shared with other
-builds, where a unit of 5,000 cells took 20 to 40 minutes, and had not
-finished when this table was made:
+The stream port routed cleanly on its pin-sized die with pins on every second
+track. Its 2,513 pins, 7,372 cells after synthesis and a die of 5,684 um²
+leave most of its 35,015 cells as filler. Hold repair at CTS still found 1,840
+endpoints in violation by up to 129 ps and inserted 3,679 buffers, most of
+them in front of the message and skid registers that take their data from the
+input ports. Its tree reaches the flops after 162 to 238 ps at WC and 109 to
+160 ps at BC, while an input launches for hold at 45 ps, so these inputs fall
+short at WC by about the difference (see Constraints). The allowance of 60%
+therefore stays.
 
-- ``agd_str_port``
-- ``agd_coh_port``
-- ``agd_unpacker_rxbuf`` (vc1)
-- ``agd_regs``
-- ``agd_packer_queue`` (vc1)
-- ``agd_replay``
-- ``agd_axi_mgr``
-- ``agd_axi_sub``, not started again after the run described below
-- ``agd_deskew``
+The other entries of ``PNR_UNITS`` have no layout with the I/O clocks:
+
+- ``agd_axi_mgr`` went through CTS, where 3,155 endpoints were in violation
+  by up to 159 ps and 8,164 hold buffers were inserted, and was still in
+  detailed routing when this table was made.
+- ``agd_coh_port`` was started on its pin-sized die after the stream port
+  finished and was still running.
+- ``agd_unpacker_rxbuf`` (vc1), ``agd_axi_sub`` and ``agd_deskew`` were not
+  started, because the two layouts above took the memory and cores set
+  aside for layout.
+- ``agd_regs``, ``agd_packer_queue`` (vc1) and ``agd_replay`` wait for RTL
+  changes in progress, and so does a new layout of ``agd_packer_alloc``.
+- The 16 rows above were not run again with the new constraints.
 
 Five units stopped in earlier runs, and the flow settings above came from
 them:
@@ -929,12 +959,11 @@ them:
   buffers, stopped at CTS. ``agd_regs`` had 765 endpoints in violation by up
   to 166 ps and 99.7 ps was left after 2,433 buffers. ``agd_axi_sub`` had
   6,273 endpoints in violation by up to 301 ps, most of them at the write data
-  pins of its W beat RAM macros, and 224.9 ps was left after 7,598 buffers. We
-  expect ``agd_axi_sub`` to need many times that number.
+  pins of its W beat RAM macros, and 224.9 ps was left after 7,598 buffers.
 - ``agd_packer_xbar`` (2,553 pins) did not fit its pins on the edge of its
   die at two tracks per pin, and ``agd_coh_port`` (7,207 pins) not even at
-  one track per pin. ``agd_str_port`` did not finish global routing for
-  congestion next to its pins.
+  one track per pin. ``agd_str_port`` did not finish
+  global routing for congestion next to its pins.
 
 The rows of ``agd_reconfig``, ``agd_remote``, ``agd_link_mgr``,
 ``agd_unpacker_asm`` (vc0) and ``agd_unpacker_rxbuf`` (vc0) were laid out
