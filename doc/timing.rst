@@ -74,7 +74,7 @@ capture hold at the WC figure and ask for a buffer on every registered
 output, while the BC figure only costs its outputs 45 ps of setup at WC.
 
 What is left is pessimism in hold at WC, where an input still launches at
-45 ps against a tree that takes 90 ps or more, and up to 160 ps in the larger
+45 ps against a tree that takes 90 ps or more, and 160 ps or more in the larger
 units. One constraint file serves both corners, so a latency per corner would
 need a timing mode per corner in the flow, which it does not have. Until then
 a unit with a deep tree still gets hold buffers on the inputs that it

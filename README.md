@@ -201,11 +201,14 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | `agd_unpacker_asm` vc1 | 1056.2 / 1551.3 | 23.5 / 22.2 | 0 | 0 | 14,961 | 935.9 | `09bf656` |
 | `agd_unpacker_asm` vc2 | 1233.0 / 1625.6 | 21.5 / 22.7 | 0 | 0 | 15,335 | 942.8 | `76efb1e` |
 | `agd_lane_dist` | 879.7 / 1217.3 | 13.5 / 15.5 | 0 | 0 | 24,741 | 1,435.1 | `e6a0725` |
+| `agd_str_port` | 1131.5 / 1333.5 | 32.1 / 45.1 | 0 | 0 | 35,015 | 1,641.8 | `d68130b` |
 
 `agd_packer_alloc` misses setup at WC by 15.3 ps after routing (RTL of `e6a0725`, which is
-the allocator in the design now), so `make pnr-units` fails on it. The other 9 entries of the
+the allocator in the design now), so `make pnr-units` fails on it. The other 8 entries of the
 unit list have no layout yet, and rows from commits before the last RTL changes of a unit
-(`agd_link_mgr`, `agd_lane_dist`) predate them.
+(`agd_link_mgr`, `agd_lane_dist`) predate them. Only `agd_str_port` was laid out with the
+port delays referred to virtual I/O clocks that arrive with the clock insertion delay (RTL of
+main at `36fee1e`), and the other rows predate that constraint.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.6% of the line points and 99.0% of the branch points of the RTL over the passing
@@ -218,11 +221,11 @@ must be killed by their test, two are waived with a reason and one is proved equ
 
 ## Not yet built
 
-- Layout of the nine units that have no row in the layout table above (the timing note lists
-  them), and a layout of `agd_packer_alloc` that meets setup. A unit laid out alone needs hold
-  buffers on the inputs that it registers directly, because the 50 ps minimum input delay is
-  checked against the clock at the port and not at the flops, and `agd_axi_sub` needs many
-  (6,273 endpoints, up to 301 ps).
+- Layout of the eight units that have no row in the layout table above (the timing note lists
+  them), and a layout of `agd_packer_alloc` that meets setup. The 16 older rows have not been
+  laid out again with the I/O clocks. A unit with a deep clock tree still needs hold buffers at
+  WC on the inputs that it registers directly, because one constraint file serves both corners
+  and inputs launch for hold at the BC insertion delay (`agd_str_port` took 3,679 buffers).
 - The gate-level link test (`make gate-link`) has not run to the end, and the small top has not
   been synthesized again since commit `e6a0725`.
 - Timing of the default top with every unit in place. Two flat runs of `make synth` did not
