@@ -943,11 +943,17 @@ The other entries of ``PNR_UNITS`` have no layout with the I/O clocks:
 - ``agd_axi_mgr`` went through CTS, where 3,155 endpoints were in violation
   by up to 159 ps and 8,164 hold buffers were inserted, and was still in
   detailed routing when this table was made.
-- ``agd_coh_port`` was started on its pin-sized die after the stream port
-  finished and was still running.
-- ``agd_unpacker_rxbuf`` (vc1), ``agd_axi_sub`` and ``agd_deskew`` were not
-  started, because the two layouts above took the memory and cores set
-  aside for layout.
+- ``agd_coh_port`` placed its 7,207 pins on its pin-sized die (8,948
+  positions) and stopped at CTS. Its 13,948 cells spread over the die, so
+  the tree has five to six buffer levels with 301 um of wire to a sink on
+  average. Hold repair found 3,109 endpoints in violation by up to 360 ps,
+  almost all of them inputs registered directly at WC, and reached the 60%
+  limit after 13,442 buffers with 108.8 ps left. A smaller die with pins on
+  every track would shorten the tree, and a hold launch that follows the
+  tree at WC would remove most of these violations. Neither was tried.
+- ``agd_unpacker_rxbuf`` (vc1) was started after that and was still running.
+- ``agd_axi_sub`` and ``agd_deskew`` were not started, because the layouts
+  above took the memory and cores set aside for layout.
 - ``agd_regs``, ``agd_packer_queue`` (vc1) and ``agd_replay`` wait for RTL
   changes in progress, and so does a new layout of ``agd_packer_alloc``.
 - The 16 rows above were not run again with the new constraints.
