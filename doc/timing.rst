@@ -947,7 +947,8 @@ The other entries of ``PNR_UNITS`` have no layout with the I/O clocks:
   positions) and stopped at CTS. Its 13,948 cells spread over the die, so
   the tree has five to six buffer levels with 301 um of wire to a sink on
   average. Hold repair found 3,109 endpoints in violation by up to 360 ps,
-  almost all of them inputs registered directly at WC, and reached the 60%
+  most of them at the message registers that take their data from the input
+  ports, and reached the 60%
   limit after 13,442 buffers with 108.8 ps left. A smaller die with pins on
   every track would shorten the tree, and a hold launch that follows the
   tree at WC would remove most of these violations. Neither was tried.
