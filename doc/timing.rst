@@ -729,12 +729,13 @@ small size, the largest being ``agd_deskew`` (37,116) and ``agd_axi_sub``
   the rank registers through the beat select.
 
 Hold repair in the flow may insert buffers up to 60% of the cells
-(``syn/pnr_hold.tcl``), against a default of 20%. Every input is checked for
-hold with its 50 ps minimum delay against the clock at the port, while the
-flops see the clock after the insertion delay of the tree, so a unit that
-registers many inputs directly needs a delay buffer on most of them. In the
-top these inputs come from flops on the same tree, and most of these buffers
-would not be needed. The constraints and the clock are unchanged.
+(``syn/pnr_hold.tcl``), against a default of 20%. The rows laid out before
+the I/O clocks checked every input for hold against the clock at the port, so
+a unit that registers many inputs directly needed a delay buffer on most of
+them. With the I/O clocks this is left only at WC, in units whose tree is
+slower than that of ``agd_reconfig`` (see Constraints), and the fake RAM
+macros ask for 50 ps of hold on every pin. We kept the limit, because the
+stream port still took buffers for half its cells.
 
 Pins are placed on every track instead of every second one, because the
 crossbar and the wide ports of other units bring more pins than a die at 40%
