@@ -162,8 +162,10 @@ own cells are not sized by a floorplan stage, and no cross-boundary
 optimization takes place, so the figure is a little pessimistic against a flat
 run.
 
-The first full run was started on main at commit e6a0725 and had not finished
-when this note was written, so the default top has no figure yet. Its parts
+The first full run was started on main at commit e6a0725 and was stopped
+unfinished. It was not started again, because two layouts held the memory
+set aside for synthesis and layout on the shared machine, so the default top
+has no figure yet. Its parts
 were checked on their own. The link and timing script, given the netlist of
 ``agd_crc_gen`` alone, reproduces the figure of that unit's own run (1325.0 ps,
 15,458 cells), and the black-box script empties and renames all 15 units of
