@@ -20,12 +20,65 @@ cycle to the logic on the far side of the port.
    * - Ports
      - Maximum delay (ps)
      - Minimum delay (ps)
+     - Clock
    * - Inputs other than ``clk``
      - 500
      - 50
+     - ``io_in_clock``
    * - Outputs
      - 500
      - -50
+     - ``io_out_clock``
+
+The port delays refer to two virtual clocks of the same period. In the chip
+the flops on the far side of a port sit behind the same clock tree as the
+unit's own flops, so the virtual clocks arrive with the insertion delay of
+that tree. Without it, a unit laid out alone sees its inputs launched at the
+clock port while its flops are clocked a tree later, and hold repair puts a
+delay buffer on nearly every input that is registered directly.
+
+The latency is a source latency (``set_clock_latency -source``), so it applies
+to the ideal clocks before CTS and stays when the flow propagates the clocks
+afterwards. We checked both cases in OpenSTA on the CTS result of
+``agd_reconfig``: the input and output paths showed the same virtual clock
+arrival with ideal and with propagated clocks, and the SDC that the flow
+writes after CTS keeps the latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Source latency (ps)
+     - Used for
+   * - ``io_in_clock``
+     - 45 early, 90 late
+     - launch of every input, 45 ps for hold and 90 ps for setup
+   * - ``io_out_clock``
+     - 45
+     - capture at every output
+
+The figures come from the clock tree of ``agd_reconfig`` after CTS (the flow's
+``cts`` stage, ``report_clock_latency`` on the result). Its earliest sink is
+reached after 91.4 ps at WC and 47.5 ps at BC, its latest after 102.8 ps and
+52.9 ps, and we rounded the earliest down. The tree of the smallest unit is
+the shortest, so a larger unit never sees its ports launched later than its
+own flops are clocked, and no hold check at BC is optimistic. The stream port
+(``agd_str_port``, 1,834 flops) has a deeper tree, whose earliest sink is
+reached after 162.3 ps at WC and 108.9 ps at BC.
+
+The tree is about twice as slow at WC as at BC, and a single figure would be
+wrong by that difference at one corner. Setup binds at WC and hold at BC, so
+an input launches at the WC figure for setup and at the BC figure for hold.
+An output is captured at the BC figure for both checks. A range there would
+capture hold at the WC figure and ask for a buffer on every registered
+output, while the BC figure only costs its outputs 45 ps of setup at WC.
+
+What is left is pessimism in hold at WC, where an input still launches at
+45 ps against a tree that takes 90 ps or more, and 160 ps or more in the larger
+units. One constraint file serves both corners, so a latency per corner would
+need a timing mode per corner in the flow, which it does not have. Until then
+a unit with a deep tree still gets hold buffers on the inputs that it
+registers directly (see Layout).
 
 No timing exception is set.
 
@@ -109,8 +162,10 @@ own cells are not sized by a floorplan stage, and no cross-boundary
 optimization takes place, so the figure is a little pessimistic against a flat
 run.
 
-The first full run was started on main at commit e6a0725 and had not finished
-when this note was written, so the default top has no figure yet. Its parts
+The first full run was started on main at commit e6a0725 and was stopped
+unfinished. It was not started again, because two layouts held the memory
+set aside for synthesis and layout on the shared machine, so the default top
+has no figure yet. Its parts
 were checked on their own. The link and timing script, given the netlist of
 ``agd_crc_gen`` alone, reproduces the figure of that unit's own run (1325.0 ps,
 15,458 cells), and the black-box script empties and renames all 15 units of
@@ -665,7 +720,8 @@ pnr`` on every entry of ``PNR_UNITS`` in turn, goes on past a unit that fails,
 and ends with ``syn/pnr_table.sh``, which reads the check report of every
 entry into one table. A missing or unparsable report fails the table, and so
 does a unit that fails its checks. ``make pnr-table`` prints the table of the
-runs already made.
+runs already made, and with ``PNR_TABLE_FORMAT=rst`` (or ``md``) it prints the
+rows of the results table below (or of the one in the README).
 
 A unit whose size depends on more than ``Cfg`` is laid out at chosen
 instances of the small top, named by ``PNR_INSTANCE`` (``unit:instance`` in
@@ -725,26 +781,52 @@ small size, the largest being ``agd_deskew`` (37,116) and ``agd_axi_sub``
   the rank registers through the beat select.
 
 Hold repair in the flow may insert buffers up to 60% of the cells
-(``syn/pnr_hold.tcl``), against a default of 20%. Every input is checked for
-hold with its 50 ps minimum delay against the clock at the port, while the
-flops see the clock after the insertion delay of the tree, so a unit that
-registers many inputs directly needs a delay buffer on most of them. In the
-top these inputs come from flops on the same tree, and most of these buffers
-would not be needed. The constraints and the clock are unchanged.
+(``syn/pnr_hold.tcl``), against a default of 20%. The rows laid out before
+the I/O clocks checked every input for hold against the clock at the port, so
+a unit that registers many inputs directly needed a delay buffer on most of
+them. With the I/O clocks this is left only at WC, in units whose tree is
+slower than that of ``agd_reconfig`` (see Constraints), and the fake RAM
+macros ask for 50 ps of hold on every pin. We kept the limit, because the
+stream port still took buffers for half its cells.
 
-Pins are placed on every track instead of every second one, and the stream
-and coherence ports get a die at 20% utilization instead of 40%, because
-their pins and not their cells set the size of their die.
+Pins are placed on every track instead of every second one, because the
+crossbar and the wide ports of other units bring more pins than a die at 40%
+utilization has room for at two tracks per pin. The stream and coherence
+ports are mostly wide registered ports, so their pins and not their cells set
+their die. Each gets a square die with a quarter more edge than its pins take
+at two tracks per pin on the 48 nm tracks of M4 and M5, which leaves room for
+the corners and the power straps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pins
+     - Die (um)
+   * - ``agd_str_port``
+     - 2,513
+     - 75.4 x 75.4
+   * - ``agd_coh_port``
+     - 7,207
+     - 216.2 x 216.2
+
+Most of the coherence port's die is empty, and its cell count in the table
+below is mostly filler cells.
 
 Results
 ~~~~~~~
 
-The table below is the output of ``make pnr-table`` for the runs that
-finished, one unit of ``PNR_UNITS`` per row. The commit is that of the RTL
-the unit was laid out from. Units that other changes were still reaching
-were laid out last, from the main line as it stood then. Slack is in ps at
-the slow (WC) and fast (BC) corners, and the cell count includes tap, filler
-and hold buffer cells.
+The table below is the output of ``make pnr-table PNR_TABLE_FORMAT=rst`` for
+the runs that finished, one unit of ``PNR_UNITS`` per row. The commit is that
+of the RTL the unit was laid out from. Slack is in ps at the slow (WC) and
+fast (BC) corners, and the cell count includes tap, filler and hold buffer
+cells.
+
+Only ``agd_str_port`` was laid out with the I/O clocks of the constraints
+above, from the RTL of the main line at ``36fee1e`` (its commit ``d68130b``
+adds only flow changes). Every other row was laid out before them, with the
+port delays referred to ``core_clock`` and no latency, and has not been run
+again.
 
 .. list-table::
    :header-rows: 1
@@ -845,28 +927,32 @@ and hold buffer cells.
      - 18,286
      - 901.2
      - ``76efb1e``
-   *      - 728.4 / 1386.5
+   * - ``agd_packer_xbar``
+     - 728.4 / 1386.5
      - 7.7 / 29.9
      - 0
      - 0
      - 16,295
      - 737.3
      - ``76efb1e``
-   *      - -15.3 / 792.7
+   * - ``agd_packer_alloc``
+     - -15.3 / 792.7
      - 9.1 / 18.7
      - 0
      - 0
      - 17,790
      - 886.1
      - ``e6a0725``
-   *      - 1056.2 / 1551.3
+   * - ``agd_unpacker_asm`` (vc1)
+     - 1056.2 / 1551.3
      - 23.5 / 22.2
      - 0
      - 0
      - 14,961
      - 935.9
      - ``09bf656``
-   *      - 1233.0 / 1625.6
+   * - ``agd_unpacker_asm`` (vc2)
+     - 1233.0 / 1625.6
      - 21.5 / 22.7
      - 0
      - 0
@@ -881,25 +967,50 @@ and hold buffer cells.
      - 24,741
      - 1,435.1
      - ``e6a0725``
+   * - ``agd_str_port``
+     - 1131.5 / 1333.5
+     - 32.1 / 45.1
+     - 0
+     - 0
+     - 35,015
+     - 1,641.8
+     - ``d68130b``
 
 ``agd_packer_alloc`` misses setup at WC by 15.3 ps after routing. Its RTL
 (``e6a0725``) is the allocator in the design now, so this is a real miss, and
-``make pnr-units`` fails on it. The path has not been traced.
+``make pnr-units`` fails on it. The path has not been traced, and the
+allocator has not been laid out again.
 
-The other entries of ``PNR_UNITS`` have no layout yet. Their runs were
-queued one after another, three at a time, on a machine shared with other
-builds, where a unit of 5,000 cells took 20 to 40 minutes, and had not
-finished when this table was made:
+The stream port routed cleanly on its pin-sized die with pins on every second
+track. Its 2,513 pins, 7,372 cells after synthesis and a die of 5,684 um²
+leave most of its 35,015 cells as filler. Hold repair at CTS still found 1,840
+endpoints in violation by up to 129 ps and inserted 3,679 buffers, most of
+them in front of the message and skid registers that take their data from the
+input ports. Its tree reaches the flops after 162 to 238 ps at WC and 109 to
+160 ps at BC, while an input launches for hold at 45 ps, so these inputs fall
+short at WC by about the difference (see Constraints). The allowance of 60%
+therefore stays.
 
-- ``agd_str_port``
-- ``agd_coh_port``
-- ``agd_unpacker_rxbuf`` (vc1)
-- ``agd_regs``
-- ``agd_packer_queue`` (vc1)
-- ``agd_replay``
-- ``agd_axi_mgr``
-- ``agd_axi_sub``, not started again after the run described below
-- ``agd_deskew``
+The other entries of ``PNR_UNITS`` have no layout with the I/O clocks:
+
+- ``agd_axi_mgr`` went through CTS, where 3,155 endpoints were in violation
+  by up to 159 ps and 8,164 hold buffers were inserted, and was still in
+  detailed routing when this table was made.
+- ``agd_coh_port`` placed its 7,207 pins on its pin-sized die (8,948
+  positions) and stopped at CTS. Its 13,948 cells spread over the die, so
+  the tree has five to six buffer levels with 301 um of wire to a sink on
+  average. Hold repair found 3,109 endpoints in violation by up to 360 ps,
+  most of them at the message registers that take their data from the input
+  ports, and reached the 60%
+  limit after 13,442 buffers with 108.8 ps left. A smaller die with pins on
+  every track would shorten the tree, and a hold launch that follows the
+  tree at WC would remove most of these violations. Neither was tried.
+- ``agd_unpacker_rxbuf`` (vc1) was started after that and was still running.
+- ``agd_axi_sub`` and ``agd_deskew`` were not started, because the layouts
+  above took the memory and cores set aside for layout.
+- ``agd_regs``, ``agd_packer_queue`` (vc1) and ``agd_replay`` wait for RTL
+  changes in progress, and so does a new layout of ``agd_packer_alloc``.
+- The 16 rows above were not run again with the new constraints.
 
 Five units stopped in earlier runs, and the flow settings above came from
 them:
@@ -908,12 +1019,11 @@ them:
   buffers, stopped at CTS. ``agd_regs`` had 765 endpoints in violation by up
   to 166 ps and 99.7 ps was left after 2,433 buffers. ``agd_axi_sub`` had
   6,273 endpoints in violation by up to 301 ps, most of them at the write data
-  pins of its W beat RAM macros, and 224.9 ps was left after 7,598 buffers. We
-  expect ``agd_axi_sub`` to need many times that number.
+  pins of its W beat RAM macros, and 224.9 ps was left after 7,598 buffers.
 - ``agd_packer_xbar`` (2,553 pins) did not fit its pins on the edge of its
   die at two tracks per pin, and ``agd_coh_port`` (7,207 pins) not even at
-  one track per pin. ``agd_str_port`` did not finish global routing for
-  congestion next to its pins.
+  one track per pin. ``agd_str_port`` did not finish
+  global routing for congestion next to its pins.
 
 The rows of ``agd_reconfig``, ``agd_remote``, ``agd_link_mgr``,
 ``agd_unpacker_asm`` (vc0) and ``agd_unpacker_rxbuf`` (vc0) were laid out
