@@ -955,11 +955,17 @@ The other entries of ``PNR_UNITS`` have no layout with the I/O clocks:
   limit after 13,442 buffers with 108.8 ps left. A smaller die with pins on
   every track would shorten the tree, and a hold launch that follows the
   tree at WC would remove most of these violations. Neither was tried.
-- ``agd_unpacker_rxbuf`` (vc1) was started after that and was still running.
-- ``agd_axi_sub`` and ``agd_deskew`` were not started, because the layouts
-  above took the memory and cores set aside for layout.
-- ``agd_regs``, ``agd_packer_queue`` (vc1) and ``agd_replay`` wait for RTL
-  changes in progress, and so does a new layout of ``agd_packer_alloc``.
+- ``agd_unpacker_rxbuf`` (vc1) stopped at CTS. Hold repair found 2,003
+  endpoints in violation by up to 211 ps, the worst at the write data pins of
+  its RAM macros, which ask for 50 ps of hold. The 6,890 buffers it inserted
+  met hold, but detailed placement then found no legal site for 19 of them.
+- ``agd_regs`` was started on the RTL of the main line at ``059e48b`` and
+  was still running.
+- ``agd_axi_sub`` and ``agd_deskew`` were not started, because beside the
+  routing of ``agd_axi_mgr`` they would have taken more memory than is set
+  aside for layout.
+- ``agd_packer_queue`` (vc1) and ``agd_replay`` wait for RTL changes in
+  progress, and so does a new layout of ``agd_packer_alloc``.
 - The 16 rows above were not run again with the new constraints.
 
 Five units stopped in earlier runs, and the flow settings above came from
