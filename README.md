@@ -236,57 +236,51 @@ must be killed by their test, two are waived with a reason and one is proved equ
 
 ## Known issues
 
-Each failing test is listed in `dv/known_issues.txt` with its reason and does not fail CI:
+Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI:
 
-- `packer:lone_stream`, `packer:lone_data` and `link:lone_stream_x32`: a single 5-slot VC
-  sending alone gets 0.5 messages per cycle at x32, against the 1.0 that one message end per
-  beat and two beats per flit allow, because a beat that is not full closes the flit. A fix
-  reached 1.0, but with it `link:apb_after_reset` lost or reordered coherence responses after a
-  reset, so it was taken out again (design review 26).
-- `link:latency_x8` at seeds 4 and 5 and `link_small:latency_x8` at seed 4: the slowest stream
-  beat at x8 takes 41, 43 and 41 cycles against the 40-cycle target. Three close beats each close
-  a flit of their own, for the reason above (design review 27).
-- `link_small:poison_far_retrain` and `link_small:poison_lane_cut`: at x8 the far end counts 2
-  CRC errors where the poison gives 1. The extra one is most likely the flit that its receiver
-  cuts short and pads as bad when it leaves ACTIVE. This was not traced.
-- `link_small:axi_b_under_r_stall`: the bench no longer reaches 64 writes outstanding at once
-  (17 at most) since the AXI driver holds an early-W write's AW only while its first W beat is
-  presented. Not traced further.
+- `link_small:latency_x8` at seed 4: one stream beat at x8 takes 41 cycles against the 40-cycle
+  target. Three beats pushed 3 and 5 cycles apart each get an 8-beat flit of their own, because
+  the second flit closes after a beat that is not full while the first is still offered, and the
+  third waits for both. The small build has neither the lone-VC fill nor the start hold of the
+  default build (design review 27).
 
 Weaknesses known without a failing test:
 
+- `agd_packer_alloc` in the small configuration has -56.1 ps of setup slack before placement
+  (`make synth-unit UNIT=agd_packer_alloc SYN_CFG=small`), on the path from the `wr_ptr` port
+  through the tables to the `plan_ends` port, and its last layout missed setup by 15.3 ps.
 - A link-manager message waits for a configuration or register message that the sideband took
-  before it was asked for, because a message once taken is never pre-empted. The worst repair
-  in `soak_mixed` (4,397 cycles, target 5,000) is a RETRAIN behind the CFG propose of a COMMIT
-  at the receiving end of the cut direction, which `repair_commit_queued` reproduces (4,395).
-  Design review 23 gives what was tried and what would help.
-- `RETRAINS` counts one retrain when both directions of an end start one in the same cycle,
-  where the specification counts one per retrain of either direction. The retrain tests accept
-  1 or 2 there.
-- A receiver that leaves ACTIVE by itself completes the flit it was receiving with bad beats
-  and counts one CRC error. If both retrain rows of a retrain started at the transmitter are
-  lost, the far receiver frames PRBS rows until the retrain request arrives, as before.
-- A poisoned flit still gives two CRC errors if the far receiver checks it and both directions
-  then retrain before its NAK returns, on a cause other than a software retrain at the
-  transmitting end (stated in the specification).
+  before it was asked for, because a message once taken is never pre-empted. The arbiter already
+  grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
+  behind the CFG propose of a COMMIT at the receiving end of the cut direction, which
+  `repair_commit_queued` reproduces (4,395 cycles against the 5,000-cycle target). Design review
+  23 gives what was tried and what would help.
+- If both retrain rows of a retrain started at the transmitter are lost, the far receiver frames
+  PRBS rows until the retrain request arrives, as before the retrain rows existed.
+- A receiver takes a poison repeat (CRC XOR 0xFFFF0000) as good for the one seq whose poison it
+  counted, so for that seq one more 32-bit CRC value is accepted. After a poison and a retrain,
+  go-back-N may send the good copy of the poisoned flit twice (the NAK replay and the replay
+  after the retrain), which the specification allows, so `poison_far_retrain_checked` counts
+  poisoned copies exactly and prints the good ones.
 - In the small build a lone 5-slot VC gets 0.25 messages per cycle of the 0.375 that its slots
   allow (`lone_stream_small` and `lone_data_small` in the packer bench, not in the suite).
-- The cover point of ACTIVE to ALIGN at the transmitter is not hit by any test, so CI does not
-  run `make coverage` with `COVERAGE_STRICT=1`.
 - The 32-bit counters cannot be driven to saturation through the link in simulated time, so
   `counters_saturate` saturates a 16-bit LANE_ERR counter through the link and checks
   CRC_ERRORS for an exact count and its clear on read only.
 - The registered RAM pins of the replay buffer still cost most of the 52,704 cells of
   `agd_replay` (504.0 ps before placement, `make synth-unit UNIT=agd_replay SYN_CORES=2`).
 - Flit data through the replay buffer is proved at 32 lanes with 4 entries only, on an 8-bit
-  packer word.
+  packer word, because the RAM macros are cut out of the proof at 128 entries.
 - The formal notes list two findings that no proof fails on: an ACK matched in the cycle a
   message is first sent, and the credit return bound holding only while flits have two or more
   beats.
-- The small top has 234.2 ps left before placement (`make synth SYN_CFG=small`), under the
-  250 ps we keep for placement, on the write-data balance counter of `agd_axi_sub`.
-- A unit laid out alone needs hold buffers on every input that it registers, because the 50 ps
-  minimum input delay is checked against the clock at the port and not at the flops.
+- The small top has 234.2 ps left before placement (`make synth SYN_CFG=small` at commit
+  `e6a0725`), under the 250 ps we keep for placement, on the write-data balance counter of
+  `agd_axi_sub`. It has not been synthesized again since.
+- A unit laid out alone still needs hold buffers at WC on the inputs that it registers directly.
+  The I/O clocks launch inputs for hold at the BC insertion delay (45 ps) in both corners,
+  because one constraint file serves both, while the WC trees reach their flops after 160 ps or
+  more (`agd_str_port` took 3,679 buffers).
 - The fake memory macros are simulated only in the gate-level tests, because the RTL benches
   use the flop arrays of the RAM wrappers, and neither gate-level test has run to the end.
 - The reconfiguration Murphi model was cut down to fit five minutes on a loaded machine. It no
