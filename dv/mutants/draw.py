@@ -240,6 +240,14 @@ def shuffled(items, key):
     return result.stdout.splitlines()
 
 
+def unit_of(module):
+    """Unit whose patterns hold a module."""
+    for unit, patterns in UNITS.items():
+        if any(pathlib.Path(module).match(pattern) for pattern in patterns):
+            return unit
+    raise SystemExit(f"{module} is in no unit")
+
+
 def unit_files(patterns):
     files = []
     for pattern in patterns:
@@ -278,19 +286,39 @@ def main():
     parser.add_argument("--repin", action="store_true", help="update the lines of moved rows")
     parser.add_argument("--units", nargs="+", default=[],
                         help="draw only these units' share of the total, for units built later")
+    parser.add_argument("--modules", nargs="+", default=[],
+                        help="draw one control and one data row in each of these modules")
     args = parser.parse_args()
     if args.repin:
         return repin()
 
     taken = set()
     next_id = 1
-    if args.add or args.units:
+    if args.add or args.units or args.modules:
         for row in TABLE.read_text().splitlines():
             fields = row.split("\t")
             if row.startswith("#") or fields[0] == "id":
                 continue
             taken.add((fields[2], fields[6]))
             next_id = max(next_id, int(fields[0][1:]) + 1)
+
+    # One control and one data line per module. The order of a module's lines is keyed by the
+    # first id of the draw, so that a later draw of the same module does not repeat it.
+    if args.modules:
+        rows = []
+        for module in args.modules:
+            path = pathlib.Path("rtl") / f"{module}.sv"
+            pool = {"control": [], "data": []}
+            for number, line, kind, region, reset in scan(path):
+                if mutations(line, region, reset) and (str(path), line) not in taken:
+                    pool[kind].append(f"{path}:{number}")
+            for kind in ("control", "data"):
+                if not pool[kind]:
+                    print(f"{module}: no {kind} line left", file=sys.stderr)
+                    continue
+                site = shuffled(pool[kind], f"agd-{module}-{kind}-m{next_id}")[0]
+                rows.append((unit_of(module), kind, site))
+        return print_rows(rows, next_id)
 
     pools = {}
     logic_lines = {}
@@ -325,6 +353,10 @@ def main():
               "rtl/ on purpose, never into the design.")
         print("\t".join(["id", "unit", "file", "line", "kind", "operator", "old", "new", "test",
                          "status"]))
+    print_rows(rows, next_id)
+
+
+def print_rows(rows, next_id):
     for unit, kind, site in rows:
         file, number = site.rsplit(":", 1)
         line, region, reset = next((text, span, in_reset)
