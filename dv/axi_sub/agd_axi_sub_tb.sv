@@ -7,6 +7,7 @@ module agd_axi_sub_tb;
   localparam int unsigned Tags = AgdDefaultCfg.AxiTags;
   localparam int unsigned DataSlots = AxiDataBits / SlotBits;
   localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned EarlyWLimit = 4;  // W beats held ahead of their AW with the link up
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespExOkay = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -185,6 +186,9 @@ module agd_axi_sub_tb;
   int unsigned       aw_pct = 100;
   bit                w_eager = 1'b0;
   int unsigned       early_beats = 0;
+  int unsigned       early_held = 0;      // W beats taken whose AW is not taken yet
+  int unsigned       early_held_max = 0;
+  bit                down_seen = 1'b0;
   int unsigned       w_beats = 0;
   int unsigned       r_beats = 0;
   bit                far_hold = 1'b0;
@@ -502,6 +506,8 @@ module agd_axi_sub_tb;
     aw_pending.delete();
     w_plan.delete();
     w_beat = 0;
+    early_held = 0;
+    down_seen = 1'b0;
     for (int id = 0; id < Ids; id++) begin
       read_expect[id].delete();
       write_expect[id].delete();
@@ -597,6 +603,7 @@ module agd_axi_sub_tb;
       txns[seq].taken = 1'b1;
       txns[seq].no_msg = down_now;
       txns[seq].cut = down_now;
+      early_held -= txns[seq].port_beats;
       write_expect[txns[seq].ax.id].push_back(seq);
       writes_out++;
       if (hold_check && !down_now && old_pending() != 0) begin
@@ -605,7 +612,10 @@ module agd_axi_sub_tb;
     end
     if (axi_req.w_valid && axi_rsp.w_ready) begin
       w_beats++;
-      if (!txns[w_plan[0]].taken) early_beats++;
+      if (!txns[w_plan[0]].taken) begin
+        early_beats++;
+        early_held++;
+      end
       txns[w_plan[0]].port_beats++;
       if (w_beat == int'(txns[w_plan[0]].ax.len)) begin
         void'(w_plan.pop_front());
@@ -621,6 +631,16 @@ module agd_axi_sub_tb;
     if (axi_rsp.b_valid && axi_req.b_ready) begin
       check_b();
     end
+
+    // Early W limit, while the link has stayed up since the reset
+    down_seen = down_seen || down_now;
+    if (!down_seen) begin
+      if (early_held > EarlyWLimit) begin
+        error($sformatf("%0d W beats held ahead of their AW", early_held));
+      end
+      early_held_max = (early_held > early_held_max) ? early_held : early_held_max;
+    end
+
     max_reads_out  = (reads_out > max_reads_out) ? reads_out : max_reads_out;
     max_writes_out = (writes_out > max_writes_out) ? writes_out : max_writes_out;
     if (count_check && (reads_out > Tags || writes_out > Tags)) begin
@@ -827,8 +847,10 @@ module agd_axi_sub_tb;
       aw_pct = 30;
     end
     wait_done(MaxCycles);
-    $display("MEASURE random W beats taken ahead of their AW %0d", early_beats);
+    $display("MEASURE random W beats taken ahead of their AW %0d, at most %0d held at once",
+             early_beats, early_held_max);
     if (early_beats == 0) error("no W beat came ahead of its AW");
+    if (early_held_max != EarlyWLimit) error("the early W limit was never reached");
   endtask
 
   task automatic run_quiesce();
