@@ -7,6 +7,7 @@ module agd_codec_top #(
     input  logic                        clk,
     input  logic                        rst_n,
     // generator, 32 lanes
+    input  logic                        gen_wide_flush,
     input  logic                        gen_wide_in_valid,
     output logic                        gen_wide_in_ready,
     input  logic [  WideBits-1:0]       gen_wide_in_data,
@@ -27,6 +28,7 @@ module agd_codec_top #(
     output logic                        chk_wide_out_last,
     output logic                        chk_wide_out_crc_ok,
     // generator, 8 lanes
+    input  logic                        gen_narrow_flush,
     input  logic                        gen_narrow_in_valid,
     output logic                        gen_narrow_in_ready,
     input  logic [NarrowBits-1:0]       gen_narrow_in_data,
@@ -73,7 +75,7 @@ module agd_codec_top #(
   ) u_gen_wide (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (1'b0),
+      .flush     (gen_wide_flush),
       .in_valid  (gen_wide_in_valid),
       .in_ready  (gen_wide_in_ready),
       .in_data   (gen_wide_in_data),
@@ -107,7 +109,7 @@ module agd_codec_top #(
   ) u_gen_narrow (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (1'b0),
+      .flush     (gen_narrow_flush),
       .in_valid  (gen_narrow_in_valid),
       .in_ready  (gen_narrow_in_ready),
       .in_data   (gen_narrow_in_data),

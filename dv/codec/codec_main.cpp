@@ -162,9 +162,11 @@ class Bench {
 
   void idle() {
     Vagd_codec_top* t = top_.get();
+    t->gen_wide_flush = 0;
     t->gen_wide_in_valid = 0;
     t->gen_wide_out_ready = 0;
     t->chk_wide_in_valid = 0;
+    t->gen_narrow_flush = 0;
     t->gen_narrow_in_valid = 0;
     t->gen_narrow_out_ready = 0;
     t->chk_narrow_in_valid = 0;
@@ -188,6 +190,7 @@ class Bench {
 struct CrcPorts {
   const char* name;
   int beat_words;
+  CData* gen_flush;
   CData* gen_in_valid;
   CData* gen_in_ready;
   uint32_t* gen_in_data;
@@ -213,6 +216,7 @@ struct CrcPorts {
 CrcPorts wide_ports(Vagd_codec_top* t) {
   return {"x32",
           32,
+          &t->gen_wide_flush,
           &t->gen_wide_in_valid,
           &t->gen_wide_in_ready,
           t->gen_wide_in_data.data(),
@@ -236,6 +240,7 @@ CrcPorts wide_ports(Vagd_codec_top* t) {
 CrcPorts narrow_ports(Vagd_codec_top* t) {
   return {"x8",
           8,
+          &t->gen_narrow_flush,
           &t->gen_narrow_in_valid,
           &t->gen_narrow_in_ready,
           t->gen_narrow_in_data.data(),
@@ -430,6 +435,81 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
         std::string(ports.name) + " full-rate phase moved " + std::to_string(full_rate_beats) +
             " beats in " + std::to_string(full_rate_cycles) + " cycles");
   std::printf("%s: %ld flits, %ld poisoned, %ld checks\n", ports.name, out_flits, poisoned,
+              checks);
+}
+
+// TESTS: CRC GENERATOR FLUSH
+// Some flits are cut after a random number of beats. The beats taken are let out and a flush
+// follows, so the generator is empty but its running CRC is partway through a flit. Every flit
+// sent whole must carry zlib's CRC of its own bytes.
+void test_crc_gen_flush(Bench& bench, CrcPorts ports, int flit_count) {
+  const int beats = ports.flit_beats();
+  std::vector<uint32_t> words(ports.beat_words);
+  long cuts = 0;
+  long whole = 0;
+  *ports.chk_in_valid = 0;
+
+  for (int n = 0; n < flit_count; ++n) {
+    Flit flit = random_flit(bench.rng());
+    flit.poison = bench.chance(10);
+    const bool cut = bench.chance(40);
+    const int send = cut ? 1 + static_cast<int>(bench.next() % (beats - 1)) : beats;
+    Flit expected = flit;
+    put_crc(expected, zlib_crc(flit) ^ (flit.poison ? 0xFFFFFFFFu : 0));
+    const std::string what = std::string(ports.name) + " flit " + std::to_string(n);
+
+    int in_beat = 0;
+    int out_beat = 0;
+    for (int cycle = 0; out_beat < send && cycle < 1000; ++cycle) {
+      bool in_valid = in_beat < send && bench.chance(70);
+      *ports.gen_in_valid = in_valid;
+      if (in_valid) {
+        Flit junk = flit;
+        put_crc(junk, static_cast<uint32_t>(bench.next()));
+        beat_to_words(junk, in_beat, ports.beat_words, ports.gen_in_data);
+        *ports.gen_in_last = in_beat == beats - 1;
+        *ports.gen_in_poison = flit.poison;
+      }
+      *ports.gen_out_ready = bench.chance(70);
+      bench.settle();
+      if (*ports.gen_out_valid && *ports.gen_out_ready) {
+        const bool last = out_beat == beats - 1;
+        beat_to_words(expected, out_beat, ports.beat_words, words.data());
+        std::string beat = what + " beat " + std::to_string(out_beat);
+        if (std::memcmp(words.data(), ports.gen_out_data, 4 * ports.beat_words) != 0 && last) {
+          Flit got = expected;
+          words_to_beat(ports.gen_out_data, out_beat, ports.beat_words, got);
+          beat += " crc " + hex32(get_crc(got)) + ", zlib " + hex32(get_crc(expected));
+        }
+        check(std::memcmp(words.data(), ports.gen_out_data, 4 * ports.beat_words) == 0, beat);
+        check(*ports.gen_out_last == last, beat + " out_last");
+        check(*ports.gen_out_poison == (last && flit.poison), beat + " out_poison");
+        ++out_beat;
+      }
+      if (in_valid && *ports.gen_in_ready) ++in_beat;
+      bench.clock();
+    }
+    check(out_beat == send, what + " sent " + std::to_string(out_beat) + " of " +
+                                std::to_string(send) + " beats");
+
+    if (cut) {
+      *ports.gen_in_valid = 0;
+      *ports.gen_out_ready = 0;
+      *ports.gen_flush = 1;
+      bench.clock();
+      *ports.gen_flush = 0;
+      bench.settle();
+      check(!*ports.gen_out_valid, what + " out_valid after the flush");
+      ++cuts;
+    } else {
+      ++whole;
+    }
+  }
+
+  *ports.gen_in_valid = 0;
+  check(cuts > 0 && whole > 0, std::string(ports.name) + " cut " + std::to_string(cuts) +
+                                   " flits, sent " + std::to_string(whole) + " whole");
+  std::printf("%s: %ld flits cut by a flush, %ld whole, %ld checks\n", ports.name, cuts, whole,
               checks);
 }
 
@@ -946,6 +1026,10 @@ int main(int argc, char** argv) {
     test_crc_gen(bench, wide_ports(bench.top()), 1500);
   } else if (test == "crc_gen_x8") {
     test_crc_gen(bench, narrow_ports(bench.top()), 600);
+  } else if (test == "crc_gen_flush_x32") {
+    test_crc_gen_flush(bench, wide_ports(bench.top()), 400);
+  } else if (test == "crc_gen_flush_x8") {
+    test_crc_gen_flush(bench, narrow_ports(bench.top()), 200);
   } else if (test == "crc_chk_x32") {
     test_crc_chk(bench, wide_ports(bench.top()), 1000);
   } else if (test == "crc_chk_x8") {
