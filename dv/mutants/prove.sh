@@ -18,8 +18,29 @@ mkdir -p "$dir"
 sed "s/^module $module\b/module ${module}_gold/" "$file" >"$dir/gold.sv"
 awk -v n="$line" -v new="$new" 'NR == n { match($0, /^ */); $0 = substr($0, 1, RLENGTH) new } { print }' "$file" |
   sed "s/^module $module\b/module ${module}_gate/" >"$dir/gate.sv"
-cp "dv/mutants/equiv/${id}_miter.sv" "dv/mutants/equiv/$id.sby" "$dir/"
 
+# The other design files, for a proof that needs the package or a submodule
+mkdir -p "$dir/rtl"
+cp rtl/*.sv syn/fakeram_stubs.sv "$dir/rtl/"
+rm "$dir/rtl/$module.sv"
+
+# A SymbiYosys miter, or a Yosys equivalence script where the fault changes no register and
+# the submodules can stay shared black boxes
+if [[ -f dv/mutants/equiv/$id.ys ]]; then
+  cp "dv/mutants/equiv/$id.ys" "$dir/"
+  cd "$dir"
+  yosys -q -l equiv.log "$id.ys" >/dev/null 2>&1 || true
+  if grep -q 'Equivalence successfully proven' equiv.log; then
+    echo "$id: equivalent (proof passed)"
+  else
+    tail -n 3 equiv.log
+    echo "$id: not proved"
+    exit 1
+  fi
+  exit 0
+fi
+
+cp "dv/mutants/equiv/${id}_miter.sv" "dv/mutants/equiv/$id.sby" "$dir/"
 cd "$dir"
 sby -f "$id.sby" >sby.log 2>&1 || true
 if grep -q 'DONE (PASS' sby.log; then
