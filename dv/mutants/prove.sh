@@ -29,24 +29,19 @@ rm "$dir/rtl/$module.sv"
 if [[ -f dv/mutants/equiv/$id.ys ]]; then
   cp "dv/mutants/equiv/$id.ys" "$dir/"
   cd "$dir"
-  yosys -q -l equiv.log "$id.ys" >/dev/null 2>&1 || true
-  if grep -q 'Equivalence successfully proven' equiv.log; then
-    echo "$id: equivalent (proof passed)"
-  else
-    tail -n 3 equiv.log
-    echo "$id: not proved"
-    exit 1
-  fi
-  exit 0
+  yosys -q -l proof.log "$id.ys" >/dev/null 2>&1 || true
+  passed='Equivalence successfully proven'
+else
+  cp "dv/mutants/equiv/${id}_miter.sv" "dv/mutants/equiv/$id.sby" "$dir/"
+  cd "$dir"
+  sby -f "$id.sby" >proof.log 2>&1 || true
+  passed='DONE (PASS'
 fi
 
-cp "dv/mutants/equiv/${id}_miter.sv" "dv/mutants/equiv/$id.sby" "$dir/"
-cd "$dir"
-sby -f "$id.sby" >sby.log 2>&1 || true
-if grep -q 'DONE (PASS' sby.log; then
+if grep -qF "$passed" proof.log; then
   echo "$id: equivalent (proof passed)"
 else
-  tail -n 3 sby.log
+  tail -n 3 proof.log
   echo "$id: not proved"
   exit 1
 fi
