@@ -18,7 +18,7 @@ UNITS = {
     "unpack": ["agd_unpacker*", "agd_credit"],
     "sideband": ["agd_sideband*"],
     "link_mgr": ["agd_link_mgr*"],
-    "regs": ["agd_regs*"],
+    "regs": ["agd_regs*", "agd_status"],
     "reconfig": ["agd_reconfig*", "agd_remote*"],
     "axi_sub": ["agd_axi_sub*"],
     "axi_mgr": ["agd_axi_mgr*"],
