@@ -6,9 +6,10 @@ table=dv/mutants/mutants.tsv
 out=build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-900}
-# Models compile without optimization. The unit tests run for seconds, so the compile takes
-# most of a mutant's time, and -O0 cuts it by about a third.
-model_opt=${MUTANT_MODEL_OPT:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0}
+# Unit bench models compile without optimization. Their tests run for seconds, so the compile
+# takes most of a mutant's time, and -O0 cuts it by about a third. Link tests run for minutes
+# and keep the usual flags.
+unit_opt=${MUTANT_MODEL_OPT:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0}
 ((jobs < 1)) && jobs=1
 
 # ROWS
@@ -52,8 +53,9 @@ make_tree() {
 }
 
 build_bench() {
-  local dir=$1 bench=$2
-  make -C "$dir/tree" --no-print-directory -j2 ONLY="$bench" MODEL_OPT="$model_opt" benches \
+  local dir=$1 bench=$2 flags=()
+  [[ $bench == link* && $bench != link_mgr* ]] || flags=(MODEL_OPT="$unit_opt")
+  make -C "$dir/tree" --no-print-directory -j2 ONLY="$bench" "${flags[@]}" benches \
     >"$dir/build.log" 2>&1 || return 1
   make -s -C "$dir/tree" --no-print-directory ONLY="$bench" \
     --eval 'mutant-binary: ; @echo $(BIN_$(ONLY))' mutant-binary
