@@ -38,6 +38,8 @@ struct FlitSeen {
   Trailer trailer;
   bool crc_ok = false;
   bool poisoned = false;  // bad CRC the test asked for; the far receiver drops it
+  uint32_t crc_xor = 0;   // CRC field XOR the CRC: 0xFFFFFFFF poisoned, 0xFFFF0000 repeat
+  bool repeat = false;    // poison repeat, checked like a flit with a good CRC
   LaneMap map;
   int rows = 0;
 };
@@ -67,8 +69,10 @@ class LaneMonitor {
   // COUNTERS
   uint64_t flits = 0;
   uint64_t crc_errors = 0;
+  uint64_t repeats = 0;
   uint64_t marker_rows = 0;
   uint64_t map_changes = 0;
+  uint64_t epoch_steps = 0;  // map epochs advanced, one per retrain of the direction
   uint64_t partial_flits = 0;
   uint64_t unmapped_events = 0;
   uint64_t retrain_rows = 0;

@@ -153,7 +153,8 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
 | repair, lane cut during a replay | at most 5,000 cycles | 3,218 | |
 | repair, lane cut right after a COMMIT | at most 5,000 cycles | 3,335 | `repair_after_commit` |
-| repair, lane cut during remote register reads | at most 5,000 cycles | 3,937 | `repair_remote_burst` |
+| repair, lane cut during remote register reads | at most 5,000 cycles | 3,935 | `repair_remote_burst` |
+| repair, lane cut as the receiving end's COMMIT is queued | at most 5,000 cycles | 4,395 | `repair_commit_queued` |
 | repair, lane cut under a poisoned flit | at most 5,000 cycles | 3,196 | `poison_lane_cut` |
 | stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | coherence and stream saturated, no AXI traffic |
 | stack reconfiguration stall, AXI saturated too | at most 64 cycles | 0 | `reconfig_stall_axi` |
@@ -241,10 +242,6 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
 - `link:latency_x8` at seeds 4 and 5 and `link_small:latency_x8` at seed 4: the slowest stream
   beat at x8 takes 41, 43 and 41 cycles against the 40-cycle target. Three close beats each close
   a flit of their own, for the reason above (design review 27).
-- `link:down_sideband_active`, also in the small bench: a remote read taken after the sideband
-  has failed ends with PSLVERR 6 cycles after its setup phase, 3 more than a local read, where
-  the specification has it end in the cycle after it is taken. The specification does not say
-  when the register file hands the access to the remote controller.
 - `link_small:poison_far_retrain` and `link_small:poison_lane_cut`: at x8 the far end counts 2
   CRC errors where the poison gives 1. The extra one is most likely the flit that its receiver
   cuts short and pads as bad when it leaves ACTIVE. This was not traced.
@@ -254,11 +251,11 @@ Each failing test is listed in `dv/known_issues.txt` with its reason and does no
 
 Weaknesses known without a failing test:
 
-- Link-manager messages have no priority on the sideband. The worst repair in `soak_mixed`
-  takes 4,397 cycles (target 5,000), because the MAP waits behind the configuration messages
-  after a COMMIT. `repair_after_commit` measures 3,335 cycles and `repair_remote_burst` 3,937,
-  so neither reproduces that timing. Holding the other clients
-  while a direction trains made both about 1,000 cycles slower and was not kept.
+- A link-manager message waits for a configuration or register message that the sideband took
+  before it was asked for, because a message once taken is never pre-empted. The worst repair
+  in `soak_mixed` (4,397 cycles, target 5,000) is a RETRAIN behind the CFG propose of a COMMIT
+  at the receiving end of the cut direction, which `repair_commit_queued` reproduces (4,395).
+  Design review 23 gives what was tried and what would help.
 - `RETRAINS` counts one retrain when both directions of an end start one in the same cycle,
   where the specification counts one per retrain of either direction. The retrain tests accept
   1 or 2 there.
@@ -283,9 +280,9 @@ Weaknesses known without a failing test:
 - Flit data through the replay buffer is checked by a bounded run of 10 cycles, not across the
   seq wrap. The replay progress bound is proved at 32 lanes with 4 entries and at 8 lanes, not
   at 32 lanes with 128 entries or at 16 lanes.
-- The formal notes list three findings that no proof fails on: an ACK matched in the cycle a
-  message is first sent, a lowered `sb_retry_max` passed by the retry count, and the credit
-  return bound holding only while flits have two or more beats.
+- The formal notes list two findings that no proof fails on: an ACK matched in the cycle a
+  message is first sent, and the credit return bound holding only while flits have two or more
+  beats.
 - The small top has 234.2 ps left before placement (`make synth SYN_CFG=small`), under the
   250 ps we keep for placement, on the write-data balance counter of `agd_axi_sub`.
 - A unit laid out alone needs hold buffers on every input that it registers, because the 50 ps
