@@ -508,7 +508,7 @@ void test_crc_gen(Bench& bench, CrcPorts ports, int flit_count) {
 // TESTS: CRC GENERATOR FLUSH
 // Some flits are cut after a random number of beats. The beats taken are let out and a flush
 // follows, so the generator is empty but its running CRC is partway through a flit. Every flit
-// sent whole must carry zlib's CRC of its own bytes.
+// sent whole must carry zlib's CRC of its own bytes, masked for a poison or a repeat.
 void test_crc_gen_flush(Bench& bench, CrcPorts ports, int flit_count) {
   const int beats = ports.flit_beats();
   std::vector<uint32_t> words(ports.beat_words);
@@ -519,10 +519,11 @@ void test_crc_gen_flush(Bench& bench, CrcPorts ports, int flit_count) {
   for (int n = 0; n < flit_count; ++n) {
     Flit flit = random_flit(bench.rng());
     flit.poison = bench.chance(10);
+    flit.repeat = bench.chance(10);
     const bool cut = bench.chance(40);
     const int send = cut ? 1 + static_cast<int>(bench.next() % (beats - 1)) : beats;
     Flit expected = flit;
-    put_crc(expected, zlib_crc(flit) ^ (flit.poison ? 0xFFFFFFFFu : 0));
+    put_crc(expected, zlib_crc(flit) ^ (flit.poison ? 0xFFFFFFFFu : flit.repeat ? 0xFFFF0000u : 0));
     const std::string what = std::string(ports.name) + " flit " + std::to_string(n);
 
     int in_beat = 0;
@@ -536,6 +537,7 @@ void test_crc_gen_flush(Bench& bench, CrcPorts ports, int flit_count) {
         beat_to_words(junk, in_beat, ports.beat_words, ports.gen_in_data);
         *ports.gen_in_last = in_beat == beats - 1;
         *ports.gen_in_poison = flit.poison;
+        *ports.gen_in_repeat = flit.repeat;
       }
       *ports.gen_out_ready = bench.chance(70);
       bench.settle();
