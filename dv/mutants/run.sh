@@ -6,6 +6,10 @@ table=dv/mutants/mutants.tsv
 out=build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-900}
+# Unit bench models compile without optimization. Their tests run for seconds, so the compile
+# takes most of a mutant's time, and -O0 cuts it by about a third. Link tests run for minutes
+# and keep the usual flags.
+unit_opt=${MUTANT_MODEL_OPT:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0}
 ((jobs < 1)) && jobs=1
 
 # ROWS
@@ -49,8 +53,10 @@ make_tree() {
 }
 
 build_bench() {
-  local dir=$1 bench=$2
-  make -C "$dir/tree" --no-print-directory -j2 ONLY="$bench" benches >"$dir/build.log" 2>&1 || return 1
+  local dir=$1 bench=$2 flags=()
+  [[ $bench == link* && $bench != link_mgr* ]] || flags=(MODEL_OPT="$unit_opt")
+  make -C "$dir/tree" --no-print-directory -j2 ONLY="$bench" "${flags[@]}" benches \
+    >"$dir/build.log" 2>&1 || return 1
   make -s -C "$dir/tree" --no-print-directory ONLY="$bench" \
     --eval 'mutant-binary: ; @echo $(BIN_$(ONLY))' mutant-binary
 }
