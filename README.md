@@ -144,10 +144,10 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | --- | --- | --- | --- |
 | payload, x32, all stacks saturated (AXI included), no errors | at least 93% | 93.71% each way | 200-cycle round trip |
 | payload, bit-error rate 1e-7 per lane, AXI included | at least 88% | 91.5% and 91.8% | 200-cycle round trip |
-| stream latency, x32 | at most 40 cycles | 21 | zero delay, zero skew |
-| stream latency, x16 | at most 40 cycles | 26 | zero delay, zero skew |
-| stream latency, x8 | at most 40 cycles | 38 (41 and 43 at seeds 4 and 5, missed) | zero delay, zero skew, seeds 1 to 8 |
-| stream rate sending alone, x32 | 1 message per cycle (port rate) | 0.5 (missed) | `lone_stream_x32` |
+| stream latency, x32 | at most 40 cycles | 22 (21 to 22 over seeds 1 to 8) | zero delay, zero skew |
+| stream latency, x16 | at most 40 cycles | 25 (24 to 26 over seeds 1 to 8) | zero delay, zero skew |
+| stream latency, x8 | at most 40 cycles | 38 (35 to 38 over seeds 1 to 8) | zero delay, zero skew |
+| stream rate sending alone, x32 | 1 message per cycle (port rate) | 1.000 | `lone_stream_x32` |
 | first stream beat after link up or a reset | at most 40 cycles | 20 | ports open once their credits are known |
 | repair, one lane cut | at most 5,000 cycles | 3,199 | cut to resumed traffic |
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
@@ -157,13 +157,14 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | repair, lane cut as the receiving end's COMMIT is queued | at most 5,000 cycles | 4,395 | `repair_commit_queued` |
 | repair, lane cut under a poisoned flit | at most 5,000 cycles | 3,196 | `poison_lane_cut` |
 | stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | coherence and stream saturated, no AXI traffic |
-| stack reconfiguration stall, AXI saturated too | at most 64 cycles | 0 | `reconfig_stall_axi` |
-| worst repair in the soak test | at most 5,000 cycles | 4,397 | `soak_mixed`, events under full load and 1e-7 |
+| stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
+| worst repair in the soak test | at most 5,000 cycles | 3,372 | `soak_mixed`, events under full load and 1e-7 |
 | AXI transactions outstanding at once | 64 reads and 64 writes | 64 and 64 | `axi_outstanding` |
-| 8 lanes: stream latency, x8 | at most 40 cycles | 38 (41 at seed 4, missed) | zero delay, zero skew, seeds 1 to 8 |
+| 8 lanes: stream latency, x8 | at most 40 cycles | 38 (36 to 40 over seeds 1 to 8, and 41 at seed 4, missed) | zero delay, zero skew |
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
 | 8 lanes: payload | none stated | 93.70% | |
-| 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 2 | `reconfig_stall_axi` |
+| 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
+| 8 lanes: worst repair in the soak test | at most 5,000 cycles | 4,373 | `soak_mixed` |
 
 `make synth-units` times every unit before placement against the 2,500 ps clock at the slow
 corner, at the default configuration and with `SYN_CFG=small`, and `make synth SYN_CFG=small`
