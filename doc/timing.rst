@@ -994,8 +994,10 @@ therefore stays.
 The other entries of ``PNR_UNITS`` have no layout with the I/O clocks:
 
 - ``agd_axi_mgr`` went through CTS, where 3,155 endpoints were in violation
-  by up to 159 ps and 8,164 hold buffers were inserted, and was still in
-  detailed routing when this table was made.
+  by up to 159 ps and 8,164 hold buffers were inserted. Its run stopped in
+  the first pass of detailed routing (30%, 4,708 violations left, 9.1 GB)
+  and was not started again, because a second run would not have finished
+  before this table was made.
 - ``agd_coh_port`` placed its 7,207 pins on its pin-sized die (8,948
   positions) and stopped at CTS. Its 13,948 cells spread over the die, so
   the tree has five to six buffer levels with 301 um of wire to a sink on
