@@ -108,6 +108,7 @@ struct ChannelBeat {
   bool last;
   Code code;
   int index;
+  bool echo = false;
 };
 
 struct Policy {
@@ -120,6 +121,8 @@ struct Policy {
   int bad_next = 0;            // the next N flits are corrupted
   std::set<uint64_t> bad_first;  // first transmission of these records is corrupted
   std::function<bool(uint32_t&, uint32_t&)> forge;  // may rewrite ack_seq and nak of good flits
+  int echo = 0;             // copies of each good last beat, one per cycle after it
+  double echo_nak = 0.0;    // chance that a copy carries a NAK
 };
 
 struct Prediction {
@@ -219,6 +222,9 @@ struct Side {
   uint64_t poisoned = 0, poison_pulses = 0, idle_tx = 0, new_tx = 0, replay_tx = 0;
   uint64_t repeats = 0, cuts = 0, repeats_taken = 0;
   uint64_t idle_held = 0;
+  uint64_t echoes = 0, late_reads = 0;
+  bool far_valid_prev = false;
+  bool spaced = true;  // no two far trailers in consecutive cycles since reset
   uint64_t idle_bad = 0, counts_passed = 0, counts_good_idle = 0;
   uint64_t empty_recs = 0, se_requests = 0, se_acks = 0;
   uint64_t recs_total = 0, new_pulses = 0;
@@ -580,6 +586,25 @@ class Bench {
     return true;
   }
 
+  // Trailer burst: the flit carries an ACK lagging by p.echo and its copies catch up one a
+  // cycle. A real receiver spaces trailers by a flit, but the transmitter must take any timing.
+  void echo_trailer(Side& s, const Policy& p, std::deque<ChannelBeat>& ch) {
+    int base = kBeatWords * 32 - 128;
+    ChannelBeat& flit = ch.back();
+    uint32_t ack = get_bits(flit.words.data(), base + 59, 10);
+    uint32_t lagged = (ack - uint32_t(p.echo)) & kSeqMask;
+    set_bits(flit.words.data(), base + 59, 10, lagged);
+    ChannelBeat copy = flit;
+    copy.echo = true;
+    for (int n = 1; n <= p.echo; n++) {
+      copy.due = flit.due + uint64_t(n);
+      set_bits(copy.words.data(), base + 59, 10, (lagged + uint32_t(n)) & kSeqMask);
+      if (rng_.chance(p.echo_nak)) set_bits(copy.words.data(), base + 69, 1, 1);
+      ch.push_back(copy);
+      s.echoes++;
+    }
+  }
+
   void check_message(const Side& s, const Flit& flit, const Record& r, const char* where) {
     for (int w = 0; w < kMessageWords; w++) {
       if (flit[w] != r.words[w]) {
@@ -811,7 +836,14 @@ class Bench {
           }
         }
       }
-      if (!s.tx_drop) channel_[s.index].push_back(cb);
+      if (!s.tx_drop) {
+        auto& ch = channel_[s.index];
+        while (!ch.empty() && ch.back().echo && ch.back().due >= cb.due) ch.pop_back();
+        ch.push_back(cb);
+        if (cb.last && cb.code == Code::kGood && p.echo > 0 && flit_trailer(s.tx_flit).sequenced()) {
+          echo_trailer(s, p, ch);
+        }
+      }
       s.tx_beat = (s.tx_beat + 1) % kFlitBeats;
     }
     s.prev_hold = m->tx_valid && !m->tx_ready && !flush;
@@ -867,6 +899,10 @@ class Bench {
     s.naks += m->nak_sent;
     s.crc_errors += m->crc_error;
     s.dups += m->duplicate;
+    s.late_reads += m->late_read;
+    if (m->late_read && s.spaced) error("%s planned read late with trailers a flit apart", s.name);
+    s.spaced = s.spaced && !(m->far_valid && s.far_valid_prev);
+    s.far_valid_prev = m->far_valid;
     s.retrain_crc += crc_retrain;
     if (replay_retrain) {
       s.retrain_replay++;
@@ -1238,6 +1274,25 @@ std::vector<Test> make_tests() {
                      }
                    },
                    nullptr});
+
+  // Far trailers in bursts of consecutive cycles, some with a NAK, while A replays at full rate
+  tests.push_back({"late_read", 20000 * kScale,
+                   [](Bench& b) {
+                     b.policy(0).p_bad = 0.02;
+                     b.policy(1).echo = 3;
+                     b.policy(1).echo_nak = 0.2;
+                     b.side(1).ready_period = 4;
+                   },
+                   [](Bench& b, uint64_t now) {
+                     // A resume replays from an oldest entry that the bursts keep moving
+                     if (b.side(0).traffic && b.rng().below(40) == 0) b.side(0).resume = true;
+                   },
+                   [](Bench& b) {
+                     Side& a = b.side(0);
+                     std::printf("A: %" PRIu64 " trailer copies, %" PRIu64 " late reads, %" PRIu64
+                                 " replays\n", b.side(1).echoes, a.late_reads, a.replays);
+                     expect(b, b.side(1).echoes > 1000 && a.replays > 20, "trailer bursts and replays");
+                   }});
 
   // NAKs at the seq wrap
   tests.push_back({"nak_wrap", 6000 * kScale,

@@ -87,7 +87,8 @@ module agd_replay_tb
     output logic       nak_sent,
     output logic       duplicate,
     output logic       replay_started,
-    output logic       ack_out_of_window
+    output logic       ack_out_of_window,
+    output logic       late_read  // a planned replay read lost its bank
 );
 
   agd_ctrl_t          ctrl;
@@ -186,5 +187,6 @@ module agd_replay_tb
   assign far_rx_map_epoch = far_stamp.rx_map_epoch;
   assign far_marker_req = far_stamp.marker_req;
   assign retrain_cause = cause;
+  assign late_read = u_dut.u_tx.late_flit || u_dut.u_tx.late_replay || u_dut.u_tx.late_oldest;
 
 endmodule
