@@ -160,6 +160,14 @@ In the small build the crossbar holds a flit for eight cycles while the next
 one is filled, and a lone 5-slot VC waits for queue entries. It gets two
 messages per flit, of the three that the slots allow.
 
+The small build cannot spare the cycle that registered requests cost a
+message pushed in the cycle of its beat, because the stream latency at x8 is
+at its target. Each VC there registers the rest of its head, that rest plus
+all but one slot of the next message, and whether each needs a credit. In the
+beat cycle the number of queued messages (none, one or more), the push and
+the credits left select the request from these. The queue pointers and
+entries stay off the fill path, and a pushed message still joins the beat.
+
 A flush clears all three sets of registered requests with the other state of
 the fill, and in the cycle after it the fill stands still and every VC's
 budget is zero. The first beat after a flush is therefore filled from

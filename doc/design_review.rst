@@ -12,8 +12,8 @@ retrain tests at the top, findings 26 and 27 from the packer rate tests and
 the latency tests at eight seeds, findings 28 to 30 from the poison and
 retrain tests at x8, finding 31 from the formal notes, finding 32 from the
 link-down tests and finding 33 from the formal data check of the replay
-buffer, and finding 34 from a reset test run with the fix of
-finding 26.
+buffer, finding 34 from a reset test run with the fix of
+finding 26, and finding 35 from the layout of the packer allocator.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -426,3 +426,18 @@ The last column names the test or run that covers each finding.
        range due. No RTL change.
      - ``link:format`` (model check of a message lost at an earlier
        reset), ``link:apb_after_reset``
+   * - 35
+     - In the small build the allocator takes its requests from the legal
+       takes of the cycle. Laid out alone, it misses setup at WC by 15.3 ps
+       after routing. Before placement its worst path runs from the
+       ``wr_ptr`` port through the per-VC tables, the fill and the merged
+       plan to ``plan_ends`` (-56.1 ps).
+     - medium
+     - Each VC registers the rest of its head and that rest plus all but
+       one slot of the next message, with their credit needs. The queued
+       count, the push and the credits select the request in the cycle, so
+       a pushed message still joins its beat.
+     - ``make synth-unit UNIT=agd_packer_alloc SYN_CFG=small SYN_CORES=2``
+       (328.3 ps before placement), the ``_small`` packer tests (the
+       selected request is checked against the tables),
+       ``link_small:latency_x8`` at seeds 1 to 8

@@ -571,9 +571,8 @@ The lone-VC fill adds two more sets of registered requests per VC, and the
 start hold two bits per VC of messages left after the beat. Both are built at
 the default configuration only, where they select among registered requests
 in front of the fill, and the hold gates the fill's step from registers and
-the push. In the small configuration the last beat cannot be short, the
-requests come straight from the legal takes of the cycle and there is no
-hold, so the small allocator has the same logic as before the fill.
+the push. In the small configuration the last beat cannot be short and
+there is no hold, so neither is built there.
 
 ``make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1`` gives
 344.4 ps at WC before placement for the default packer with the fill and the
@@ -581,16 +580,46 @@ hold (205,810 cells, 33 levels), and no endpoint under 250 ps. The worst path
 now runs from the ``msg_valid`` port through the push into the registered
 arrival requests (``u_alloc.arrive_q``), not through the allocation loop.
 
-``make synth-unit UNIT=agd_packer_alloc SYN_CFG=small SYN_CORES=2`` gives
--56.1 ps at WC before placement (6,595 cells, 32 levels), from the ``wr_ptr``
-port through the tables, the fill and the merged plan to the ``plan_ends``
-port, and 158 endpoints under 250 ps. Synthesized alone, this path sees
-both 500 ps port budgets of the constraints. The 15.3 ps miss after routing
-in the layout table is on this unit, and we have not fixed it yet. Registering the small build's
+The small allocator used to take its requests from the legal takes of the
+cycle, computed from the ``wr_ptr`` port, the queue entries and the push.
+Synthesized alone, the path from ``wr_ptr`` through the tables, the fill and
+the merged plan to ``plan_ends`` then saw both 500 ps port budgets, and it
+missed setup by 15.3 ps after routing (see the layout table). Registering the
 requests as in the default build would cost a cycle of stream latency at x8,
-where the small bench has none to spare, so the fix must keep a message pushed
-in the beat cycle, for example with arrival requests for any push as in the
-default build.
+which the small bench cannot spare. The small build now registers, per VC, the
+rest of the head, that rest plus all but one slot of the next message, and
+whether each of the two needs a credit. In the cycle, the queue count of the
+registers (none, one or more), the push and two credit compares select the
+request from these, and a pushed message still joins the beat of its cycle.
+An assertion checks in simulation that the selected request equals the one
+the tables give.
+
+.. list-table:: ``agd_packer_alloc``, small configuration, before placement
+   :header-rows: 1
+
+   * - RTL
+     - Worst setup slack at WC (ps)
+     - Cells
+     - Levels
+     - Endpoints under 250 ps
+   * - requests from the tables
+     - -72.8
+     - 6,594
+     - 31
+     - 158
+   * - requests selected from registers
+     - 328.3
+     - 8,713
+     - 26
+     - 0
+
+Both rows come from ``make synth-unit UNIT=agd_packer_alloc SYN_CFG=small
+SYN_CORES=2``. An earlier run of the first RTL gave -56.1 ps (6,595 cells,
+32 levels). The worst path now starts at the ``credit_avail`` port and goes
+through the credit compare and the fill to ``plan_ends``. The new registers
+have no load in the default build, so its figures above were not measured
+again. The allocator has not been laid out
+with this RTL.
 
 Area
 ----
@@ -976,10 +1005,10 @@ again.
      - 1,641.8
      - ``d68130b``
 
-``agd_packer_alloc`` misses setup at WC by 15.3 ps after routing. Its RTL
-(``e6a0725``) is the allocator in the design now, so this is a real miss, and
-``make pnr-units`` fails on it. The path has not been traced, and the
-allocator has not been laid out again.
+``agd_packer_alloc`` missed setup at WC by 15.3 ps after routing, and
+``make pnr-units`` fails on it. The RTL of that row (``e6a0725``) has since
+been changed to take the small build's requests from registers (see the
+packer paragraphs above), and the allocator has not been laid out again.
 
 The stream port routed cleanly on its pin-sized die with pins on every second
 track. Its 2,513 pins, 7,372 cells after synthesis and a die of 5,684 um²

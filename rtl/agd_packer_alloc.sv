@@ -162,6 +162,45 @@ module agd_packer_alloc
     return request;
   endfunction
 
+  // Bypass takes are thermometers of every take a VC can have, because the slots beyond a
+  // weight above the beat are not known from a saturated count.
+  localparam int unsigned WideBits = 2 * MaxMsgSlots - 1;
+
+  typedef logic [WideBits-1:0] wide_t;
+
+  function automatic wide_t to_wide(take_t value);
+    wide_t wide;
+    for (int k = 0; k < int'(WideBits); k++) begin
+      wide[k] = value > take_t'(k);
+    end
+    return wide;
+  endfunction
+
+  // Head rest plus the message after it, len - 1 slots
+  function automatic wide_t wide_add_next(wide_t rest, logic [2:0] len);
+    wide_t sum;
+    sum = '0;
+    for (int part = 0; part < int'(MaxMsgSlots); part++) begin
+      if (len == 3'(part + 1)) begin
+        sum = (rest << part) | wide_t'((1 << part) - 1);
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic request_t wide_request(wide_t legal, take_t weight);
+    request_t request;
+    request.legal = legal[ThermBits-1:0];
+    request.ask   = legal[ThermBits-1:0] & to_therm(weight);
+    request.extra = '0;
+    for (int k = 0; k < int'(ThermBits); k++) begin
+      for (int value = 0; value + k < int'(WideBits); value++) begin
+        request.extra[k] = request.extra[k] | (weight == take_t'(value) && legal[value+k]);
+      end
+    end
+    return request;
+  endfunction
+
   // CONTROLS
   // Weights and the fast-path cap are registered so that the register file's output timing
   // does not add to the fill path. A weight of 0 is held as 1.
@@ -197,6 +236,10 @@ module agd_packer_alloc
   request_t [NumVcs-1:0] arrive_q;  // requests with a message pushed in the beat cycle
   request_t [NumVcs-1:0] arrive_short_q;
   logic [NumVcs-1:0][3:0] take_q;
+  take_t [NumVcs-1:0] rest_q;  // rest of the head, bypass only
+  take_t [NumVcs-1:0] pair_q;  // rest of the head and the next message but one slot
+  logic [NumVcs-1:0] head_needs_q;  // the head starts in the beat and needs a credit
+  logic [NumVcs-1:0] next_needs_q;
   logic [RingSize-1:0] holder_q;  // one-hot ring index
   take_t quota_q;
   take_t fast_used_q;
@@ -226,6 +269,10 @@ module agd_packer_alloc
   request_t [NumVcs-1:0][BeatSlots:0] arrive_tab;
   request_t [NumVcs-1:0][BeatSlots:0] arrive_short_tab;
   take_t [NumVcs-1:0] second_end_tab;
+  take_t [NumVcs-1:0][BeatSlots:0] rest_tab;
+  take_t [NumVcs-1:0][BeatSlots:0] pair_tab;
+  logic [NumVcs-1:0][BeatSlots:0] head_needs_tab;
+  logic [NumVcs-1:0][BeatSlots:0] next_needs_tab;
 
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_table
     always_comb begin
@@ -268,6 +315,7 @@ module agd_packer_alloc
         logic [2:0] next_len;
         logic next_free;
         logic [PtrBits-1:0] left;
+        take_t rest;
 
         ended = take_t'(k) >= first_end;
         done = ended ? 3'(take_t'(k) - first_end) : head_done_q[vc] + 3'(k);
@@ -309,6 +357,13 @@ module agd_packer_alloc
           ),
           weight_next[vc]
         );
+
+        // Takes of the next beat before its credit and push are known
+        rest = take_t'(head_len - done);
+        rest_tab[vc][k] = rest;
+        pair_tab[vc][k] = rest + take_t'(next_len) - take_t'(1);
+        head_needs_tab[vc][k] = done == '0 && !head_free;
+        next_needs_tab[vc][k] = !next_free;
       end
     end
   end
@@ -353,10 +408,50 @@ module agd_packer_alloc
     lone_single = !two && arrived == '0;
   end
 
+  // Bypass requests
+  // The legal take of the cycle is picked from registered takes by the queue count, the push
+  // and the credit, so the queue pointers and entries stay off the fill path. A message that
+  // is pushed joins the take in the same cycle.
+  request_t [NumVcs-1:0] bypass_request;
+
+  always_comb begin
+    for (int vc = 0; vc < int'(NumVcs); vc++) begin
+      logic credit_one;
+      logic credit_two;
+      logic next_ok;
+      logic pair_ok;
+      request_t pushed;
+      request_t joined;
+      request_t rest_request;
+      request_t pair_request;
+
+      credit_one = !flush_hold_q && credit_avail[vc] > 5'(take_q[vc]);
+      credit_two = !flush_hold_q && credit_avail[vc] > 5'(take_q[vc]) + 5'd1;
+      next_ok = (head_needs_q[vc] && !push_free[vc]) ? credit_two :
+          (head_needs_q[vc] || !push_free[vc]) ? credit_one : 1'b1;
+      pair_ok = (head_needs_q[vc] && next_needs_q[vc]) ? credit_two :
+          (head_needs_q[vc] || next_needs_q[vc]) ? credit_one : 1'b1;
+      pushed = wide_request(to_wide(take_t'(push_len[vc])), weight_q[vc]);
+      joined = wide_request(wide_add_next(to_wide(rest_q[vc]), push_len[vc]), weight_q[vc]);
+      rest_request = make_request(rest_q[vc], weight_q[vc]);
+      pair_request = make_request(pair_q[vc], weight_q[vc]);
+
+      if (!left_q[vc][0]) begin
+        bypass_request[vc] = (push[vc] && (push_free[vc] || credit_one)) ? pushed : '0;
+      end else if (head_needs_q[vc] && !credit_one) begin
+        bypass_request[vc] = '0;
+      end else if (!left_q[vc][1]) begin
+        bypass_request[vc] = (push[vc] && next_ok) ? joined : rest_request;
+      end else begin
+        bypass_request[vc] = pair_ok ? pair_request : rest_request;
+      end
+    end
+  end
+
   always_comb begin
     for (int vc = 0; vc < int'(NumVcs); vc++) begin
       if (LegalBypass) begin
-        request_now[vc] = make_request(legal_tab[vc][0], weight_q[vc]);
+        request_now[vc] = bypass_request[vc];
       end else begin
         case ({
           arrived[vc], short_last
@@ -719,6 +814,10 @@ module agd_packer_alloc
       arrive_q       <= '0;
       arrive_short_q <= '0;
       take_q         <= '0;
+      rest_q         <= '0;
+      pair_q         <= '0;
+      head_needs_q   <= '0;
+      next_needs_q   <= '0;
       holder_q       <= RingSize'(1);
       quota_q        <= take_t'(1);
       fast_used_q    <= '0;
@@ -739,6 +838,10 @@ module agd_packer_alloc
         arrive_q       <= '0;
         arrive_short_q <= '0;
         take_q         <= '0;
+        rest_q         <= '0;
+        pair_q         <= '0;
+        head_needs_q   <= '0;
+        next_needs_q   <= '0;
         fast_used_q    <= '0;
       end else begin
         for (int vc = 0; vc < int'(NumVcs); vc++) begin
@@ -751,6 +854,10 @@ module agd_packer_alloc
           request_t arrive_request;
           request_t arrive_short_request;
           logic [3:0] starts;
+          take_t rest;
+          take_t pair;
+          logic head_needs;
+          logic next_needs;
           ptr_step = '0;
           done = '0;
           request = '0;
@@ -760,6 +867,10 @@ module agd_packer_alloc
           arrive_request = '0;
           arrive_short_request = '0;
           starts = '0;
+          rest = '0;
+          pair = '0;
+          head_needs = 1'b0;
+          next_needs = 1'b0;
           for (int k = 0; k <= int'(BeatSlots); k++) begin
             if (vc_grant[vc][k]) begin
               ptr_step = ptr_step | PtrBits'(ends_tab[vc][k]);
@@ -771,6 +882,10 @@ module agd_packer_alloc
               arrive_request = arrive_request | arrive_tab[vc][k];
               arrive_short_request = arrive_short_request | arrive_short_tab[vc][k];
               starts = starts | 4'(starts_tab[vc][k]);
+              rest = rest | rest_tab[vc][k];
+              pair = pair | pair_tab[vc][k];
+              head_needs = head_needs | head_needs_tab[vc][k];
+              next_needs = next_needs | next_needs_tab[vc][k];
             end
           end
           alloc_ptr_q[vc]    <= alloc_ptr_q[vc] + ptr_step;
@@ -782,6 +897,10 @@ module agd_packer_alloc
           arrive_q[vc]       <= arrive_request;
           arrive_short_q[vc] <= arrive_short_request;
           take_q[vc]         <= starts;
+          rest_q[vc]         <= rest;
+          pair_q[vc]         <= pair;
+          head_needs_q[vc]   <= head_needs;
+          next_needs_q[vc]   <= next_needs;
         end
         if (step) begin
           holder_q <= holder_next;
@@ -932,6 +1051,15 @@ module agd_packer_alloc
 
     a_alloc_within_queue :
     assert property (PtrBits'(alloc_ptr_q[vc] - rd_ptr[vc]) <= PtrBits'(wr_ptr[vc] - rd_ptr[vc]));
+
+    // The bypass gives the legal take of the tables, except in the cycle after a flush, where
+    // the fill stands still and the registers are not yet loaded.
+    if (LegalBypass) begin : g_bypass_assert
+      a_bypass_exact :
+      assert property (!flush_hold_q |-> bypass_request[vc] == make_request(
+          legal_tab[vc][0], weight_q[vc]
+      ));
+    end
 
     a_arrival_behind_head :
     assert property (arrived[vc] |-> PtrBits'(wr_ptr[vc] - alloc_ptr_q[vc]) == PtrBits'(1));
