@@ -195,7 +195,9 @@ saturated flow has more than one message waiting, so the x32 rate is kept.
 The small build has 8-beat flits and needs every cycle of the offered flit to
 fill the next one, so it has no hold. Holding a lone message there until
 three beats of the offered flit were left cured seed 4 of the small
-``latency_x8`` but made seeds 5 and 8 worse, so it was not kept.
+``latency_x8`` but made seeds 5 and 8 worse, so it was not kept. At those
+seeds a second message ended the hold, and the fill of both messages ran past
+the cycle in which the crossbar took its next flit.
 
 The replay engine decides at each flit boundary between a replayed flit, a new
 flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is

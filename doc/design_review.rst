@@ -440,4 +440,5 @@ The last column names the test or run that covers each finding.
      - ``make synth-unit UNIT=agd_packer_alloc SYN_CFG=small SYN_CORES=2``
        (328.3 ps before placement), the ``_small`` packer tests (the
        selected request is checked against the tables),
-       ``link_small:latency_x8`` at seeds 1 to 8
+       ``link_small:latency_x8`` at seeds 1 to 8 (seed 4 still 41 cycles,
+       see the known issues)
