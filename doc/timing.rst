@@ -563,9 +563,9 @@ cycles as before. Its longest path from ``u_alloc.holder_q`` has 30 cells and
 configuration still measures 40 cycles. The worst path of the packer now runs
 from the ``msg_valid`` port, with its 500 ps input delay, through the push
 bypass of the per-VC tables into the registered requests (31 cells, 531 ps
-left). In the small configuration the legal takes are not registered, so the
-same port reaches the crossbar's plan registers through the whole fill (37
-cells, 297 ps left).
+left). In the small configuration the legal takes were not registered then,
+so the same port reached the crossbar's plan registers through the whole fill
+(37 cells, 297 ps left).
 
 The lone-VC fill adds two more sets of registered requests per VC, and the
 start hold two bits per VC of messages left after the beat. Both are built at
@@ -618,8 +618,7 @@ SYN_CORES=2``. An earlier run of the first RTL gave -56.1 ps (6,595 cells,
 32 levels). The worst path now starts at the ``credit_avail`` port and goes
 through the credit compare and the fill to ``plan_ends``. The new registers
 have no load in the default build, so its figures above were not measured
-again. The allocator has not been laid out
-with this RTL.
+again. The allocator has not been laid out with this RTL.
 
 Area
 ----
