@@ -71,6 +71,7 @@ module agd_codec_top #(
     output logic [  NumLanes-1:0][31:0] lane_word,
     // PRBS checker
     input  logic                        prbs_hold,
+    input  logic                        prbs_unlock,
     input  logic [          31:0]       prbs_data,
     output logic                        prbs_error,
     output logic [          15:0]       prbs_error_count,
@@ -191,7 +192,7 @@ module agd_codec_top #(
       .clk        (clk),
       .rst_n      (rst_n),
       .hold       (prbs_hold),
-      .unlock     (1'b0),
+      .unlock     (prbs_unlock),
       .data_in    (prbs_data),
       .error      (prbs_error),
       .error_count(prbs_error_count),

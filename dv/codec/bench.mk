@@ -3,7 +3,7 @@ BIN_codec := build/codec/Vagd_codec_top
 
 CODEC_TESTS := crc_examples scrambler_examples reset_valid
 CODEC_RANDOM_TESTS := crc_gen_x32 crc_gen_x8 crc_gen_flush_x32 crc_gen_flush_x8 crc_chk_x32 crc_chk_x8 scrambler_random \
-  prbs_lock prbs_errors prbs_hold
+  prbs_lock prbs_errors prbs_hold prbs_unlock
 TESTS += $(foreach test,$(CODEC_TESTS),codec:$(test):1)
 TESTS += $(foreach test,$(CODEC_RANDOM_TESTS),codec:$(test):1 codec:$(test):2)
 

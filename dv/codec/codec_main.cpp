@@ -197,6 +197,7 @@ class Bench {
     t->lane_load = 0;
     t->lane_advance = 0;
     t->prbs_hold = 1;
+    t->prbs_unlock = 0;
   }
 
   long cycle() const { return cycle_; }
@@ -953,6 +954,8 @@ class PrbsDriver {
     for (int i = 0; i < cycles; ++i) send_held(static_cast<uint32_t>(bench_.next()));
   }
 
+  void unlock(bool on) { bench_.top()->prbs_unlock = on; }
+
   long error_words() const { return error_words_; }
   bool locked() { return bench_.top()->prbs_locked; }
   unsigned count() { return bench_.top()->prbs_error_count; }
@@ -1072,6 +1075,45 @@ void test_prbs_hold(Bench& bench) {
   check(driver.error_words() > 0 && driver.count() > 0, "junk word without hold not flagged");
 }
 
+// Unlock drops the lock at once, with or without hold, and a clean stream locks again after
+// exactly 8 words
+void test_prbs_unlock(Bench& bench) {
+  PrbsDriver driver(bench);
+  for (int i = 0; i < 20; ++i) driver.send();
+  check(driver.locked(), "prbs checker not locked");
+  driver.clear_error_words();
+
+  for (int round = 0; round < 40; ++round) {
+    const int gap = 1 + static_cast<int>(bench.next() % 6);
+    const bool held = bench.chance(50);
+    driver.unlock(true);
+    for (int i = 0; i < gap; ++i) {
+      if (held) {
+        driver.send_held(static_cast<uint32_t>(bench.next()));
+      } else {
+        driver.send();
+      }
+      check(!driver.locked(), "prbs checker locked during unlock, round " + std::to_string(round));
+    }
+    driver.unlock(false);
+
+    int lock_words = -1;
+    for (int i = 0; i < 20 && lock_words < 0; ++i) {
+      driver.send();
+      if (driver.locked()) lock_words = i + 1;
+    }
+    check(lock_words == 8, "prbs checker locked " + std::to_string(lock_words) +
+                               " clean words after unlock, round " + std::to_string(round) +
+                               (held ? " (held)" : ""));
+    const int clean = static_cast<int>(bench.next() % 20);
+    for (int i = 0; i < clean; ++i) driver.send();
+  }
+  driver.flush(4);
+  check(driver.error_words() == 0 && driver.count() == 0,
+        "clean stream with unlocks gave " + std::to_string(driver.error_words()) +
+            " error words, count " + std::to_string(driver.count()));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1123,6 +1165,8 @@ int main(int argc, char** argv) {
     test_prbs_errors(bench);
   } else if (test == "prbs_hold") {
     test_prbs_hold(bench);
+  } else if (test == "prbs_unlock") {
+    test_prbs_unlock(bench);
   } else {
     std::printf("ERROR unknown test '%s'\n", test.c_str());
     ++errors;
