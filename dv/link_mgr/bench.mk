@@ -6,7 +6,7 @@ LINK_MGR_TESTS := bringup bringup_skewed spare degrade_cut degrade_max_width lan
   too_few_lanes param_mismatch sideband_fail down_retrain far_reset_a far_reset_b reset_both reset_random \
   retrain_crc retrain_replay retrain_both_ends retrain_same_direction sw_retrain lane_fail overflow_fail \
   crc_marker_req cut_active misaligned stale_status far_reset_map far_reset_retrain far_reset_map_queued \
-  hello_twice
+  hello_twice reset_maps
 TESTS += $(foreach test,$(LINK_MGR_TESTS),link_mgr:$(test):1)
 TESTS += $(foreach test,bringup spare reset_random retrain_both_ends,link_mgr:$(test):2)
 

@@ -1510,6 +1510,57 @@ void TestHelloTwice(uint64_t seed) {
   EndTest();
 }
 
+// Both maps of an end hold their reset value, 0, from its reset until it takes a map: the
+// transmit map until the transmitter enters ALIGN, the receive map until the receiver leaves PARAM
+void TestResetMaps(uint64_t seed) {
+  StartTest("reset_maps", seed);
+  bool tx_fresh[2] = {true, true};
+  bool rx_fresh[2] = {true, true};
+  auto check_fresh = [&] {
+    for (int e = 0; e < 2; ++e) {
+      const EndOut& o = g_out[e];
+      if (g_in_reset[e]) {
+        tx_fresh[e] = rx_fresh[e] = true;
+      } else {
+        if (o.tx_state != kReset && o.tx_state != kParam && o.tx_state != kTrain) tx_fresh[e] = false;
+        if (o.rx_state != kReset && o.rx_state != kParam) rx_fresh[e] = false;
+      }
+      if (tx_fresh[e])
+        CHECK(o.tx_map == Map(), "end %d transmit map %llx x%d epoch %d in %s%s", e,
+              static_cast<unsigned long long>(o.tx_map.mask), WidthLanes(o.tx_map.width), o.tx_map.epoch,
+              StateName(o.tx_state), g_in_reset[e] ? " in reset" : "");
+      if (rx_fresh[e])
+        CHECK(o.rx_map == Map(), "end %d receive map %llx x%d epoch %d in %s%s", e,
+              static_cast<unsigned long long>(o.rx_map.mask), WidthLanes(o.rx_map.width), o.rx_map.epoch,
+              StateName(o.rx_state), g_in_reset[e] ? " in reset" : "");
+    }
+    return !tx_fresh[0] && !tx_fresh[1] && !rx_fresh[0] && !rx_fresh[1];
+  };
+
+  check_fresh();
+  Release(0);
+  Release(1);
+  CHECK(RunUntil(check_fresh, kBringUpLimit), "maps not taken after reset");
+  BringUp();
+  CheckMaps("bring-up");
+
+  // Resets of one end while the link is up
+  for (int round = 0; round < 4; ++round) {
+    const int victim = static_cast<int>(Rand(2));
+    const int cycles = 1 + static_cast<int>(Rand(300));
+    g_in_reset[victim] = true;
+    for (int i = 0; i < cycles; ++i) {
+      Cycle();
+      check_fresh();
+    }
+    g_in_reset[victim] = false;
+    CHECK(RunUntil(check_fresh, kBringUpLimit), "end %d maps not taken after its reset, round %d", victim, round);
+    BringUp();
+    CheckMaps("after reset");
+  }
+  EndTest();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1558,6 +1609,7 @@ int main(int argc, char** argv) {
       {"far_reset_retrain", [](uint64_t s) { TestFarResetOutstanding(s, kRetrainInFlight); }},
       {"far_reset_map_queued", [](uint64_t s) { TestFarResetOutstanding(s, kMapQueued); }},
       {"hello_twice", TestHelloTwice},
+      {"reset_maps", TestResetMaps},
   };
   int run = 0;
   for (const Entry& test : tests) {
