@@ -2,7 +2,7 @@ BENCHES += regs
 BIN_regs := build/regs/Vagd_regs_tb
 
 REGS_TESTS := reset access errors counters irq errlog remote
-TESTS += $(foreach test,$(REGS_TESTS),regs:$(test):1)
+TESTS += $(foreach test,$(REGS_TESTS),regs:$(test):1) regs:counter_saturate:1
 
 BENCHES += regs_small
 BIN_regs_small := build/regs_small/Vagd_regs_tb

@@ -709,6 +709,25 @@ void TestCounters(Bench& bench) {
   bench.check(AGD_LOST_FLITS, 300u * 255u, "LOST_FLITS sum");
 }
 
+// An event counter saturates at 32 bits. LOST_FLITS takes 255 a cycle, so it gets there in about
+// 16.8 million cycles.
+void TestCounterSaturate(Bench& bench) {
+  Vagd_regs_tb& top = bench.top();
+  bench.reset(3);
+  const uint64_t full = 0xFFFFFFFFull;
+  const int events = static_cast<int>(full / 255) + 1000;
+  bench.before_edge = [&] {
+    top.lost_flits = 1;
+    top.lost_count = 255;
+  };
+  bench.run(events);
+  bench.before_edge = nullptr;
+  bench.run(kEventLatency);
+  bench.check(AGD_LOST_FLITS, static_cast<uint32_t>(full), "LOST_FLITS saturated");
+  bench.check(AGD_LOST_FLITS, 0, "LOST_FLITS after the clear");
+  bench.check(AGD_CRC_ERRORS, 0, "CRC_ERRORS beside LOST_FLITS");
+}
+
 // Event to bit mapping, enable, W1C with strobes, and the clearing-write boundary
 void TestIrq(Bench& bench) {
   Vagd_regs_tb& top = bench.top();
@@ -977,7 +996,7 @@ int main(int argc, char** argv) {
   const std::map<std::string, std::function<void(Bench&)>> tests = {
       {"reset", TestReset},   {"access", TestAccess}, {"errors", TestErrors},
       {"counters", TestCounters}, {"irq", TestIrq},       {"errlog", TestErrlog},
-      {"remote", TestRemote},
+      {"remote", TestRemote},     {"counter_saturate", TestCounterSaturate},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {
