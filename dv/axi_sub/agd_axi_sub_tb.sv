@@ -189,6 +189,7 @@ module agd_axi_sub_tb;
   int unsigned       early_held = 0;      // W beats taken whose AW is not taken yet
   int unsigned       early_held_max = 0;
   bit                down_seen = 1'b0;
+  bit                fresh = 1'b1;      // no AW or AR taken since the reset
   int unsigned       w_beats = 0;
   int unsigned       r_beats = 0;
   bit                far_hold = 1'b0;
@@ -508,6 +509,7 @@ module agd_axi_sub_tb;
     w_beat = 0;
     early_held = 0;
     down_seen = 1'b0;
+    fresh = 1'b1;
     for (int id = 0; id < Ids; id++) begin
       read_expect[id].delete();
       write_expect[id].delete();
@@ -571,6 +573,11 @@ module agd_axi_sub_tb;
     if (idle && (reads_out != 0 || writes_out != 0)) begin
       error("idle with transactions outstanding");
     end
+    // No tag can be allocated before the first AW or AR after reset
+    if (fresh && !idle) begin
+      error("not idle before the first AW or AR after reset");
+    end
+    if (link_down || link_flush) fresh = 1'b0;
     if (quiesced) begin
       quiesced_seen++;
       if (!ack_prev || reads_out != 0 || writes_out != 0) begin
@@ -588,6 +595,7 @@ module agd_axi_sub_tb;
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
       int unsigned seq;
       seq = ar_pending.pop_front();
+      fresh = 1'b0;
       txns[seq].taken = 1'b1;
       txns[seq].no_msg = down_now;
       txns[seq].cut = down_now;
@@ -600,6 +608,7 @@ module agd_axi_sub_tb;
     if (axi_req.aw_valid && axi_rsp.aw_ready) begin
       int unsigned seq;
       seq = aw_pending.pop_front();
+      fresh = 1'b0;
       txns[seq].taken = 1'b1;
       txns[seq].no_msg = down_now;
       txns[seq].cut = down_now;
