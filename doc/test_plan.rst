@@ -1241,9 +1241,11 @@ Not covered yet
   (``degrade_*``, ``latency_x16``, ``latency_x32``,
   ``width_change_marker_error``, ``width_cycle``), which have no counterpart
   at x8 with one spare.
-- The 32-bit saturation of the flit counters, which would take 2^32 events.
-  Saturation is checked on a 16-bit LANE_ERR counter only, in the register
-  unit bench and through the link in ``counters_saturate``.
+- The 32-bit saturation of the flit counters through the link, which would
+  take 2^32 events. The link checks saturation on a 16-bit LANE_ERR counter
+  in ``counters_saturate``. The register unit bench saturates LANE_ERR and,
+  in ``counter_saturate``, LOST_FLITS at 255 lost flits a cycle, which takes
+  about 16.8 million cycles.
 
 Packer unit bench
 -----------------
