@@ -8,7 +8,8 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-900}
 # Unit bench models compile without optimization. Their tests run for seconds, so the compile
 # takes most of a mutant's time, and -O0 cuts it by about a third. Link tests run for minutes
-# and keep the usual flags.
+# and keep the usual flags, and so does the register bench, whose counter_saturate test runs
+# 16.8 million cycles (about 8 minutes at -O0 on a loaded machine, against the time limit).
 unit_opt=${MUTANT_MODEL_OPT:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0}
 ((jobs < 1)) && jobs=1
 
@@ -54,7 +55,10 @@ make_tree() {
 
 build_bench() {
   local dir=$1 bench=$2 flags=()
-  [[ $bench == link* && $bench != link_mgr* ]] || flags=(MODEL_OPT="$unit_opt")
+  case $bench in
+    link | link_small | regs | regs_small) ;;
+    *) flags=(MODEL_OPT="$unit_opt") ;;
+  esac
   make -C "$dir/tree" --no-print-directory -j2 ONLY="$bench" "${flags[@]}" benches \
     >"$dir/build.log" 2>&1 || return 1
   make -s -C "$dir/tree" --no-print-directory ONLY="$bench" \

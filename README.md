@@ -78,7 +78,7 @@ marked equivalent with SymbiYosys (`dv/mutants/prove.sh`). `make model` runs the
 OpenROAD flow, and `make gate` runs the gate-level tests of the synthesized netlist. These run
 outside CI. CI runs `bash .ci/run`, which installs its packages, starts
 `make formal` in the background (each proof runs on one core), runs `make lint elab test
-coverage` and then `make mutants` without coverage counters, and fails if any of them fails.
+coverage` with `COVERAGE_STRICT=1` and then `make mutants` without coverage counters, and fails if any of them fails.
 
 `make test` builds every bench at once on `NPROC` make job slots (all cores by default), and
 the link benches start first. Verilator only writes each model and a recursive make compiles
@@ -213,27 +213,34 @@ port delays referred to virtual I/O clocks that arrive with the clock insertion 
 main at `36fee1e`), and the other rows predate that constraint.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
-counts 99.6% of the line points and 99.0% of the branch points of the RTL over the passing
-tests (Verilator puts line points on procedural blocks only), and 72 of the 73 cover points of
-the test plan are hit. The two arcs from RESET to LINK_DOWN were dropped as unreachable (the
-coverage note gives the reason), and no test reaches ACTIVE to ALIGN at the transmitter. `make formal` passes its 31
-SymbiYosys tasks. The Murphi models pass `make model`, the
-reconfiguration model in 143 s after it was cut down. Of the 34 rows of the mutant table, 31 are run by `make mutants` and
-must be killed by their test, two are waived with a reason and one is proved equivalent.
+counts 99.6% of the line points and 99.1% of the branch points of the RTL over the passing
+tests (Verilator puts line points on procedural blocks only), and every one of the 72 cover
+points of the test plan is hit, so CI runs it with `COVERAGE_STRICT=1`. The two arcs from RESET
+to LINK_DOWN and the arc from ACTIVE to ALIGN at the transmitter were dropped as unreachable,
+and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks, among
+them an unbounded proof that every beat leaving the replay buffer is the one written for its
+seq, across the seq wrap. The Murphi models pass `make model`, the reconfiguration model in
+143 s after it was cut down. The mutant table has 80 rows. 70 are run by `make mutants` and must be
+killed by their test, 8 are proved equivalent by `dv/mutants/prove.sh`, and two are waived with
+a reason. Every module of the RTL that holds logic has at least one row. `agd_skid` has one,
+because none of the fault operators reaches its data lines, and 16 other modules have one row
+each (`agd_coh_port`, `agd_crc_chk`, `agd_lane_dist` and `agd_link_mgr` among them).
 
 ## Not yet built
 
-- Layout of the eight units that have no row in the layout table above (the timing note lists
-  them), and a layout of `agd_packer_alloc` that meets setup. The 16 older rows have not been
-  laid out again with the I/O clocks. A unit with a deep clock tree still needs hold buffers at
-  WC on the inputs that it registers directly, because one constraint file serves both corners
-  and inputs launch for hold at the BC insertion delay (`agd_str_port` took 3,679 buffers).
+- Layout of the units that have no row in the layout table above: `agd_coh_port` and
+  `agd_unpacker_rxbuf` (vc1) stopped at CTS on hold buffers, the run of `agd_axi_mgr` stopped in
+  detailed routing, and `agd_axi_sub`, `agd_deskew`, `agd_packer_queue` (vc1) and `agd_replay`
+  were not started (the timing note gives each reason). `agd_packer_alloc` has not been laid out
+  again since its RTL change, and the 16 older rows have not been laid out again with the I/O
+  clocks.
 - The gate-level link test (`make gate-link`) has not run to the end, and the small top has not
   been synthesized again since commit `e6a0725`.
 - Timing of the default top with every unit in place. Two flat runs of `make synth` did not
   finish here (the first was stopped by the machine running out of memory, and the second was
   still in technology mapping after more than two hours). `make synth-hier` replaces them, and
-  its first full run was stopped unfinished, partway through the units.
+  its first full run was stopped unfinished, partway through the units. It was not run again,
+  because the layouts held the memory set aside for the flow.
 
 ## Known issues
 
@@ -243,13 +250,16 @@ Each failing test is listed in `dv/known_issues.txt` with its traced cause and d
   target. Three beats pushed 3 and 5 cycles apart each get an 8-beat flit of their own, because
   the second flit closes after a beat that is not full while the first is still offered, and the
   third waits for both. The small build has neither the lone-VC fill nor the start hold of the
-  default build (design review 27).
+  default build. A hold of a lone message until the last three beats of the offered flit cured
+  seed 4 but took seeds 5 and 8 to 42 and 45 cycles, because a second message ends the hold and
+  the fill then misses the hand-over of the offered flit (design review 27 and 35).
 
 Weaknesses known without a failing test:
 
-- `agd_packer_alloc` in the small configuration has -56.1 ps of setup slack before placement
-  (`make synth-unit UNIT=agd_packer_alloc SYN_CFG=small`), on the path from the `wr_ptr` port
-  through the tables to the `plan_ends` port, and its last layout missed setup by 15.3 ps.
+- `agd_packer_alloc` in the small configuration missed setup by 15.3 ps after routing. Its
+  requests are now picked from registered rests of the head and next messages, and it has
+  328.3 ps before placement (`make synth-unit UNIT=agd_packer_alloc SYN_CFG=small`, was -72.8 ps
+  on the same run of the old RTL), but it has not been laid out again.
 - A link-manager message waits for a configuration or register message that the sideband took
   before it was asked for, because a message once taken is never pre-empted. The arbiter already
   grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
