@@ -41,11 +41,14 @@ $(GATE_NETLIST):
 # value, so no data path starts unknown, as in the RTL benches. The netlist is not flattened
 # into the models, because Icarus took more than 20 minutes to emit the single flat scope and
 # did not finish.
+# Each Liberty flop comes in with a second register for its inverted state, which no pin reads.
+# It is purged, because the random start value would otherwise go on that register and leave
+# the output register unknown.
 $(GATE_BUILD)/agd_cells.v:
 	@mkdir -p $(GATE_BUILD)
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 	@$(YOSYS) -q -l $(GATE_BUILD)/cells.log -p "read_liberty -ignore_miss_func $(GATE_LIBERTY); \
-	  write_verilog -noattr $@; setundef -init -random $(GATE_SEED); \
+	  opt_clean -purge; write_verilog -noattr $@; setundef -init -random $(GATE_SEED); \
 	  write_verilog -noattr $(GATE_BUILD)/agd_cells_init.v" > /dev/null
 
 $(GATE_BUILD)/agd_cells_init.v: $(GATE_BUILD)/agd_cells.v
