@@ -195,24 +195,28 @@ We ran ``make synth-units`` at both configurations and ``make synth
 SYN_CFG=small`` with every unit in place, including the register file, the
 reconfiguration and remote units and both AXI units, so ``ctrl`` came from
 the registers of ``agd_regs``. Every unit met 2,500 ps before placement with
-more than 250 ps left, and the least slack of a unit is in ``agd_replay``. The
-small top meets 2,500 ps with 234.2 ps left, and two endpoints have less than
-250 ps. Both are bits of the write-data balance counter of ``agd_axi_sub``
-(see Worst paths). The unit's own run ends its worst path at the same counter
-with 859.3 ps left and 18 cells, so the flat mapping of the whole top made that
-path deeper (29 cells).
+more than 250 ps left, and the least slack of a unit is in ``agd_replay``.
 
 These runs used the RTL as it stood before the last changes to the AXI
 subordinate (area), the skid buffer (flush input, used by the AXI manager),
 the poison retry (``agd_crc_gen``, ``agd_replay``, ``agd_adapter``) and the
 link manager's far retrain request. The units that changed were measured again
-on the final RTL with ``make synth-unit``, and those rows are given below. The
-small top was run again on main at commit e6a0725, which contains all of these
-changes. We started ``make synth`` of the default top twice. The first run was
-stopped by the machine running out of memory after 55 minutes, and the second
-was still in technology mapping after more than two hours, so the default top
-is synthesized unit by unit instead (``make synth-hier``, see Default top, unit
+on the final RTL with ``make synth-unit``, and those rows are given below.
+We started ``make synth`` of the default top twice. The first run was stopped
+by the machine running out of memory after 55 minutes, and the second was
+still in technology mapping after more than two hours, so the default top is
+synthesized unit by unit instead (``make synth-hier``, see Default top, unit
 by unit).
+
+``make synth SYN_CFG=small`` on commit ``dc9ea48`` meets 2,500 ps with
+502.5 ps left and 339,575 cells, and no endpoint has less than 250 ps. Its
+worst path runs from the ``axi_sub_req`` port into the write-data balance
+counter of ``agd_axi_sub`` (22 cells, see Worst paths). The run took 38
+minutes on the shared machine, 20 of them in Yosys, and no process of it used
+more than 2.0 GB.
+At commit ``e6a0725`` the same counter was the end of the worst path with
+234.2 ps left and 341,959 cells. That path started at the counter's own hold
+register and had 29 cells, and it left two endpoints under 250 ps.
 
 ``agd_crc_chk`` was measured again at both configurations with ``make
 synth-unit`` after it gained the compares for a poisoned flit and a poison
@@ -242,8 +246,8 @@ answers each ID in order). The promises of the specification are unchanged.
      - Measured by
    * - ``agd_adapter``
      - small
-     - 234.2
-     - 341,959
+     - 502.5
+     - 339,575
      - ``make synth SYN_CFG=small``
    * - ``agd_crc_gen``
      - default
@@ -411,9 +415,9 @@ Register names are given without the cell suffix that synthesis adds.
      - Endpoint
      - Logic depth
    * - ``agd_adapter`` (small)
-     - ``u_axi_sub.u_wdata.hold_write_q[1]``
-     - ``u_axi_sub.u_wdata.balance_q[12]``
-     - 29
+     - ``axi_sub_req[124]`` (port)
+     - ``u_axi_sub.u_wdata.balance_q[13]``
+     - 22
    * - ``agd_crc_gen``
      - ``out_ready`` (port)
      - ``in_ready`` (port)
@@ -740,7 +744,7 @@ at WC or BC, no unrouted net and no violation in the router DRC report. The
 check reads the extracted parasitics of the final design
 (``syn/pnr_check.tcl``) and writes the commit of the RTL into its report.
 
-The small top has 341,959 cells (``make synth SYN_CFG=small``). It cannot be
+The small top has 339,575 cells (``make synth SYN_CFG=small``). It cannot be
 laid out whole on our 24 GB machines, because a layout of 60,000 cells on
 ASAP7 already needs about 18 GB. We lay it out unit by unit instead, from the
 same configuration and constraints, with ``make pnr-units``. It runs ``make
