@@ -115,7 +115,7 @@ which run beside the rest. The last clean run before these changes took 2,605 s.
 | target | test | last result |
 | --- | --- | --- |
 | `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | not run to the end: the Icarus compile of the two netlists was stopped after 13 minutes (3 minutes of CPU time) because the shared machine ran out of memory, and the testbench has only been run against a port stub of the netlist, where it fails as it must |
-| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | passes on the netlist of `make synth SYN_CFG=small` at commit `dc9ea48` (339,575 cells): the Icarus compile took 15 minutes and 3.4 GB, the run under a minute |
+| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | passes on the netlist of `make synth SYN_CFG=small` at commit `dc9ea48`: the Icarus compile took 15 minutes and 3.4 GB, the run under a minute |
 
 We use Icarus for both. The C++ link bench would run the netlist under Verilator, but the
 PDK's Verilog models use table primitives that Verilator does not accept, and with cell models
