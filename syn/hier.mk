@@ -41,7 +41,7 @@ synth-hier: syn-flow-check
 	  if [[ -f $$summary ]] && grep -q 'flow failed' $$summary; then failed="$$failed $$unit"; fi; \
 	done; \
 	if [[ -n $$failed ]]; then echo "not synthesized:$$failed"; exit 1; fi
-	@$(MAKE) --no-print-directory $(HIER_NETLISTS)
+	@$(MAKE) --no-print-directory -s $(HIER_NETLISTS)
 	@echo "synth agd_adapter with the units as black boxes, log in $(HIER_LOG)"
 	@rm -f $(call SYN_REPORTS,agd_adapter,$(HIER_VARIANT))/agd_synth_timing.rpt
 	@$(HIER_FLOW) clean_synth $(HIER_TOP_RESULTS)/1_1_yosys_canonicalize.rtlil > $(HIER_LOG) 2>&1 && \
