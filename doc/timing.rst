@@ -162,14 +162,61 @@ own cells are not sized by a floorplan stage, and no cross-boundary
 optimization takes place, so the figure is a little pessimistic against a flat
 run.
 
-The first full run was started on main at commit e6a0725 and was stopped
-unfinished. It was not started again, because two layouts held the memory
-set aside for synthesis and layout on the shared machine, so the default top
-has no figure yet. Its parts
-were checked on their own. The link and timing script, given the netlist of
-``agd_crc_gen`` alone, reproduces the figure of that unit's own run (1325.0 ps,
-15,458 cells), and the black-box script empties and renames all 15 units of
-the elaborated default top.
+``make synth-hier`` on commit ``dc9ea48`` ran to the end in 1 hour 34
+minutes on the shared machine. The longest and largest unit synthesis was
+that of ``agd_packer`` (19 minutes, 2.1 GB), and the unit step never held more
+than 2.6 GB with the floorplans running beside it. The top, with the ports,
+the reset synchronizer and the status block around the register file,
+has 20,136 cells and was synthesized in under a minute. The linked timing of
+752,623 cells took 4.4 GB and about 4 minutes in OpenROAD. The figures of
+each unit are the default rows of the table in Results.
+
+The linked design meets 2,500 ps at WC before placement with 116.1 ps left,
+but 382 endpoints have less than 250 ps. Every one of them lies on the same
+combinational chain through four units, from the transmit state of the link
+manager to the replay buffer:
+
+.. list-table:: Worst path of ``make synth-hier`` at ``dc9ea48``
+   :header-rows: 1
+
+   * - Unit
+     - Logic on the path
+     - Net leaving the unit
+     - Arrival (ps)
+   * - ``agd_link_mgr``
+     - ``u_tx.tx_state[1]`` decoded to the transmit mode, no register
+     - ``tx_mode``
+     - 276
+   * - ``agd_lane_dist``
+     - ``mode`` compared with the applied mode, which holds ``in_ready`` low
+       while a new mode or map is applied
+     - ``ld_ready``
+     - 767
+   * - ``agd_crc_gen``
+     - ``out_ready`` passed on to ``in_ready``
+     - ``tx_ready``
+     - 969
+   * - ``agd_replay``
+     - next beat and sequence number planned from ``tx_ready`` into
+       ``u_tx.u_buf``
+     - (endpoint)
+     - 2,344
+
+The endpoints are 360 bits of ``u_tx.u_buf.cache_data_q`` (238.5 to
+247.1 ps), 13 bits of ``u_tx.u_buf.bank_tag_q`` (from 116.1 ps) and the bank
+enables, write enables, addresses and late flags of the same buffer. In its
+own run ``agd_replay`` sees ``tx_ready`` arrive at 590 ps (the 500 ps input
+delay and the 90 ps source latency), which is 379 ps earlier than in the
+linked design, so the unit keeps 414 ps on its own. The chain comes from the
+RTL: the transmit mode leaves the link manager straight from a decode of its
+state, and the distributor and the CRC generator pass the ready on without a
+register. No RTL was changed for this run.
+
+The black-box script first retyped the unit instances of the top module only.
+``agd_regs`` and ``agd_remote`` sit below ``agd_status``, so the top synthesis
+stopped on a module missing from the design. It now retypes the instances in
+every module. The first full run, started at commit e6a0725, was stopped
+unfinished.
 
 Timing before placement
 -----------------------
@@ -194,15 +241,18 @@ Results
 We ran ``make synth-units`` at both configurations and ``make synth
 SYN_CFG=small`` with every unit in place, including the register file, the
 reconfiguration and remote units and both AXI units, so ``ctrl`` came from
-the registers of ``agd_regs``. Every unit met 2,500 ps before placement with
-more than 250 ps left, and the least slack of a unit is in ``agd_replay``.
+the registers of ``agd_regs``. Every unit meets 2,500 ps before placement with
+more than 250 ps left. The least slack is in ``agd_packer`` at the default size
+and in ``agd_replay`` at the small size.
 
 These runs used the RTL as it stood before the last changes to the AXI
 subordinate (area), the skid buffer (flush input, used by the AXI manager),
 the poison retry (``agd_crc_gen``, ``agd_replay``, ``agd_adapter``) and the
 link manager's far retrain request. The units that changed were measured again
-on the final RTL with ``make synth-unit``, and those rows are given below.
-We started ``make synth`` of the default top twice. The first run was stopped
+with ``make synth-unit`` on the RTL of that time. The default rows below now
+come from the unit step of ``make synth-hier`` on commit ``dc9ea48``, which
+takes every unit through the same stages as ``make synth-unit``, and the small
+rows from the runs named in each row. We started ``make synth`` of the default top twice. The first run was stopped
 by the machine running out of memory after 55 minutes, and the second was
 still in technology mapping after more than two hours, so the default top is
 synthesized unit by unit instead (``make synth-hier``, see Default top, unit
@@ -213,10 +263,10 @@ by unit).
 worst path runs from the ``axi_sub_req`` port into the write-data balance
 counter of ``agd_axi_sub`` (22 cells, see Worst paths). The run took 38
 minutes on the shared machine, 20 of them in Yosys, and no process of it used
-more than 2.0 GB.
-At commit ``e6a0725`` the same counter was the end of the worst path with
-234.2 ps left and 341,959 cells. That path started at the counter's own hold
-register and had 29 cells, and it left two endpoints under 250 ps.
+more than 2.0 GB. At commit ``e6a0725`` the same counter was the end of the
+worst path with 234.2 ps left and 341,959 cells. That path started at the
+counter's own hold register and had 29 cells, and it left two endpoints under
+250 ps.
 
 ``agd_crc_chk`` was measured again at both configurations with ``make
 synth-unit`` after it gained the compares for a poisoned flit and a poison
@@ -251,79 +301,79 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth SYN_CFG=small``
    * - ``agd_crc_gen``
      - default
-     - 1325.0
-     - 15,458
-     - ``make synth-unit UNIT=agd_crc_gen``
+     - 1248.8
+     - 15,532
+     - ``make synth-hier``
    * - ``agd_crc_chk``
      - default
-     - 1369.0
+     - 1279.0
      - 18,126
-     - ``make synth-unit UNIT=agd_crc_chk SYN_CORES=2``
+     - ``make synth-hier``
    * - ``agd_packer``
      - default
-     - 784.9
-     - 163,486
-     - ``make synth-units``
+     - 291.8
+     - 172,616
+     - ``make synth-hier``
    * - ``agd_replay``
      - default
-     - 281.5
-     - 53,343
-     - ``make synth-unit UNIT=agd_replay SYN_CORES=2``
+     - 414.0
+     - 52,704
+     - ``make synth-hier``
    * - ``agd_lane_dist``
      - default
-     - 958.1
-     - 79,511
-     - ``make synth-units``
+     - 924.4
+     - 80,749
+     - ``make synth-hier``
    * - ``agd_deskew``
      - default
-     - 1029.0
-     - 161,590
-     - ``make synth-units``
+     - 1097.2
+     - 167,892
+     - ``make synth-hier``
    * - ``agd_unpacker``
      - default
-     - 1338.3
-     - 126,958
-     - ``make synth-units``
+     - 1280.7
+     - 127,065
+     - ``make synth-hier``
    * - ``agd_credit``
      - default
-     - 845.5
+     - 755.5
      - 7,280
-     - ``make synth-units``
+     - ``make synth-hier``
    * - ``agd_link_mgr``
      - default
-     - 1223.3
-     - 9,052
-     - ``make synth-unit UNIT=agd_link_mgr``
+     - 1147.3
+     - 9,138
+     - ``make synth-hier``
    * - ``agd_sideband``
      - default
-     - 1301.3
-     - 2,535
-     - ``make synth-units``
+     - 1177.1
+     - 2,544
+     - ``make synth-hier``
    * - ``agd_regs``
      - default
-     - 1221.0
-     - 14,048
-     - ``make synth-units``
+     - 1164.4
+     - 14,139
+     - ``make synth-hier``
    * - ``agd_reconfig``
      - default
-     - 1472.9
+     - 1427.9
      - 850
-     - ``make synth-units``
+     - ``make synth-hier``
    * - ``agd_remote``
      - default
-     - 1594.5
-     - 1,420
-     - ``make synth-units``
+     - 1493.3
+     - 1,482
+     - ``make synth-hier``
    * - ``agd_axi_sub``
      - default
      - 859.3
      - 35,916
-     - ``make synth-unit UNIT=agd_axi_sub``
+     - ``make synth-hier``
    * - ``agd_axi_mgr``
      - default
-     - 1297.0
+     - 1207.0
      - 26,454
-     - ``make synth-unit UNIT=agd_axi_mgr``
+     - ``make synth-hier``
    * - ``agd_crc_gen``
      - small
      - 1347.8
@@ -403,9 +453,11 @@ answers each ID in order). The promises of the specification are unchanged.
 Worst paths
 -----------
 
-The worst setup path of each design is listed below, in the default
-configuration except for the top, from the flat runs of the table above.
-Register names are given without the cell suffix that synthesis adds.
+The worst setup path of each design is listed below. The units and the linked
+default top come from ``make synth-hier`` on commit ``dc9ea48``, in the
+default configuration, and the small top from ``make synth SYN_CFG=small`` on
+the same commit. Register names are given without the cell suffix that
+synthesis adds.
 
 .. list-table::
    :header-rows: 1
@@ -414,6 +466,10 @@ Register names are given without the cell suffix that synthesis adds.
      - Startpoint
      - Endpoint
      - Logic depth
+   * - ``agd_adapter`` (default, linked)
+     - ``u_link_mgr.u_tx.tx_state[1]``
+     - ``u_replay.u_tx.u_buf.bank_tag_q[3]``
+     - 51
    * - ``agd_adapter`` (small)
      - ``axi_sub_req[124]`` (port)
      - ``u_axi_sub.u_wdata.balance_q[13]``
@@ -427,37 +483,49 @@ Register names are given without the cell suffix that synthesis adds.
      - ``u_core.partial_q[31]``
      - 14
    * - ``agd_packer``
-     - ``msg_valid[2]`` (port)
-     - ``u_alloc.request_now[58]`` (the registered requests)
-     - 27
+     - ``msg[1280]`` (port)
+     - ``u_alloc.request_q[27]``
+     - 34
    * - ``agd_replay``
-     - ``below_beats[0]`` (port)
+     - ``below_beats[1]`` (port)
      - ``u_tx.u_buf.bank_tag_q[3]``
-     - 35
+     - 30
    * - ``agd_lane_dist``
-     - ``map[34]`` (port)
+     - ``map[29]`` (port)
      - ``in_ready`` (port)
-     - 15
+     - 12
    * - ``agd_deskew``
-     - ``u_lane_map.map_q[7]``
-     - ``u_lane_map.lane_logical[201]``
-     - 26
+     - ``row_retrain_q[4]``
+     - ``far_retrain_cause[3]``
+     - 28
    * - ``agd_unpacker``
-     - ``g_vc[7].u_rxbuf.read_ptr_q[0]``
-     - ``g_vc[7].u_rxbuf.read_ptr_q[7]``
-     - 7
+     - ``in_data[899]`` (port)
+     - ``u_route.beat_above_q[30]``
+     - 13
    * - ``agd_credit``
      - ``far_counts[52]`` (port)
      - ``avail[20]``
      - 24
    * - ``agd_link_mgr``
-     - ``sb_rx_msg[2]`` (port)
-     - ``sb_cancel`` (port)
-     - 6
+     - ``ctrl[145]`` (port)
+     - ``u_rx.timer[2]``
+     - 15
    * - ``agd_sideband``
      - ``ctrl[74]`` (port)
      - ``own_retries[3]``
      - 17
+   * - ``agd_regs``
+     - ``penable`` (port)
+     - ``remote_req_write`` (port)
+     - 8
+   * - ``agd_reconfig``
+     - ``tx_active`` (port)
+     - ``seq_empty_req`` (port)
+     - 1
+   * - ``agd_remote``
+     - ``ctrl[89]`` (port)
+     - ``sb_tx_msg[18]``
+     - 7
    * - ``agd_axi_sub``
      - ``u_wdata.hold_write_q[0]``
      - ``u_wdata.balance_q[12]``
