@@ -114,7 +114,7 @@ which run beside the rest. The last clean run before these changes took 2,605 s.
 
 | target | test | last result |
 | --- | --- | --- |
-| `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | not run to the end: the Icarus compile of the two netlists was stopped after 13 minutes (3 minutes of CPU time) because the shared machine ran out of memory, and the testbench has only been run against a port stub of the netlist, where it fails as it must |
+| `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | passes on the netlist of `make synth SYN_CFG=small` at commit `dc9ea48`: both ends up at cycle 4,235 and every message delivered by cycle 4,954; the Icarus compile of the two netlists took 49 minutes and 6.3 GB, the run 19 minutes and 2.8 GB |
 | `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | passes on the netlist of `make synth SYN_CFG=small` at commit `dc9ea48`: the Icarus compile took 15 minutes and 3.4 GB, the run under a minute |
 
 We use Icarus for both. The C++ link bench would run the netlist under Verilator, but the
