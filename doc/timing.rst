@@ -164,12 +164,14 @@ run.
 
 ``make synth-hier`` on commit ``dc9ea48`` ran to the end in 1 hour 34
 minutes on the shared machine. The longest and largest unit synthesis was
-that of ``agd_packer`` (19 minutes, 2.1 GB), and the unit step never held more
-than 2.6 GB with the floorplans running beside it. The top, with the ports,
-the reset synchronizer and the status block around the register file,
+that of ``agd_packer`` (19 minutes, 2.1 GB), and samples every 30 seconds
+found the unit step at 2.6 GB at most, floorplans included. The top, with the
+ports, the reset synchronizer and the status block around the register file,
 has 20,136 cells and was synthesized in under a minute. The linked timing of
-752,623 cells took 4.4 GB and about 4 minutes in OpenROAD. The figures of
-each unit are the default rows of the table in Results.
+752,623 cells took 4.4 GB and 4 to 6 minutes in OpenROAD. The figures of
+each unit are the default rows of the table in Results. ``make synth-hier
+HIER_SYNTH=``, which takes every unit from that run, gave the same result
+again in 6 minutes.
 
 The linked design meets 2,500 ps at WC before placement with 116.1 ps left,
 but 382 endpoints have less than 250 ps. Every one of them lies on the same
