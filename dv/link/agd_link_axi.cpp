@@ -465,7 +465,7 @@ void AxiDriver::drive(AxiPortIn& in, bool traffic) {
   // more bursts the write waits for them to drain only if 128 AWs have gone since the last such
   // wait, so W ahead of AW also occurs while the W channel is saturated. Waiting every time would
   // tie the AW channel to the W channel and cap the writes outstanding far below 64.
-  if (!aw_queue_.empty()) {
+  if (!aw_queue_.empty() && !hold_aw) {
     AxiTxn* txn = aw_queue_.front();
     bool w_presented = !w_queue_.empty() && w_queue_.front() == txn;
     bool w_next = w_queue_.size() > 1 && w_queue_[1] == txn;

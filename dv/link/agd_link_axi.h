@@ -269,6 +269,8 @@ class AxiDriver {
   uint64_t address_window = 1ull << 22;
   std::array<AxiReady, 2> ready;  // B, R
   std::function<void(AxiTxn&)> shape;  // test hook on each new transaction
+  bool hold_aw = false;                // AWVALID kept low by the test
+  const AxiPortIn& driven() const { return driven_; }  // pins driven in the last cycle
 
   // Called when the subordinate takes a request, and for every R beat and B it returns
   std::function<void(AxiTxn&)> on_taken;

@@ -437,7 +437,7 @@ void Bench::drive_ports() {
     dut_->coh_rx_ready[end] = coh_ready;
 
     // Stacks acknowledge a quiesce request one cycle later
-    dut_->quiesce_ack[end] = quiesce_delay_[end];
+    dut_->quiesce_ack[end] = quiesce_delay_[end] & ~quiesce_ack_hold[end];
     quiesce_delay_[end] = dut_->quiesce_req[end];
 
     dut_->psel[end] = apb_[end].select;
@@ -607,6 +607,8 @@ bool Bench::irq(int end) const { return dut_->irq[end] & 1u; }
 uint32_t Bench::axi_readies(int end) const { return dut_->axi_ready[end]; }
 
 uint32_t Bench::quiesce_req(int end) const { return dut_->quiesce_req[end]; }
+
+uint8_t Bench::sideband_tx(int end) const { return dut_->sb_tx[end] & 1u; }
 
 bool Bench::apb_read(int end, uint32_t address, uint32_t& data) { return apb_transfer(end, address, false, 0, data); }
 

@@ -139,6 +139,10 @@ class Bench {
   uint64_t released_at(int end) const { return released_at_[end]; }  // first cycle with rst_n high
   uint32_t axi_readies(int end) const;  // sub AW, W, AR, then mgr B, R
   uint32_t quiesce_req(int end) const;
+  uint8_t sideband_tx(int end) const;
+
+  // Stacks whose quiesce_ack the test holds low, by end
+  std::array<uint32_t, kEnds> quiesce_ack_hold{};
 
   // The adapter stays in reset up to the second clock edge after rst_n rises, so the reset checks
   // also cover the first two cycles with rst_n high when this is set

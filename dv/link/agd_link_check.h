@@ -49,6 +49,7 @@ class LinkChecker {
   int64_t acked_index(int end, int vc) const { return direction_[end].acked_index[vc]; }
   bool session_fresh(int end) const { return fresh_[end]; }
   int last_seq(int end) const { return direction_[end].last_new; }
+  int acked_seq(int end) const { return direction_[end].acked; }  // newest ACK or NAK seq seen from the far end
 
  private:
   struct Stored {

@@ -19,6 +19,8 @@ LINK_TESTS += down_sideband_reset down_sideband_active down_sideband_train down_
   down_reset_in_retrain down_reset_in_align remap_before_ready lane_disable_in_align
 LINK_TESTS += poison_far_retrain poison_near_retrain poison_lane_cut repair_after_commit repair_remote_burst \
   repair_commit_queued counters_saturate poison_far_retrain_checked
+LINK_TESTS += spec_credit_registers spec_pstrb_commands spec_lost_flits spec_quiesce_hold spec_sideband_frames \
+  spec_axi_request_turns spec_axi_w_ahead
 LINK_TESTS += retrain_command_x32 retrain_command_x16 retrain_command_x8 retrain_lane_x32 retrain_lane_x16 \
   retrain_lane_x8 retrain_width_x32 retrain_width_x16 retrain_width_x8 retrain_command_ber retrain_stale_request
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
@@ -39,6 +41,8 @@ LINK_SMALL_TESTS += down_sideband_reset down_sideband_active down_sideband_train
 LINK_SMALL_TESTS += poison_far_retrain poison_near_retrain poison_lane_cut repair_after_commit \
   repair_remote_burst repair_commit_queued counters_saturate poison_far_retrain_checked
 LINK_SMALL_TESTS += retrain_command_x8 retrain_lane_x8 retrain_command_ber
+LINK_SMALL_TESTS += spec_credit_registers spec_pstrb_commands spec_lost_flits spec_quiesce_hold spec_sideband_frames \
+  spec_axi_request_turns spec_axi_w_ahead
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 TESTS += $(foreach seed,2 3 4 5 6 7 8,link_small:latency_x8:$(seed))
@@ -54,6 +58,7 @@ LINK_CPP += dv/link/agd_link_soak_tests.cpp
 LINK_CPP += dv/link/agd_link_down_tests.cpp
 LINK_CPP += dv/link/agd_link_fault_tests.cpp
 LINK_CPP += dv/link/agd_link_retrain_tests.cpp
+LINK_CPP += dv/link/agd_link_spec_tests.cpp
 LINK_HEADERS := $(wildcard dv/link/*.h) sw/agd_regs.h
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL

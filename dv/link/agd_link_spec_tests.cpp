@@ -1,0 +1,982 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <vector>
+
+#include "agd_link_axi.h"
+#include "agd_link_bench.h"
+#include "agd_link_regs.h"
+#include "agd_regs.h"
+
+namespace agd {
+
+namespace {
+
+constexpr int kStream = 4;
+constexpr uint64_t kBringUpCycles = 60000;
+constexpr uint64_t kSwitchTimeout = 30000;
+constexpr bool kSmall = kNumLanes == kSmallConfig.num_lanes;
+
+constexpr uint32_t kLogLostFlits = 5;
+
+struct Apb {
+  explicit Apb(Bench& bench) : port{ApbPort(bench, 0), ApbPort(bench, 1)} {}
+  ApbPort& operator[](int end) { return port[end]; }
+  std::array<ApbPort, kEnds> port;
+};
+
+bool bring_up(Bench& bench) {
+  bench.reset_both(20);
+  return bench.wait_link_up(kBringUpCycles);
+}
+
+bool registers_answer(Bench& bench, Apb& apb) {
+  for (int end = 0; end < kEnds; end++) {
+    ApbResult id = apb[end].read(AGD_ID);
+    if (id.ok() && id.data == kIdValue) continue;
+    bench.report().error(bench.time(), "end %d ID read ended with %s, 0x%08x: no register file", end,
+                         apb_status_name(id.status), id.data);
+    return false;
+  }
+  return true;
+}
+
+uint32_t field(uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; }
+
+bool cfg_pending(ApbPort& port) { return CfgStatus::decode(port.read_ok(AGD_CFG_STATUS)).pending; }
+
+bool wait_idle(Bench& bench, Apb& apb, uint64_t timeout) {
+  uint64_t start = bench.time();
+  while (bench.time() - start < timeout) {
+    if (!cfg_pending(apb[0]) && !cfg_pending(apb[1])) return true;
+    bench.run(16);
+  }
+  return false;
+}
+
+bool commit_and_wait(Bench& bench, Apb& apb, StackTracker& tracker, uint32_t enable) {
+  size_t before = tracker.switches(0);
+  tracker.expect_commit(enable);
+  apb[0].write_ok(AGD_SHADOW_CTRL, enable);
+  apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+  bool done =
+      bench.run_until([&] { return tracker.switches(0) > before && tracker.switches(1) > before; }, kSwitchTimeout) &&
+      wait_idle(bench, apb, kSwitchTimeout);
+  if (!done) bench.report().error(bench.time(), "commit of stacks %x did not switch both ends", enable);
+  return done;
+}
+
+// CREDIT REGISTERS
+// On a quiet link every count has reached the far end, so CREDIT[v] is exact: the own freed count
+// is the buffer depth plus the messages delivered at this end's port, modulo 4,096, and the limit
+// is the far end's freed count.
+void check_credit_registers(Bench& bench, Apb& apb, const char* when) {
+  for (int end = 0; end < kEnds; end++) {
+    for (int vc = 0; vc < kNumVcs; vc++) {
+      uint32_t value = apb[end].read_ok(AGD_CREDIT(vc));
+      uint32_t advertised = field(value, AGD_CREDIT_ADVERTISED_MASK, AGD_CREDIT_ADVERTISED_SHIFT);
+      uint32_t limit = field(value, AGD_CREDIT_LIMIT_MASK, AGD_CREDIT_LIMIT_SHIFT);
+      uint32_t own = static_cast<uint32_t>((kRxBufDepth + bench.model().delivered[end][vc]) % kCreditMod);
+      uint32_t far = static_cast<uint32_t>((kRxBufDepth + bench.model().delivered[1 - end][vc]) % kCreditMod);
+      uint32_t stray = value & ~(AGD_CREDIT_ADVERTISED_MASK | AGD_CREDIT_LIMIT_MASK);
+      if (advertised != own || limit != far || stray) {
+        bench.report().error(bench.time(), "%s: end %d CREDIT[%d] 0x%08x, expected advertised %u and limit %u "
+                             "(%llu and %llu delivered)", when, end, vc, value, own, far,
+                             static_cast<unsigned long long>(bench.model().delivered[end][vc]),
+                             static_cast<unsigned long long>(bench.model().delivered[1 - end][vc]));
+      }
+    }
+  }
+}
+
+int test_credit_registers(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_credit_registers");
+
+  bench.drain(20000);
+  bench.run(1500);
+  check_credit_registers(bench, apb, "after bring-up");
+
+  // Stream saturated both ways until each count has wrapped twice
+  bench.traffic(true);
+  for (int end = 0; end < kEnds; end++) {
+    bench.source(end, kStream).gap = 0.0;
+    bench.backpressure(end, 0.8, 0.0003);
+  }
+  uint64_t wrapped = 2 * kCreditMod + 300;
+  bool done = bench.run_until(
+      [&] {
+        return bench.model().delivered[0][kVcStream] > wrapped && bench.model().delivered[1][kVcStream] > wrapped;
+      },
+      60000);
+  if (!done) bench.report().error(bench.time(), "setup: fewer than %llu stream beats delivered at each end",
+                                  static_cast<unsigned long long>(wrapped));
+  bench.drain(60000);
+  bench.run(1500);
+  check_credit_registers(bench, apb, "after the counts wrapped");
+
+  bench.traffic(true);
+  bench.run(3000);
+  return bench.finish("spec_credit_registers");
+}
+
+// BYTE STROBES ON COMMANDS
+// A write updates only the bytes whose strobe is set, and this holds for the command bits of CMD and
+// COMMIT and for W1C bits, so each command below with byte 0 off must do nothing.
+int test_pstrb_commands(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  StackTracker tracker(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_pstrb_commands");
+  bench.run(2000);
+
+  for (int end = 0; end < kEnds; end++) {
+    int far = 1 - end;
+    for (int e = 0; e < kEnds; e++) {
+      apb[e].write_ok(AGD_IRQ_STATUS, kIrqAll);
+      apb[e].read_ok(AGD_RETRAINS);
+      apb[e].read_ok(AGD_CRC_ERRORS);
+    }
+    uint64_t steps = bench.monitor(0).epoch_steps + bench.monitor(1).epoch_steps;
+    uint64_t switches = tracker.switches(0) + tracker.switches(1);
+
+    apb[end].write_ok(AGD_SHADOW_CTRL, kStackAxi | kStackCoh, 0x0);
+    uint32_t shadow = apb[end].read_ok(AGD_SHADOW_CTRL);
+    if (shadow != kStacksAll) {
+      bench.report().error(bench.time(), "end %d SHADOW_CTRL 0x%x after a write with PSTRB 0", end, shadow);
+    }
+    apb[end].write_ok(AGD_SHADOW_CTRL, kStackAxi | kStackCoh);
+    for (uint32_t strobe : {0x0u, 0xeu}) {
+      apb[end].write_ok(AGD_CMD, kCmdRetrain | kCmdPoison | kCmdClearFailed, strobe);
+      apb[end].write_ok(AGD_COMMIT, AGD_COMMIT_GO, strobe);
+    }
+    bench.run(6000);
+
+    uint32_t retrains = apb[end].read_ok(AGD_RETRAINS);
+    uint32_t far_crc = apb[far].read_ok(AGD_CRC_ERRORS);
+    uint32_t irq = apb[end].read_ok(AGD_IRQ_STATUS);
+    CfgStatus status = CfgStatus::decode(apb[end].read_ok(AGD_CFG_STATUS));
+    uint32_t enables = apb[end].read_ok(AGD_CTRL) & AGD_CTRL_STACK_ENABLE_MASK;
+    uint64_t steps_now = bench.monitor(0).epoch_steps + bench.monitor(1).epoch_steps;
+    uint64_t switches_now = tracker.switches(0) + tracker.switches(1);
+    std::printf("end %d after CMD and COMMIT with PSTRB 0 and 0xe: RETRAINS %u, far CRC_ERRORS %u, IRQ_STATUS 0x%02x, "
+                "pending %d epoch %d, stack_enable %x, map steps %llu, switches %llu\n", end, retrains, far_crc, irq,
+                status.pending, status.epoch, enables, static_cast<unsigned long long>(steps_now - steps),
+                static_cast<unsigned long long>(switches_now - switches));
+    if (retrains || steps_now != steps || (irq & kIrqRetrain)) {
+      bench.report().error(bench.time(), "end %d retrained on a CMD write without byte 0", end);
+    }
+    if (far_crc) bench.report().error(bench.time(), "end %d poisoned a flit on a CMD write without byte 0", end);
+    if (status.pending || status.epoch || switches_now != switches || enables != kStacksAll ||
+        bench.quiesce_req(end) || bench.quiesce_req(far)) {
+      bench.report().error(bench.time(), "end %d committed on a COMMIT write without byte 0", end);
+    }
+
+    // The same command with byte 0 retrains, and the W1C bit it sets obeys the strobes too
+    apb[end].write_ok(AGD_SHADOW_CTRL, kStacksAll);
+    apb[end].write_ok(AGD_CMD, kCmdRetrain, 0x1);
+    bench.run_until([&] { return !bench.monitor(far).carrying_flits(); }, 5000);
+    if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("spec_pstrb_commands");
+    bench.run(500);
+    for (uint32_t strobe : {0x0u, 0xeu}) {
+      apb[end].write_ok(AGD_IRQ_STATUS, kIrqAll, strobe);
+      irq = apb[end].read_ok(AGD_IRQ_STATUS);
+      if (!(irq & kIrqRetrain)) {
+        bench.report().error(bench.time(), "end %d IRQ_STATUS 0x%02x: retrain cleared by a write with PSTRB 0x%x", end,
+                             irq, strobe);
+      }
+    }
+    apb[end].write_ok(AGD_IRQ_STATUS, kIrqAll, 0x1);
+    irq = apb[end].read_ok(AGD_IRQ_STATUS);
+    if (irq) bench.report().error(bench.time(), "end %d IRQ_STATUS 0x%02x after a write of ones with PSTRB 0x1", end, irq);
+  }
+
+  bench.run(2000);
+  return bench.finish("spec_pstrb_commands");
+}
+
+// LOST FLITS AT A LINK RESET
+// B is reset. Its last trailers carry the newest ACK that A will ever take, and A keeps sending new
+// flits until its own link reset, which drops every one of them past that ACK.
+int test_lost_flits(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_lost_flits");
+
+  bool watching = false;
+  int newest = 0;
+  int acked = 0;
+  bench.monitor(0).on_flit.push_back([&](const FlitSeen& seen) {
+    if (!watching || !seen.crc_ok || !seen.trailer.sequenced()) return;
+    if (seen.trailer.seq == seq_add(newest, 1)) newest = seen.trailer.seq;
+  });
+  bench.monitor(0).on_unmapped.push_back([&](uint64_t) { watching = false; });
+
+  for (int round = 0; round < 2; round++) {
+    bool light = round == 1;
+    if (light) {
+      // Everything acknowledged, then five lone stream beats from A while B is in reset and after
+      bench.drain(20000);
+      bool quiet = bench.run_until([&] { return bench.checker().last_seq(0) == bench.checker().acked_seq(0); }, 5000);
+      if (!quiet) bench.report().error(bench.time(), "setup: flits of A still unacknowledged on a quiet link");
+      bench.traffic(true);
+      for (int end = 0; end < kEnds; end++) {
+        for (int port = 0; port < kPortVcs; port++) bench.source(end, port).enabled = false;
+      }
+      bench.source(0, kStream).enabled = true;
+      bench.source(0, kStream).gap = 1.0;
+    } else {
+      bench.saturate(0);
+      bench.run(3000);
+    }
+
+    for (int end = 0; end < kEnds; end++) {
+      apb[end].write_ok(AGD_IRQ_STATUS, kIrqAll);
+      apb[end].read_ok(AGD_LOST_FLITS);
+    }
+    uint32_t pointer = apb[0].read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
+
+    newest = bench.checker().last_seq(0);
+    acked = bench.checker().acked_seq(0);
+    int acked_at_reset = acked;
+    watching = true;
+    uint64_t reset_time = bench.time();
+    bench.set_reset(1, true);
+    for (int cycle = 0; cycle < 240; cycle++) {
+      if (cycle == 40) bench.set_reset(1, false);
+      if (light && cycle % 48 == 0) bench.source(0, kStream).present_once = true;
+      bench.step();
+    }
+    if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("spec_lost_flits");
+    if (watching) bench.report().error(bench.time(), "A's lanes never left flits after B's reset");
+    int expected = seq_diff(newest, acked_at_reset);
+
+    uint32_t lost = apb[0].read_ok(AGD_LOST_FLITS);
+    uint32_t lost_far = apb[1].read_ok(AGD_LOST_FLITS);
+    uint32_t irq = apb[0].read_ok(AGD_IRQ_STATUS);
+    uint32_t irq_far = apb[1].read_ok(AGD_IRQ_STATUS);
+    uint32_t pointer_now = apb[0].read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
+    int entries = 0;
+    uint32_t logged = 0;
+    for (uint32_t index = pointer; index != pointer_now; index = (index + 1) % AGD_ERRLOG_ENTRIES) {
+      uint32_t word = apb[0].read_ok(AGD_ERRLOG_CODE(index));
+      if (field(word, AGD_ERRLOG_CODE_MASK, AGD_ERRLOG_CODE_SHIFT) != kLogLostFlits) continue;
+      entries++;
+      logged = word;
+    }
+    std::printf("round %d: B reset in cycle %llu with A's newest ACK %d; A's last new flit seq %d, %d unacknowledged; "
+                "LOST_FLITS %u at A and %u at B; IRQ_STATUS 0x%02x and 0x%02x; %d code-5 log entries (0x%08x)\n",
+                round, static_cast<unsigned long long>(reset_time), acked_at_reset, newest, expected, lost, lost_far,
+                irq, irq_far, entries, logged);
+    if (expected == 0) bench.report().error(bench.time(), "setup: no flit of A unacknowledged at B's reset");
+    if (light && expected != 5) std::printf("note: the five beats took %d flits\n", expected);
+    if (lost != static_cast<uint32_t>(expected)) {
+      bench.report().error(bench.time(), "round %d: A's LOST_FLITS %u, %d flits unacknowledged at its pins", round, lost,
+                           expected);
+    }
+    if (!(irq & kIrqLostFlits)) bench.report().error(bench.time(), "round %d: lost_flits not set at A", round);
+    if (lost_far || (irq_far & kIrqLostFlits)) {
+      bench.report().error(bench.time(), "round %d: B, the end reset, counts %u lost flits (IRQ_STATUS 0x%02x)", round,
+                           lost_far, irq_far);
+    }
+    uint32_t detail = static_cast<uint32_t>(std::min(expected, 255));
+    uint32_t expected_word = kLogLostFlits | (detail << AGD_ERRLOG_DETAIL_SHIFT);
+    if (entries != 1 || logged != expected_word) {
+      bench.report().error(bench.time(), "round %d: %d lost-flit log entries, last 0x%08x, expected one of 0x%08x", round,
+                           entries, logged, expected_word);
+    }
+
+    for (int end = 0; end < kEnds; end++) {
+      for (int port = 0; port < kPortVcs; port++) {
+        bench.source(end, port).enabled = true;
+        bench.source(end, port).gap = 0.3;
+      }
+    }
+    bench.run(2000);
+  }
+  return bench.finish("spec_lost_flits");
+}
+
+// QUIESCE HANDSHAKE
+// A disable waits for quiesce_ack of the stack at each end that drains. While the test holds the
+// acknowledgment back no end may switch, and a port takes nothing after the cycle it raised
+// quiesce_req except the message already waiting then.
+struct QuiesceWatch {
+  std::array<uint64_t, kEnds> rise{};
+  std::array<std::array<uint64_t, kPortVcs>, kEnds> at_rise{};
+  std::array<uint64_t, kEnds> low_while_disabled{};
+  bool disabled = false;
+};
+
+std::vector<int> stack_ports(int stack) {
+  if (stack == 2) return {kStream};
+  return {0, 1, 2, 3};
+}
+
+int test_quiesce_hold(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  StackTracker tracker(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_quiesce_hold");
+  bench.run(1000);
+
+  QuiesceWatch watch;
+  int stack = 0;
+  bench.on_cycle.push_back([&] {
+    for (int end = 0; end < kEnds; end++) {
+      bool raised = (bench.quiesce_req(end) >> stack) & 1u;
+      if (raised && !watch.rise[end]) {
+        watch.rise[end] = bench.time();
+        for (int port = 0; port < kPortVcs; port++) watch.at_rise[end][port] = bench.model().accepted[end][port_vc(port)];
+      }
+      if (watch.disabled && !raised) watch.low_while_disabled[end]++;
+    }
+  });
+
+  auto check_taken = [&](const char* when) {
+    for (int end = 0; end < kEnds; end++) {
+      if (!watch.rise[end]) continue;
+      for (int port : stack_ports(stack)) {
+        uint64_t taken = bench.model().accepted[end][port_vc(port)] - watch.at_rise[end][port];
+        if (taken > 1) {
+          bench.report().error(bench.time(), "%s: end %d %s took %llu messages from cycle %llu, when it raised "
+                               "quiesce_req", when, end, vc_name(port_vc(port)), static_cast<unsigned long long>(taken),
+                               static_cast<unsigned long long>(watch.rise[end]));
+        }
+      }
+    }
+  };
+
+  // Round 0: the stream disable with A's acknowledgment held. Round 1: the coherence disable with B's.
+  for (int round = 0; round < 2; round++) {
+    stack = round == 0 ? 2 : 1;
+    int holder = round;
+    uint32_t mask = kStacksAll & ~(1u << stack);
+    for (int end = 0; end < kEnds; end++) {
+      for (int port = 0; port < kPortVcs; port++) bench.source(end, port).gap = 0.3;
+      for (int port : stack_ports(stack)) bench.source(end, port).gap = 0.0;
+      bench.sinks_open(end);
+    }
+    bench.run(1000);
+    watch = QuiesceWatch();
+    size_t before = tracker.switches(0);
+    bench.quiesce_ack_hold[holder] = 1u << stack;
+
+    tracker.expect_commit(mask);
+    apb[0].write_ok(AGD_SHADOW_CTRL, mask);
+    apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+    bench.run(4000);
+
+    bool proposer_pending = cfg_pending(apb[0]);
+    uint32_t enables = apb[0].read_ok(AGD_CTRL) & AGD_CTRL_STACK_ENABLE_MASK;
+    std::printf("round %d: quiesce_req of stack %d raised in cycles %llu and %llu, acknowledgment held at end %d; "
+                "after 4000 cycles %llu and %llu switches, A pending %d, A stack_enable %x\n", round, stack,
+                static_cast<unsigned long long>(watch.rise[0]), static_cast<unsigned long long>(watch.rise[1]), holder,
+                static_cast<unsigned long long>(tracker.switches(0) - before),
+                static_cast<unsigned long long>(tracker.switches(1) - before), proposer_pending, enables);
+    if (!watch.rise[0] || !watch.rise[1]) {
+      bench.report().error(bench.time(), "round %d: quiesce_req of stack %d not raised at %s", round, stack,
+                           !watch.rise[0] ? "A, the proposer" : "B, the far end");
+    }
+    if (tracker.switches(holder) != before || (holder == 1 && tracker.switches(0) != before)) {
+      bench.report().error(bench.time(), "round %d: switched while end %d held quiesce_ack low", round, holder);
+    }
+    if (!proposer_pending || enables != kStacksAll) {
+      bench.report().error(bench.time(), "round %d: A pending %d, stack_enable %x while quiesce_ack is held", round,
+                           proposer_pending, enables);
+    }
+    check_taken("acknowledgment held");
+
+    bench.quiesce_ack_hold[holder] = 0;
+    bool switched = bench.run_until(
+        [&] { return tracker.switches(0) > before && tracker.switches(1) > before; }, kSwitchTimeout);
+    if (!switched || !wait_idle(bench, apb, kSwitchTimeout)) {
+      bench.report().error(bench.time(), "round %d: no switch once quiesce_ack was given", round);
+      return bench.finish("spec_quiesce_hold");
+    }
+    for (int end = 0; end < kEnds; end++) {
+      uint32_t applied = apb[end].read_ok(AGD_CTRL) & AGD_CTRL_STACK_ENABLE_MASK;
+      if (applied != mask) bench.report().error(bench.time(), "end %d stack_enable %x, expected %x", end, applied, mask);
+    }
+    watch.disabled = true;
+    bench.run(2000);
+    watch.disabled = false;
+    check_taken("stack disabled");
+    for (int end = 0; end < kEnds; end++) {
+      if (watch.low_while_disabled[end]) {
+        bench.report().error(bench.time(), "round %d: end %d quiesce_req of stack %d low for %llu cycles while disabled",
+                             round, end, stack, static_cast<unsigned long long>(watch.low_while_disabled[end]));
+      }
+    }
+
+    // Enabled again: the request falls and the message each port left waiting is taken
+    std::array<std::array<uint64_t, kPortVcs>, kEnds> accepted{};
+    for (int end = 0; end < kEnds; end++) {
+      for (int port = 0; port < kPortVcs; port++) accepted[end][port] = bench.model().accepted[end][port_vc(port)];
+    }
+    if (!commit_and_wait(bench, apb, tracker, kStacksAll)) return bench.finish("spec_quiesce_hold");
+    bench.run(200);
+    for (int end = 0; end < kEnds; end++) {
+      if ((bench.quiesce_req(end) >> stack) & 1u) {
+        bench.report().error(bench.time(), "round %d: end %d quiesce_req 0x%x after the stack was enabled again", round,
+                             end, bench.quiesce_req(end));
+      }
+      for (int port : stack_ports(stack)) {
+        if (bench.model().accepted[end][port_vc(port)] == accepted[end][port]) {
+          bench.report().error(bench.time(), "round %d: end %d %s took nothing after the enable", round, end,
+                               vc_name(port_vc(port)));
+        }
+      }
+    }
+    bench.run(2000);
+  }
+  return bench.finish("spec_quiesce_hold");
+}
+
+// SIDEBAND FRAMES
+// Both wires decoded at the pins, eight clocks a bit: start bit, 64 message bits, CRC-8 of the
+// message and a stop bit, frame starts at least 600 clocks apart, and each message laid out as the
+// message table gives it.
+enum SbType {
+  kSbHello = 1,
+  kSbParam = 2,
+  kSbRetrain = 3,
+  kSbMap = 4,
+  kSbCfgPropose = 5,
+  kSbCfgAccept = 6,
+  kSbRegRead = 7,
+  kSbRegWrite = 8,
+  kSbRegResponse = 9,
+  kSbAck = 10
+};
+
+struct SbFrame {
+  int end = 0;
+  uint64_t start = 0;
+  uint64_t finish = 0;  // cycle of the last clock of the stop bit
+  uint64_t message = 0;
+  int type() const { return static_cast<int>(message & 0xf); }
+  int tag() const { return static_cast<int>((message >> 4) & 0xf); }
+  uint64_t payload() const { return message >> 8; }
+  uint64_t bits(int high, int low) const { return (payload() >> low) & ((1ull << (high - low + 1)) - 1); }
+};
+
+constexpr uint64_t kSbBitClocks = 8;
+constexpr uint64_t kSbFrameBits = 74;
+constexpr uint64_t kSbSlot = 600;
+
+class SidebandDecoder {
+ public:
+  explicit SidebandDecoder(Bench& bench) : bench_(bench) {
+    bench.on_cycle.push_back([this] { cycle(); });
+  }
+  SidebandDecoder(const SidebandDecoder&) = delete;
+  SidebandDecoder& operator=(const SidebandDecoder&) = delete;
+
+  std::array<std::vector<SbFrame>, kEnds> frames;
+  std::array<uint64_t, kEnds> first_after_reset{};  // start of the first frame after the last release
+  std::array<std::vector<uint64_t>, kEnds> resets;   // cycles in which each end entered reset
+
+ private:
+  struct Wire {
+    bool in_frame = false;
+    uint64_t start = 0;
+    std::array<uint8_t, kSbFrameBits> bit{};
+    bool reset_seen = false;
+    uint64_t last_start = 0;
+    bool have_last = false;
+    bool waiting_first = false;
+  };
+
+  void cycle() {
+    // The value after the clock edge is the one the wire carries in cycle time()
+    uint64_t now = bench_.time();
+    for (int end = 0; end < kEnds; end++) {
+      Wire& wire = wire_[end];
+      uint8_t bit = bench_.sideband_tx(end);
+      if (bench_.in_reset(end) || now < bench_.released_at(end) + 2) {
+        if (now > 1 && !bit) bench_.report().error(now, "end %d sb_tx low in reset", end);
+        if (!wire.waiting_first) resets[end].push_back(now);
+        wire.in_frame = false;
+        wire.have_last = false;
+        wire.waiting_first = true;
+        continue;
+      }
+      if (!wire.in_frame) {
+        if (bit) continue;
+        wire.in_frame = true;
+        wire.start = now;
+        if (wire.have_last && now < wire.last_start + kSbSlot) {
+          bench_.report().error(now, "end %d sideband frame starts %llu clocks after the one before", end,
+                                static_cast<unsigned long long>(now - wire.last_start));
+        }
+        if (wire.waiting_first) {
+          first_after_reset[end] = now;
+          wire.waiting_first = false;
+        }
+        wire.last_start = now;
+        wire.have_last = true;
+      }
+      uint64_t clock = now - wire.start;
+      uint64_t index = clock / kSbBitClocks;
+      if (clock % kSbBitClocks == 0) {
+        wire.bit[index] = bit;
+      } else if (bit != wire.bit[index]) {
+        bench_.report().error(now, "end %d sideband bit %llu of the frame from cycle %llu changes inside its bit time",
+                              end, static_cast<unsigned long long>(index), static_cast<unsigned long long>(wire.start));
+      }
+      if (clock + 1 < kSbFrameBits * kSbBitClocks) continue;
+
+      wire.in_frame = false;
+      SbFrame frame;
+      frame.end = end;
+      frame.start = wire.start;
+      frame.finish = now;
+      for (int i = 0; i < 64; i++) frame.message |= static_cast<uint64_t>(wire.bit[1 + i]) << i;
+      uint32_t crc = 0;
+      for (int i = 0; i < 8; i++) crc |= static_cast<uint32_t>(wire.bit[65 + i]) << i;
+      if (crc != crc8(frame.message, 64) || wire.bit[73] != 1) {
+        bench_.report().error(now, "end %d sideband frame from cycle %llu: message %016llx, CRC-8 %02x (expected %02x), "
+                              "stop bit %d", end, static_cast<unsigned long long>(wire.start),
+                              static_cast<unsigned long long>(frame.message), crc, crc8(frame.message, 64),
+                              wire.bit[73]);
+      }
+      frames[end].push_back(frame);
+    }
+  }
+
+  Bench& bench_;
+  std::array<Wire, kEnds> wire_{};
+};
+
+const char* sb_name(int type) {
+  static const char* const names[] = {"type 0", "HELLO", "PARAM", "RETRAIN", "MAP", "CFG propose", "CFG accept",
+                                      "register read", "register write", "register response", "ACK"};
+  return type >= 0 && type <= 10 ? names[type] : "reserved type";
+}
+
+// Bits of the payload that the message table leaves zero, by type
+uint64_t sb_reserved(int type) {
+  auto above = [](int bit) { return bit >= 56 ? 0ull : ~0ull << bit & ((1ull << 56) - 1); };
+  switch (type) {
+    case kSbHello:
+      return 0xfeull | above(16);
+    case kSbParam:
+      return above(40);
+    case kSbRetrain:
+      return above(10);
+    case kSbMap:
+      return above(46);
+    case kSbCfgPropose:
+      return above(38);
+    case kSbCfgAccept:
+      return above(34);
+    case kSbRegRead:
+      return (above(16) & ~above(48)) | above(52);
+    case kSbRegWrite:
+      return above(52);
+    case kSbRegResponse:
+      return (above(33) & ~above(48)) | above(52);
+    case kSbAck:
+      return above(5);
+    default:
+      return above(0);
+  }
+}
+
+void check_frame_layout(Bench& bench, const SbFrame& frame) {
+  int type = frame.type();
+  if (type < kSbHello || type > kSbAck) {
+    bench.report().error(frame.finish, "end %d sends a sideband frame of %s", frame.end, sb_name(type));
+    return;
+  }
+  uint64_t stray = frame.payload() & sb_reserved(type);
+  if (stray) {
+    bench.report().error(frame.finish, "end %d %s %016llx sets reserved payload bits %014llx", frame.end, sb_name(type),
+                         static_cast<unsigned long long>(frame.message), static_cast<unsigned long long>(stray));
+  }
+  if (type == kSbAck && frame.tag() != 0) {
+    bench.report().error(frame.finish, "end %d ACK with tag field %d", frame.end, frame.tag());
+  }
+  if (type == kSbParam) {
+    const uint64_t expected[5] = {static_cast<uint64_t>(kNumLanes), static_cast<uint64_t>(kConfig.num_spares), 10, 7,
+                                  kSmall ? 6ull : 8ull};
+    for (int i = 0; i < 5; i++) {
+      if (frame.bits(8 * i + 7, 8 * i) != expected[i]) {
+        bench.report().error(frame.finish, "end %d PARAM field %d is %llu, expected %llu", frame.end, i,
+                             static_cast<unsigned long long>(frame.bits(8 * i + 7, 8 * i)),
+                             static_cast<unsigned long long>(expected[i]));
+      }
+    }
+  }
+}
+
+// A receiver that was reset drops every message but HELLO, without ACK, until its own HELLO is
+// acknowledged, so a message that ends in that window goes unanswered
+bool gated(const SidebandDecoder& decoder, int receiver, const SbFrame& message) {
+  if (message.type() == kSbHello) return false;
+  for (uint64_t reset : decoder.resets[receiver]) {
+    if (message.finish < reset) continue;
+    uint64_t open = ~0ull;
+    for (const auto& frame : decoder.frames[message.end]) {
+      if (frame.type() == kSbAck && frame.bits(4, 4) && frame.start > reset) {
+        open = frame.finish;
+        break;
+      }
+    }
+    if (message.start < open) return true;
+  }
+  return false;
+}
+
+// Every message gets one ACK with its tag from the other end before its sender starts the next
+// message, and every ACK answers the message just received. A message sent again carries its tag.
+void check_handshakes(Bench& bench, const SidebandDecoder& decoder) {
+  for (int sender = 0; sender < kEnds; sender++) {
+    int receiver = 1 - sender;
+    const auto& sent = decoder.frames[sender];
+    std::vector<const SbFrame*> messages;
+    for (const auto& frame : sent) {
+      if (frame.type() != kSbAck) messages.push_back(&frame);
+    }
+    for (size_t i = 0; i < messages.size(); i++) {
+      const SbFrame& message = *messages[i];
+      bool again = i + 1 < messages.size() && messages[i + 1]->message == message.message;
+      if (i + 1 < messages.size() && !again && messages[i + 1]->tag() != ((message.tag() + 1) & 0xf) &&
+          messages[i + 1]->type() != kSbHello) {
+        bench.report().error(messages[i + 1]->start, "end %d %s tag %d follows %s tag %d", sender,
+                             sb_name(messages[i + 1]->type()), messages[i + 1]->tag(), sb_name(message.type()),
+                             message.tag());
+      }
+      uint64_t next = i + 1 < messages.size() ? messages[i + 1]->start : bench.time();
+      int acks = 0;
+      for (const auto& frame : decoder.frames[receiver]) {
+        if (frame.type() != kSbAck || frame.start <= message.finish || frame.finish >= next) continue;
+        bool hello = frame.bits(4, 4);
+        if (static_cast<int>(frame.bits(3, 0)) == message.tag() && hello == (message.type() == kSbHello)) acks++;
+      }
+      if (acks != 1 && !again && !(acks == 0 && gated(decoder, receiver, message))) {
+        bench.report().error(message.finish, "end %d %s tag %d (%016llx) got %d ACKs from end %d before its next message",
+                             sender, sb_name(message.type()), message.tag(),
+                             static_cast<unsigned long long>(message.message), acks, receiver);
+      }
+    }
+
+    // An ACK names the newest message of the far end that ended before it
+    for (const auto& frame : decoder.frames[receiver]) {
+      if (frame.type() != kSbAck) continue;
+      const SbFrame* newest = nullptr;
+      for (const SbFrame* message : messages) {
+        if (message->finish < frame.start) newest = message;
+      }
+      bool hello = frame.bits(4, 4);
+      if (!newest || static_cast<int>(frame.bits(3, 0)) != newest->tag() || hello != (newest->type() == kSbHello)) {
+        bench.report().error(frame.start, "end %d ACK of tag %d (hello %d) answers no message of end %d just received",
+                             receiver, static_cast<int>(frame.bits(3, 0)), hello, sender);
+      }
+    }
+  }
+}
+
+const SbFrame* last_of(const SidebandDecoder& decoder, int end, int type, uint64_t since) {
+  const SbFrame* found = nullptr;
+  for (const auto& frame : decoder.frames[end]) {
+    if (frame.type() == type && frame.start >= since) found = &frame;
+  }
+  return found;
+}
+
+// The last MAP of each receiving end describes the map its far transmitter stripes under
+void check_maps(Bench& bench, const SidebandDecoder& decoder, const char* when) {
+  for (int receiver = 0; receiver < kEnds; receiver++) {
+    const LaneMap& map = bench.monitor(1 - receiver).map();
+    const SbFrame* frame = last_of(decoder, receiver, kSbMap, 0);
+    int width_code = map.width == 32 ? 2 : map.width == 16 ? 1 : 0;
+    if (!frame || frame->bits(39, 0) != map.mask || static_cast<int>(frame->bits(41, 40)) != width_code ||
+        static_cast<int>(frame->bits(45, 42)) != map.epoch) {
+      bench.report().error(bench.time(), "%s: end %d MAP %016llx, lanes show mask %010llx width %d epoch %d", when,
+                           receiver, frame ? static_cast<unsigned long long>(frame->message) : 0ull,
+                           static_cast<unsigned long long>(map.mask), map.width, map.epoch);
+    }
+  }
+}
+
+void check_hello(Bench& bench, const SidebandDecoder& decoder, int end, uint64_t released) {
+  uint64_t start = decoder.first_after_reset[end];
+  const SbFrame* first = nullptr;
+  for (const auto& frame : decoder.frames[end]) {
+    if (frame.start == start) first = &frame;
+  }
+  std::printf("end %d first frame %llu cycles after its release: %s %016llx\n", end,
+              static_cast<unsigned long long>(start - released), first ? sb_name(first->type()) : "none",
+              first ? static_cast<unsigned long long>(first->message) : 0ull);
+  // The adapter leaves reset in the second cycle with rst_n high, then the wire idles for one slot
+  if (!start || start < released + 2 + kSbSlot) {
+    bench.report().error(bench.time(), "end %d first frame after reset in cycle %llu, rst_n released in cycle %llu", end,
+                         static_cast<unsigned long long>(start), static_cast<unsigned long long>(released));
+  }
+  if (!first || first->type() != kSbHello || first->bits(0, 0) != 1 || first->bits(11, 8) != static_cast<uint64_t>(end) ||
+      first->bits(15, 12) != 1) {
+    bench.report().error(bench.time(), "end %d first frame after reset is not HELLO with just_reset, die ID %d and "
+                         "version 1", end, end);
+  }
+}
+
+int test_sideband_frames(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  SidebandDecoder decoder(bench);
+  if (!bring_up(bench)) return bench.finish("spec_sideband_frames");
+  for (int end = 0; end < kEnds; end++) check_hello(bench, decoder, end, bench.released_at(end));
+  if (!registers_answer(bench, apb)) return bench.finish("spec_sideband_frames");
+  bench.run(3000);
+  check_maps(bench, decoder, "bring-up");
+
+  // Software retrain at A: each RETRAIN names the epoch of A's transmit map and cause 4, and
+  // together they ask for both far directions
+  int tx_epoch = bench.monitor(0).map().epoch;
+  uint64_t since = bench.time();
+  apb[0].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+  bench.run_until([&] { return !bench.monitor(1).carrying_flits(); }, 5000);
+  if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("spec_sideband_frames");
+  bench.run(3000);
+  uint32_t asked = 0;
+  for (int end = 0; end < kEnds; end++) {
+    for (const auto& frame : decoder.frames[end]) {
+      if (frame.start < since || frame.type() != kSbRetrain) continue;
+      std::printf("end %d RETRAIN cause %llu tx_epoch %llu far_rx %llu far_tx %llu\n", end,
+                  static_cast<unsigned long long>(frame.bits(3, 0)), static_cast<unsigned long long>(frame.bits(7, 4)),
+                  static_cast<unsigned long long>(frame.bits(8, 8)), static_cast<unsigned long long>(frame.bits(9, 9)));
+      if (frame.bits(3, 0) != 4) {
+        bench.report().error(frame.finish, "end %d RETRAIN after CMD retrain has cause %llu", end,
+                             static_cast<unsigned long long>(frame.bits(3, 0)));
+      }
+      if (end == 0) {
+        asked |= static_cast<uint32_t>(frame.bits(9, 8));
+        if (static_cast<int>(frame.bits(7, 4)) != tx_epoch) {
+          bench.report().error(frame.finish, "A's RETRAIN names transmit epoch %llu, its map had epoch %d",
+                               static_cast<unsigned long long>(frame.bits(7, 4)), tx_epoch);
+        }
+      }
+    }
+  }
+  if (asked != 3) bench.report().error(bench.time(), "A's RETRAIN frames ask for far directions %x, expected both", asked);
+  check_maps(bench, decoder, "after CMD retrain");
+
+  // Commit at A: propose and accept of epoch 1 with the staged enables
+  since = bench.time();
+  apb[0].write_ok(AGD_SHADOW_CTRL, kStacksAll);
+  apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+  wait_idle(bench, apb, kSwitchTimeout);
+  const SbFrame* propose = last_of(decoder, 0, kSbCfgPropose, since);
+  const SbFrame* accept = last_of(decoder, 1, kSbCfgAccept, since);
+  if (!propose || propose->bits(1, 0) != 1 || propose->bits(33, 2) != kStacksAll || propose->bits(37, 34) != 0) {
+    bench.report().error(bench.time(), "A's CFG propose %016llx, expected epoch 1, value 7, die ID 0",
+                         propose ? static_cast<unsigned long long>(propose->message) : 0ull);
+  }
+  if (!accept || accept->bits(1, 0) != 1 || accept->bits(33, 2) != kStacksAll) {
+    bench.report().error(bench.time(), "B's CFG accept %016llx, expected epoch 1 and value 7",
+                         accept ? static_cast<unsigned long long>(accept->message) : 0ull);
+  }
+
+  // Remote accesses from A: request and response carry the same access number, one more each time
+  apb[0].set_limit(ApbPort::kRemoteLimit);
+  struct Access {
+    bool write;
+    uint32_t address;
+    uint32_t data;
+    bool error;
+    uint32_t response;
+  };
+  const Access accesses[] = {{false, AGD_ID, 0, false, kIdValue},
+                             {true, AGD_FAST_CAP, 5, false, 0},
+                             {false, AGD_FAST_CAP, 0, false, 5},
+                             {false, 0x03C, 0, true, 0}};
+  int previous_number = -1;
+  for (const Access& access : accesses) {
+    since = bench.time();
+    ApbResult result = access.write ? apb[0].write(kRemoteBase + access.address, access.data)
+                                    : apb[0].read(kRemoteBase + access.address);
+    const SbFrame* request = last_of(decoder, 0, access.write ? kSbRegWrite : kSbRegRead, since);
+    const SbFrame* response = last_of(decoder, 1, kSbRegResponse, since);
+    bool ok = request && response && request->bits(15, 0) == access.address &&
+              (!access.write || request->bits(47, 16) == access.data) && response->bits(31, 0) == access.response &&
+              response->bits(32, 32) == static_cast<uint64_t>(access.error) &&
+              response->bits(51, 48) == request->bits(51, 48) &&
+              (previous_number < 0 || static_cast<int>(request->bits(51, 48)) == ((previous_number + 1) & 0xf));
+    if (!ok || result.error() != access.error) {
+      bench.report().error(bench.time(), "remote %s of 0x%03x: request %016llx, response %016llx, APB %s",
+                           access.write ? "write" : "read", access.address,
+                           request ? static_cast<unsigned long long>(request->message) : 0ull,
+                           response ? static_cast<unsigned long long>(response->message) : 0ull,
+                           apb_status_name(result.status));
+    }
+    if (request) previous_number = static_cast<int>(request->bits(51, 48));
+  }
+  apb[0].set_limit(ApbPort::kLocalLimit);
+  apb[1].write_ok(AGD_FAST_CAP, AGD_FAST_CAP_RESET);
+
+  // B reset on a quiet sideband: its first frame is a new HELLO one slot after it leaves reset
+  bench.run(3000);
+  bench.set_reset(1, true);
+  bench.run(40);
+  bench.set_reset(1, false);
+  uint64_t released = bench.time();
+  if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("spec_sideband_frames");
+  bench.run(3000);
+  check_hello(bench, decoder, 1, released);
+  check_maps(bench, decoder, "after B's reset");
+
+  for (int end = 0; end < kEnds; end++) {
+    for (const auto& frame : decoder.frames[end]) {
+      check_frame_layout(bench, frame);
+      std::printf("end %d frame %llu to %llu: %s tag %d, %016llx\n", end, static_cast<unsigned long long>(frame.start),
+                  static_cast<unsigned long long>(frame.finish), sb_name(frame.type()), frame.tag(),
+                  static_cast<unsigned long long>(frame.message));
+    }
+  }
+  check_handshakes(bench, decoder);
+  return bench.finish("spec_sideband_frames");
+}
+
+// AXI REQUEST TURNS
+// AW and AR share one VC 0 queue: one request a cycle, and when both wait and both can go they
+// alternate. At most 48 of each kind are outstanding, so no tag list runs dry.
+int test_axi_request_turns(BenchOptions& options) {
+  options.delay = {10, 10};
+  Bench bench(options);
+  AxiTraffic& axi = bench.axi();
+  axi.enable(true);
+  axi.driver(1).max_outstanding = {0, 0};
+  AxiDriver& driver = axi.driver(0);
+  driver.gap = 0.0;
+  driver.early_w_chance = 0.0;
+  driver.max_outstanding = {48, 48};
+  driver.max_len = 3;
+  driver.full_length_chance = 0.0;
+  for (int end = 0; end < kEnds; end++) axi.memory(end).delay_max = 8;
+  if (!bring_up(bench)) return bench.finish("spec_axi_request_turns");
+
+  const AxiStats& stats = axi.stats();
+  std::array<uint64_t, 2> taken{stats.taken[kWrite], stats.taken[kRead]};
+  std::array<int, 2> passed{};  // takes of the other kind while this one waited
+  uint64_t contested = 0;
+  uint64_t both = 0;
+  bool counting = false;
+  bench.on_cycle.push_back([&] {
+    const AxiPortIn& pins = driver.driven();
+    uint64_t now = bench.time() - 1;
+    std::array<bool, 2> valid{pins.sub_ax_valid[0], pins.sub_ax_valid[1]};
+    std::array<bool, 2> took{stats.taken[kWrite] != taken[kWrite], stats.taken[kRead] != taken[kRead]};
+    taken = {stats.taken[kWrite], stats.taken[kRead]};
+    if (!counting) return;
+    if (took[0] && took[1]) {
+      both++;
+      bench.report().error(now, "A's subordinate took AW and AR in one cycle");
+    }
+    for (int kind = 0; kind < 2; kind++) {
+      int other = 1 - kind;
+      if (took[kind]) {
+        passed[kind] = 0;
+        if (valid[other] && !took[other]) {
+          contested++;
+          if (++passed[other] == 2) {
+            bench.report().error(now, "A's subordinate took %s twice while %s waited", kind == kWrite ? "AW" : "AR",
+                                 other == kWrite ? "AW" : "AR");
+          }
+        }
+      }
+      if (!valid[kind]) passed[kind] = 0;
+    }
+  });
+
+  bool running = bench.run_until([&] { return stats.taken[kWrite] > 0 && stats.taken[kRead] > 0; }, 5000);
+  if (!running) bench.report().error(bench.time(), "no AW and AR taken within 5000 cycles of link up");
+  counting = true;
+  bench.run(20000);
+  counting = false;
+  std::printf("%llu writes and %llu reads taken, %llu takes with the other kind waiting, %llu cycles with both\n",
+              static_cast<unsigned long long>(stats.taken[kWrite]), static_cast<unsigned long long>(stats.taken[kRead]),
+              static_cast<unsigned long long>(contested), static_cast<unsigned long long>(both));
+  if (contested < 500) bench.report().error(bench.time(), "setup: only %llu takes with AW and AR both waiting",
+                                            static_cast<unsigned long long>(contested));
+  return bench.finish("spec_axi_request_turns");
+}
+
+// W AHEAD OF AW
+// With the link up the subordinate holds up to 4 W beats of a burst whose AW has not come. With
+// the AW held back, a burst of more beats gets exactly 4 taken and the rest wait for the AW.
+int test_axi_w_ahead(BenchOptions& options) {
+  Bench bench(options);
+  AxiTraffic& axi = bench.axi();
+  axi.enable(true);
+  axi.driver(1).max_outstanding = {0, 0};
+  AxiDriver& driver = axi.driver(0);
+  driver.gap = 0.0;
+  driver.write_share = 1.0;
+  driver.early_w_chance = 1.0;
+  driver.error_region_chance = 0.0;
+  driver.max_outstanding = {1, 0};
+  driver.hold_aw = true;
+  int beats = 8;
+  driver.shape = [&beats](AxiTxn& txn) {
+    txn.ax.burst = kBurstIncr;
+    txn.ax.size = 6;
+    txn.ax.len = beats - 1;
+    txn.ax.lock = false;
+    txn.ax.addr &= ~0xfffull;
+    txn.w.resize(beats);
+    for (int beat = 0; beat < beats; beat++) {
+      txn.w[beat].strb = ~0ull;
+      txn.w[beat].last = beat == beats - 1;
+    }
+  };
+  if (!bring_up(bench)) return bench.finish("spec_axi_w_ahead");
+
+  // The first burst is presented from the first cycle after reset, and W waits for the link
+  const AxiStats& stats = axi.stats();
+  uint64_t w_before = 0;
+  for (int round_beats : {8, 5, 4, 2, 1, 16}) {
+    beats = round_beats;
+    uint64_t taken_before = stats.taken[kWrite];
+    uint64_t completed_before = stats.completed[kWrite];
+    bench.run(1500);
+    uint64_t ahead = stats.w_beats - w_before;
+    bool waiting = driver.driven().sub_w_valid;
+    uint64_t expected = static_cast<uint64_t>(std::min(beats, 4));
+    std::printf("%d-beat burst: %llu W beats taken with its AW held back%s\n", beats,
+                static_cast<unsigned long long>(ahead), waiting ? ", the next one waiting" : "");
+    if (ahead != expected || stats.taken[kWrite] != taken_before) {
+      bench.report().error(bench.time(), "%d-beat burst: %llu W beats taken ahead of its AW, expected %llu", beats,
+                           static_cast<unsigned long long>(ahead), static_cast<unsigned long long>(expected));
+    }
+    if ((beats > 4) != waiting) {
+      bench.report().error(bench.time(), "setup: %d-beat burst with W valid %d after the hold", beats, waiting);
+    }
+
+    driver.hold_aw = false;
+    bool done = bench.run_until([&] { return stats.taken[kWrite] > taken_before; }, 2000);
+    driver.hold_aw = true;
+    done = done && bench.run_until([&] { return stats.completed[kWrite] > completed_before; }, 5000);
+    if (!done) {
+      bench.report().error(bench.time(), "%d-beat burst did not complete once its AW was presented", beats);
+      break;
+    }
+    w_before = stats.w_beats;
+  }
+  driver.hold_aw = false;
+  return bench.finish("spec_axi_w_ahead");
+}
+
+}  // namespace
+
+LinkTestEntry spec_credit_registers_entry("spec_credit_registers", test_credit_registers);
+LinkTestEntry spec_pstrb_commands_entry("spec_pstrb_commands", test_pstrb_commands);
+LinkTestEntry spec_lost_flits_entry("spec_lost_flits", test_lost_flits);
+LinkTestEntry spec_quiesce_hold_entry("spec_quiesce_hold", test_quiesce_hold);
+LinkTestEntry spec_sideband_frames_entry("spec_sideband_frames", test_sideband_frames);
+LinkTestEntry spec_axi_request_turns_entry("spec_axi_request_turns", test_axi_request_turns);
+LinkTestEntry spec_axi_w_ahead_entry("spec_axi_w_ahead", test_axi_w_ahead);
+
+}  // namespace agd
