@@ -969,6 +969,157 @@ int test_axi_w_ahead(BenchOptions& options) {
   return bench.finish("spec_axi_w_ahead");
 }
 
+// LEAVING LINK_DOWN OF CAUSE 2
+// A to B loses all but 7 lanes, so B's receive direction goes to LINK_DOWN with cause 2, and the
+// software retrain at B brings it back: straight to TRAIN, down_cause 0 from the next cycle, one
+// retrain counted and logged with cause 4, the map epoch up by 1, B's transmit direction left
+// alone and nothing lost, because no link reset takes place.
+constexpr uint32_t kLogLinkDown = 3;
+constexpr uint32_t kLogRetrain = 4;
+
+struct StatusFields {
+  int tx = 0;
+  int rx = 0;
+  bool up = false;
+  int cause = 0;
+};
+
+StatusFields status_fields(uint32_t value) {
+  StatusFields status;
+  status.tx = static_cast<int>(field(value, AGD_STATUS_TX_STATE_MASK, AGD_STATUS_TX_STATE_SHIFT));
+  status.rx = static_cast<int>(field(value, AGD_STATUS_RX_STATE_MASK, AGD_STATUS_RX_STATE_SHIFT));
+  status.up = value & AGD_STATUS_LINK_UP_MASK;
+  status.cause = static_cast<int>(field(value, AGD_STATUS_DOWN_CAUSE_MASK, AGD_STATUS_DOWN_CAUSE_SHIFT));
+  return status;
+}
+
+// Entries written since pointer, by code
+std::vector<uint32_t> log_entries(ApbPort& port, uint32_t pointer, uint32_t code) {
+  std::vector<uint32_t> found;
+  uint32_t next = port.read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
+  for (uint32_t index = pointer; index != next; index = (index + 1) % AGD_ERRLOG_ENTRIES) {
+    uint32_t word = port.read_ok(AGD_ERRLOG_CODE(index));
+    if ((word & AGD_ERRLOG_CODE_MASK) == code) found.push_back(word);
+  }
+  return found;
+}
+
+int test_down_cause_two(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  SidebandDecoder decoder(bench);
+  std::vector<uint64_t> reverse_maps;  // cycles in which B's transmit map changed at its pins
+  bench.monitor(1).on_marker.push_back([&](const MarkerRow& row) {
+    if (row.new_map) reverse_maps.push_back(row.time);
+  });
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_down_cause_two");
+  bench.run(2000);
+
+  for (int end = 0; end < kEnds; end++) {
+    apb[end].write_ok(AGD_IRQ_STATUS, kIrqAll);
+    apb[end].read_ok(AGD_RETRAINS);
+  }
+  uint32_t pointer = apb[1].read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
+  int epoch = bench.monitor(0).map().epoch;
+  uint64_t reverse_steps = bench.monitor(1).epoch_steps;
+
+  constexpr int kLanesLeft = 7;
+  for (int lane = kLanesLeft; lane < kPhysLanes; lane++) bench.channel(0).lane(lane).set_fault(LaneFault::kCutLow);
+  StatusFields status;
+  bool down = bench.run_until(
+      [&] {
+        if (bench.time() % 500 != 0) return false;
+        status = status_fields(apb[1].read_ok(AGD_STATUS));
+        return status.rx == AGD_STATE_LINK_DOWN;
+      },
+      300000);
+  if (!down) {
+    bench.report().error(bench.time(), "B's receive direction not in LINK_DOWN with %d lanes left (state %d)", kLanesLeft,
+                         status.rx);
+    return bench.finish("spec_down_cause_two");
+  }
+  bench.run(1000);
+  status = status_fields(apb[1].read_ok(AGD_STATUS));
+  uint32_t irq = apb[1].read_ok(AGD_IRQ_STATUS);
+  std::vector<uint32_t> downs = log_entries(apb[1], pointer, kLogLinkDown);
+  std::printf("B in LINK_DOWN by cycle %llu: tx %d rx %d link_up %d down_cause %d, IRQ_STATUS 0x%02x, %zu code-3 entries\n",
+              static_cast<unsigned long long>(bench.time()), status.tx, status.rx, status.up, status.cause, irq,
+              downs.size());
+  if (status.cause != 2 || status.up || !(irq & kIrqLinkDown)) {
+    bench.report().error(bench.time(), "B down_cause %d, link_up %d, IRQ_STATUS 0x%02x; expected cause 2, link down and "
+                         "link_down set", status.cause, status.up, irq);
+  }
+  uint32_t expected_down = kLogLinkDown | (2u << AGD_ERRLOG_DETAIL_SHIFT);
+  if (downs.size() != 1 || downs[0] != expected_down) {
+    bench.report().error(bench.time(), "B logged %zu LINK_DOWN entries (first 0x%08x), expected one of 0x%08x",
+                         downs.size(), downs.empty() ? 0u : downs[0], expected_down);
+  }
+  uint64_t open = 0;
+  for (int cycle = 0; cycle < 1000; cycle++) {
+    for (int port = 0; port < kPortVcs; port++) open += bench.tx_ready(1, port);
+    bench.step();
+  }
+  if (open) bench.report().error(bench.time(), "B's coherence or stream ports ready in LINK_DOWN (%llu)",
+                                 static_cast<unsigned long long>(open));
+
+  // Lanes back, then the software retrain at B
+  for (int lane = kLanesLeft; lane < kPhysLanes; lane++) bench.channel(0).lane(lane).set_fault(LaneFault::kNone);
+  apb[1].write_ok(AGD_IRQ_STATUS, kIrqAll);
+  apb[1].read_ok(AGD_RETRAINS);
+  pointer = apb[1].read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
+  uint64_t command = bench.time();
+  uint64_t steps_at_command = bench.monitor(1).epoch_steps;
+  apb[1].write_ok(AGD_CMD, AGD_CMD_CLEAR_FAILED | AGD_CMD_RETRAIN);
+  status = status_fields(apb[1].read_ok(AGD_STATUS));
+  std::printf("B right after CMD retrain: rx %d down_cause %d\n", status.rx, status.cause);
+  if (status.cause != 0 || status.rx != AGD_STATE_TRAIN) {
+    bench.report().error(bench.time(), "B after CMD retrain: rx state %d, down_cause %d; expected TRAIN and 0", status.rx,
+                         status.cause);
+  }
+  if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("spec_down_cause_two");
+  bench.run(2000);
+
+  uint32_t retrains = apb[1].read_ok(AGD_RETRAINS);
+  irq = apb[1].read_ok(AGD_IRQ_STATUS);
+  std::vector<uint32_t> logged = log_entries(apb[1], pointer, kLogRetrain);
+  const LaneMap& map = bench.monitor(0).map();
+  std::printf("after the retrain: B RETRAINS %u, IRQ_STATUS 0x%02x, %zu retrain entries (0x%08x), A to B x%d epoch %d "
+              "(was %d), B to A epoch steps %llu\n", retrains, irq, logged.size(), logged.empty() ? 0u : logged[0],
+              map.width, map.epoch, epoch,
+              static_cast<unsigned long long>(bench.monitor(1).epoch_steps - reverse_steps));
+  if (retrains != 1 || !(irq & kIrqRetrain)) {
+    bench.report().error(bench.time(), "B RETRAINS %u and IRQ_STATUS 0x%02x for one retrain out of LINK_DOWN", retrains,
+                         irq);
+  }
+  uint32_t expected_retrain = kLogRetrain | (4u << AGD_ERRLOG_DETAIL_SHIFT);
+  if (logged.size() != 1 || logged[0] != expected_retrain) {
+    bench.report().error(bench.time(), "B logged %zu retrain entries (first 0x%08x), expected one of 0x%08x",
+                         logged.size(), logged.empty() ? 0u : logged[0], expected_retrain);
+  }
+  uint64_t lowest = kNumLanes == 64 ? ~0ull : (1ull << kNumLanes) - 1;
+  if (map.epoch != ((epoch + 1) & 0xf) || map.width != kNumLanes || map.mask != lowest) {
+    bench.report().error(bench.time(), "A to B map x%d mask %llx epoch %d, expected x%d on the lowest lanes, epoch %d",
+                         map.width, static_cast<unsigned long long>(map.mask), map.epoch, kNumLanes, (epoch + 1) & 0xf);
+  }
+  for (int end = 0; end < kEnds; end++) {
+    for (const auto& frame : decoder.frames[end]) {
+      if (frame.start < command || frame.type() != kSbRetrain) continue;
+      bench.report().error(bench.time(), "end %d sent RETRAIN %016llx in cycle %llu, after the CMD retrain out of "
+                           "LINK_DOWN in cycle %llu", end, static_cast<unsigned long long>(frame.message),
+                           static_cast<unsigned long long>(frame.start), static_cast<unsigned long long>(command));
+    }
+  }
+  for (uint64_t time : reverse_maps) std::printf("B to A map changed at B's pins in cycle %llu\n",
+                                                  static_cast<unsigned long long>(time));
+  if (bench.monitor(1).epoch_steps != reverse_steps) {
+    bench.report().error(bench.time(), "B's transmit map epoch stepped %llu times before the CMD retrain and %llu after",
+                         static_cast<unsigned long long>(steps_at_command - reverse_steps),
+                         static_cast<unsigned long long>(bench.monitor(1).epoch_steps - steps_at_command));
+  }
+  bench.run(3000);
+  return bench.finish("spec_down_cause_two");
+}
+
 }  // namespace
 
 LinkTestEntry spec_credit_registers_entry("spec_credit_registers", test_credit_registers);
@@ -978,5 +1129,6 @@ LinkTestEntry spec_quiesce_hold_entry("spec_quiesce_hold", test_quiesce_hold);
 LinkTestEntry spec_sideband_frames_entry("spec_sideband_frames", test_sideband_frames);
 LinkTestEntry spec_axi_request_turns_entry("spec_axi_request_turns", test_axi_request_turns);
 LinkTestEntry spec_axi_w_ahead_entry("spec_axi_w_ahead", test_axi_w_ahead);
+LinkTestEntry spec_down_cause_two_entry("spec_down_cause_two", test_down_cause_two);
 
 }  // namespace agd
