@@ -140,6 +140,8 @@ class Bench {
   uint32_t axi_readies(int end) const;  // sub AW, W, AR, then mgr B, R
   uint32_t quiesce_req(int end) const;
   uint8_t sideband_tx(int end) const;
+  uint64_t tx_lane_enable(int end) const;
+  bool loopback(int end) const;
 
   // Stacks whose quiesce_ack the test holds low, by end
   std::array<uint32_t, kEnds> quiesce_ack_hold{};

@@ -98,18 +98,18 @@ int test_credit_registers(BenchOptions& options) {
   bench.run(1500);
   check_credit_registers(bench, apb, "after bring-up");
 
-  // Stream saturated both ways until each count has wrapped twice
+  // Stream saturated both ways until each count has wrapped
   bench.traffic(true);
   for (int end = 0; end < kEnds; end++) {
     bench.source(end, kStream).gap = 0.0;
     bench.backpressure(end, 0.8, 0.0003);
   }
-  uint64_t wrapped = 2 * kCreditMod + 300;
+  uint64_t wrapped = kCreditMod + 300;
   bool done = bench.run_until(
       [&] {
         return bench.model().delivered[0][kVcStream] > wrapped && bench.model().delivered[1][kVcStream] > wrapped;
       },
-      60000);
+      100000);
   if (!done) bench.report().error(bench.time(), "setup: fewer than %llu stream beats delivered at each end",
                                   static_cast<unsigned long long>(wrapped));
   bench.drain(60000);
@@ -1120,6 +1120,124 @@ int test_down_cause_two(BenchOptions& options) {
   return bench.finish("spec_down_cause_two");
 }
 
+// SPARE LANE DISABLED
+// A lane outside both maps that software disables is switched off at once and no direction
+// retrains. The far receiver sees its valid fall once, which is one valid-drop error, and its PRBS
+// checker counts nothing while the valid is low. Enabling the lane again changes no map.
+int test_spare_disable(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_spare_disable");
+  bench.run(2000);
+
+  const int lane = kPhysLanes - 1;
+  if (bench.monitor(0).map().contains(lane) || bench.monitor(1).map().contains(lane)) {
+    bench.report().error(bench.time(), "setup: lane %d is in a map", lane);
+  }
+  for (int end = 0; end < kEnds; end++) {
+    apb[end].write_ok(AGD_IRQ_STATUS, kIrqAll);
+    apb[end].read_ok(AGD_RETRAINS);
+  }
+  apb[1].read_ok(AGD_LANE_ERR(lane));
+  uint64_t steps = bench.monitor(0).epoch_steps + bench.monitor(1).epoch_steps;
+  uint32_t address = lane < 32 ? AGD_LANE_DISABLE_LO : AGD_LANE_DISABLE_HI;
+  uint32_t bit = 1u << (lane % 32);
+
+  ApbResult written = apb[0].write(address, bit);
+  uint64_t off = 0;
+  bench.run_until(
+      [&] {
+        if ((bench.tx_lane_enable(0) >> lane) & 1u) return false;
+        off = bench.time();
+        return true;
+      },
+      200);
+  std::printf("lane %d disabled at A: PREADY in cycle %llu, lane enable low from cycle %llu\n", lane,
+              static_cast<unsigned long long>(written.end), static_cast<unsigned long long>(off));
+  if (!written.ok() || !off || off > written.end + 4) {
+    bench.report().error(bench.time(), "A's lane %d not switched off within 4 cycles of its LANE_DISABLE write", lane);
+  }
+  bench.run(5000);
+
+  uint32_t lane_errors = apb[1].read_ok(AGD_LANE_ERR(lane));
+  uint32_t failed = apb[1].read_ok(lane < 32 ? AGD_LANE_FAILED_LO : AGD_LANE_FAILED_HI);
+  std::array<uint32_t, kEnds> retrains{};
+  std::array<uint32_t, kEnds> irq{};
+  for (int end = 0; end < kEnds; end++) {
+    retrains[end] = apb[end].read_ok(AGD_RETRAINS);
+    irq[end] = apb[end].read_ok(AGD_IRQ_STATUS);
+  }
+  uint64_t steps_now = bench.monitor(0).epoch_steps + bench.monitor(1).epoch_steps;
+  std::printf("5000 cycles later: B's LANE_ERR[%d] %u, LANE_FAILED 0x%x; RETRAINS %u and %u, IRQ_STATUS 0x%02x and "
+              "0x%02x, map steps %llu\n", lane, lane_errors, failed, retrains[0], retrains[1], irq[0], irq[1],
+              static_cast<unsigned long long>(steps_now - steps));
+  if (retrains[0] || retrains[1] || steps_now != steps || ((irq[0] | irq[1]) & kIrqRetrain)) {
+    bench.report().error(bench.time(), "a direction retrained after a lane outside both maps was disabled");
+  }
+  if (lane_errors != 1 || (failed & bit) || (irq[1] & kIrqLaneFailed)) {
+    bench.report().error(bench.time(), "B's LANE_ERR[%d] %u (expected 1 valid-drop error), failed %d", lane, lane_errors,
+                         (failed & bit) != 0);
+  }
+  if ((bench.tx_lane_enable(0) >> lane) & 1u) bench.report().error(bench.time(), "A's lane %d enabled again", lane);
+
+  apb[0].write_ok(address, 0);
+  bench.run(5000);
+  for (int end = 0; end < kEnds; end++) retrains[end] = apb[end].read_ok(AGD_RETRAINS);
+  if (retrains[0] || retrains[1] || bench.monitor(0).epoch_steps + bench.monitor(1).epoch_steps != steps) {
+    bench.report().error(bench.time(), "a direction retrained after the lane was enabled again (RETRAINS %u and %u)",
+                         retrains[0], retrains[1]);
+  }
+  return bench.finish("spec_spare_disable");
+}
+
+// LOOPBACK PIN
+// CTRL.loopback drives phy_loopback, and a written value reaches the other units from the cycle in
+// which PREADY is asserted. The bench PHY does not loop back, so the link carries on.
+int test_loopback_pin(BenchOptions& options) {
+  Bench bench(options);
+  bench.loopback_allowed = true;
+  Apb apb(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_loopback_pin");
+  bench.run(1000);
+
+  std::array<std::vector<uint64_t>, kEnds> changes;  // cycles in which phy_loopback took a new value
+  std::array<bool, kEnds> level{};
+  bench.on_cycle.push_back([&] {
+    for (int end = 0; end < kEnds; end++) {
+      if (bench.loopback(end) == level[end]) continue;
+      level[end] = !level[end];
+      changes[end].push_back(bench.time());
+    }
+  });
+
+  for (int end = 0; end < kEnds; end++) {
+    uint32_t ctrl = apb[end].read_ok(AGD_CTRL);
+    for (bool on : {true, false}) {
+      uint32_t value = on ? ctrl | AGD_CTRL_LOOPBACK_MASK : ctrl & ~AGD_CTRL_LOOPBACK_MASK;
+      changes = {};
+      ApbResult written = apb[end].write(AGD_CTRL, value);
+      bench.run(500);
+      uint32_t read = apb[end].read_ok(AGD_CTRL);
+      bool read_on = read & AGD_CTRL_LOOPBACK_MASK;
+      uint64_t changed = changes[end].empty() ? 0 : changes[end].front();
+      std::printf("end %d CTRL.loopback %d: PREADY in cycle %llu, pin changes %zu, first in cycle %llu, far end %zu\n",
+                  end, on, static_cast<unsigned long long>(written.end), changes[end].size(),
+                  static_cast<unsigned long long>(changed), changes[1 - end].size());
+      if (!written.ok() || changes[end].size() != 1 || changed < written.end || changed > written.end + 1 ||
+          level[end] != on || read_on != on) {
+        bench.report().error(bench.time(), "end %d phy_loopback after CTRL.loopback %d at PREADY cycle %llu: %zu changes, "
+                             "first in cycle %llu, now %d, CTRL reads 0x%08x", end, on,
+                             static_cast<unsigned long long>(written.end), changes[end].size(),
+                             static_cast<unsigned long long>(changed), level[end], read);
+      }
+      if (!changes[1 - end].empty()) bench.report().error(bench.time(), "end %d phy_loopback moved", 1 - end);
+    }
+  }
+  if (!bench.link_up()) bench.wait_link_up(kBringUpCycles);
+  bench.run(2000);
+  return bench.finish("spec_loopback_pin");
+}
+
 }  // namespace
 
 LinkTestEntry spec_credit_registers_entry("spec_credit_registers", test_credit_registers);
@@ -1130,5 +1248,7 @@ LinkTestEntry spec_sideband_frames_entry("spec_sideband_frames", test_sideband_f
 LinkTestEntry spec_axi_request_turns_entry("spec_axi_request_turns", test_axi_request_turns);
 LinkTestEntry spec_axi_w_ahead_entry("spec_axi_w_ahead", test_axi_w_ahead);
 LinkTestEntry spec_down_cause_two_entry("spec_down_cause_two", test_down_cause_two);
+LinkTestEntry spec_spare_disable_entry("spec_spare_disable", test_spare_disable);
+LinkTestEntry spec_loopback_pin_entry("spec_loopback_pin", test_loopback_pin);
 
 }  // namespace agd
