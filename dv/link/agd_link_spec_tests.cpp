@@ -1238,6 +1238,110 @@ int test_loopback_pin(BenchOptions& options) {
   return bench.finish("spec_loopback_pin");
 }
 
+// A STREAK OF CRC FAILURES
+// Eight flits in a row from A reach B with a bit error. B counts 8 CRC errors in one NAK episode,
+// sets marker_req in one trailer of the streak, and retrains its receive direction with cause 0 at
+// the eighth. It asks A for A's transmit direction only, so each end counts one retrain, A logs the
+// cause of B's request, and only the map of A to B changes.
+int test_crc_streak(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_crc_streak");
+  bench.run(3000);
+
+  for (int end = 0; end < kEnds; end++) {
+    apb[end].write_ok(AGD_IRQ_STATUS, kIrqAll);
+    for (uint32_t counter : {AGD_CRC_ERRORS, AGD_NAKS, AGD_RETRAINS}) apb[end].read_ok(counter);
+  }
+  std::array<uint32_t, kEnds> pointer{};
+  for (int end = 0; end < kEnds; end++) pointer[end] = apb[end].read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
+  std::array<uint64_t, kEnds> steps{bench.monitor(0).epoch_steps, bench.monitor(1).epoch_steps};
+
+  // Every row of the next eight flits after a flit boundary, one bit of logical lane 0
+  constexpr int kStreak = 8;
+  const int rows = kStreak * kConfig.flit_rows();
+  bool armed = false;
+  bool start = false;
+  int rows_left = 0;
+  uint64_t first_row = 0;
+  uint64_t markers_at_start = 0;
+  uint64_t markers_in_window = 0;
+  int lane = bench.monitor(0).map().phys[0];
+  bench.monitor(0).on_flit.push_back([&](const FlitSeen&) {
+    if (armed) {
+      start = true;
+      armed = false;
+    }
+  });
+  bench.on_cycle.push_back([&] {
+    if (start) {
+      start = false;
+      rows_left = rows;
+      first_row = bench.time();
+      markers_at_start = bench.monitor(0).marker_rows;
+    }
+    if (rows_left > 0) {
+      bench.channel(0).flip[lane] ^= 1u;
+      if (--rows_left == 0) markers_in_window = bench.monitor(0).marker_rows - markers_at_start;
+    }
+  });
+  int marker_requests = 0;
+  bench.monitor(1).on_flit.push_back([&](const FlitSeen& seen) {
+    if (first_row && seen.crc_ok && seen.trailer.marker_req && seen.time < first_row + 2000) marker_requests++;
+  });
+
+  armed = true;
+  bench.run_until([&] { return first_row != 0; }, 1000);
+  bench.run_until([&] { return !bench.monitor(0).carrying_flits(); }, 10000);
+  if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("spec_crc_streak");
+  bench.run(3000);
+
+  std::array<uint32_t, kEnds> crc{};
+  std::array<uint32_t, kEnds> naks{};
+  std::array<uint32_t, kEnds> retrains{};
+  std::array<std::vector<uint32_t>, kEnds> logged;
+  for (int end = 0; end < kEnds; end++) {
+    crc[end] = apb[end].read_ok(AGD_CRC_ERRORS);
+    naks[end] = apb[end].read_ok(AGD_NAKS);
+    retrains[end] = apb[end].read_ok(AGD_RETRAINS);
+    logged[end] = log_entries(apb[end], pointer[end], kLogRetrain);
+  }
+  std::printf("streak from cycle %llu on physical lane %d, %llu marker rows in it; CRC_ERRORS %u and %u, NAKS %u and %u, "
+              "RETRAINS %u and %u, retrain entries %zu (0x%08x) and %zu (0x%08x), marker_req trailers from B %d, "
+              "map steps %llu and %llu\n", static_cast<unsigned long long>(first_row), lane,
+              static_cast<unsigned long long>(markers_in_window), crc[0], crc[1], naks[0], naks[1], retrains[0],
+              retrains[1], logged[0].size(), logged[0].empty() ? 0u : logged[0][0], logged[1].size(),
+              logged[1].empty() ? 0u : logged[1][0], marker_requests,
+              static_cast<unsigned long long>(bench.monitor(0).epoch_steps - steps[0]),
+              static_cast<unsigned long long>(bench.monitor(1).epoch_steps - steps[1]));
+  if (!first_row || markers_in_window) {
+    bench.report().error(bench.time(), "setup: streak not placed on eight flits back to back");
+    return bench.finish("spec_crc_streak");
+  }
+  if (crc[1] != kStreak || crc[0] != 0) {
+    bench.report().error(bench.time(), "CRC_ERRORS %u at A and %u at B, expected 0 and %d", crc[0], crc[1], kStreak);
+  }
+  if (naks[1] != 1 || naks[0] != 0) {
+    bench.report().error(bench.time(), "NAKS %u at A and %u at B, expected 0 and one episode", naks[0], naks[1]);
+  }
+  if (marker_requests != 1) {
+    bench.report().error(bench.time(), "%d trailers from B set marker_req for one streak", marker_requests);
+  }
+  uint32_t expected = kLogRetrain;
+  for (int end = 0; end < kEnds; end++) {
+    if (retrains[end] != 1 || logged[end].size() != 1 || logged[end][0] != expected) {
+      bench.report().error(bench.time(), "end %d RETRAINS %u, %zu retrain entries (first 0x%08x), expected one with "
+                           "cause 0", end, retrains[end], logged[end].size(), logged[end].empty() ? 0u : logged[end][0]);
+    }
+  }
+  if (bench.monitor(0).epoch_steps - steps[0] != 1 || bench.monitor(1).epoch_steps != steps[1]) {
+    bench.report().error(bench.time(), "map epochs of A to B and B to A moved by %llu and %llu, expected 1 and 0",
+                         static_cast<unsigned long long>(bench.monitor(0).epoch_steps - steps[0]),
+                         static_cast<unsigned long long>(bench.monitor(1).epoch_steps - steps[1]));
+  }
+  return bench.finish("spec_crc_streak");
+}
+
 }  // namespace
 
 LinkTestEntry spec_credit_registers_entry("spec_credit_registers", test_credit_registers);
@@ -1250,5 +1354,6 @@ LinkTestEntry spec_axi_w_ahead_entry("spec_axi_w_ahead", test_axi_w_ahead);
 LinkTestEntry spec_down_cause_two_entry("spec_down_cause_two", test_down_cause_two);
 LinkTestEntry spec_spare_disable_entry("spec_spare_disable", test_spare_disable);
 LinkTestEntry spec_loopback_pin_entry("spec_loopback_pin", test_loopback_pin);
+LinkTestEntry spec_crc_streak_entry("spec_crc_streak", test_crc_streak);
 
 }  // namespace agd
