@@ -670,7 +670,7 @@ Default configuration
        leave it out on the lowest usable lanes and each map epoch goes up by exactly 1; IRQ_STATUS.retrain at
        both ends; enabling the lane again changes no map for 10,000 cycles
      - corner case both ends requesting repair in the same cycle
-     - fails, each epoch goes up by 2
+     - passes at seed 1 (it failed with each epoch up by 2 before far retrain requests were dropped outside ACTIVE)
    * - ``drain_coh_credits``
      - sinks never stall; 60 messages on each coherence VC wait in B's held buffers when A disables the
        coherence stack, then 60 per VC from B wait in A's held buffers for a second disable from A; while
@@ -896,7 +896,7 @@ expected at x8.
    * - ``commit_both_ends``
      - as in the default bench
      - both ends commit at once
-     - fails, second commit lost
+     - passes at seed 1
    * - ``lane_disable_both``
      - both ends disable lane 5, and the one spare replaces it in both maps
      - software lane disable at both ends
@@ -924,7 +924,7 @@ expected at x8.
    * - ``repair_both_same_cycle``
      - as in the default bench; the one spare takes lane 5 in both maps
      - corner case both ends requesting repair in the same cycle
-     - fails, each epoch goes up by 2
+     - passes at seed 1
    * - ``drain_coh_credits``
      - as in the default bench, with 60 messages per VC in 64-entry buffers
      - corner case stack disabled while the far end holds its credits
@@ -942,6 +942,120 @@ expected at x8.
      - as in the default bench at x8, the width of this build; the spare takes lane 5
      - retrain started at the transmitting end, design review 24
      - pass at seed 1, RETRAINS 2 at each end
+
+The small bench also runs ``cut_during_replay``, ``poison``,
+``stack_toggle``, ``sideband_errors``, ``reset_repeat`` and
+``commit_back_to_back`` as in the default bench, with lane 4 cut in
+``cut_during_replay``. All six pass at seed 1. ``poison_retrain``,
+``errlog_wrap``, ``drain_timeout``, ``reconfig_stall``,
+``remote_sideband_errors``, ``remote_far_reset``, ``reset_remote_pending`` and
+``axi_stack_toggle`` also passed once at seed 1 in the small bench, and are
+left out of it to keep the suite short. ``repair_min_timer`` expects x32 and
+``axi_linkdown_retrain`` expects new requests to be taken 15,000 cycles after
+link up, which at x8 is before the responses of the 128 transactions cut by
+LINK_DOWN have come back, so both stay in the default bench only.
+
+Specification checks
+~~~~~~~~~~~~~~~~~~~~
+
+These tests check outcomes that the interface specification states exactly
+and that no other test compares: register fields read after traffic, byte
+strobes on command bits, the sideband frames at the pins, the quiesce
+handshake with the acknowledgment held back, and the AXI4 subordinate's
+request turns and W beats ahead of AW. They are in
+``agd_link_spec_tests.cpp`` and run in both benches, and every expected
+value comes from the specification or from the bench's own record of the
+pins and ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 18 18
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+     - Status
+   * - ``spec_credit_registers``
+     - traffic both ways, the stream saturated until every freed count has wrapped past 4,096, then a
+       quiet link; CREDIT[v] at each end must read the buffer depth plus the messages its port delivered
+       on VC ``v``, modulo 4,096, as ``advertised``, and the far end's freed count as ``limit``, for all
+       eight VCs, after bring-up and after the wrap
+     - Credits, CREDIT register
+     - passes in both benches
+   * - ``spec_pstrb_commands``
+     - at each end, SHADOW_CTRL written with PSTRB 0, then CMD with ``retrain``, ``poison`` and
+       ``clear_failed`` and COMMIT with ``commit``, each with PSTRB 0 and 0xE; for 6,000 cycles no retrain
+       (RETRAINS 0, no map step at the pins), no poisoned flit, no commit (CFG_STATUS 0, no switch, no
+       ``quiesce_req``); then CMD ``retrain`` with PSTRB 0x1, and its IRQ_STATUS bit survives W1C writes
+       with PSTRB 0 and 0xE and clears with 0x1
+     - Transfers, byte strobes on command and W1C bits
+     - passes in both benches
+   * - ``spec_lost_flits``
+     - B reset with A saturated, then again with A quiet and five lone stream beats sent by A while B is in
+       reset and just after; A's LOST_FLITS must equal the new seqs at A's pins past the newest ACK in B's
+       last trailers, B's must read 0, ``lost_flits`` set at A only, and A must log exactly one code 5 entry
+       with that number as ``detail``
+     - Link reset, LOST_FLITS, error log code 5
+     - passes in both benches: 128 and 5 (52 and 5 at x8)
+   * - ``spec_quiesce_hold``
+     - stream disable from A with A's ``quiesce_ack`` of the stream held low for 4,000 cycles, then
+       coherence disable from A with B's acknowledgment held; both ends must raise ``quiesce_req``, no end
+       whose drain waits on the held acknowledgment may switch (B may switch in the first round) and A must
+       stay pending with all stacks applied; every port of the stack takes at most one message from the
+       cycle it raises ``quiesce_req``; once the acknowledgment comes both ends switch, ``quiesce_req`` stays
+       high while the stack is disabled and falls when it is enabled again, and the waiting message is then
+       taken
+     - Stack enable and disable, quiesce handshake
+     - passes in both benches
+   * - ``spec_sideband_frames``
+     - both ``sb_tx`` pins decoded from reset: every bit held 8 clocks, start bit, CRC-8, stop bit, starts
+       600 clocks apart, no reserved type or payload bit, ACK tag field 0; the first frame after each reset
+       is HELLO with ``just_reset``, the die ID and version 1, at least one slot after the adapter leaves
+       reset; PARAM fields of the build; every message acknowledged once before its sender's next message
+       unless the far end was reset and drops it, and every ACK answers the message just received; tags
+       step by 1; the last MAP of each end equals the map at the far transmitter's pins; CMD ``retrain`` at
+       A gives RETRAIN with cause 4, A's transmit epoch and both far directions; a commit gives CFG propose
+       and accept of epoch 1; remote accesses carry the address, data and one access number more each time,
+       and the response carries the same number, the data and the error flag; the same checks across a
+       reset of B on a quiet link
+     - Sideband, bring-up, remote register access
+     - passes in both benches; the first frame starts 603 cycles after ``rst_n`` rises
+   * - ``spec_axi_request_turns``
+     - A's subordinate offered AW and AR every cycle, at most 48 of each outstanding, 10-cycle channel;
+       AW and AR never taken in one cycle, and neither kind taken twice while the other waits
+     - AXI4 subordinate, AW and AR on VC 0
+     - passes in both benches, 1,916 takes with the other kind waiting
+   * - ``spec_axi_w_ahead``
+     - bursts of 8, 5, 4, 2, 1 and 16 beats with their AW held back; exactly the first 4 W beats (all of
+       a shorter burst) are taken before the AW, then the burst completes
+     - AXI4 subordinate, W before AW
+     - passes in both benches
+   * - ``spec_down_cause_two``
+     - A's lanes to B cut to 7, so B's receive direction reaches LINK_DOWN: ``down_cause`` 2, ``link_down``,
+       one code 3 entry with cause 2, B's coherence and stream ports closed; lanes restored and CMD
+       ``clear_failed`` and ``retrain`` at B; the next STATUS read shows TRAIN and ``down_cause`` 0; once up,
+       RETRAINS 1, one code 4 entry with cause 4, the map of A to B up by one epoch on the lowest lanes, no
+       RETRAIN frame from either end and no map change from B to A; every message arrives
+     - Leaving LINK_DOWN
+     - fails in both benches (known issue): B sends RETRAIN for both directions 8 cycles after the CMD
+       write, its transmit direction retrains too and RETRAINS reads 2
+   * - ``spec_spare_disable``
+     - A disables the last spare, outside both maps; its lane enable must fall within 4 cycles of PREADY,
+       no direction retrains for 5,000 cycles, B's LANE_ERR of the lane reads exactly 1 (the valid-drop)
+       and the lane is not marked failed; enabling it again changes no map
+     - Map change, repair and retrain; Deskew and alignment
+     - passes in both benches, the enable falls 2 cycles after PREADY
+   * - ``spec_loopback_pin``
+     - CTRL.loopback set and cleared at each end; ``phy_loopback`` changes once, in the PREADY cycle or
+       the one after, and the far end's pin never moves
+     - CTRL, ``phy_loopback``
+     - passes in both benches, one cycle after PREADY
+   * - ``spec_crc_streak``
+     - one bit of logical lane 0 flipped in every row of eight flits of A back to back; B must count 8
+       CRC errors and one NAK episode, set ``marker_req`` in one trailer, and retrain; RETRAINS 1 and one
+       code 4 entry with cause 0 at each end; only the map of A to B steps, by 1
+     - Receiver, Marker rows, Counters, Error log
+     - passes in both benches
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -1227,15 +1341,16 @@ alone. With the fix and the start hold of design review 27,
 bench it takes 36 to 40 cycles at seeds 1 to 8 except 41 at seed 4, where
 three close stream beats still get an 8-beat flit each (known issue).
 
-The tests that still fail are listed in the known-issues file. The only one
-is ``link_small:latency_x8`` at seed 4.
+The tests that still fail are listed in the known-issues file:
+``link_small:latency_x8`` at seed 4 and ``spec_down_cause_two`` in both
+benches.
 
 Not covered yet
 ---------------
 
 - AXI4 with the payload target at the small configuration.
-- At the small configuration: ``poison``, ``stack_toggle``,
-  ``repair_min_timer``, the long register tests (``errlog_wrap``,
+- At the small configuration: ``repair_min_timer``,
+  ``axi_linkdown_retrain``, the long register tests (``errlog_wrap``,
   ``drain_timeout``, ``reconfig_stall``) and the remote error and reset
   tests, which run in the default bench only; and the width tests
   (``degrade_*``, ``latency_x16``, ``latency_x32``,
