@@ -1342,6 +1342,55 @@ int test_crc_streak(BenchOptions& options) {
   return bench.finish("spec_crc_streak");
 }
 
+// REMOTE ACCESS TIMEOUT
+// With the far end held in reset nothing answers. The access is taken in the first cycle of its
+// access phase, the timeout comes 4 x SB_CFG.timeout clocks later, the access ends in the cycle
+// after it and PREADY follows in the cycle after that, with PSLVERR, remote_timeout and one log
+// entry of code 8. Checked at the reset timeout and at a shorter one.
+constexpr uint32_t kLogRemoteTimeout = 8;
+
+int test_remote_timeout(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_remote_timeout");
+
+  for (uint32_t timeout : {1600u, 1250u}) {
+    bench.run(1000);
+    uint32_t sb_cfg = apb[0].read_ok(AGD_SB_CFG);
+    apb[0].write_ok(AGD_SB_CFG, (sb_cfg & ~AGD_SB_CFG_TIMEOUT_MASK) | (timeout << AGD_SB_CFG_TIMEOUT_SHIFT));
+    apb[0].write_ok(AGD_IRQ_STATUS, kIrqAll);
+    uint32_t pointer = apb[0].read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
+
+    bench.set_reset(1, true);
+    bench.run(10);
+    apb[0].set_limit(ApbPort::kRemoteLimit);
+    ApbResult read = apb[0].read(kRemoteBase + AGD_ID);
+    apb[0].set_limit(ApbPort::kLocalLimit);
+    uint64_t expected = read.start + 1 + 4ull * timeout + 2;
+    uint32_t irq = apb[0].read_ok(AGD_IRQ_STATUS);
+    std::vector<uint32_t> logged = log_entries(apb[0], pointer, kLogRemoteTimeout);
+    std::printf("SB_CFG.timeout %u: remote read with setup in cycle %llu ended with %s in cycle %llu (%llu cycles), "
+                "expected cycle %llu; IRQ_STATUS 0x%02x, %zu code-8 entries (0x%08x)\n", timeout,
+                static_cast<unsigned long long>(read.start), apb_status_name(read.status),
+                static_cast<unsigned long long>(read.end), static_cast<unsigned long long>(read.end - read.start),
+                static_cast<unsigned long long>(expected), irq, logged.size(), logged.empty() ? 0u : logged[0]);
+    if (!read.error() || read.end != expected) {
+      bench.report().error(bench.time(), "remote read timed out with %s in cycle %llu, expected PSLVERR in cycle %llu",
+                           apb_status_name(read.status), static_cast<unsigned long long>(read.end),
+                           static_cast<unsigned long long>(expected));
+    }
+    if (!(irq & kIrqRemoteTimeout) || logged.size() != 1 || logged[0] != kLogRemoteTimeout) {
+      bench.report().error(bench.time(), "IRQ_STATUS 0x%02x and %zu remote timeout log entries after one timeout", irq,
+                           logged.size());
+    }
+
+    // A may have gone to LINK_DOWN with no far lanes, which only a reset leaves
+    bench.reset_both(20);
+    if (!bench.wait_link_up(kBringUpCycles)) break;
+  }
+  return bench.finish("spec_remote_timeout");
+}
+
 }  // namespace
 
 LinkTestEntry spec_credit_registers_entry("spec_credit_registers", test_credit_registers);
@@ -1355,5 +1404,6 @@ LinkTestEntry spec_down_cause_two_entry("spec_down_cause_two", test_down_cause_t
 LinkTestEntry spec_spare_disable_entry("spec_spare_disable", test_spare_disable);
 LinkTestEntry spec_loopback_pin_entry("spec_loopback_pin", test_loopback_pin);
 LinkTestEntry spec_crc_streak_entry("spec_crc_streak", test_crc_streak);
+LinkTestEntry spec_remote_timeout_entry("spec_remote_timeout", test_remote_timeout);
 
 }  // namespace agd
