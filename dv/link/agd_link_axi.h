@@ -194,6 +194,7 @@ class AxiMemory {
   std::function<void(const AxiBeat&)> on_w;
 
   uint64_t outstanding() const { return writes_.size() + reads_.size(); }
+  const AxiPortOut& pins() const { return previous_; }  // manager outputs in the last cycle
   std::array<uint64_t, 2> seen{};
   uint64_t reordered = 0;  // responses sent ahead of an older transaction
 

@@ -663,6 +663,23 @@ void check_handshakes(Bench& bench, const SidebandDecoder& decoder) {
       }
     }
 
+    // Both ends sending in the same cycle: each ACK goes out at the next frame boundary
+    for (const SbFrame* message : messages) {
+      for (const auto& other : decoder.frames[receiver]) {
+        if (other.start != message->start || other.type() == kSbAck) continue;
+        bool on_time = false;
+        for (const auto& frame : decoder.frames[receiver]) {
+          on_time = on_time || (frame.type() == kSbAck && frame.start == message->start + kSbSlot &&
+                                static_cast<int>(frame.bits(3, 0)) == message->tag());
+        }
+        if (!on_time) {
+          bench.report().error(message->start, "end %d %s and end %d %s both started in cycle %llu, and end %d's ACK "
+                               "is not at the next frame boundary", sender, sb_name(message->type()), receiver,
+                               sb_name(other.type()), static_cast<unsigned long long>(message->start), receiver);
+        }
+      }
+    }
+
     // An ACK names the newest message of the far end that ended before it
     for (const auto& frame : decoder.frames[receiver]) {
       if (frame.type() != kSbAck) continue;
@@ -1391,6 +1408,151 @@ int test_remote_timeout(BenchOptions& options) {
   return bench.finish("spec_remote_timeout");
 }
 
+// W AT THE FAR MANAGER
+// WVALID of a burst rises no earlier than AWVALID of that burst and does not wait for AWREADY. With
+// the fabric's AWREADY held low, the manager presents the first AW and all W beats of its burst,
+// which the fabric takes, and the next burst's W waits because its AW cannot be presented yet.
+class ManagerWatch {
+ public:
+  ManagerWatch(Bench& bench, int end) : bench_(bench), memory_(bench.axi().memory(end)) {
+    bench.on_cycle.push_back([this] { cycle(); });
+  }
+  ManagerWatch(const ManagerWatch&) = delete;
+  ManagerWatch& operator=(const ManagerWatch&) = delete;
+
+  uint64_t aw_taken = 0;
+  uint64_t w_taken = 0;
+  uint64_t beats_due = 0;  // W beats of the AWs taken
+  uint64_t bursts_done = 0;
+  bool aw_valid = false;
+  int aw_len = 0;
+  uint64_t early_w = 0;  // W beats taken before their AW
+
+ private:
+  void cycle() {
+    const AxiPortOut& out = memory_.pins();
+    uint64_t now = bench_.time() - 1;
+    aw_valid = out.mgr_ax_valid[0];
+    aw_len = out.mgr_ax[0].len;
+    uint64_t presented = aw_taken + (aw_valid ? 1 : 0);
+    if (out.mgr_w_valid && bursts_done >= presented) {
+      bench_.report().error(now, "manager WVALID for burst %llu before its AWVALID (%llu AWs presented)",
+                            static_cast<unsigned long long>(bursts_done), static_cast<unsigned long long>(presented));
+    }
+    if (out.mgr_w_valid && memory_.ready[1].value) {
+      w_taken++;
+      if (w_taken > beats_due) early_w++;
+      if (out.mgr_w.last) bursts_done++;
+    }
+    if (aw_valid && memory_.ready[0].value) {
+      aw_taken++;
+      beats_due += static_cast<uint64_t>(out.mgr_ax[0].len) + 1;
+    }
+  }
+
+  Bench& bench_;
+  AxiMemory& memory_;
+};
+
+int test_axi_manager_w(BenchOptions& options) {
+  Bench bench(options);
+  AxiTraffic& axi = bench.axi();
+  axi.enable(true);
+  axi.driver(1).max_outstanding = {0, 0};
+  AxiDriver& driver = axi.driver(0);
+  driver.gap = 0.3;
+  driver.write_share = 1.0;
+  driver.early_w_chance = 0.0;
+  driver.max_outstanding = {8, 0};
+  driver.max_len = 7;
+  driver.full_length_chance = 0.0;
+  AxiMemory& memory = axi.memory(1);
+  memory.ready[1].open();
+  ManagerWatch watch(bench, 1);
+  if (!bring_up(bench)) return bench.finish("spec_axi_manager_w");
+  bench.run(3000);
+
+  for (int round = 0; round < 4; round++) {
+    bool quiet = bench.run_until([&] { return watch.beats_due == watch.w_taken && !watch.aw_valid; }, 20000);
+    memory.ready[0].hold = true;
+    uint64_t aw_before = watch.aw_taken;
+    uint64_t w_before = watch.w_taken;
+    bench.run(1500);
+    bool held = watch.aw_valid;
+    int len = watch.aw_len;
+    uint64_t w_during = watch.w_taken - w_before;
+    std::printf("round %d: AWREADY held for 1500 cycles, AW %s (%d beats), %llu W beats taken meanwhile\n", round,
+                held ? "presented" : "not presented", len + 1, static_cast<unsigned long long>(w_during));
+    if (!quiet || !held || watch.aw_taken != aw_before) {
+      bench.report().error(bench.time(), "setup: round %d found no quiet W channel or no AW waiting", round);
+    } else if (w_during != static_cast<uint64_t>(len) + 1) {
+      bench.report().error(bench.time(), "round %d: %llu W beats taken while the AW of a %d-beat burst waited for "
+                           "AWREADY", round, static_cast<unsigned long long>(w_during), len + 1);
+    }
+    memory.ready[0].hold = false;
+    bench.run(2000);
+  }
+  std::printf("%llu AWs and %llu W beats at B's manager, %llu W beats taken before their AW\n",
+              static_cast<unsigned long long>(watch.aw_taken), static_cast<unsigned long long>(watch.w_taken),
+              static_cast<unsigned long long>(watch.early_w));
+  return bench.finish("spec_axi_manager_w");
+}
+
+// COMMIT BEFORE LINK UP
+// A commit while the link is not up is held until it is. A commits in its first accesses after
+// reset, so its CFG propose must not reach the sideband before STATUS.link_up rises at A, and the
+// commit then completes at both ends.
+int test_commit_before_link_up(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  StackTracker tracker(bench);
+  SidebandDecoder decoder(bench);
+  bench.reset_both(20);
+  uint32_t mask = kStackAxi | kStackCoh;
+  tracker.expect_commit(mask);
+  apb[0].write_ok(AGD_SHADOW_CTRL, mask);
+  ApbResult commit = apb[0].write(AGD_COMMIT, AGD_COMMIT_GO);
+
+  uint64_t last_down = 0;
+  uint64_t first_up = 0;
+  while (bench.time() < commit.end + kBringUpCycles) {
+    ApbResult status = apb[0].read(AGD_STATUS);
+    uint64_t taken = status.start + 1;
+    if (status.data & AGD_STATUS_LINK_UP_MASK) {
+      first_up = taken;
+      break;
+    }
+    last_down = taken;
+  }
+  bool switched = bench.run_until([&] { return tracker.switches(0) && tracker.switches(1); }, kSwitchTimeout) &&
+                  wait_idle(bench, apb, kSwitchTimeout);
+  const SbFrame* propose = nullptr;
+  for (const auto& frame : decoder.frames[0]) {
+    if (frame.type() == kSbCfgPropose && !propose) propose = &frame;
+  }
+  std::printf("COMMIT at A in cycle %llu; link_up low at A in cycle %llu and high in %llu; CFG propose from cycle %llu\n",
+              static_cast<unsigned long long>(commit.end), static_cast<unsigned long long>(last_down),
+              static_cast<unsigned long long>(first_up), propose ? static_cast<unsigned long long>(propose->start) : 0ull);
+  if (!commit.ok() || !first_up) {
+    bench.report().error(bench.time(), "setup: COMMIT %s, link up at A %s", apb_status_name(commit.status),
+                         first_up ? "seen" : "never seen");
+    return bench.finish("spec_commit_before_link_up");
+  }
+  if (!propose || propose->start <= last_down) {
+    bench.report().error(bench.time(), "A's CFG propose went out in cycle %llu, while its link was not up (cycle %llu)",
+                         propose ? static_cast<unsigned long long>(propose->start) : 0ull,
+                         static_cast<unsigned long long>(last_down));
+  }
+  if (!switched) bench.report().error(bench.time(), "the commit held until link up did not complete at both ends");
+  for (int end = 0; end < kEnds; end++) {
+    uint32_t applied = apb[end].read_ok(AGD_CTRL) & AGD_CTRL_STACK_ENABLE_MASK;
+    if (applied != mask) bench.report().error(bench.time(), "end %d stack_enable %x, expected %x", end, applied, mask);
+  }
+  commit_and_wait(bench, apb, tracker, kStacksAll);
+  bench.run(2000);
+  return bench.finish("spec_commit_before_link_up");
+}
+
 }  // namespace
 
 LinkTestEntry spec_credit_registers_entry("spec_credit_registers", test_credit_registers);
@@ -1405,5 +1567,7 @@ LinkTestEntry spec_spare_disable_entry("spec_spare_disable", test_spare_disable)
 LinkTestEntry spec_loopback_pin_entry("spec_loopback_pin", test_loopback_pin);
 LinkTestEntry spec_crc_streak_entry("spec_crc_streak", test_crc_streak);
 LinkTestEntry spec_remote_timeout_entry("spec_remote_timeout", test_remote_timeout);
+LinkTestEntry spec_axi_manager_w_entry("spec_axi_manager_w", test_axi_manager_w);
+LinkTestEntry spec_commit_before_link_up_entry("spec_commit_before_link_up", test_commit_before_link_up);
 
 }  // namespace agd
