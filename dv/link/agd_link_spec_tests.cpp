@@ -1553,6 +1553,71 @@ int test_commit_before_link_up(BenchOptions& options) {
   return bench.finish("spec_commit_before_link_up");
 }
 
+// OUTPUTS IN RESET
+// An end reset in the middle of things holds its outputs at their reset values from the first cycle
+// of reset until it leaves reset on the second edge after rst_n rises: irq low (IRQ_STATUS clears),
+// quiesce_req low (every stack enabled), phy_loopback low (CTRL.loopback clears), sb_tx idle high.
+// Before the reset A has irq high, a stream disable waiting on a held far sink, and loopback set.
+int test_reset_outputs(BenchOptions& options) {
+  Bench bench(options);
+  bench.loopback_allowed = true;
+  Apb apb(bench);
+  StackTracker tracker(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_reset_outputs");
+  bench.run(1000);
+
+  apb[0].write_ok(AGD_IRQ_ENABLE, kIrqAll);
+  apb[0].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+  if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("spec_reset_outputs");
+  uint32_t ctrl = apb[0].read_ok(AGD_CTRL);
+  apb[0].write_ok(AGD_CTRL, ctrl | AGD_CTRL_LOOPBACK_MASK);
+
+  // Far stream sink held, so the stream disable cannot drain
+  bench.sink(1, kStream).hold = true;
+  bench.source(0, kStream).gap = 0.0;
+  bench.run(2000);
+  tracker.expect_commit(kStackAxi | kStackCoh);
+  apb[0].write_ok(AGD_SHADOW_CTRL, kStackAxi | kStackCoh);
+  apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+  bench.run(3000);
+  bool armed = bench.irq(0) && (bench.quiesce_req(0) & kStackStream) && bench.loopback(0);
+  std::printf("before the reset of A: irq %d, quiesce_req %x, phy_loopback %d, %llu stream switches\n", bench.irq(0),
+              bench.quiesce_req(0), bench.loopback(0), static_cast<unsigned long long>(tracker.switches(0)));
+  if (!armed || tracker.switches(0)) bench.report().error(bench.time(), "setup: A not in the state to be reset");
+
+  uint64_t checked = 0;
+  uint64_t wrong = 0;
+  bool watching = true;
+  bench.on_cycle.push_back([&] {
+    if (!watching) return;
+    uint64_t now = bench.time();
+    bool held = bench.in_reset(0) || now <= bench.released_at(0) + 1;
+    if (!held) return;
+    checked++;
+    if (bench.irq(0) || bench.quiesce_req(0) || bench.loopback(0) || !bench.sideband_tx(0)) {
+      if (wrong++ == 0) {
+        bench.report().error(now, "A in reset: irq %d, quiesce_req %x, phy_loopback %d, sb_tx %d", bench.irq(0),
+                             bench.quiesce_req(0), bench.loopback(0), bench.sideband_tx(0));
+      }
+    }
+  });
+  bench.set_reset(0, true);
+  bench.run(50);
+  bench.set_reset(0, false);
+  bench.run(4);
+  watching = false;
+  tracker.link_reset();
+  std::printf("%llu cycles checked in reset, %llu with an output off its reset value\n",
+              static_cast<unsigned long long>(checked), static_cast<unsigned long long>(wrong));
+  if (checked != 50 + 1) bench.report().error(bench.time(), "setup: %llu cycles checked", static_cast<unsigned long long>(checked));
+
+  bench.sink(1, kStream).hold = false;
+  bench.source(0, kStream).gap = 0.3;
+  if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("spec_reset_outputs");
+  bench.run(3000);
+  return bench.finish("spec_reset_outputs");
+}
+
 }  // namespace
 
 LinkTestEntry spec_credit_registers_entry("spec_credit_registers", test_credit_registers);
@@ -1569,5 +1634,6 @@ LinkTestEntry spec_crc_streak_entry("spec_crc_streak", test_crc_streak);
 LinkTestEntry spec_remote_timeout_entry("spec_remote_timeout", test_remote_timeout);
 LinkTestEntry spec_axi_manager_w_entry("spec_axi_manager_w", test_axi_manager_w);
 LinkTestEntry spec_commit_before_link_up_entry("spec_commit_before_link_up", test_commit_before_link_up);
+LinkTestEntry spec_reset_outputs_entry("spec_reset_outputs", test_reset_outputs);
 
 }  // namespace agd
