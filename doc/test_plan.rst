@@ -961,8 +961,9 @@ Specification checks
 These tests check outcomes that the interface specification states exactly
 and that no other test compares: register fields read after traffic, byte
 strobes on command bits, the sideband frames at the pins, the quiesce
-handshake with the acknowledgment held back, and the AXI4 subordinate's
-request turns and W beats ahead of AW. They are in
+handshake with the acknowledgment held back, the AXI4 request turns and W
+beats ahead of AW at both bridges, the way out of LINK_DOWN, a CRC streak,
+the remote timeout and the outputs in reset. They are in
 ``agd_link_spec_tests.cpp`` and run in both benches, and every expected
 value comes from the specification or from the bench's own record of the
 pins and ports.
@@ -1016,8 +1017,9 @@ pins and ports.
        step by 1; the last MAP of each end equals the map at the far transmitter's pins; CMD ``retrain`` at
        A gives RETRAIN with cause 4, A's transmit epoch and both far directions; a commit gives CFG propose
        and accept of epoch 1; remote accesses carry the address, data and one access number more each time,
-       and the response carries the same number, the data and the error flag; the same checks across a
-       reset of B on a quiet link
+       and the response carries the same number, the data and the error flag; frames that both ends
+       start in the same cycle are acknowledged at the next frame boundary, 600 clocks later; the same
+       checks across a reset of B on a quiet link
      - Sideband, bring-up, remote register access
      - passes in both benches; the first frame starts 603 cycles after ``rst_n`` rises
    * - ``spec_axi_request_turns``
@@ -1055,6 +1057,33 @@ pins and ports.
        CRC errors and one NAK episode, set ``marker_req`` in one trailer, and retrain; RETRAINS 1 and one
        code 4 entry with cause 0 at each end; only the map of A to B steps, by 1
      - Receiver, Marker rows, Counters, Error log
+     - passes in both benches
+   * - ``spec_remote_timeout``
+     - B held in reset while A reads B's ID through the REMOTE window, at SB_CFG ``timeout`` 1,600 and
+       1,250; PSLVERR with PREADY exactly 3 cycles after the timeout of 4 x ``timeout`` clocks counted from
+       the setup phase (taken one cycle after it, ended one cycle after the timeout, PREADY one cycle
+       later), ``remote_timeout`` and one code 8 entry
+     - Remote register access, timeout
+     - fails in both benches (known issue): PREADY comes one cycle later, 6,404 and 5,004 cycles after
+       the setup phase; ``remote_far_reset`` accepts 6,400 to 6,408
+   * - ``spec_axi_manager_w``
+     - writes from A only; four times, with the W channel of B's manager idle, B's fabric holds AWREADY
+       low for 1,500 cycles; the manager must present the AW and every W beat of its burst, which the
+       fabric takes, and no W beat of the next burst; throughout the test no WVALID of a burst comes
+       before the AWVALID of that burst
+     - AXI4 manager, W before AW
+     - passes in both benches, 50 W beats taken ahead of their AW
+   * - ``spec_commit_before_link_up``
+     - A writes SHADOW_CTRL and COMMIT in its first accesses after a reset of both ends and polls
+       STATUS; A's CFG propose must start after the last read with ``link_up`` low, and the commit then
+       switches both ends
+     - One reconfiguration in flight, commit while the link is not up
+     - passes in both benches, the propose about 360 cycles after ``link_up`` rises
+   * - ``spec_reset_outputs``
+     - A with ``irq`` high, a stream disable pending on a held far sink and CTRL.loopback set, then reset
+       for 50 cycles; from the first cycle of reset to the second cycle with ``rst_n`` high ``irq``,
+       ``quiesce_req`` and ``phy_loopback`` are low and ``sb_tx`` is high; the link then comes up again
+     - Ports, reset values, Link reset
      - passes in both benches
 
 Marginal lane
@@ -1342,8 +1371,8 @@ bench it takes 36 to 40 cycles at seeds 1 to 8 except 41 at seed 4, where
 three close stream beats still get an 8-beat flit each (known issue).
 
 The tests that still fail are listed in the known-issues file:
-``link_small:latency_x8`` at seed 4 and ``spec_down_cause_two`` in both
-benches.
+``link_small:latency_x8`` at seed 4, and ``spec_down_cause_two`` and
+``spec_remote_timeout`` in both benches.
 
 Not covered yet
 ---------------
