@@ -1363,7 +1363,9 @@ int test_crc_streak(BenchOptions& options) {
 // With the far end held in reset nothing answers. The access is taken in the first cycle of its
 // access phase, the timeout comes 4 x SB_CFG.timeout clocks later, the access ends in the cycle
 // after it and PREADY follows in the cycle after that, with PSLVERR, remote_timeout and one log
-// entry of code 8. Checked at the reset timeout and at a shorter one.
+// entry of code 8. Checked at the reset timeout and at a shorter one. The cycles in which irq rises
+// and the entry is stamped are printed, not checked: two cycles after the event puts them in the
+// PREADY cycle if the timeout is the event and one cycle later if the end of the access is.
 constexpr uint32_t kLogRemoteTimeout = 8;
 
 int test_remote_timeout(BenchOptions& options) {
@@ -1376,13 +1378,30 @@ int test_remote_timeout(BenchOptions& options) {
     uint32_t sb_cfg = apb[0].read_ok(AGD_SB_CFG);
     apb[0].write_ok(AGD_SB_CFG, (sb_cfg & ~AGD_SB_CFG_TIMEOUT_MASK) | (timeout << AGD_SB_CFG_TIMEOUT_SHIFT));
     apb[0].write_ok(AGD_IRQ_STATUS, kIrqAll);
+    apb[0].write_ok(AGD_IRQ_ENABLE, kIrqRemoteTimeout);
     uint32_t pointer = apb[0].read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
 
     bench.set_reset(1, true);
     bench.run(10);
+    uint64_t irq_rise = 0;
+    bool watching = true;
+    bench.on_cycle.push_back([&] {
+      if (watching && !irq_rise && bench.irq(0)) irq_rise = bench.time();
+    });
     apb[0].set_limit(ApbPort::kRemoteLimit);
     ApbResult read = apb[0].read(kRemoteBase + AGD_ID);
     apb[0].set_limit(ApbPort::kLocalLimit);
+    watching = false;
+    uint32_t stamp = 0;
+    uint32_t next = apb[0].read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
+    for (uint32_t index = pointer; index != next; index = (index + 1) % AGD_ERRLOG_ENTRIES) {
+      if ((apb[0].read_ok(AGD_ERRLOG_CODE(index)) & AGD_ERRLOG_CODE_MASK) == kLogRemoteTimeout) {
+        stamp = apb[0].read_ok(AGD_ERRLOG_TIME(index));
+      }
+    }
+    uint64_t counter = read.end - (bench.released_at(0) + 2);
+    std::printf("irq rose in cycle %llu, the log entry is stamped %u, the cycle counter read %llu in the PREADY cycle\n",
+                static_cast<unsigned long long>(irq_rise), stamp, static_cast<unsigned long long>(counter));
     uint64_t expected = read.start + 1 + 4ull * timeout + 2;
     uint32_t irq = apb[0].read_ok(AGD_IRQ_STATUS);
     std::vector<uint32_t> logged = log_entries(apb[0], pointer, kLogRemoteTimeout);
