@@ -963,7 +963,7 @@ and that no other test compares: register fields read after traffic, byte
 strobes on command bits, the sideband frames at the pins, the quiesce
 handshake with the acknowledgment held back, the AXI4 request turns and W
 beats ahead of AW at both bridges, the way out of LINK_DOWN, a CRC streak,
-the remote timeout and the outputs in reset. They are in
+the remote timeout, the outputs in reset and the AXI4 quiesce. They are in
 ``agd_link_spec_tests.cpp`` and run in both benches, and every expected
 value comes from the specification or from the bench's own record of the
 pins and ports.
@@ -1084,6 +1084,14 @@ pins and ports.
        for 50 cycles; from the first cycle of reset to the second cycle with ``rst_n`` high ``irq``,
        ``quiesce_req`` and ``phy_loopback`` are low and ``sb_tx`` is high; the link then comes up again
      - Ports, reset values, Link reset
+     - passes in both benches
+   * - ``spec_axi_quiesce``
+     - AXI4 traffic both ways, no W ahead of AW; A disables the AXI4 stack with A's AXI ``quiesce_ack``
+       held low for 4,000 cycles, then again with B's held; both ends raise ``quiesce_req``, no end whose
+       drain waits on the held acknowledgment switches, each subordinate takes at most one AW and one AR
+       from the cycle it raised ``quiesce_req``, and once the acknowledgment comes the disable switches
+       with nothing outstanding at either end
+     - AXI4 bridge, stack disable
      - passes in both benches
 
 Marginal lane

@@ -1637,6 +1637,95 @@ int test_reset_outputs(BenchOptions& options) {
   return bench.finish("spec_reset_outputs");
 }
 
+// AXI4 QUIESCE HANDSHAKE
+// The AXI disable waits for quiesce_ack at each end as well. The subordinate closes AW and AR in the
+// cycle it raises quiesce_req, and only the AW and AR waiting then are still taken (no W beat runs
+// ahead of its AW here, so no other AW is owed). No end whose drain waits on the held
+// acknowledgment switches, and once it comes the disable completes with nothing outstanding.
+int test_axi_quiesce(BenchOptions& options) {
+  Bench bench(options);
+  Apb apb(bench);
+  StackTracker tracker(bench);
+  AxiTraffic& axi = bench.axi();
+  axi.enable(true);
+  for (int end = 0; end < kEnds; end++) {
+    AxiDriver& driver = axi.driver(end);
+    driver.gap = 0.0;
+    driver.early_w_chance = 0.0;
+    driver.max_outstanding = {16, 16};
+    driver.max_len = 15;
+    driver.full_length_chance = 0.0;
+  }
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_axi_quiesce");
+  bench.run(3000);
+
+  std::array<uint64_t, kEnds> rise{};
+  std::array<std::array<size_t, 2>, kEnds> at_rise{};
+  bench.on_cycle.push_back([&] {
+    for (int end = 0; end < kEnds; end++) {
+      if (rise[end] || !(bench.quiesce_req(end) & kStackAxi)) continue;
+      rise[end] = bench.time();
+      for (int kind : {kWrite, kRead}) at_rise[end][kind] = axi.driver(end).taken_order(kind).size();
+    }
+  });
+  auto check_taken = [&](int round, const char* when) {
+    for (int end = 0; end < kEnds; end++) {
+      if (!rise[end]) continue;
+      for (int kind : {kWrite, kRead}) {
+        size_t taken = axi.driver(end).taken_order(kind).size() - at_rise[end][kind];
+        if (taken > 1) {
+          bench.report().error(bench.time(), "round %d, %s: end %d took %zu %s requests from cycle %llu, when it raised "
+                               "quiesce_req", round, when, end, taken, kind == kWrite ? "AW" : "AR",
+                               static_cast<unsigned long long>(rise[end]));
+        }
+      }
+    }
+  };
+
+  uint32_t mask = kStackCoh | kStackStream;
+  for (int holder = 0; holder < kEnds; holder++) {
+    rise = {};
+    size_t before = tracker.switches(0);
+    bench.quiesce_ack_hold[holder] = kStackAxi;
+    tracker.expect_commit(mask);
+    apb[0].write_ok(AGD_SHADOW_CTRL, mask);
+    apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+    bench.run(4000);
+    bool pending = cfg_pending(apb[0]);
+    std::printf("round %d: AXI quiesce_req raised in cycles %llu and %llu, acknowledgment held at end %d; %llu and %llu "
+                "switches, A pending %d\n", holder, static_cast<unsigned long long>(rise[0]),
+                static_cast<unsigned long long>(rise[1]), holder,
+                static_cast<unsigned long long>(tracker.switches(0) - before),
+                static_cast<unsigned long long>(tracker.switches(1) - before), pending);
+    if (!rise[0] || !rise[1]) bench.report().error(bench.time(), "round %d: AXI quiesce_req not raised at both ends", holder);
+    if (tracker.switches(holder) != before || (holder == 1 && tracker.switches(0) != before) || !pending) {
+      bench.report().error(bench.time(), "round %d: switched while end %d held quiesce_ack low", holder, holder);
+    }
+    check_taken(holder, "acknowledgment held");
+
+    bench.quiesce_ack_hold[holder] = 0;
+    bool switched = bench.run_until(
+        [&] { return tracker.switches(0) > before && tracker.switches(1) > before; }, 60000);
+    if (!switched || !wait_idle(bench, apb, kSwitchTimeout)) {
+      bench.report().error(bench.time(), "round %d: the AXI disable did not switch once quiesce_ack was given", holder);
+      return bench.finish("spec_axi_quiesce");
+    }
+    check_taken(holder, "stack disabled");
+    for (int end = 0; end < kEnds; end++) {
+      int outstanding = axi.driver(end).outstanding(kWrite) + axi.driver(end).outstanding(kRead);
+      if (outstanding) {
+        bench.report().error(bench.time(), "round %d: end %d has %d AXI transactions outstanding after the switch", holder,
+                             end, outstanding);
+      }
+    }
+    bench.run(1000);
+    check_taken(holder, "stack disabled");
+    if (!commit_and_wait(bench, apb, tracker, kStacksAll)) return bench.finish("spec_axi_quiesce");
+    bench.run(3000);
+  }
+  return bench.finish("spec_axi_quiesce");
+}
+
 }  // namespace
 
 LinkTestEntry spec_credit_registers_entry("spec_credit_registers", test_credit_registers);
@@ -1654,5 +1743,6 @@ LinkTestEntry spec_remote_timeout_entry("spec_remote_timeout", test_remote_timeo
 LinkTestEntry spec_axi_manager_w_entry("spec_axi_manager_w", test_axi_manager_w);
 LinkTestEntry spec_commit_before_link_up_entry("spec_commit_before_link_up", test_commit_before_link_up);
 LinkTestEntry spec_reset_outputs_entry("spec_reset_outputs", test_reset_outputs);
+LinkTestEntry spec_axi_quiesce_entry("spec_axi_quiesce", test_axi_quiesce);
 
 }  // namespace agd
