@@ -980,7 +980,8 @@ pins and ports.
      - traffic both ways, the stream saturated until every freed count has wrapped past 4,096, then a
        quiet link; CREDIT[v] at each end must read the buffer depth plus the messages its port delivered
        on VC ``v``, modulo 4,096, as ``advertised``, and the far end's freed count as ``limit``, for all
-       eight VCs, after bring-up and after the wrap
+       eight VCs, after bring-up, after the wrap, after the stream stack is disabled and enabled again, and
+       after a reset of B on a quiet link, where both counts restart at the depth
      - Credits, CREDIT register
      - passes in both benches
    * - ``spec_pstrb_commands``
@@ -1013,8 +1014,8 @@ pins and ports.
        600 clocks apart, no reserved type or payload bit, ACK tag field 0; the first frame after each reset
        is HELLO with ``just_reset``, the die ID and version 1, at least one slot after the adapter leaves
        reset; PARAM fields of the build; every message acknowledged once before its sender's next message
-       unless the far end was reset and drops it, and every ACK answers the message just received; tags
-       step by 1; the last MAP of each end equals the map at the far transmitter's pins; CMD ``retrain`` at
+       unless the far end was reset and drops it, in which case no ACK may come, and every ACK answers the
+       message just received; tags step by 1; the last MAP of each end equals the map at the far transmitter's pins; CMD ``retrain`` at
        A gives RETRAIN with cause 4, A's transmit epoch and both far directions; a commit gives CFG propose
        and accept of epoch 1; remote accesses carry the address, data and one access number more each time,
        and the response carries the same number, the data and the error flag; frames that both ends

@@ -70,33 +70,40 @@ bool commit_and_wait(Bench& bench, Apb& apb, StackTracker& tracker, uint32_t ena
 // On a quiet link every count has reached the far end, so CREDIT[v] is exact: the own freed count
 // is the buffer depth plus the messages delivered at this end's port, modulo 4,096, and the limit
 // is the far end's freed count.
-void check_credit_registers(Bench& bench, Apb& apb, const char* when) {
+using Delivered = std::array<std::array<uint64_t, kNumVcs>, kEnds>;
+
+void check_credit_registers(Bench& bench, Apb& apb, const char* when, const Delivered& session_start) {
   for (int end = 0; end < kEnds; end++) {
     for (int vc = 0; vc < kNumVcs; vc++) {
       uint32_t value = apb[end].read_ok(AGD_CREDIT(vc));
       uint32_t advertised = field(value, AGD_CREDIT_ADVERTISED_MASK, AGD_CREDIT_ADVERTISED_SHIFT);
       uint32_t limit = field(value, AGD_CREDIT_LIMIT_MASK, AGD_CREDIT_LIMIT_SHIFT);
-      uint32_t own = static_cast<uint32_t>((kRxBufDepth + bench.model().delivered[end][vc]) % kCreditMod);
-      uint32_t far = static_cast<uint32_t>((kRxBufDepth + bench.model().delivered[1 - end][vc]) % kCreditMod);
+      uint64_t delivered = bench.model().delivered[end][vc] - session_start[end][vc];
+      uint64_t far_delivered = bench.model().delivered[1 - end][vc] - session_start[1 - end][vc];
+      uint32_t own = static_cast<uint32_t>((kRxBufDepth + delivered) % kCreditMod);
+      uint32_t far = static_cast<uint32_t>((kRxBufDepth + far_delivered) % kCreditMod);
       uint32_t stray = value & ~(AGD_CREDIT_ADVERTISED_MASK | AGD_CREDIT_LIMIT_MASK);
       if (advertised != own || limit != far || stray) {
         bench.report().error(bench.time(), "%s: end %d CREDIT[%d] 0x%08x, expected advertised %u and limit %u "
                              "(%llu and %llu delivered)", when, end, vc, value, own, far,
-                             static_cast<unsigned long long>(bench.model().delivered[end][vc]),
-                             static_cast<unsigned long long>(bench.model().delivered[1 - end][vc]));
+                             static_cast<unsigned long long>(delivered), static_cast<unsigned long long>(far_delivered));
       }
     }
   }
 }
 
+// A disable and enable of the stream stack leaves the counts where they stood. A reset of B on a
+// quiet link restarts both receivers' counts at the buffer depth, since every entry is free then.
 int test_credit_registers(BenchOptions& options) {
   Bench bench(options);
   Apb apb(bench);
+  StackTracker tracker(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_credit_registers");
 
+  Delivered session_start{};
   bench.drain(20000);
   bench.run(1500);
-  check_credit_registers(bench, apb, "after bring-up");
+  check_credit_registers(bench, apb, "after bring-up", session_start);
 
   // Stream saturated both ways until each count has wrapped
   bench.traffic(true);
@@ -114,7 +121,29 @@ int test_credit_registers(BenchOptions& options) {
                                   static_cast<unsigned long long>(wrapped));
   bench.drain(60000);
   bench.run(1500);
-  check_credit_registers(bench, apb, "after the counts wrapped");
+  check_credit_registers(bench, apb, "after the counts wrapped", session_start);
+
+  bench.traffic(true);
+  for (int end = 0; end < kEnds; end++) bench.source(end, kStream).gap = 0.3;
+  commit_and_wait(bench, apb, tracker, kStackAxi | kStackCoh);
+  bench.run(2000);
+  commit_and_wait(bench, apb, tracker, kStacksAll);
+  bench.run(3000);
+  bench.drain(60000);
+  bench.run(1500);
+  check_credit_registers(bench, apb, "after the stream stack was disabled and enabled", session_start);
+
+  session_start = bench.model().delivered;
+  bench.set_reset(1, true);
+  bench.run(40);
+  bench.set_reset(1, false);
+  tracker.link_reset();
+  if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("spec_credit_registers");
+  bench.traffic(true);
+  bench.run(5000);
+  bench.drain(60000);
+  bench.run(1500);
+  check_credit_registers(bench, apb, "after a reset of B", session_start);
 
   bench.traffic(true);
   bench.run(3000);
@@ -613,7 +642,7 @@ void check_frame_layout(Bench& bench, const SbFrame& frame) {
 }
 
 // A receiver that was reset drops every message but HELLO, without ACK, until its own HELLO is
-// acknowledged, so a message that ends in that window goes unanswered
+// acknowledged, so a message that ends in that window must go unanswered
 bool gated(const SidebandDecoder& decoder, int receiver, const SbFrame& message) {
   if (message.type() == kSbHello) return false;
   for (uint64_t reset : decoder.resets[receiver]) {
@@ -656,7 +685,8 @@ void check_handshakes(Bench& bench, const SidebandDecoder& decoder) {
         bool hello = frame.bits(4, 4);
         if (static_cast<int>(frame.bits(3, 0)) == message.tag() && hello == (message.type() == kSbHello)) acks++;
       }
-      if (acks != 1 && !again && !(acks == 0 && gated(decoder, receiver, message))) {
+      bool dropped = gated(decoder, receiver, message);
+      if (dropped ? acks != 0 : acks != 1 && !again) {
         bench.report().error(message.finish, "end %d %s tag %d (%016llx) got %d ACKs from end %d before its next message",
                              sender, sb_name(message.type()), message.tag(),
                              static_cast<unsigned long long>(message.message), acks, receiver);
