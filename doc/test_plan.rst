@@ -106,7 +106,8 @@ random, or a prefix), TUSER and TLAST. Sources leave random gaps, or none in
 saturating mode, and hold valid and payload until taken. Sinks drop ready at
 random and stall for 200 to 2,000 cycles at a time, and a test can hold them.
 The bench checks at every receive port that valid and payload stay until
-taken.
+taken. Each stack acknowledges ``quiesce_req`` one cycle after it rises,
+unless a test holds the acknowledgment of a stack low at one end.
 
 Every enabled source presents a message in the first cycle after its end
 leaves reset. The bench records these messages and fails the test if any of
