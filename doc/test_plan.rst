@@ -1028,7 +1028,7 @@ pins and ports.
      - A's subordinate offered AW and AR every cycle, at most 48 of each outstanding, 10-cycle channel;
        AW and AR never taken in one cycle, and neither kind taken twice while the other waits
      - AXI4 subordinate, AW and AR on VC 0
-     - passes in both benches, 1,916 takes with the other kind waiting
+     - passes in both benches, 1,916 takes with the other kind waiting (584 at x8)
    * - ``spec_axi_w_ahead``
      - bursts of 8, 5, 4, 2, 1 and 16 beats with their AW held back; exactly the first 4 W beats (all of
        a shorter burst) are taken before the AW, then the burst completes

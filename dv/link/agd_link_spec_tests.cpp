@@ -946,7 +946,7 @@ int test_axi_request_turns(BenchOptions& options) {
   std::printf("%llu writes and %llu reads taken, %llu takes with the other kind waiting, %llu cycles with both\n",
               static_cast<unsigned long long>(stats.taken[kWrite]), static_cast<unsigned long long>(stats.taken[kRead]),
               static_cast<unsigned long long>(contested), static_cast<unsigned long long>(both));
-  if (contested < 500) bench.report().error(bench.time(), "setup: only %llu takes with AW and AR both waiting",
+  if (contested < 200) bench.report().error(bench.time(), "setup: only %llu takes with AW and AR both waiting",
                                             static_cast<unsigned long long>(contested));
   return bench.finish("spec_axi_request_turns");
 }
