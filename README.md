@@ -171,13 +171,15 @@ corner, at the default configuration and with `SYN_CFG=small`, and `make synth S
 times the whole 8-lane top with every unit in place. Every unit meets it with more than 250 ps
 left. `agd_replay`, which had the least (281.5 ps default), now has 504.0 ps default and
 330.1 ps small after the change to its write queues (`make synth-unit UNIT=agd_replay
-SYN_CORES=2`). The small top has 234.2 ps and 341,959 cells
-(`make synth SYN_CFG=small` on main at commit e6a0725), and its two endpoints under 250 ps are
-bits of the write-data balance counter of `agd_axi_sub`. The timing note in `doc/` has every
-unit and which runs predate the last RTL changes. `make synth` of the default top did not
-finish in two attempts, so `make synth-hier` synthesizes it unit by unit and times the linked
-netlists. Its first full run was started on main at commit e6a0725 and had not finished when
-this was written. No placed or routed timing exists yet.
+SYN_CORES=2`). The small top has 502.5 ps and 339,575 cells, with no endpoint under 250 ps
+(`make synth SYN_CFG=small` on main at commit `dc9ea48`). `make synth` of the default top did
+not finish flat in two attempts, so `make synth-hier` synthesizes it unit by unit and times the
+linked netlists in OpenROAD (752,623 cells, 1 hour 34 minutes, 4.4 GB at most). At `dc9ea48`
+it meets 2,500 ps at WC with 116.1 ps left, under the 250 ps we keep for placement on 382
+endpoints. Every one of them starts at the transmit state of the link manager and runs through
+the lane distributor's ready and the CRC generator into the replay buffer's bank and cache
+registers (the timing note gives the path). The timing note in `doc/` has every unit and which
+runs predate the last RTL changes.
 
 `make pnr-units` lays out the 8-lane configuration unit by unit, the packer and the unpacker by
 their sub-blocks, and prints one table from the check reports (`make pnr-table` prints it
@@ -234,13 +236,8 @@ each (`agd_coh_port`, `agd_crc_chk`, `agd_lane_dist` and `agd_link_mgr` among th
   were not started (the timing note gives each reason). `agd_packer_alloc` has not been laid out
   again since its RTL change, and the 16 older rows have not been laid out again with the I/O
   clocks.
-- The gate-level link test (`make gate-link`) has not run to the end, and the small top has not
-  been synthesized again since commit `e6a0725`.
-- Timing of the default top with every unit in place. Two flat runs of `make synth` did not
-  finish here (the first was stopped by the machine running out of memory, and the second was
-  still in technology mapping after more than two hours). `make synth-hier` replaces them, and
-  its first full run was stopped unfinished, partway through the units. It was not run again,
-  because the layouts held the memory set aside for the flow.
+- Placed and routed timing of the whole top. The units are laid out one by one, and the default
+  top is timed before placement only (`make synth-hier`).
 
 ## Known issues
 
@@ -277,7 +274,8 @@ Weaknesses known without a failing test:
   allow (`lone_stream_small` and `lone_data_small` in the packer bench, not in the suite).
 - The 32-bit counters cannot be driven to saturation through the link in simulated time, so
   `counters_saturate` saturates a 16-bit LANE_ERR counter through the link and checks
-  CRC_ERRORS for an exact count and its clear on read only.
+  CRC_ERRORS for an exact count and its clear on read only. The register bench saturates the
+  32-bit LOST_FLITS counter (`regs:counter_saturate`, 16.8 million cycles).
 - The registered RAM pins of the replay buffer still cost most of the 52,704 cells of
   `agd_replay` (504.0 ps before placement, `make synth-unit UNIT=agd_replay SYN_CORES=2`).
 - Flit data through the replay buffer is proved at 32 lanes with 4 entries only, on an 8-bit
@@ -285,14 +283,11 @@ Weaknesses known without a failing test:
 - The formal notes list two findings that no proof fails on: an ACK matched in the cycle a
   message is first sent, and the credit return bound holding only while flits have two or more
   beats.
-- The small top has 234.2 ps left before placement (`make synth SYN_CFG=small` at commit
-  `e6a0725`), under the 250 ps we keep for placement, on the write-data balance counter of
-  `agd_axi_sub`. It has not been synthesized again since.
 - A unit laid out alone still needs hold buffers at WC on the inputs that it registers directly.
   The I/O clocks launch inputs for hold at the BC insertion delay (45 ps) in both corners,
   because one constraint file serves both, while the WC trees reach their flops after 160 ps or
   more (`agd_str_port` took 3,679 buffers).
 - The fake memory macros are simulated only in the gate-level tests, because the RTL benches
-  use the flop arrays of the RAM wrappers, and neither gate-level test has run to the end.
+  use the flop arrays of the RAM wrappers.
 - The reconfiguration Murphi model was cut down to fit five minutes on a loaded machine. It no
   longer resets die 0, and it has not been timed on an idle machine.
