@@ -106,7 +106,7 @@ struct PoisonWatch {
   std::vector<uint64_t> times;
 };
 
-enum class PoisonFault { kFarRetrain, kNearRetrain, kLaneCut };
+enum class PoisonFault { kFarRetrain, kNearRetrain, kBothRetrain, kLaneCut };
 
 // One poison request from end 0, and a fault that starts once the poisoned flit has left the pins
 // and before it reaches end 1. The far end must count exactly one CRC error for the poison.
@@ -156,6 +156,21 @@ int run_poison(BenchOptions& options, PoisonFault fault, const char* name) {
       }
       break;
     }
+    case PoisonFault::kBothRetrain: {
+      // B leaves ACTIVE before the flit arrives and drops it unchecked, and A is still ACTIVE
+      // when its own CMD.retrain is taken, because B's retrain request has not reached it.
+      uint64_t rows = bench.monitor(0).retrain_rows;
+      apb[1].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+      apb[0].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+      uint32_t status = apb[1].read_ok(AGD_STATUS);
+      if (rx_state(status) == kStateActive || bench.time() >= arrival || bench.monitor(0).retrain_rows != rows) {
+        bench.report().error(bench.time(), "%s: end 1 receiver state %u at cycle %llu, the flit arrives at %llu, "
+                             "end 0 retrain rows %llu before its CMD.retrain", name, rx_state(status),
+                             static_cast<unsigned long long>(bench.time()), static_cast<unsigned long long>(arrival),
+                             static_cast<unsigned long long>(bench.monitor(0).retrain_rows - rows));
+      }
+      break;
+    }
     case PoisonFault::kLaneCut:
       // The cut reaches B 20 cycles ahead of the poisoned flit. The lane FIFO starves, B stops
       // framing and retrains, and the poisoned flit is dropped unchecked. Cut a cycle before the
@@ -192,6 +207,10 @@ int test_poison_far_retrain(BenchOptions& options) {
 
 int test_poison_near_retrain(BenchOptions& options) {
   return run_poison(options, PoisonFault::kNearRetrain, "poison_near_retrain");
+}
+
+int test_poison_both_retrain(BenchOptions& options) {
+  return run_poison(options, PoisonFault::kBothRetrain, "poison_both_retrain");
 }
 
 int test_poison_lane_cut(BenchOptions& options) {
@@ -546,6 +565,7 @@ int test_counters_saturate(BenchOptions& options) {
 
 LinkTestEntry poison_far_retrain_entry("poison_far_retrain", test_poison_far_retrain);
 LinkTestEntry poison_near_retrain_entry("poison_near_retrain", test_poison_near_retrain);
+LinkTestEntry poison_both_retrain_entry("poison_both_retrain", test_poison_both_retrain);
 LinkTestEntry poison_lane_cut_entry("poison_lane_cut", test_poison_lane_cut);
 LinkTestEntry poison_far_retrain_checked_entry("poison_far_retrain_checked", test_poison_far_retrain_checked);
 LinkTestEntry repair_after_commit_entry("repair_after_commit", test_repair_after_commit);

@@ -17,7 +17,7 @@ LINK_TESTS += reset_first_cycle_all reset_during_replay reset_during_width_chang
 LINK_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 LINK_TESTS += down_sideband_reset down_sideband_active down_sideband_train down_sideband_retrain \
   down_reset_in_retrain down_reset_in_align remap_before_ready lane_disable_in_align
-LINK_TESTS += poison_far_retrain poison_near_retrain poison_lane_cut repair_after_commit repair_remote_burst \
+LINK_TESTS += poison_far_retrain poison_near_retrain poison_both_retrain poison_lane_cut repair_after_commit repair_remote_burst \
   repair_commit_queued counters_saturate poison_far_retrain_checked
 LINK_TESTS += retrain_command_x32 retrain_command_x16 retrain_command_x8 retrain_lane_x32 retrain_lane_x16 \
   retrain_lane_x8 retrain_width_x32 retrain_width_x16 retrain_width_x8 retrain_command_ber retrain_stale_request
@@ -36,7 +36,7 @@ LINK_SMALL_TESTS += reset_first_cycle_all reset_during_replay reset_during_drain
 LINK_SMALL_TESTS += soak_mixed reconfig_stall_axi repair_both_same_cycle drain_coh_credits
 LINK_SMALL_TESTS += down_sideband_reset down_sideband_active down_sideband_train down_sideband_retrain \
   down_reset_in_retrain down_reset_in_align lane_disable_in_align
-LINK_SMALL_TESTS += poison_far_retrain poison_near_retrain poison_lane_cut repair_after_commit \
+LINK_SMALL_TESTS += poison_far_retrain poison_near_retrain poison_both_retrain poison_lane_cut repair_after_commit \
   repair_remote_burst repair_commit_queued counters_saturate poison_far_retrain_checked
 LINK_SMALL_TESTS += retrain_command_x8 retrain_lane_x8 retrain_command_ber
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)

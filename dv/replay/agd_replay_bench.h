@@ -162,6 +162,7 @@ struct Side {
   bool link_active = true;
   bool resume = false;
   bool poison = false;
+  bool sw_retrain = false;  // CMD.retrain at this end, a pulse
   bool traffic = true;
   double load = 0.9;
   int ready_period = 1;
@@ -345,6 +346,7 @@ class Bench {
     for (auto& s : side_) {
       s.resume = false;
       s.poison = false;
+      s.sw_retrain = false;
     }
     if (flush) restart_session();
     now_++;
@@ -414,6 +416,7 @@ class Bench {
     m->replay_escalate = 0;
     m->crc_fail_retrain = 0;
     m->poison = 0;
+    m->sw_retrain = 0;
     m->tx_enable = 0;
     m->link_active = 0;
     m->flush = 0;
@@ -466,6 +469,7 @@ class Bench {
     m->crc_fail_retrain = crc_limit;
     m->poison = s.poison;
     if (s.poison) s.poison_pulses++;
+    m->sw_retrain = s.sw_retrain;
     m->tx_enable = s.tx_enable;
     m->link_active = s.link_active;
     m->flush = flush;
@@ -1582,6 +1586,54 @@ std::vector<Test> make_tests() {
                      expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poison");
                      expect(b, far.repeats_taken > 0, "a repeat of a counted poison taken as good");
                      expect(b, a.repeats > far.repeats_taken, "a repeat of an unchecked poison counted");
+                   }});
+
+  // Poison with both ends retraining at once. B's receiver leaves ACTIVE while the poisoned flit
+  // is on its way, so the flit is dropped unchecked, and CMD.retrain at A comes while A still
+  // transmits. B never checks the poisoned copy, so the copy A sends after the retrain must count
+  // the one CRC error of the request.
+  tests.push_back({"poison_both_retrain", 40000 * kScale,
+                   nullptr,
+                   [](Bench& b, uint64_t now) {
+                     static uint64_t retrain_end = kNever, poisoned_before = 0;
+                     static bool armed = false;
+                     const uint64_t kPeriod = 3000 * kScale;
+                     const uint64_t kLength = 300;
+                     Side& a = b.side(0);
+                     if (now == retrain_end) {
+                       for (int i = 0; i < 2; i++) {
+                         b.side(i).link_active = true;
+                         b.side(i).tx_enable = true;
+                         b.side(i).resume = true;
+                       }
+                       retrain_end = kNever;
+                     } else if (now == retrain_end - kLength + 1) {
+                       for (int i = 0; i < 2; i++) {
+                         b.side(i).link_active = false;
+                         b.side(i).tx_enable = false;
+                       }
+                     }
+
+                     // The poisoned flit has left A and is on the wire
+                     if (armed && a.poisoned > poisoned_before) {
+                       a.sw_retrain = true;
+                       for (int i = 0; i < 2; i++) b.cut(i, now, now + kLength);
+                       retrain_end = now + kLength;
+                       armed = false;
+                     }
+                     if (now >= 1000 && now % kPeriod == 0 && now < 37000u * kScale) {
+                       a.poison = true;
+                       poisoned_before = a.poisoned;
+                       armed = true;
+                     }
+                   },
+                   [](Bench& b) {
+                     Side& a = b.side(0);
+                     Side& far = b.side(1);
+                     std::printf("poisons %" PRIu64 ", repeats sent %" PRIu64 ", far CRC errors %" PRIu64 "\n",
+                                 a.poison_pulses, a.repeats, far.crc_errors);
+                     expect(b, a.poison_pulses >= 10, "poison pulses sent");
+                     expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poison");
                    }});
 
   // Link reset under traffic and on a quiet link

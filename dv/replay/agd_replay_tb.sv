@@ -12,6 +12,7 @@ module agd_replay_tb
     input logic [ 3:0] replay_escalate,
     input logic [ 3:0] crc_fail_retrain,
     input logic        poison,
+    input logic        sw_retrain,
 
     input  logic       tx_enable,
     input  logic       link_active,
@@ -102,6 +103,7 @@ module agd_replay_tb
     ctrl.replay_escalate = replay_escalate;
     ctrl.crc_fail_retrain = crc_fail_retrain;
     ctrl.poison = poison;
+    ctrl.sw_retrain = sw_retrain;
   end
 
   assign pk_hdr.used_slots = pk_used_slots;
