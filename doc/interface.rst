@@ -993,26 +993,26 @@ A request is held until a poisoned flit starts on the lanes:
 - A link reset cancels a request, held or on its way.
 
 Once the poisoned flit has started on the lanes, the transmitter keeps its seq
-until it is settled by one of:
+until it is settled by either of:
 
 - a NAK of the seq before it, which shows that the far receiver failed the
   poisoned copy;
 - an ACK or NAK that frees the flit, which shows that the far receiver has
-  taken a copy;
-- CMD ``retrain`` at this end while the transmit direction is ACTIVE. The far
-  receiver stays ACTIVE until the retrain rows reach it, so it checks every
-  flit that started on the lanes before them.
+  taken a copy.
 
 If the transmit direction leaves ACTIVE and resumes with the seq kept, the far
 receiver may have checked the poisoned copy before its NAK was lost, or
-dropped the copy unchecked because it left ACTIVE first or cut the flit. The
-transmitter cannot tell which, so it sends the replayed copy of that seq as a
-repeat (CRC XOR 0xFFFF0000) and keeps the seq again as for the poisoned copy.
-A far receiver that counted the poisoned copy holds it as its poisoned seq and
-takes the repeat as a good flit. One that never checked it counts the repeat
-as the poisoned flit. A NAK or ACK of the first two kinds above, taken before
-the copy goes out, cancels the repeat, and the copy is sent with its good CRC.
-CMD ``retrain`` does not cancel a repeat that is waiting for its copy.
+dropped the copy unchecked because it left ACTIVE first or cut the flit. This
+holds for a retrain started by CMD ``retrain`` at this end as well, because
+the far receiver may have left ACTIVE on its own before the flit reached it.
+The transmitter cannot tell which, so it sends the replayed copy of that seq
+as a repeat (CRC XOR 0xFFFF0000) and keeps the seq again as for the poisoned
+copy. A far receiver that counted the poisoned copy holds it as its poisoned
+seq and takes the repeat as a good flit. One that never checked it counts the
+repeat as the poisoned flit. Only a NAK or ACK of the two kinds above, taken
+before the copy goes out, cancels the repeat, and the copy is then sent with
+its good CRC. A repeat that the distributor drops because the direction left
+ACTIVE again is sent again after that retrain.
 
 A second request taken after the first has started on the lanes poisons the
 next sequenced flit. The transmitter then follows the newer seq only, and a
