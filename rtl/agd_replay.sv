@@ -109,7 +109,6 @@ module agd_replay
       .replay_timeout   (ctrl.replay_timeout),
       .replay_escalate  (ctrl.replay_escalate),
       .poison           (ctrl.poison || poison_retry),
-      .local_retrain    (ctrl.sw_retrain),
       .tx_enable        (tx_enable),
       .link_active      (link_active),
       .flush            (flush),

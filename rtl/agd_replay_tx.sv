@@ -14,7 +14,6 @@ module agd_replay_tx
     input logic [   TimerBits-1:0] replay_timeout,
     input logic [EscalateBits-1:0] replay_escalate,
     input logic                    poison,
-    input logic                    local_retrain,    // software retrain of this end
 
     // LINK CONTROL
     input  logic                    tx_enable,
@@ -214,11 +213,9 @@ module agd_replay_tx
   logic poison_nak;
   logic poison_freed;
   logic poison_report;
-  logic poison_settled;
   logic poison_rearm;
   logic repeat_pending_q;  // the replayed copy of poison_seq_q goes out as a repeat
   logic repeat_apply;
-  logic local_retrain_q;  // software retrain here, until the direction resumes
   logic credit_stamped_q;
 
   // STATUS
@@ -415,18 +412,17 @@ module agd_replay_tx
 
   // POISON OUTCOME
   // The far receiver has failed the poisoned copy once it NAKs the seq before it, and has taken a
-  // copy once an ACK frees it. Any other retrain may have dropped the flit unchecked or lost the
-  // NAK, so the replayed copy goes out as a repeat, which the far receiver counts only if it has
-  // not counted the poison. A software retrain here settles the flit, because the far receiver
-  // checks every flit that is ahead of the retrain rows.
+  // copy once an ACK frees it. Any retrain may have dropped the flit unchecked or lost the NAK, so
+  // the replayed copy goes out as a repeat, which the far receiver counts only if it has not
+  // counted the poison. A software retrain here is no exception, because the far receiver may
+  // have left ACTIVE on its own before the flit reached it.
   assign poison_flit_seq = trailer_seq(
       ram_to_out ? ram_data[BeatBits-1-:SlotBits] : write_data[BeatBits-1-:SlotBits]
   );
   assign poison_nak = ack_valid_q && ack_nak_q && ack_seq_q == poison_seq_q - SeqBits'(1);
   assign poison_freed = ack_apply && poison_seq_q - oldest_q < ack_freed;
   assign poison_report = poison_nak || poison_freed;
-  assign poison_settled = poison_report || local_retrain_q || (local_retrain && tx_enable);
-  assign poison_rearm = resume && poison_sent_q && poison_left_q && !poison_settled && !poison_apply;
+  assign poison_rearm = resume && poison_sent_q && poison_left_q && !poison_report && !poison_apply;
   assign repeat_apply = stamp_now && ram_to_out && ram_last_q && !poison_apply && !poison_report &&
       (repeat_pending_q || poison_rearm) && poison_flit_seq == poison_seq_q;
 
@@ -635,16 +631,6 @@ module agd_replay_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      local_retrain_q <= 1'b0;
-    end else if (flush || resume) begin
-      local_retrain_q <= 1'b0;
-    end else if (local_retrain && tx_enable) begin
-      local_retrain_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       poison_sent_q <= 1'b0;
       poison_left_q <= 1'b0;
       poison_seq_q  <= '0;
@@ -655,7 +641,7 @@ module agd_replay_tx
       poison_sent_q <= 1'b1;
       poison_left_q <= 1'b0;
       poison_seq_q  <= poison_flit_seq;
-    end else if (poison_settled || poison_rearm) begin
+    end else if (poison_report || poison_rearm) begin
       poison_sent_q <= 1'b0;
       poison_left_q <= 1'b0;
     end else if (poison_sent_q && !tx_enable) begin
@@ -764,6 +750,10 @@ module agd_replay_tx
 
   // A repeat goes out only on the replayed copy of the kept seq
   assert property (repeat_apply |-> ram_to_out && poison_flit_seq == poison_seq_q);
+
+  // Only a report of the far receiver settles a kept seq, and a resume arms its repeat
+  assert property (poison_sent_q && !flush && !poison_report && !poison_rearm |=> poison_sent_q);
+  assert property (poison_rearm && !repeat_apply && !flush |=> repeat_pending_q);
   assert property (tx_valid && tx_ready && !tx_last && !flush |=> tx_valid);
   assert property (pk_valid && !pk_ready && !flush |=> pk_valid);
   assert property (pk_valid && !pk_ready && !flush |=> $stable({pk_data, pk_last, pk_hdr}));
