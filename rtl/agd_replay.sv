@@ -212,6 +212,7 @@ module agd_replay
       ctrl.drain_timeout,
       ctrl.lane_disable,
       ctrl.loopback,
+      ctrl.sw_retrain,
       rx_data[TrailerLsb-1:0]
   };
 
