@@ -161,13 +161,14 @@ int run_poison(BenchOptions& options, PoisonFault fault, const char* name) {
       // when its own CMD.retrain is taken, because B's retrain request has not reached it.
       uint64_t rows = bench.monitor(0).retrain_rows;
       apb[1].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+      uint64_t near_rows = bench.monitor(0).retrain_rows - rows;
       apb[0].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
       uint32_t status = apb[1].read_ok(AGD_STATUS);
-      if (rx_state(status) == kStateActive || bench.time() >= arrival || bench.monitor(0).retrain_rows != rows) {
+      if (rx_state(status) == kStateActive || bench.time() >= arrival || near_rows != 0) {
         bench.report().error(bench.time(), "%s: end 1 receiver state %u at cycle %llu, the flit arrives at %llu, "
-                             "end 0 retrain rows %llu before its CMD.retrain", name, rx_state(status),
+                             "%llu retrain rows at end 0 before its CMD.retrain", name, rx_state(status),
                              static_cast<unsigned long long>(bench.time()), static_cast<unsigned long long>(arrival),
-                             static_cast<unsigned long long>(bench.monitor(0).retrain_rows - rows));
+                             static_cast<unsigned long long>(near_rows));
       }
       break;
     }
