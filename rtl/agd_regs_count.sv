@@ -109,6 +109,13 @@ module agd_regs_count
     assert property (!clear[k] |=> count_q[k] >= $past(count_q[k]));
   end
 
+  // RETRAINS adds 2 when both directions start together
+  a_retrains_both :
+  assert property (!clear[4] && events.retrain && events.retrain_both |=>
+      count_q[4] == '1 || count_q[4] == $past(
+      count_q[4]
+  ) + CountBits'(2));
+
   for (genvar p = 0; p < PhysLanes; p++) begin : g_lane_assert
     a_lane_saturates :
     assert property (!lane_clear[p] && lane_count_q[p] == '1 |=> lane_count_q[p] == '1);
