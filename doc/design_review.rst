@@ -13,7 +13,9 @@ the latency tests at eight seeds, findings 28 to 30 from the poison and
 retrain tests at x8, finding 31 from the formal notes, finding 32 from the
 link-down tests and finding 33 from the formal data check of the replay
 buffer, finding 34 from a reset test run with the fix of
-finding 26, and finding 35 from the layout of the packer allocator.
+finding 26, finding 35 from the layout of the packer allocator, and finding
+36 and 37 from a review of the poison, cut-flit, counter, sideband, remote
+access, replay buffer and packer changes before their first full CI run.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -441,4 +443,38 @@ The last column names the test or run that covers each finding.
        (328.3 ps before placement), the ``_small`` packer tests (the
        selected request is checked against the tables),
        ``link_small:latency_x8`` at seeds 1 to 8 (seed 4 still 41 cycles,
+       see the known issues)
+   * - 36
+     - CMD.poison at A, then CMD.retrain at B and, before B's retrain request
+       reaches A, CMD.retrain at A, all while the poisoned flit is on the
+       wire. B has left ACTIVE and drops the flit unchecked. A takes its
+       command while still ACTIVE, which settled the poisoned flit, so the
+       copy after the retrain went out with its good CRC and B counted no
+       CRC error (0 for 12 requests in ``replay:poison_both_retrain``).
+     - low
+     - Only a NAK of the seq before it, or an ACK or NAK that frees it,
+       settles a poisoned flit. A software retrain at the transmitting end is
+       treated like any other retrain, so the replayed copy goes out as a
+       repeat, which B counts if it never checked the poisoned copy and takes
+       as good if it did. This replaces the software-retrain exception of
+       findings 22 and 29.
+     - ``replay:poison_both_retrain``, ``replay:poison_both_retrain_small``,
+       ``link:poison_both_retrain``, ``link_small:poison_both_retrain``,
+       ``link:poison_near_retrain`` (B takes the repeat as good)
+   * - 37
+     - CMD.poison at A twice, the second request taken as A starts the NAK
+       replay of the first poisoned seq, so it poisons the replayed copy of
+       that seq. B repeats its NAK of the seq before it in every trailer
+       until it accepts the seq, and A settles the seq on the first such NAK
+       after the second copy has left, though B sent it earlier. A retrain of
+       both directions then cuts the second copy before B checks it, and the
+       seq is sent again with its good CRC. B counts one CRC error for two
+       poisoned flits (12 for 24 in ``replay:poison_same_seq``).
+     - low
+     - None yet. Settling only on the first NAK of an episode is not enough,
+       because B holds the seq from the first copy and would take a repeat of
+       it as good. A rule is needed for a request that lands on a copy of
+       the seq already kept, for example that it poisons the next flit with
+       another seq.
+     - ``replay:poison_same_seq``, ``replay:poison_same_seq_small`` (fail,
        see the known issues)

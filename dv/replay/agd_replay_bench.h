@@ -1636,6 +1636,88 @@ std::vector<Test> make_tests() {
                      expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poison");
                    }});
 
+  // A second poison on the replayed copy of a poisoned seq, then a retrain of both directions
+  // with that copy on the wire. B NAKed the seq before it for the first copy and repeats the
+  // NAK until it accepts the seq, so NAKs sent before the second copy reached B arrive after it
+  // left A. B never checks the second copy, and each poisoned flit must still count one CRC
+  // error.
+  auto stale_naks = std::make_shared<int>(0);
+  tests.push_back({"poison_same_seq", 40000 * kScale,
+                   nullptr,
+                   [stale_naks](Bench& b, uint64_t now) {
+                     static uint64_t retrain_at = kNever, retrain_end = kNever;
+                     static int stage = 0;  // 1 first copy awaited, 2 replay awaited, 3 second copy awaited
+                     static uint32_t seq = 0;
+                     static int same = 0;
+                     static bool resend_due = false;
+                     const uint64_t kPeriod = 3000 * kScale;
+                     const uint64_t kLength = 300;
+                     Side& a = b.side(0);
+                     auto* m = a.m.get();
+                     bool poisoned_last = m->tx_valid && m->tx_last && m->tx_poison;
+                     uint32_t tx_seq = get_bits(&m->tx_data[0], kBeatWords * 32 - 128 + 49, 10);
+
+                     if (now == retrain_end) {
+                       for (int i = 0; i < 2; i++) {
+                         b.side(i).link_active = true;
+                         b.side(i).tx_enable = true;
+                         b.side(i).resume = true;
+                       }
+                       retrain_end = kNever;
+                       resend_due = true;
+                     }
+                     if (now == retrain_at) {
+                       for (int i = 0; i < 2; i++) {
+                         b.side(i).link_active = false;
+                         b.side(i).tx_enable = false;
+                         b.cut(i, now, now + kLength);
+                       }
+                       retrain_end = now + kLength;
+                       retrain_at = kNever;
+                     }
+                     if (resend_due && m->tx_valid && m->tx_last && tx_seq == seq) {
+                       std::printf("cycle %" PRIu64 ": seq %u sent again after the retrain%s\n", now, seq,
+                                   m->tx_repeat ? " as a repeat" : m->tx_poison ? " poisoned" : " with its good CRC");
+                       resend_due = false;
+                     }
+
+                     // A NAK of the seq before it, taken after the second copy left A
+                     if (retrain_at != kNever && m->far_valid && m->far_nak &&
+                         m->far_ack_seq == ((seq - 1) & kSeqMask)) {
+                       std::printf("cycle %" PRIu64 ": A takes NAK %u sent before B saw the second copy\n", now,
+                                   uint32_t(m->far_ack_seq));
+                       (*stale_naks)++;
+                     }
+
+                     if (stage == 1 && poisoned_last) {
+                       seq = tx_seq;
+                       stage = 2;
+                     } else if (stage == 2 && m->replay_started) {
+                       a.poison = true;
+                       stage = 3;
+                     } else if (stage == 3 && poisoned_last) {
+                       if (tx_seq == seq) same++;
+                       std::printf("cycle %" PRIu64 ": second poisoned copy of seq %u, first was %u (%d on the same seq)\n",
+                                   now, tx_seq, seq, same);
+                       retrain_at = now + 20;
+                       stage = 0;
+                     }
+                     if (now >= 1000 && now % kPeriod == 0 && now < 37000u * kScale) {
+                       a.poison = true;
+                       stage = 1;
+                     }
+                   },
+                   [stale_naks](Bench& b) {
+                     Side& a = b.side(0);
+                     Side& far = b.side(1);
+                     std::printf("poisons %" PRIu64 ", repeats sent %" PRIu64 ", far CRC errors %" PRIu64
+                                 ", NAKs taken after a second copy %d\n",
+                                 a.poison_pulses, a.repeats, far.crc_errors, *stale_naks);
+                     expect(b, a.poison_pulses >= 20, "poison pulses sent");
+                     expect(b, *stale_naks > 0, "setup: a NAK taken after the second copy left A");
+                     expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poisoned flit");
+                   }});
+
   // Link reset under traffic and on a quiet link
   tests.push_back({"flush", 12000 * kScale,
                    [](Bench& b) { b.side(0).seq_empty_rate = 0.002; },
