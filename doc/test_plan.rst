@@ -488,8 +488,17 @@ Default configuration
    * - ``poison_near_retrain``
      - as ``poison_far_retrain`` with CMD.retrain at A, whose transmitter leaves ACTIVE with the poisoned
        flit on the lanes
-     - poison, design review 22
-     - passes at seed 1 (B counts 1, one poisoned flit at A's pins and no repeat, because the retrain at A settles the flit)
+     - poison, design reviews 22 and 36
+     - passes at seed 1 (B counts 1, one poisoned flit and one repeat at A's pins; B counted the poisoned
+       copy before its receiver retrained and takes the repeat as good)
+   * - ``poison_both_retrain``
+     - as ``poison_far_retrain`` with CMD.retrain at A written right after the one at B, while B's retrain
+       request is still on the sideband (no retrain row at A's pins before A's write); B drops the flit
+       unchecked and A takes its command while ACTIVE
+     - poison, design review 36
+     - passes at seed 1 (B counts 1 for the repeat of the flit it dropped unchecked, the poisoned flit and
+       its repeat at A's pins); fails on the RTL before design review 36 (B counts 0, one poisoned flit and
+       no repeat)
    * - ``poison_lane_cut``
      - as ``poison_far_retrain`` with no skew and the lane carrying logical lane 7 cut (valid low) at the
        channel output 20 cycles before the poisoned flit gets there, so B stops framing and drops it
@@ -841,9 +850,9 @@ expected at x8.
      - lane 7 cut; the spare must take its place
      - repair target, design review 5
      - passes
-   * - ``poison_far_retrain``, ``poison_lane_cut``, ``poison_near_retrain``
+   * - ``poison_far_retrain``, ``poison_lane_cut``, ``poison_near_retrain``, ``poison_both_retrain``
      - as in the default bench
-     - poison, design review 22
+     - poison, design reviews 22 and 36
      - pass at seed 1, and ``poison_far_retrain`` and ``poison_lane_cut`` at seed 2 as well: B counts 1 in each. Before
        design review 28 the first two counted 2, the second for the flit B cut when it left ACTIVE
    * - ``poison_far_retrain_checked``
