@@ -459,8 +459,9 @@ The last column names the test or run that covers each finding.
        as good if it did. This replaces the software-retrain exception of
        findings 22 and 29.
      - ``replay:poison_both_retrain``, ``replay:poison_both_retrain_small``,
-       ``link:poison_both_retrain``, ``link_small:poison_both_retrain``,
-       ``link:poison_near_retrain`` (B takes the repeat as good)
+       ``link:poison_both_retrain``, ``link_small:poison_both_retrain``
+       (pass, B counts 1 for the repeat), ``link:poison_near_retrain``
+       (passes, B takes the repeat as good)
    * - 37
      - CMD.poison at A twice, the second request taken as A starts the NAK
        replay of the first poisoned seq, so it poisons the replayed copy of
