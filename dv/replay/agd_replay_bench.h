@@ -1718,6 +1718,68 @@ std::vector<Test> make_tests() {
                      expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poisoned flit");
                    }});
 
+  // A poison taken at a resume lands on the replayed copy of the oldest entry, which B has
+  // already accepted. A second retrain cuts that copy before B checks it, and the ACK that B sent
+  // for the seq long before then frees it. The poisoned flit must still count one CRC error.
+  tests.push_back({"poison_duplicate", 40000 * kScale,
+                   nullptr,
+                   [](Bench& b, uint64_t now) {
+                     static uint64_t retrain_at = kNever, retrain_end = kNever;
+                     static int stage = 0;  // 1 poisoned copy awaited
+                     static int behind = 0;
+                     const uint64_t kPeriod = 3000 * kScale;
+                     const uint64_t kLength = 300;
+                     Side& a = b.side(0);
+                     Side& far = b.side(1);
+                     auto* m = a.m.get();
+
+                     if (now == retrain_end) {
+                       for (int i = 0; i < 2; i++) {
+                         b.side(i).link_active = true;
+                         b.side(i).tx_enable = true;
+                         b.side(i).resume = true;
+                       }
+                       if (stage == 0 && retrain_at == kNever) {
+                         a.poison = true;
+                         stage = 1;
+                       }
+                       retrain_end = kNever;
+                     }
+                     if (now == retrain_at) {
+                       for (int i = 0; i < 2; i++) {
+                         b.side(i).link_active = false;
+                         b.side(i).tx_enable = false;
+                         b.cut(i, now, now + kLength);
+                       }
+                       retrain_end = now + kLength;
+                       retrain_at = kNever;
+                     }
+                     if (stage == 1 && m->tx_valid && m->tx_last && m->tx_poison) {
+                       uint32_t seq = get_bits(&m->tx_data[0], kBeatWords * 32 - 128 + 49, 10);
+                       bool taken = ((uint32_t(far.expected) - seq - 1) & kSeqMask) < 512;
+                       behind += taken;
+                       std::printf("cycle %" PRIu64 ": poisoned copy of seq %u, %s at B\n", now, seq,
+                                   taken ? "already accepted" : "not yet accepted");
+                       retrain_at = now + 20;
+                       stage = 2;
+                     }
+                     if (now >= 1000 && now % kPeriod == 0 && now < 37000u * kScale) {
+                       retrain_at = now + 1;
+                       stage = 0;
+                     }
+                     if (now + 1 == 40000 * kScale) {
+                       std::printf("%d poisoned copies of seqs B had accepted\n", behind);
+                     }
+                   },
+                   [](Bench& b) {
+                     Side& a = b.side(0);
+                     Side& far = b.side(1);
+                     std::printf("poisons %" PRIu64 ", repeats sent %" PRIu64 ", far CRC errors %" PRIu64 "\n",
+                                 a.poison_pulses, a.repeats, far.crc_errors);
+                     expect(b, a.poison_pulses >= 10, "poison pulses sent");
+                     expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poisoned flit");
+                   }});
+
   // Link reset under traffic and on a quiet link
   tests.push_back({"flush", 12000 * kScale,
                    [](Bench& b) { b.side(0).seq_empty_rate = 0.002; },
