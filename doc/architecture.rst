@@ -204,10 +204,9 @@ flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is
 written into the replay buffer as it passes. Every flit gets a fresh trailer
 stamp. The CRC generator inserts the CRC into the last beat two cycles later,
 inverted for a poisoned flit and with its upper half inverted for a poison
-repeat. A poison request waits for a new flit and is never put on a replayed
-copy. The replay engine keeps the seq of the last poisoned flit and marks
+repeat. The replay engine keeps the seq of the last poisoned flit and marks
 its replayed copy as a repeat when the direction has retrained before the far
-receiver reported on it, whatever started the retrain.
+receiver reported on it.
 The distributor cuts beats into rows, scrambles each logical lane, inserts
 marker rows between flits and drives the physical lanes through the lane
 map. At x16 and x8 it takes a beat every 2 or 4 cycles and backpressures the
