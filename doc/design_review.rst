@@ -470,18 +470,12 @@ The last column names the test or run that covers each finding.
        after the second copy has left, though B sent it earlier. A retrain of
        both directions then cuts the second copy before B checks it, and the
        seq is sent again with its good CRC. B counts one CRC error for two
-       poisoned flits (12 for 24 in ``replay:poison_same_seq``). Likewise a
-       request taken at a resume poisoned the replayed copy of a flit B had
-       already accepted. When a second retrain cut it, its repeat was behind
-       B's expected seq and B took it as good (0 for 12 in
-       ``replay:poison_duplicate``).
+       poisoned flits (12 for 24 in ``replay:poison_same_seq``).
      - low
-     - CMD.poison poisons only the first transmission of a new sequenced
-       flit, whose seq the far receiver can neither have taken nor counted,
-       so a NAK of the seq before it can only follow that flit. A request
-       taken during a replay waits for the first new flit after it. The
-       replay bench no longer makes a request while one is held, because
-       held requests merge.
-     - ``replay:poison_same_seq``, ``replay:poison_duplicate`` and their
-       ``_small`` forms (pass, one CRC error per poisoned flit), the
-       ``replay`` and ``link`` poison tests
+     - None yet. Settling only on the first NAK of an episode is not enough,
+       because B holds the seq from the first copy and would take a repeat of
+       it as good. A rule is needed for a request that lands on a copy of
+       the seq already kept, for example that it poisons the next flit with
+       another seq.
+     - ``replay:poison_same_seq``, ``replay:poison_same_seq_small`` (fail,
+       see the known issues)

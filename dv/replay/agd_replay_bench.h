@@ -162,7 +162,6 @@ struct Side {
   bool link_active = true;
   bool resume = false;
   bool poison = false;
-  bool poison_held = false;  // a request not yet seen on a flit
   bool sw_retrain = false;  // CMD.retrain at this end, a pulse
   bool traffic = true;
   double load = 0.9;
@@ -376,10 +375,9 @@ class Bench {
         error("%s %" PRIu64 " new-flit pulses for %" PRIu64 " sequenced flits taken", s.name,
               s.new_pulses, s.recs_total);
       }
-      // A request still held at the end found no new flit to carry it.
-      if (s.poisoned + uint64_t(s.poison_held) != s.poison_pulses) {
-        error("%s %" PRIu64 " poison pulses, %" PRIu64 " poisoned transmissions, %d held", s.name,
-              s.poison_pulses, s.poisoned, int(s.poison_held));
+      if (s.poisoned != s.poison_pulses) {
+        error("%s %" PRIu64 " poison pulses, %" PRIu64 " poisoned transmissions", s.name,
+              s.poison_pulses, s.poisoned);
       }
     }
   }
@@ -470,10 +468,7 @@ class Bench {
     m->replay_escalate = escalate;
     m->crc_fail_retrain = crc_limit;
     m->poison = s.poison;
-    if (s.poison) {
-      s.poison_pulses++;
-      s.poison_held = true;
-    }
+    if (s.poison) s.poison_pulses++;
     m->sw_retrain = s.sw_retrain;
     m->tx_enable = s.tx_enable;
     m->link_active = s.link_active;
@@ -582,7 +577,6 @@ class Bench {
       s.pend_hist[slot(now_)] = false;
       s.in_hist[slot(now_)].marker_req = 0;
       s.poison_pulses = s.poisoned;
-      s.poison_held = false;
     }
   }
 
@@ -664,10 +658,7 @@ class Bench {
       return Kind::Bad;
     }
     check_message(s, s.tx_flit, s.recs[n], "transmit");
-    if (poisoned) {
-      s.poisoned++;
-      s.poison_held = false;
-    }
+    if (poisoned) s.poisoned++;
     Kind kind = Kind::Bad;
     if (n == s.first_tx) {
       // New flits wait until a replay has reached the newest entry or everything is acked.
@@ -1198,8 +1189,8 @@ std::vector<Test> make_tests() {
     };
   };
   auto random_script = [](Bench& b, uint64_t now) {
-    // A request waits for a new flit, so none is made while one is held or in the drain
-    if (now % 1500 == 700 && b.side(0).traffic && !b.side(0).poison_held) b.side(0).poison = true;
+    // No poison in the drain, where no sequenced flit may follow to carry it
+    if (now % 1500 == 700 && b.side(0).traffic) b.side(0).poison = true;
     if (now % 5000 == 4000) {
       b.side(0).resume = true;
       b.side(1).resume = true;
@@ -1280,8 +1271,7 @@ std::vector<Test> make_tests() {
                        }
                        retrain_end = now + length;
                      } else if (pick < 8) {
-                       Side& s = b.side(r.below(2));
-                       if (!s.poison_held) s.poison = true;
+                       b.side(r.below(2)).poison = true;
                      } else if (!flushed && retrain_end == kNever) {
                        b.flush_next = true;
                        flushed = true;
@@ -1646,10 +1636,10 @@ std::vector<Test> make_tests() {
                      expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poison");
                    }});
 
-  // A second poison taken as A starts the NAK replay of a poisoned seq, then a retrain of both
-  // directions with the second poisoned flit on the wire. B repeats its NAK of the seq before the
-  // first one until it accepts that seq, so NAKs sent earlier still arrive after the second flit
-  // left A. B never checks the second flit, and each poisoned flit must still count one CRC
+  // A second poison on the replayed copy of a poisoned seq, then a retrain of both directions
+  // with that copy on the wire. B NAKed the seq before it for the first copy and repeats the
+  // NAK until it accepts the seq, so NAKs sent before the second copy reached B arrive after it
+  // left A. B never checks the second copy, and each poisoned flit must still count one CRC
   // error.
   auto stale_naks = std::make_shared<int>(0);
   tests.push_back({"poison_same_seq", 40000 * kScale,
@@ -1728,10 +1718,9 @@ std::vector<Test> make_tests() {
                      expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poisoned flit");
                    }});
 
-  // A poison taken at a resume, while the replay sends copies of flits that B has already
-  // accepted, and a second retrain that cuts the poisoned flit before B checks it. A copy of a
-  // seq behind B's expected one would be taken as good, even as a repeat, so the poisoned flit
-  // must be a new one, and it must count one CRC error.
+  // A poison taken at a resume lands on the replayed copy of the oldest entry, which B has
+  // already accepted. A second retrain cuts that copy before B checks it, and the ACK that B sent
+  // for the seq long before then frees it. The poisoned flit must still count one CRC error.
   tests.push_back({"poison_duplicate", 40000 * kScale,
                    nullptr,
                    [](Bench& b, uint64_t now) {

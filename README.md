@@ -244,6 +244,11 @@ Each failing test is listed in `dv/known_issues.txt` with its traced cause and d
   the second flit closes after a beat that is not full while the first is still offered, and the
   third waits for both. The small build has neither the lone-VC fill nor the start hold of the
   default build (design review 27).
+- `replay:poison_same_seq` and its small twin: a second CMD.poison that lands on the NAK replay of
+  a poisoned seq is settled by a NAK that the far end sent before it saw that copy. When a retrain
+  then cuts the copy, the far end counts one CRC error for two poisoned flits. No repeat can help,
+  because the far end holds the seq from the first copy, and a rule is still to be chosen (design
+  review 37).
 
 Weaknesses known without a failing test:
 
