@@ -202,7 +202,7 @@ module agd_replay_tx
   logic [SlotBits-1:0] idle_slot;
   logic stamp_counts;
   logic stamp_now;
-  logic stamp_new;
+  logic stamp_sequenced;
   logic marker_pending_q;
   logic poison_pending_q;
   logic poison_apply;
@@ -407,9 +407,8 @@ module agd_replay_tx
   assign stamp_counts = direct_go && direct_source == SrcIdle && direct_beat == '0;
 
   assign stamp_now = !flush && ((ram_to_out && ram_last_q) || (direct_go && direct_last));
-  // Only a new flit is poisoned, because the far receiver may already hold the seq of a copy.
-  assign stamp_new = !ram_to_out && direct_source != SrcIdle;
-  assign poison_apply = stamp_now && stamp_new && poison_pending_q;
+  assign stamp_sequenced = ram_to_out || direct_source != SrcIdle;
+  assign poison_apply = stamp_now && stamp_sequenced && poison_pending_q;
 
   // POISON OUTCOME
   // The far receiver has failed the poisoned copy once it NAKs the seq before it, and has taken a
@@ -749,8 +748,7 @@ module agd_replay_tx
   assert property (tx_valid |-> !(tx_poison && tx_repeat));
   assert property (tx_valid && (tx_poison || tx_repeat) |-> tx_last);
 
-  // A poison goes out only on a new flit, and a repeat only on the replayed copy of the kept seq
-  assert property (poison_apply |-> !ram_to_out && direct_go && direct_source != SrcIdle);
+  // A repeat goes out only on the replayed copy of the kept seq
   assert property (repeat_apply |-> ram_to_out && poison_flit_seq == poison_seq_q);
 
   // Only a report of the far receiver settles a kept seq, and a resume arms its repeat
