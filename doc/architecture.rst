@@ -206,7 +206,7 @@ stamp. The CRC generator inserts the CRC into the last beat two cycles later,
 inverted for a poisoned flit and with its upper half inverted for a poison
 repeat. The replay engine keeps the seq of the last poisoned flit and marks
 its replayed copy as a repeat when the direction has retrained before the far
-receiver reported on it.
+receiver reported on it, whatever started the retrain.
 The distributor cuts beats into rows, scrambles each logical lane, inserts
 marker rows between flits and drives the physical lanes through the lane
 map. At x16 and x8 it takes a beat every 2 or 4 cycles and backpressures the

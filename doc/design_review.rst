@@ -470,12 +470,19 @@ The last column names the test or run that covers each finding.
        after the second copy has left, though B sent it earlier. A retrain of
        both directions then cuts the second copy before B checks it, and the
        seq is sent again with its good CRC. B counts one CRC error for two
-       poisoned flits (12 for 24 in ``replay:poison_same_seq``).
+       poisoned flits (12 for 24 in ``replay:poison_same_seq``). Likewise a
+       request taken at a resume poisons the replayed copy of a flit that B
+       has already accepted. When a second retrain cuts it, its repeat is
+       behind B's expected seq and B takes it as good (0 for 12 in
+       ``replay:poison_duplicate``).
      - low
-     - None yet. Settling only on the first NAK of an episode is not enough,
-       because B holds the seq from the first copy and would take a repeat of
-       it as good. A rule is needed for a request that lands on a copy of
-       the seq already kept, for example that it poisons the next flit with
-       another seq.
-     - ``replay:poison_same_seq``, ``replay:poison_same_seq_small`` (fail,
-       see the known issues)
+     - None yet. Poisoning only the first transmission of a new flit cured
+       both replay tests, but made ``link:poison_retrain`` count 2 CRC
+       errors at B in rounds 0 and 2 of 6 (CMD.poison and CMD.retrain in one
+       write, poisoned flit at A's pins at cycle 9354), so it was taken out
+       again. The likely cause is a poisoned flit that the distributor drops
+       as the direction leaves ACTIVE, whose seq stays kept while the request
+       is also restored, so its repeat and the new poisoned flit both count.
+       This was not confirmed at the cycle.
+     - ``replay:poison_same_seq``, ``replay:poison_duplicate`` and their
+       ``_small`` forms (fail, see the known issues)

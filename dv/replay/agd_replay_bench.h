@@ -1719,14 +1719,16 @@ std::vector<Test> make_tests() {
                    }});
 
   // A poison taken at a resume lands on the replayed copy of the oldest entry, which B has
-  // already accepted. A second retrain cuts that copy before B checks it, and the ACK that B sent
-  // for the seq long before then frees it. The poisoned flit must still count one CRC error.
+  // already accepted. A second retrain cuts that copy before B checks it, and the repeat sent
+  // after it is behind B's expected seq. The poisoned flit must still count one CRC error.
   tests.push_back({"poison_duplicate", 40000 * kScale,
                    nullptr,
                    [](Bench& b, uint64_t now) {
                      static uint64_t retrain_at = kNever, retrain_end = kNever;
                      static int stage = 0;  // 1 poisoned copy awaited
                      static int behind = 0;
+                     static uint32_t seq = 0;
+                     static bool resend_due = false;
                      const uint64_t kPeriod = 3000 * kScale;
                      const uint64_t kLength = 300;
                      Side& a = b.side(0);
@@ -1743,6 +1745,7 @@ std::vector<Test> make_tests() {
                          a.poison = true;
                          stage = 1;
                        }
+                       resend_due = stage == 2;
                        retrain_end = kNever;
                      }
                      if (now == retrain_at) {
@@ -1754,8 +1757,14 @@ std::vector<Test> make_tests() {
                        retrain_end = now + kLength;
                        retrain_at = kNever;
                      }
+                     uint32_t tx_seq = get_bits(&m->tx_data[0], kBeatWords * 32 - 128 + 49, 10);
+                     if (resend_due && m->tx_valid && m->tx_last && tx_seq == seq) {
+                       std::printf("cycle %" PRIu64 ": seq %u sent again after the second retrain%s\n", now, seq,
+                                   m->tx_repeat ? " as a repeat" : m->tx_poison ? " poisoned" : " with its good CRC");
+                       resend_due = false;
+                     }
                      if (stage == 1 && m->tx_valid && m->tx_last && m->tx_poison) {
-                       uint32_t seq = get_bits(&m->tx_data[0], kBeatWords * 32 - 128 + 49, 10);
+                       seq = tx_seq;
                        bool taken = ((uint32_t(far.expected) - seq - 1) & kSeqMask) < 512;
                        behind += taken;
                        std::printf("cycle %" PRIu64 ": poisoned copy of seq %u, %s at B\n", now, seq,

@@ -249,6 +249,9 @@ Each failing test is listed in `dv/known_issues.txt` with its traced cause and d
   then cuts the copy, the far end counts one CRC error for two poisoned flits. No repeat can help,
   because the far end holds the seq from the first copy, and a rule is still to be chosen (design
   review 37).
+- `replay:poison_duplicate` and its small twin: a CMD.poison taken at a resume poisons the replayed
+  copy of a flit the far end has already accepted. When a second retrain cuts it, its repeat is
+  behind the far end's expected seq and counts nothing (design review 37).
 
 Weaknesses known without a failing test:
 
