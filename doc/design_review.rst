@@ -480,9 +480,13 @@ The last column names the test or run that covers each finding.
        both replay tests, but made ``link:poison_retrain`` count 2 CRC
        errors at B in rounds 0 and 2 of 6 (CMD.poison and CMD.retrain in one
        write, poisoned flit at A's pins at cycle 9354), so it was taken out
-       again. The likely cause is a poisoned flit that the distributor drops
-       as the direction leaves ACTIVE, whose seq stays kept while the request
-       is also restored, so its repeat and the new poisoned flit both count.
-       This was not confirmed at the cycle.
+       again. A replay bench run outside the suite, with the distributor
+       drop modeled, showed the cause: CMD.poison and CMD.retrain at cycle
+       3000, the poisoned last beat of the flit in progress dropped at 3002
+       and the request restored, but its seq stayed kept, so A sent a repeat
+       of it at 3485 that B counted, and then poisoned a new flit as well.
+       The rule therefore also needs a dropped poisoned flit to give up its
+       kept seq, which the replay bench cannot check today because it ties
+       ``poison_retry`` low.
      - ``replay:poison_same_seq``, ``replay:poison_duplicate`` and their
        ``_small`` forms (fail, see the known issues)
