@@ -192,12 +192,33 @@ The second case covers a flit whose beats were taken back to back because the
 stages below the replay engine had room, which the first cannot see. A
 saturated flow has more than one message waiting, so the x32 rate is kept.
 
-The small build has 8-beat flits and needs every cycle of the offered flit to
-fill the next one, so it has no hold. Holding a lone message there until
-three beats of the offered flit were left cured seed 4 of the small
-``latency_x8`` but made seeds 5 and 8 worse, so it was not kept. At those
-seeds a second message ended the hold, and the fill of both messages ran past
-the cycle in which the crossbar took its next flit.
+The small build has 8-beat flits, and the next flit is filled while the
+crossbar offers the current one. Without a hold, a lone stream message fills
+three beats as soon as it arrives, and its last beat, with one slot, closes
+the flit. A message that comes a few cycles later then waits behind two whole
+flits (41 cycles at seed 4 of the small ``latency_x8``). The small build
+therefore has its own two rules:
+
+- while the crossbar offers one of the first five beats of a flit and at most
+  one message waits, counted as above, the allocator starts no flit. The
+  three beats left are what a 5-slot message needs at two slots per beat, so
+  a lone message still fills in time for the hand-over;
+- the flit being filled closes in the cycle in which the last beat of the
+  offered flit is accepted, with the beat filled in that cycle, and goes to
+  the crossbar at once. A message that did not fit continues in the next
+  flit.
+
+The hold alone is not enough. When a second message ends it late, the two
+messages need five beats, the fill runs past the hand-over, and the replay
+engine sends an idle flit before the new one (42 and 45 cycles at seeds 5 and
+8). The forced close keeps the hand-over, and the second message finishes in
+the following flit.
+
+The crossbar reports the index of the beat it offers, and the packer turns
+it into the hold input of the allocator. The hand-over is the crossbar's
+ready for a plan while it holds a flit. That input arrives early, so the
+forced close adds one OR term at the end of the fill, beside the beat-full
+test.
 
 The replay engine decides at each flit boundary between a replayed flit, a new
 flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is

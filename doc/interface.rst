@@ -418,13 +418,20 @@ the first slot of the beat.
   rest of its quota. Otherwise the turn passes to the VC after the last one
   served.
 - A flit closes after its last beat or after a beat that is not full, and
-  messages continue in the next flit.
+  messages continue in the next flit. With 8-beat flits it also closes in the
+  cycle in which the replay engine accepts the last beat of the previous
+  flit, with the beat filled in that cycle.
 - With 2-beat flits, a new flit is not started while the previous flit waits
   at its first beat because the replay engine refused that beat in the cycle
   before, nor while the previous flit is still offered and at most one
   message waits to be packed. Messages that arrive in the meantime then share
   the new flit rather than each closing a flit of their own. This matters at
   x16 and x8, where the replay engine takes a beat every 2 or 4 cycles.
+- With 8-beat flits, a new flit is not started while the previous flit is
+  offered at one of its first five beats and at most one message waits to be
+  packed. A message handed to a queue in that cycle counts only when it
+  queues behind the one waiting message of its own VC. The three beats left
+  are those a 5-slot message needs.
 - A message leaves its queue when the beat holding its last slot is accepted.
   At a link reset, every flit not yet accepted is dropped and every message
   still queued restarts from its first slot.
