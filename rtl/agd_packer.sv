@@ -94,8 +94,16 @@ module agd_packer
   // While the replay engine takes the beats of the offered flit slower than one a cycle (x16
   // and x8), the next flit is started only once the last beat is offered. Messages that arrive
   // in the meantime then share that flit rather than each closing a flit of their own.
+  // An 8-beat flit instead holds while more beats are left than a 5-slot message needs, and
+  // the allocator applies it to a lone message only.
+  localparam int unsigned FlitBeats = agd_flit_beats(Cfg);
+  localparam int unsigned BeatIdxBits = (FlitBeats > 1) ? $clog2(FlitBeats) : 1;
+  localparam int unsigned LateBeats = (MaxMsgSlots + BeatSlots - 1) / BeatSlots;
+  localparam bit PacedHold = FlitBeats <= 2;
+
   logic paced_q;
   logic start_hold;
+  logic [BeatIdxBits-1:0] out_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,7 +113,8 @@ module agd_packer
     end
   end
 
-  assign start_hold = paced_q && out_valid && !out_last;
+  assign start_hold = PacedHold ? paced_q && out_valid && !out_last :
+      out_valid && out_beat < BeatIdxBits'(FlitBeats - LateBeats);
 
   agd_packer_alloc #(
       .Cfg(Cfg)
@@ -157,7 +166,8 @@ module agd_packer
       .out_ready  (out_ready),
       .out_data   (out_data),
       .out_last   (out_last),
-      .out_hdr    (out_hdr)
+      .out_hdr    (out_hdr),
+      .out_beat   (out_beat)
   );
 
   // ASSERTIONS

@@ -53,8 +53,11 @@ module agd_packer_alloc
   localparam bit LegalBypass = BeatSlots <= 2;
   // A last beat of one message slot can start no message, so the short form only matters above.
   localparam bit LastBeatShort = BeatSlots > 2;
-  // An eight-beat flit needs every cycle of the offered flit to fill, so only two beats wait.
+  // A 2-beat flit waits on the pacing of the offered flit or on a lone message. An 8-beat flit
+  // needs most cycles of the offered flit to fill, so it waits on a lone message only while
+  // start_hold reports too many beats left, and it closes at the hand-over instead.
   localparam bit StartWait = FlitBeats <= 2;
+  localparam bit LateStart = !StartWait;
 
   typedef logic [3:0] take_t;
 
@@ -483,8 +486,13 @@ module agd_packer_alloc
   take_t fast_left;
 
   // A flush overrides every register the fill writes, so the fill does not wait for it.
-  assign step = !closed_q && !flush_hold_q && !(StartWait && used_q == '0 && (start_hold ||
-      (xbar_busy && lone_single)));
+  logic start_wait;
+  logic hand_over;
+
+  assign start_wait = used_q == '0 && (StartWait ? start_hold || (xbar_busy && lone_single) :
+      start_hold && lone_single);
+  assign hand_over = LateStart && xbar_busy && plan_ready;
+  assign step = !closed_q && !flush_hold_q && !start_wait;
   assign cap_short = beat_q == BeatIdxBits'(FlitBeats - 1);
   assign cap_mask = cap_short ? therm_t'((1 << (BeatSlots - 1)) - 1) : therm_t'((1 << BeatSlots) - 1);
   assign fast_left = (fast_cap_q > fast_used_q) ? fast_cap_q - fast_used_q : '0;
@@ -640,7 +648,7 @@ module agd_packer_alloc
 
   assign beat_full = cap_short ? fill_end[BeatSlots-2] : fill_end[BeatSlots-1];
   assign used_next = used_q + hot_value(therm_hot(fill_end));
-  assign closing   = step && (used_q != '0 || fill_end[0]) && (!beat_full || cap_short);
+  assign closing = step && (used_q != '0 || fill_end[0]) && (!beat_full || cap_short || hand_over);
 
   // GRANTS
   // One-hot slot counts per VC. A VC's fill piece continues its own candidate's piece.
@@ -1069,6 +1077,15 @@ module agd_packer_alloc
   a_start_held :
   assert property (StartWait && (start_hold || (xbar_busy && lone_single)) && used_q == '0 |->
       !closing && used_next == '0);
+
+  // 8-beat flits: a lone message is held early in the offered flit, and a started flit leaves
+  // in the cycle the offered flit's last beat is taken
+  a_late_start_held :
+  assert property (LateStart && start_hold && lone_single && used_q == '0 |->
+      !plan_valid && used_next == '0);
+
+  a_hand_over_close :
+  assert property (LateStart && xbar_busy && plan_ready && used_next != '0 |-> plan_valid);
 
   // Used slots are contiguous from slot 0 and unused slots name VC 0
   for (genvar slot = 0; slot < MsgSlots; slot++) begin : g_slot_assert

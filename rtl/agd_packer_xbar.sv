@@ -4,7 +4,9 @@ module agd_packer_xbar
 #(
     parameter agd_cfg_t Cfg = AgdDefaultCfg,
     localparam int unsigned BeatSlots = agd_beat_slots(Cfg),
-    localparam int unsigned BeatBits = agd_beat_bits(Cfg)
+    localparam int unsigned BeatBits = agd_beat_bits(Cfg),
+    localparam int unsigned FlitBeats = agd_flit_beats(Cfg),
+    localparam int unsigned BeatIdxBits = (FlitBeats > 1) ? $clog2(FlitBeats) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,15 +28,13 @@ module agd_packer_xbar
     output logic [   NumVcs-1:0]                              release_msg,
 
     // Beats to the replay engine
-    output logic                         out_valid,
-    input  logic                         out_ready,
-    output logic          [BeatBits-1:0] out_data,
-    output logic                         out_last,
-    output agd_flit_hdr_t                out_hdr
+    output logic                            out_valid,
+    input  logic                            out_ready,
+    output logic          [   BeatBits-1:0] out_data,
+    output logic                            out_last,
+    output agd_flit_hdr_t                   out_hdr,
+    output logic          [BeatIdxBits-1:0] out_beat
 );
-
-  localparam int unsigned FlitBeats = agd_flit_beats(Cfg);
-  localparam int unsigned BeatIdxBits = (FlitBeats > 1) ? $clog2(FlitBeats) : 1;
 
   logic valid_q;
   logic [BeatIdxBits-1:0] beat_q;
@@ -98,6 +98,7 @@ module agd_packer_xbar
 
   assign out_valid = valid_q;
   assign out_last  = last_beat;
+  assign out_beat  = beat_q;
 
   always_comb begin
     out_hdr = '0;

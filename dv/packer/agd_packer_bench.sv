@@ -95,6 +95,7 @@ module agd_packer_bench
   bit rsp_credit_none;  // VC 2 is never granted a credit
   int unsigned cap_period;  // 0: fixed fast-path cap
   bit [NumVcs-1:0] vc_enabled;
+  bit check_hand_over;  // flits of a lone stream against the 8-beat start and close rules
 
   // Message length by the format rules
   function automatic int unsigned ref_len(int unsigned vc, agd_msg_t message);
@@ -104,6 +105,104 @@ module agd_packer_bench
       default: return 5;
     endcase
   endfunction
+
+  // HAND-OVER MODEL
+  // Flits of VC 7 alone by the arbitration rules for 8-beat flits: two slots a beat and one in
+  // the last, a lone message held while the offered flit is at one of its first five beats,
+  // and the flit being filled closed when the offered flit's last beat is accepted.
+  localparam int unsigned HoldBeats = 5;
+  localparam int unsigned StreamSlots = 5;
+
+  int unsigned model_waiting[$];  // slots left to pack per message
+  bit model_offer_valid;
+  int unsigned model_offer_beat;
+  int unsigned model_offer_used;
+  int unsigned model_work_used;
+  int unsigned model_work_beat;
+  bit model_closed;
+  int unsigned held_cycles;
+  int unsigned forced_closes;
+
+  task automatic hand_over_step();
+    bit accepted;
+    bit last_taken;
+    bit crossbar_free;
+    bit close;
+
+    // Offered flit against the model
+    if (out_valid != model_offer_valid) begin
+      error($sformatf("out_valid %0d, model %0d", out_valid, model_offer_valid));
+    end else if (out_valid) begin
+      if (beat_index != model_offer_beat) begin
+        error($sformatf("beat %0d offered, model beat %0d", beat_index, model_offer_beat));
+      end
+      if (beat_index == 0 && int'(out_hdr.used_slots) != model_offer_used) begin
+        error($sformatf("flit with %0d slots, model %0d", out_hdr.used_slots, model_offer_used));
+      end
+    end
+
+    if (msg_valid[VcStream] && msg_ready[VcStream]) begin
+      model_waiting.push_back(StreamSlots);
+    end
+    accepted = model_offer_valid && out_ready;
+    last_taken = accepted && model_offer_beat == FlitBeats - 1;
+    crossbar_free = !model_offer_valid || last_taken;
+
+    // Beat fill
+    close = 0;
+    if (!model_closed) begin
+      if (model_work_used == 0 && model_offer_valid && model_offer_beat < HoldBeats &&
+          model_waiting.size() <= 1) begin
+        held_cycles += int'(model_waiting.size() == 1);
+      end else begin
+        int unsigned room;
+        int unsigned legal;
+        int unsigned take;
+        int unsigned left;
+        room  = (model_work_beat == FlitBeats - 1) ? BeatSlots - 1 : BeatSlots;
+        legal = 0;
+        if (model_waiting.size() != 0) begin
+          legal = model_waiting[0] + ((model_waiting.size() > 1) ? StreamSlots - 1 : 0);
+        end
+        take = (legal < room) ? legal : room;
+        left = take;
+        while (left != 0) begin
+          int unsigned part;
+          part = (left < model_waiting[0]) ? left : model_waiting[0];
+          model_waiting[0] -= part;
+          left -= part;
+          if (model_waiting[0] == 0) begin
+            void'(model_waiting.pop_front());
+          end
+        end
+        model_work_used += take;
+        if (model_work_used != 0 && (take < room || model_work_beat == FlitBeats - 1 ||
+                                     last_taken)) begin
+          close = 1;
+          forced_closes += int'(take == room && model_work_beat != FlitBeats - 1);
+        end else if (take == room) begin
+          model_work_beat++;
+        end
+      end
+    end
+
+    // Crossbar
+    if (last_taken) begin
+      model_offer_valid = 0;
+    end else if (accepted) begin
+      model_offer_beat++;
+    end
+    if ((model_closed || close) && crossbar_free) begin
+      model_offer_valid = 1;
+      model_offer_beat = 0;
+      model_offer_used = model_work_used;
+      model_work_used = 0;
+      model_work_beat = 0;
+      model_closed = 0;
+    end else if (close) begin
+      model_closed = 1;
+    end
+  endtask
 
   // MODEL STATE
   agd_msg_t sent[NumVcs][$];
@@ -179,6 +278,7 @@ module agd_packer_bench
     rsp_credit_none = 0;
     cap_period = 0;
     vc_enabled = '1;
+    check_hand_over = 0;
     ctrl = agd_ctrl_default(Cfg);
     for (int vc = 0; vc < NumVcs; vc++) begin
       gap_percent[vc] = pick(0, 80);
@@ -248,6 +348,18 @@ module agd_packer_bench
           run_cycles = 6000;
           warmup_cycles = 200;
           check_rate = 1;
+        end
+      end
+      "hand_over": begin
+        // Stream messages a few cycles apart, as the stream port sends single beats
+        vc_enabled = '0;
+        vc_enabled[VcStream] = 1'b1;
+        msgs_per_vc = 500;
+        ready_percent = (seed == 1) ? 100 : 80;
+        check_hand_over = 1;
+        if (FlitBeats != 8) begin
+          $display("hand_over runs at 8-beat flits only");
+          errors++;
         end
       end
       "latency": begin
@@ -480,6 +592,13 @@ module agd_packer_bench
         error($sformatf("only %0d of %0d beats end a message", end_beats, beats));
       end
     end
+    if (check_hand_over) begin
+      $display("%0d cycles with a lone message held, %0d flits closed at the hand-over",
+               held_cycles, forced_closes);
+      if (held_cycles == 0 || forced_closes == 0) begin
+        error("the start hold or the hand-over close never happened");
+      end
+    end
     if (check_saturation && flits < 1000) begin
       error($sformatf("only %0d flits in the saturated run", flits));
     end
@@ -564,6 +683,9 @@ module agd_packer_bench
         end
         check_outputs();
         account_credit();
+        if (check_hand_over) begin
+          hand_over_step();
+        end
         accept_messages();
         if (out_valid && out_ready) begin
           take_beat();
@@ -849,9 +971,33 @@ module agd_packer_bench
     out_ready <= 1'b1;
   endtask
 
+  // Stream messages one at a time, mostly a few cycles apart
+  int unsigned push_wait;
+
+  task automatic drive_hand_over();
+    if (push_wait != 0) begin
+      push_wait--;
+    end else if (!(msg_valid[VcStream] && !msg_ready[VcStream]) && made[VcStream] < msgs_per_vc)
+        begin
+      msg[VcStream] <= make_msg(int'(VcStream), made[VcStream] + 1);
+      msg_valid[VcStream] <= 1'b1;
+      push_wait = chance(25) ? pick(12, 30) : pick(1, 9);
+    end
+    for (int vc = 0; vc < NumVcs; vc++) begin
+      adv[vc] = consumed[vc] + CreditMax + 8;
+      credit_avail[vc] <= 5'(CreditMax);
+    end
+    flush <= 1'b0;
+    out_ready <= chance(ready_percent);
+  endtask
+
   task automatic drive_next();
     if (check_latency) begin
       drive_single();
+      return;
+    end
+    if (check_hand_over) begin
+      drive_hand_over();
       return;
     end
 

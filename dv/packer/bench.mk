@@ -7,6 +7,7 @@ TESTS += $(foreach test,random credit flush reset,packer:$(test):2 packer:$(test
 TESTS += packer:ports:1 packer:ports:2
 TESTS += packer:lone_stream:1 packer:lone_data:1
 TESTS += packer:lone_flush:1 packer:lone_flush:2 packer:lone_flush_small:1 packer:lone_flush_small:2
+TESTS += packer:hand_over_small:1 packer:hand_over_small:2
 
 PACKER_RTL := rtl/agd_pkg.sv rtl/agd_skid.sv rtl/agd_packer_queue.sv rtl/agd_packer_alloc.sv \
   rtl/agd_packer_xbar.sv rtl/agd_packer.sv rtl/agd_str_port.sv rtl/agd_coh_port.sv
