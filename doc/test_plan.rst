@@ -1285,6 +1285,13 @@ emptied.
        short last beat or an arrival and the beat that would use them; every
        message once and in order, and at the default build at least 90% of
        beats end a message (design review 26)
+   * - ``hand_over``
+     - VC 7 alone with messages mostly 1 to 9 cycles apart and sometimes 12
+       to 30, a beat taken every cycle at seed 1 and in 80% of cycles at
+       seed 2; the offered beat of every cycle and the used slots of every
+       flit against a model of the arbitration rules for 8-beat flits, in
+       which the start hold and the close at the hand-over must each occur
+       (small build only, design review 27)
 
 ``lone_flush`` passes at seeds 1 and 2 in both builds. With the allocator as
 it was before the fill of design review 26, the default build ends a message
