@@ -320,10 +320,15 @@ The last column names the test or run that covers each finding.
        previous flit is offered and at most one message waits. The next
        flit then takes every beat queued by then. At seed 5 the first
        flit's beats were taken back to back, so only the second rule
-       holds the second beat back.
+       holds the second beat back. With 8-beat flits no new flit is
+       started while the previous flit is offered at one of its first
+       five beats and at most one message waits, and the flit being
+       filled closes when the last beat of the previous flit is accepted,
+       so two messages that end the hold late still make the hand-over.
      - ``link:latency_x32``, ``link:latency_x16``, ``link:latency_x8`` and
-       ``link_small:latency_x8`` at seeds 1 to 8 (the small bench at seed 4
-       fails, see the known issues; the small build has no hold)
+       ``link_small:latency_x8`` at seeds 1 to 8,
+       ``packer:hand_over_small`` at seeds 1 and 2 (every flit of a lone
+       stream against the rule, with and without backpressure)
    * - 28
      - A receiver leaves ACTIVE (CMD ``retrain`` at B, a lane cut) while a
        flit is coming in. The deskew unit completes the flit with zero beats,
@@ -440,5 +445,4 @@ The last column names the test or run that covers each finding.
      - ``make synth-unit UNIT=agd_packer_alloc SYN_CFG=small SYN_CORES=2``
        (328.3 ps before placement), the ``_small`` packer tests (the
        selected request is checked against the tables),
-       ``link_small:latency_x8`` at seeds 1 to 8 (seed 4 still 41 cycles,
-       see the known issues)
+       ``link_small:latency_x8`` at seeds 1 to 8

@@ -866,8 +866,8 @@ expected at x8.
      - passes
    * - ``latency_x8``
      - single stream beats through a zero-delay, zero-skew channel at x8; every beat must meet the target, at seeds 1 to 8
-     - latency target, design review 9
-     - passes at seeds 1 to 8 except seed 4 (known issue)
+     - latency target, design review 9 and 27
+     - passes at seeds 1 to 8
    * - ``credit_start``
      - as in the default bench, with 64-entry buffers
      - credits at session start, latency target
@@ -1126,7 +1126,7 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``soak_mixed``
    * - small configuration: payload, no errors, A to B and B to A
      - none
-     - 93.71% and 93.71%
+     - 93.70% and 93.70%
      - ``link_small`` ``payload_x8``
    * - small configuration: stream latency at x8, worst of about 200 beats
      - at most 40 cycles
@@ -1134,7 +1134,7 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``link_small`` ``latency_x8``
    * - small configuration: first stream beat after bring-up, after a reset of A and after a reset of B
      - at most 40 cycles
-     - 36, 35 and 40
+     - 28, 35 and 32
      - ``link_small`` ``credit_start``
    * - small configuration: repair of a cut lane
      - at most 5,000 cycles
@@ -1223,12 +1223,48 @@ session that the reset ends, and ``link:format`` checks this on the model
 alone. With the fix and the start hold of design review 27,
 ``link:lone_stream_x32`` delivers 1.000 messages per cycle at seed 1, and
 ``latency_x8`` takes 35 to 38 cycles at seeds 1 to 8 of the default bench
-(37 at seed 5, where it took 43 before the second hold rule). In the small
-bench it takes 36 to 40 cycles at seeds 1 to 8 except 41 at seed 4, where
-three close stream beats still get an 8-beat flit each (known issue).
+(37 at seed 5, where it took 43 before the second hold rule).
 
-The tests that still fail are listed in the known-issues file. The only one
-is ``link_small:latency_x8`` at seed 4.
+In the small bench, ``latency_x8`` took 41 cycles at seed 4 before the 8-beat
+rules of design review 27, because three close stream beats got an 8-beat
+flit each. With the rules it passes at seeds 1 to 8 in ``make test
+ONLY=link_small``:
+
+.. list-table:: ``link_small:latency_x8``, worst cycles
+   :header-rows: 1
+
+   * - Seed
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - before
+     - 38
+     - 39
+     - 39
+     - 41
+     - 40
+     - 39
+     - 36
+     - 38
+   * - with the 8-beat rules
+     - 38
+     - 38
+     - 39
+     - 39
+     - 40
+     - 39
+     - 36
+     - 38
+
+Every other test of the small bench passes with the rules. ``payload_x8``
+gives 93.70% each way, and ``credit_start`` 28, 35 and 32 cycles at seed 1,
+as it does without the rules. The known-issues file lists no failing test at
+present.
 
 Not covered yet
 ---------------

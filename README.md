@@ -160,7 +160,7 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
 | worst repair in the soak test | at most 5,000 cycles | 3,372 | `soak_mixed`, events under full load and 1e-7 |
 | AXI transactions outstanding at once | 64 reads and 64 writes | 64 and 64 | `axi_outstanding` |
-| 8 lanes: stream latency, x8 | at most 40 cycles | 38 (36 to 40 over seeds 1 to 8, and 41 at seed 4, missed) | zero delay, zero skew |
+| 8 lanes: stream latency, x8 | at most 40 cycles | 38 (36 to 40 over seeds 1 to 8) | zero delay, zero skew |
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
 | 8 lanes: payload | none stated | 93.70% | |
 | 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
@@ -237,19 +237,15 @@ must be killed by their test, two are waived with a reason and one is proved equ
 
 ## Known issues
 
-Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI:
-
-- `link_small:latency_x8` at seed 4: one stream beat at x8 takes 41 cycles against the 40-cycle
-  target. Three beats pushed 3 and 5 cycles apart each get an 8-beat flit of their own, because
-  the second flit closes after a beat that is not full while the first is still offered, and the
-  third waits for both. The small build has neither the lone-VC fill nor the start hold of the
-  default build (design review 27).
+Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI.
+No test is listed at present.
 
 Weaknesses known without a failing test:
 
-- `agd_packer_alloc` in the small configuration has -56.1 ps of setup slack before placement
-  (`make synth-unit UNIT=agd_packer_alloc SYN_CFG=small`), on the path from the `wr_ptr` port
-  through the tables to the `plan_ends` port, and its last layout missed setup by 15.3 ps.
+- `agd_packer_alloc` in the small configuration missed setup by 15.3 ps in its last layout and
+  has not been laid out since. Its requests are now selected from registers, and before placement
+  it has 378.8 ps of setup slack (`make synth-unit UNIT=agd_packer_alloc SYN_CFG=small
+  SYN_CORES=2`).
 - A link-manager message waits for a configuration or register message that the sideband took
   before it was asked for, because a message once taken is never pre-empted. The arbiter already
   grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
