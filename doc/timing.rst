@@ -571,8 +571,9 @@ The lone-VC fill adds two more sets of registered requests per VC, and the
 start hold two bits per VC of messages left after the beat. Both are built at
 the default configuration only, where they select among registered requests
 in front of the fill, and the hold gates the fill's step from registers and
-the push. In the small configuration the last beat cannot be short and
-there is no hold, so neither is built there.
+the push. In the small configuration the last beat cannot be short, so the
+short requests are not built there, and the small build has a hold of its
+own (see below).
 
 ``make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1`` gives
 344.4 ps at WC before placement for the default packer with the fill and the
@@ -612,13 +613,62 @@ the tables give.
      - 8,713
      - 26
      - 0
+   * - with the 8-beat start hold and hand-over close
+     - 378.8
+     - 8,793
+     - 22
+     - 0
 
-Both rows come from ``make synth-unit UNIT=agd_packer_alloc SYN_CFG=small
+All rows come from ``make synth-unit UNIT=agd_packer_alloc SYN_CFG=small
 SYN_CORES=2``. An earlier run of the first RTL gave -56.1 ps (6,595 cells,
-32 levels). The worst path now starts at the ``credit_avail`` port and goes
-through the credit compare and the fill to ``plan_ends``. The new registers
-have no load in the default build, so its figures above were not measured
-again. The allocator has not been laid out with this RTL.
+32 levels). In the second row the worst path started at the ``credit_avail``
+port and went through the credit compare and the fill to ``plan_ends``. The
+new registers have no load in the default build, so its figures above were
+not measured again. The allocator has not been laid out with this RTL.
+
+The 8-beat rules of the small build (see the architecture note) gate the
+fill's step with the messages left after the beat, the arrival behind a lone
+head and the crossbar's offered beat, as the default hold does, and add the
+crossbar's plan ready to the close test at the end of the fill. In the third
+row the worst path runs from the ``push_free`` port of VC 1 through the fill
+to ``plan_ends``. In the default build the new terms are constant, and Yosys
+gives the same cells for that allocator after ``proc`` and ``opt`` as before.
+
+Synthesized alone at the default configuration, the allocator has 12.6 ps at
+WC before placement (37,010 cells, 32 levels, 64 endpoints under 250 ps), on
+the path from the ``push`` port of VC 2 through the fill to ``plan_ends``.
+Alone, that path sees both 500 ps port budgets, while inside the packer the
+plan ends at the crossbar's registers. This is the first run of the default
+allocator alone, so there is no earlier figure to compare it with.
+
+.. list-table:: Packer units with the 8-beat rules, before placement
+   :header-rows: 1
+
+   * - Unit
+     - Configuration
+     - Worst setup slack at WC (ps)
+     - Cells
+     - Command
+   * - ``agd_packer_alloc``
+     - small
+     - 378.8
+     - 8,793
+     - ``make synth-unit UNIT=agd_packer_alloc SYN_CFG=small SYN_CORES=2``
+   * - ``agd_packer_alloc``
+     - default
+     - 12.6
+     - 37,010
+     - ``make synth-unit UNIT=agd_packer_alloc SYN_CORES=2``
+   * - ``agd_packer_xbar``
+     - small
+     - 1334.5
+     - 5,372
+     - ``make synth-unit UNIT=agd_packer_xbar SYN_CFG=small SYN_CORES=2``
+   * - ``agd_packer_xbar``
+     - default
+     - 1316.6
+     - 14,234
+     - ``make synth-unit UNIT=agd_packer_xbar SYN_CORES=2``
 
 Area
 ----

@@ -246,6 +246,10 @@ Weaknesses known without a failing test:
   has not been laid out since. Its requests are now selected from registers, and before placement
   it has 378.8 ps of setup slack (`make synth-unit UNIT=agd_packer_alloc SYN_CFG=small
   SYN_CORES=2`).
+- `agd_packer_alloc` at the default configuration, synthesized alone, has only 12.6 ps of setup
+  slack before placement (`make synth-unit UNIT=agd_packer_alloc SYN_CORES=2`), on the path from
+  the `push` port through the fill to the `plan_ends` port, which alone sees both port budgets.
+  Inside `agd_packer` the plan ends at the crossbar's registers.
 - A link-manager message waits for a configuration or register message that the sideband took
   before it was asked for, because a message once taken is never pre-empted. The arbiter already
   grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
