@@ -1080,12 +1080,13 @@ module agd_packer_alloc
 
   // 8-beat flits: a lone message is held early in the offered flit, and a started flit leaves
   // in the cycle the offered flit's last beat is taken
-  a_late_start_held :
-  assert property (LateStart && start_hold && lone_single && used_q == '0 |->
-      !plan_valid && used_next == '0);
+  if (LateStart) begin : g_late_assert
+    a_late_start_held :
+    assert property (start_hold && lone_single && used_q == '0 |-> !plan_valid && used_next == '0);
 
-  a_hand_over_close :
-  assert property (LateStart && xbar_busy && plan_ready && used_next != '0 |-> plan_valid);
+    a_hand_over_close :
+    assert property (xbar_busy && plan_ready && used_next != '0 |-> plan_valid);
+  end
 
   // Used slots are contiguous from slot 0 and unused slots name VC 0
   for (genvar slot = 0; slot < MsgSlots; slot++) begin : g_slot_assert
