@@ -1333,6 +1333,13 @@ emptied.
 it was before the fill of design review 26, the default build ends a message
 in 53% of the beats at seeds 1 and 2, and the last check fails.
 
+``hand_over`` passes at seeds 1 and 2. The model holds a lone message for
+971 and 1,098 cycles and closes 133 and 108 flits at the hand-over. Run
+against the allocator without the 8-beat rules, the test fails at the first
+flit that the rules change (cycle 28 at seed 1, 70 at seed 2). With the hold
+but without the close at the hand-over, the assertion ``a_hand_over_close``
+fails at both seeds.
+
 AXI subordinate unit bench
 --------------------------
 
