@@ -669,6 +669,27 @@ allocator alone, so there is no earlier figure to compare it with.
      - 1316.6
      - 14,234
      - ``make synth-unit UNIT=agd_packer_xbar SYN_CORES=2``
+   * - ``agd_packer``
+     - small
+     - 780.2
+     - 91,376
+     - ``make synth-unit UNIT=agd_packer SYN_CFG=small SYN_CORES=2``
+   * - ``agd_packer``
+     - default
+     - 240.8
+     - 206,329
+     - ``make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1``
+
+The default packer misses the 250 ps margin at three endpoints, all on paths
+from the ``msg_valid`` port of VC 6 through the push and the default fill:
+``u_xbar.ends_q`` (240.8 ps, 34 levels), ``u_alloc.alloc_ptr_q`` (244.2 ps)
+and ``u_alloc.request_q`` (249.3 ps). The earlier run above gave 344.4 ps
+for the same paths. The 8-beat rules leave the default logic as it was (the
+hold input keeps its 2-beat form and the close term is constant), and Yosys
+gives the same cells for the default packer after ``proc``, ``flatten`` and
+``opt`` with and without them. The packer of the commit before the rules was
+not synthesized again, so whether the drop is a difference between runs or
+came from earlier RTL changes is open.
 
 Area
 ----

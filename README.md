@@ -250,6 +250,10 @@ Weaknesses known without a failing test:
   slack before placement (`make synth-unit UNIT=agd_packer_alloc SYN_CORES=2`), on the path from
   the `push` port through the fill to the `plan_ends` port, which alone sees both port budgets.
   Inside `agd_packer` the plan ends at the crossbar's registers.
+- `agd_packer` at the default configuration has 240.8 ps of setup slack before placement
+  (`make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1`), under the 250 ps margin at
+  three endpoints reached from the `msg_valid` port through the fill. An earlier run gave 344.4 ps,
+  and the default logic has not changed since the 8-beat packer rules (see the timing note).
 - A link-manager message waits for a configuration or register message that the sideband took
   before it was asked for, because a message once taken is never pre-empted. The arbiter already
   grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
