@@ -168,10 +168,10 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 
 `make synth-units` times every unit before placement against the 2,500 ps clock at the slow
 corner, at the default configuration and with `SYN_CFG=small`, and `make synth SYN_CFG=small`
-times the whole 8-lane top with every unit in place. Every unit meets it with more than 250 ps
-left. `agd_replay`, which had the least (281.5 ps default), now has 504.0 ps default and
-330.1 ps small after the change to its write queues (`make synth-unit UNIT=agd_replay
-SYN_CORES=2`). The small top has 234.2 ps and 341,959 cells
+times the whole 8-lane top with every unit in place. Every unit met it with more than 250 ps
+left, except the default `agd_packer` in its latest run (see the known issues). `agd_replay`,
+which had the least (281.5 ps default), now has 504.0 ps default and 330.1 ps small after the
+change to its write queues (`make synth-unit UNIT=agd_replay SYN_CORES=2`). The small top has 234.2 ps and 341,959 cells
 (`make synth SYN_CFG=small` on main at commit e6a0725), and its two endpoints under 250 ps are
 bits of the write-data balance counter of `agd_axi_sub`. The timing note in `doc/` has every
 unit and which runs predate the last RTL changes. `make synth` of the default top did not
@@ -252,8 +252,8 @@ Weaknesses known without a failing test:
   Inside `agd_packer` the plan ends at the crossbar's registers.
 - `agd_packer` at the default configuration has 240.8 ps of setup slack before placement
   (`make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1`), under the 250 ps margin at
-  three endpoints reached from the `msg_valid` port through the fill. An earlier run gave 344.4 ps,
-  and the default logic has not changed since the 8-beat packer rules (see the timing note).
+  three endpoints reached from the `msg_valid` port through the fill. An earlier run gave 344.4 ps.
+  The 8-beat packer rules leave the default logic as it was (see the timing note).
 - A link-manager message waits for a configuration or register message that the sideband took
   before it was asked for, because a message once taken is never pre-empted. The arbiter already
   grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
