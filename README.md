@@ -160,7 +160,7 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
 | worst repair in the soak test | at most 5,000 cycles | 3,372 | `soak_mixed`, events under full load and 1e-7 |
 | AXI transactions outstanding at once | 64 reads and 64 writes | 64 and 64 | `axi_outstanding` |
-| 8 lanes: stream latency, x8 | at most 40 cycles | 38 (36 to 40 over seeds 1 to 8, and 41 at seed 4, missed) | zero delay, zero skew |
+| 8 lanes: stream latency, x8 | at most 40 cycles | 38 (36 to 40 over seeds 1 to 8) | zero delay, zero skew |
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
 | 8 lanes: payload | none stated | 93.70% | |
 | 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
@@ -168,8 +168,8 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 
 `make synth-units` times every unit before placement against the 2,500 ps clock at the slow
 corner, at the default configuration and with `SYN_CFG=small`, and `make synth SYN_CFG=small`
-times the whole 8-lane top with every unit in place. Every unit meets it with more than 250 ps
-left. `agd_replay`, which had the least (281.5 ps default), now has 504.0 ps default and
+times the whole 8-lane top with every unit in place. Every unit met it with more than 250 ps
+left, except the default `agd_packer` in its latest run (see the known issues). `agd_replay`, which had the least (281.5 ps default), now has 504.0 ps default and
 330.1 ps small after the change to its write queues (`make synth-unit UNIT=agd_replay
 SYN_CORES=2`). The small top has 502.5 ps and 339,575 cells, with no endpoint under 250 ps
 (`make synth SYN_CFG=small` on main at commit `dc9ea48`). `make synth` of the default top did
@@ -243,13 +243,6 @@ each (`agd_coh_port`, `agd_crc_chk`, `agd_lane_dist` and `agd_link_mgr` among th
 
 Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI:
 
-- `link_small:latency_x8` at seed 4: one stream beat at x8 takes 41 cycles against the 40-cycle
-  target. Three beats pushed 3 and 5 cycles apart each get an 8-beat flit of their own, because
-  the second flit closes after a beat that is not full while the first is still offered, and the
-  third waits for both. The small build has neither the lone-VC fill nor the start hold of the
-  default build. A hold of a lone message until the last three beats of the offered flit cured
-  seed 4 but took seeds 5 and 8 to 42 and 45 cycles, because a second message ends the hold and
-  the fill then misses the hand-over of the offered flit (design review 27 and 35).
 - `replay:poison_same_seq` and its small twin: a second CMD.poison that lands on the NAK replay of
   a poisoned seq is settled by a NAK that the far end sent before it saw that copy. When a retrain
   then cuts the copy, the far end counts one CRC error for two poisoned flits. No repeat can help,
@@ -261,10 +254,18 @@ Each failing test is listed in `dv/known_issues.txt` with its traced cause and d
 
 Weaknesses known without a failing test:
 
-- `agd_packer_alloc` in the small configuration missed setup by 15.3 ps after routing. Its
-  requests are now picked from registered rests of the head and next messages, and it has
-  328.3 ps before placement (`make synth-unit UNIT=agd_packer_alloc SYN_CFG=small`, was -72.8 ps
-  on the same run of the old RTL), but it has not been laid out again.
+- `agd_packer_alloc` in the small configuration missed setup by 15.3 ps in its last layout and
+  has not been laid out since. Its requests are now selected from registers, and before placement
+  it has 378.8 ps of setup slack (`make synth-unit UNIT=agd_packer_alloc SYN_CFG=small
+  SYN_CORES=2`).
+- `agd_packer_alloc` at the default configuration, synthesized alone, has only 12.6 ps of setup
+  slack before placement (`make synth-unit UNIT=agd_packer_alloc SYN_CORES=2`), on the path from
+  the `push` port through the fill to the `plan_ends` port, which alone sees both port budgets.
+  Inside `agd_packer` the plan ends at the crossbar's registers.
+- `agd_packer` at the default configuration has 240.8 ps of setup slack before placement
+  (`make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1`), under the 250 ps margin at
+  three endpoints reached from the `msg_valid` port through the fill. An earlier run gave 344.4 ps.
+  The 8-beat packer rules leave the default logic as it was (see the timing note).
 - A link-manager message waits for a configuration or register message that the sideband took
   before it was asked for, because a message once taken is never pre-empted. The arbiter already
   grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
