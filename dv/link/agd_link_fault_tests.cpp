@@ -15,33 +15,16 @@ constexpr uint64_t kRepairLimit = 30000;
 constexpr uint32_t kStateActive = 4;
 constexpr int kCutLane = 7;  // logical lane, present at every width
 
-struct Apb {
-  explicit Apb(Bench& bench) : port{ApbPort(bench, 0), ApbPort(bench, 1)} {}
-  ApbPort& operator[](int end) { return port[end]; }
-  std::array<ApbPort, kEnds> port;
-};
-
 bool bring_up(Bench& bench) {
   bench.reset_both(20);
   return bench.wait_link_up(kBringUpCycles);
-}
-
-bool registers_answer(Bench& bench, Apb& apb) {
-  for (int end = 0; end < kEnds; end++) {
-    ApbResult id = apb[end].read(AGD_ID);
-    if (id.ok() && id.data == kIdValue) continue;
-    bench.report().error(bench.time(), "end %d ID read ended with %s, 0x%08x: no register file", end,
-                         apb_status_name(id.status), id.data);
-    return false;
-  }
-  return true;
 }
 
 uint32_t rx_state(uint32_t status) { return (status & AGD_STATUS_RX_STATE_MASK) >> AGD_STATUS_RX_STATE_SHIFT; }
 uint32_t tx_state(uint32_t status) { return (status & AGD_STATUS_TX_STATE_MASK) >> AGD_STATUS_TX_STATE_SHIFT; }
 
 // Both directions of both ends ACTIVE again
-bool wait_active(Bench& bench, Apb& apb, uint64_t timeout) {
+bool wait_active(Bench& bench, ApbPair& apb, uint64_t timeout) {
   uint64_t limit = bench.time() + timeout;
   while (bench.time() < limit) {
     bool active = true;
@@ -115,7 +98,7 @@ int run_poison(BenchOptions& options, PoisonFault fault, const char* name) {
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
-  Apb apb(bench);
+  ApbPair apb(bench);
   PoisonWatch poisoned(bench);
   RepairWatch repair;
   watch_repair(bench, 0, repair);
@@ -250,7 +233,7 @@ int test_poison_far_retrain_checked(BenchOptions& options) {
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
-  Apb apb(bench);
+  ApbPair apb(bench);
   PoisonRound round;
 
   bench.checker().sequenced_listeners.push_back([&round](const FlitSeen& seen, bool first) {
@@ -363,7 +346,7 @@ int test_repair_after_commit(BenchOptions& options) {
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
-  Apb apb(bench);
+  ApbPair apb(bench);
   RepairWatch repair;
   watch_repair(bench, 0, repair);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("repair_after_commit");
@@ -404,7 +387,7 @@ int test_repair_commit_queued(BenchOptions& options) {
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
-  Apb apb(bench);
+  ApbPair apb(bench);
   RepairWatch repair;
   watch_repair(bench, 0, repair);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("repair_commit_queued");
@@ -440,7 +423,7 @@ int test_repair_remote_burst(BenchOptions& options) {
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
-  Apb apb(bench);
+  ApbPair apb(bench);
   RepairWatch repair;
   watch_repair(bench, 0, repair);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("repair_remote_burst");
@@ -504,7 +487,7 @@ int test_repair_remote_burst(BenchOptions& options) {
 int test_counters_saturate(BenchOptions& options) {
   Bench bench(options);
   for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.8, 0.0);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("counters_saturate");
   bench.run(2000);
 

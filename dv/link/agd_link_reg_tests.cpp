@@ -62,30 +62,11 @@ constexpr uint32_t kWidthCode[3] = {8, 16, 32};  // max_width and map width code
 
 const char* const kStackNames[3] = {"axi", "coh", "stream"};
 
-// One APB requester at each end
-struct Apb {
-  explicit Apb(Bench& bench) : port{ApbPort(bench, 0), ApbPort(bench, 1)} {}
-  ApbPort& operator[](int end) { return port[end]; }
-  std::array<ApbPort, kEnds> port;
-};
-
 int result(Bench& bench, const char* name) { return bench.finish(name); }
 
 bool bring_up(Bench& bench) {
   bench.reset_both(20);
   return bench.wait_link_up(kBringUpCycles);
-}
-
-// An adapter that answers PSLVERR to its ID register has no register file, and the test stops there
-bool registers_answer(Bench& bench, Apb& apb) {
-  for (int end = 0; end < kEnds; end++) {
-    ApbResult id = apb[end].read(reg::kId);
-    if (id.ok() && id.data == kIdValue) continue;
-    bench.report().error(bench.time(), "end %d ID read ended with %s, 0x%08x: no register file", end,
-                         apb_status_name(id.status), id.data);
-    return false;
-  }
-  return true;
 }
 
 void all_sources(Bench& bench, bool enabled, double gap) {
@@ -109,7 +90,7 @@ void stack_sources(Bench& bench, uint32_t enable) {
 CfgStatus cfg_status(ApbPort& port) { return CfgStatus::decode(port.read_ok(reg::kCfgStatus)); }
 
 // Polls CFG_STATUS at both ends until neither has a reconfiguration pending
-bool wait_switched(Bench& bench, Apb& apb, uint64_t timeout) {
+bool wait_switched(Bench& bench, ApbPair& apb, uint64_t timeout) {
   uint64_t start = bench.time();
   while (bench.time() - start < timeout) {
     if (!cfg_status(apb[0]).pending && !cfg_status(apb[1]).pending) return true;
@@ -118,13 +99,13 @@ bool wait_switched(Bench& bench, Apb& apb, uint64_t timeout) {
   return false;
 }
 
-void commit(Apb& apb, StackTracker& tracker, int end, uint32_t enable) {
+void commit(ApbPair& apb, StackTracker& tracker, int end, uint32_t enable) {
   tracker.expect_commit(enable);
   apb[end].write_ok(reg::kShadowCtrl, enable);
   apb[end].write_ok(reg::kCommit, 1);
 }
 
-bool commit_and_wait(Bench& bench, Apb& apb, StackTracker& tracker, int end, uint32_t enable) {
+bool commit_and_wait(Bench& bench, ApbPair& apb, StackTracker& tracker, int end, uint32_t enable) {
   size_t before = tracker.switches(end);
   commit(apb, tracker, end, enable);
   bool done =
@@ -288,7 +269,7 @@ int test_reg_map(BenchOptions& options) {
   Bench bench(options);
   bench.loopback_allowed = true;
   all_sources(bench, true, 0.7);
-  Apb apb(bench);
+  ApbPair apb(bench);
   check_header(bench);
   bench.reset_both(20);
 
@@ -387,7 +368,7 @@ int test_reg_map(BenchOptions& options) {
 int test_irq(BenchOptions& options) {
   Bench bench(options);
   all_sources(bench, true, 0.2);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "irq");
   bench.run(2000);
 
@@ -457,7 +438,7 @@ int test_counters(BenchOptions& options) {
   options.delay = {40, 40};
   Bench bench(options);
   all_sources(bench, true, 0.1);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "counters");
   bench.run(1000);
   for (int end = 0; end < kEnds; end++) {
@@ -564,7 +545,7 @@ int test_counters(BenchOptions& options) {
 int test_errlog_wrap(BenchOptions& options) {
   Bench bench(options);
   all_sources(bench, true, 0.3);
-  Apb apb(bench);
+  ApbPair apb(bench);
   bench.reset_both(20);
   uint64_t released = bench.time();
   if (!bench.wait_link_up(kBringUpCycles) || !registers_answer(bench, apb)) return result(bench, "errlog_wrap");
@@ -619,7 +600,7 @@ int test_reconfig_stall(BenchOptions& options) {
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "reconfig_stall");
   bench.run(3000);
@@ -678,7 +659,7 @@ struct DrainSetup {
   uint64_t commit_time = 0;
 };
 
-DrainSetup fill_far_stream(Bench& bench, Apb& apb, StackTracker& tracker) {
+DrainSetup fill_far_stream(Bench& bench, ApbPair& apb, StackTracker& tracker) {
   DrainSetup setup;
   all_sources(bench, false, 1.0);
   bench.run_until(
@@ -714,7 +695,7 @@ DrainSetup fill_far_stream(Bench& bench, Apb& apb, StackTracker& tracker) {
 
 int test_drain_far_buffer(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "drain_far_buffer");
   bench.run(1000);
@@ -762,7 +743,7 @@ int test_drain_far_buffer(BenchOptions& options) {
 // The far sink never drains: the timeout raises its interrupt and the disable stays pending
 int test_drain_timeout(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "drain_timeout");
   bench.run(1000);
@@ -822,7 +803,7 @@ int test_drain_timeout(BenchOptions& options) {
 // With nothing to send, every switch must ride a sequenced empty flit
 int test_enable_idle_link(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   all_sources(bench, false, 1.0);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "enable_idle_link");
@@ -866,7 +847,7 @@ int test_enable_idle_link(BenchOptions& options) {
 // while one is in flight is held, and a further one while one is held changes nothing.
 int test_commit_back_to_back(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   all_sources(bench, true, 0.3);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "commit_back_to_back");
@@ -912,7 +893,7 @@ int test_commit_back_to_back(BenchOptions& options) {
 // the proposal of die 0 goes first and die 1 commits again once idle.
 int test_commit_both_ends(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   all_sources(bench, true, 0.3);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "commit_both_ends");
@@ -968,7 +949,7 @@ int test_commit_both_ends(BenchOptions& options) {
 int test_lane_disable_both(BenchOptions& options) {
   options.max_skew = 2;
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   all_sources(bench, true, 0.2);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "lane_disable_both");
   bench.run(2000);
@@ -1010,7 +991,7 @@ int test_width_cycle(BenchOptions& options) {
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "width_cycle");
   bench.run(2000);
 
@@ -1059,7 +1040,7 @@ void expect_remote(Bench& bench, int end, const char* what, const ApbResult& res
                        apb_status_name(result.status), result.data, error ? "PSLVERR" : "OKAY", data);
 }
 
-void remote_round(Bench& bench, Apb& apb, const AccessHook& hook = nullptr) {
+void remote_round(Bench& bench, ApbPair& apb, const AccessHook& hook = nullptr) {
   for (int end = 0; end < kEnds; end++) {
     ApbPort& near = apb[end];
     ApbPort& far = apb[1 - end];
@@ -1097,7 +1078,7 @@ void remote_round(Bench& bench, Apb& apb, const AccessHook& hook = nullptr) {
 int test_remote_access(BenchOptions& options) {
   Bench bench(options);
   all_sources(bench, true, 0.3);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "remote_access");
   bench.run(1000);
   remote_round(bench, apb);
@@ -1115,7 +1096,7 @@ int test_remote_access(BenchOptions& options) {
 int test_remote_sideband_errors(BenchOptions& options) {
   Bench bench(options);
   all_sources(bench, true, 0.3);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "remote_sideband_errors");
   bench.run(1000);
 
@@ -1148,7 +1129,7 @@ int test_remote_sideband_errors(BenchOptions& options) {
 int test_remote_far_reset(BenchOptions& options) {
   Bench bench(options);
   all_sources(bench, true, 0.3);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "remote_far_reset");
   bench.run(1000);
   apb[0].write_ok(reg::kIrqStatus, kIrqAll);
@@ -1185,7 +1166,7 @@ int test_remote_far_reset(BenchOptions& options) {
 int test_reset_remote_pending(BenchOptions& options) {
   Bench bench(options);
   all_sources(bench, true, 0.3);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "reset_remote_pending");
   bench.run(1000);
 
@@ -1257,7 +1238,7 @@ ApbResult access_around_reset(Bench& bench, ApbPort& port, int end, int setup_cy
 int test_apb_after_reset(BenchOptions& options) {
   Bench bench(options);
   all_sources(bench, true, 0.3);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return result(bench, "apb_after_reset");
   bench.run(1000);
 

@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <cstring>
 
+#include "agd_regs.h"
+
 namespace agd {
 
 const char* apb_status_name(ApbStatus status) {
@@ -399,6 +401,17 @@ void GapWatch::cycle() {
 uint64_t GapWatch::longest() const {
   uint64_t open = bench_.time() - 1 - last_;
   return open > longest_ ? open : longest_;
+}
+
+bool registers_answer(Bench& bench, ApbPair& apb) {
+  for (int end = 0; end < kEnds; end++) {
+    ApbResult id = apb[end].read(AGD_ID);
+    if (id.ok() && id.data == kIdValue) continue;
+    bench.report().error(bench.time(), "end %d ID read ended with %s, 0x%08x: no register file", end,
+                         apb_status_name(id.status), id.data);
+    return false;
+  }
+  return true;
 }
 
 }  // namespace agd

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <vector>
@@ -77,6 +78,16 @@ class ApbPort {
 
 // Runs both ports to completion, stepping the bench once a cycle
 bool apb_both(Bench& bench, ApbPort& first, ApbPort& second);
+
+// One APB requester at each end
+struct ApbPair {
+  explicit ApbPair(Bench& bench) : port{ApbPort(bench, 0), ApbPort(bench, 1)} {}
+  ApbPort& operator[](int end) { return port[end]; }
+  std::array<ApbPort, kEnds> port;
+};
+
+// An adapter that answers PSLVERR to its ID register has no register file, and the test stops there
+bool registers_answer(Bench& bench, ApbPair& apb);
 
 // REGISTER MAP
 // The register table of the interface specification, typed in. Tests check the register header

@@ -28,12 +28,6 @@ constexpr uint64_t kErrorWindow = 20000;  // cycles at the error rate before and
 
 enum class Change { kCommand, kLaneDisable, kWidth };
 
-struct Apb {
-  explicit Apb(Bench& bench) : port{ApbPort(bench, 0), ApbPort(bench, 1)} {}
-  ApbPort& operator[](int end) { return port[end]; }
-  std::array<ApbPort, kEnds> port;
-};
-
 int width_code(int width) { return width == 32 ? 2 : width == 16 ? 1 : 0; }
 
 void set_max_width(ApbPort& port, int width) {
@@ -44,7 +38,7 @@ void set_max_width(ApbPort& port, int width) {
 
 bool carrying(Bench& bench) { return bench.monitor(0).carrying_flits() && bench.monitor(1).carrying_flits(); }
 
-bool bring_up(Bench& bench, Apb& apb) {
+bool bring_up(Bench& bench, ApbPair& apb) {
   bench.reset_both(20);
   if (!bench.wait_link_up(kBringUpCycles)) return false;
   for (int end = 0; end < kEnds; end++) {
@@ -58,7 +52,7 @@ bool bring_up(Bench& bench, Apb& apb) {
 }
 
 // Both directions at the width, reached by max_width at both ends
-bool reach_width(Bench& bench, Apb& apb, int width) {
+bool reach_width(Bench& bench, ApbPair& apb, int width) {
   if (bench.monitor(0).map().width == width && bench.monitor(1).map().width == width) return true;
   for (int end = 0; end < kEnds; end++) set_max_width(apb[end], width);
   bool done = bench.run_until(
@@ -79,7 +73,7 @@ struct Window {
 };
 
 // Clears the counters and notes where the log goes on
-void open_window(Bench& bench, Apb& apb, Window& window) {
+void open_window(Bench& bench, ApbPair& apb, Window& window) {
   for (int end = 0; end < kEnds; end++) {
     window.epoch_steps[end] = bench.monitor(end).epoch_steps;
     apb[end].read_ok(AGD_CRC_ERRORS);
@@ -88,7 +82,7 @@ void open_window(Bench& bench, Apb& apb, Window& window) {
   }
 }
 
-void close_window(Bench& bench, Apb& apb, Window& window) {
+void close_window(Bench& bench, ApbPair& apb, Window& window) {
   for (int end = 0; end < kEnds; end++) {
     window.epoch_steps[end] = bench.monitor(end).epoch_steps - window.epoch_steps[end];
     window.crc_errors[end] = apb[end].read_ok(AGD_CRC_ERRORS);
@@ -202,7 +196,7 @@ int retrain_case(BenchOptions& options, const char* name, Change change, int wid
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench, apb)) return bench.finish(name);
   bench.run(2000);
   if (!reach_width(bench, apb, width)) return bench.finish(name);
@@ -353,7 +347,7 @@ int test_stale_request(BenchOptions& options) {
   Bench bench(options);
   bench.saturate(0);
   bench.saturate(1);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench, apb)) return bench.finish(name);
   bench.run(2000);
 

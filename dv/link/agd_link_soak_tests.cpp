@@ -29,28 +29,9 @@ const char* const kStackNames[3] = {"axi", "coh", "stream"};
 
 int width_code(int width) { return width == 32 ? 2 : width == 16 ? 1 : 0; }
 
-// One APB requester at each end
-struct Apb {
-  explicit Apb(Bench& bench)
-      : port{std::make_unique<ApbPort>(bench, 0), std::make_unique<ApbPort>(bench, 1)} {}
-  ApbPort& operator[](int end) { return *port[end]; }
-  std::array<std::unique_ptr<ApbPort>, kEnds> port;
-};
-
 bool bring_up(Bench& bench) {
   bench.reset_both(20);
   return bench.wait_link_up(kBringUpCycles);
-}
-
-bool registers_answer(Bench& bench, Apb& apb) {
-  for (int end = 0; end < kEnds; end++) {
-    ApbResult id = apb[end].read(AGD_ID);
-    if (id.ok() && id.data == AGD_ID_VALUE) continue;
-    bench.report().error(bench.time(), "end %d ID read ended with %s, 0x%08x: no register file", end,
-                         apb_status_name(id.status), id.data);
-    return false;
-  }
-  return true;
 }
 
 bool flits_both_ways(Bench& bench) { return bench.monitor(0).carrying_flits() && bench.monitor(1).carrying_flits(); }
@@ -106,7 +87,7 @@ class Watchdog {
 
 // REGISTER VIEW OF THE LINK
 // STATUS, TX_MAP and RX_MAP of each end must show the maps the monitors decode at the pins
-void check_status(Bench& bench, Apb& apb, const char* what) {
+void check_status(Bench& bench, ApbPair& apb, const char* what) {
   for (int end = 0; end < kEnds; end++) {
     uint32_t status = apb[end].read_ok(AGD_STATUS);
     const LaneMap& tx = bench.monitor(end).map();
@@ -161,7 +142,7 @@ const char* const kEventNames[kEvents] = {"burst", "cut", "width", "stacks", "re
 
 class Soak {
  public:
-  Soak(Bench& bench, Apb& apb, StackTracker& tracker) : bench_(bench), apb_(apb), tracker_(tracker) {
+  Soak(Bench& bench, ApbPair& apb, StackTracker& tracker) : bench_(bench), apb_(apb), tracker_(tracker) {
     bench.on_cycle.push_back([this] { burst_cycle(); });
     bench.checker().on_sequenced = [this, previous = bench.checker().on_sequenced](const FlitSeen& seen, bool first) {
       if (previous) previous(seen, first);
@@ -199,7 +180,7 @@ class Soak {
   void poison();
 
   Bench& bench_;
-  Apb& apb_;
+  ApbPair& apb_;
   StackTracker& tracker_;
   uint32_t enable_ = kStacksAll;
   int width_step_ = 0;
@@ -599,7 +580,7 @@ int test_soak_mixed(BenchOptions& options) {
   AxiTraffic& axi = bench.axi();
   axi.enable(true);
   for (int end = 0; end < kEnds; end++) axi.driver(end).gap = 0.0;
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   Watchdog watchdog(bench);
   Soak soak(bench, apb, tracker);
@@ -699,7 +680,7 @@ class AxiGapWatch {
   uint64_t seen_ = 0;
 };
 
-bool commit_and_wait(Bench& bench, Apb& apb, StackTracker& tracker, int end, uint32_t enable) {
+bool commit_and_wait(Bench& bench, ApbPair& apb, StackTracker& tracker, int end, uint32_t enable) {
   uint64_t before = std::min(tracker.switches(0), tracker.switches(1));
   tracker.expect_commit(enable);
   apb[end].write_ok(AGD_SHADOW_CTRL, enable);
@@ -728,7 +709,7 @@ int test_reconfig_stall_axi(BenchOptions& options) {
   bench.saturate(1);
   AxiTraffic& axi = bench.axi();
   axi.saturate();
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   Watchdog watchdog(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("reconfig_stall_axi");
@@ -802,7 +783,7 @@ int test_repair_both_same_cycle(BenchOptions& options) {
   bench.saturate(0);
   bench.saturate(1);
   for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.8, 0.0005);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("repair_both_same_cycle");
   bench.run(3000);
 
@@ -863,7 +844,7 @@ int test_repair_both_same_cycle(BenchOptions& options) {
 // may switch before the held messages leave, and nothing is dropped for the disabled stack.
 int test_drain_coh_credits(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
 
   // A port may still hold a message for a stalled sink when it switches, so sinks never stall here

@@ -19,33 +19,16 @@ constexpr bool kSmall = kNumLanes == kSmallConfig.num_lanes;
 
 constexpr uint32_t kLogLostFlits = 5;
 
-struct Apb {
-  explicit Apb(Bench& bench) : port{ApbPort(bench, 0), ApbPort(bench, 1)} {}
-  ApbPort& operator[](int end) { return port[end]; }
-  std::array<ApbPort, kEnds> port;
-};
-
 bool bring_up(Bench& bench) {
   bench.reset_both(20);
   return bench.wait_link_up(kBringUpCycles);
-}
-
-bool registers_answer(Bench& bench, Apb& apb) {
-  for (int end = 0; end < kEnds; end++) {
-    ApbResult id = apb[end].read(AGD_ID);
-    if (id.ok() && id.data == kIdValue) continue;
-    bench.report().error(bench.time(), "end %d ID read ended with %s, 0x%08x: no register file", end,
-                         apb_status_name(id.status), id.data);
-    return false;
-  }
-  return true;
 }
 
 uint32_t field(uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; }
 
 bool cfg_pending(ApbPort& port) { return CfgStatus::decode(port.read_ok(AGD_CFG_STATUS)).pending; }
 
-bool wait_idle(Bench& bench, Apb& apb, uint64_t timeout) {
+bool wait_idle(Bench& bench, ApbPair& apb, uint64_t timeout) {
   uint64_t start = bench.time();
   while (bench.time() - start < timeout) {
     if (!cfg_pending(apb[0]) && !cfg_pending(apb[1])) return true;
@@ -54,7 +37,7 @@ bool wait_idle(Bench& bench, Apb& apb, uint64_t timeout) {
   return false;
 }
 
-bool commit_and_wait(Bench& bench, Apb& apb, StackTracker& tracker, uint32_t enable) {
+bool commit_and_wait(Bench& bench, ApbPair& apb, StackTracker& tracker, uint32_t enable) {
   size_t before = tracker.switches(0);
   tracker.expect_commit(enable);
   apb[0].write_ok(AGD_SHADOW_CTRL, enable);
@@ -72,7 +55,7 @@ bool commit_and_wait(Bench& bench, Apb& apb, StackTracker& tracker, uint32_t ena
 // is the far end's freed count.
 using Delivered = std::array<std::array<uint64_t, kNumVcs>, kEnds>;
 
-void check_credit_registers(Bench& bench, Apb& apb, const char* when, const Delivered& session_start) {
+void check_credit_registers(Bench& bench, ApbPair& apb, const char* when, const Delivered& session_start) {
   for (int end = 0; end < kEnds; end++) {
     for (int vc = 0; vc < kNumVcs; vc++) {
       uint32_t value = apb[end].read_ok(AGD_CREDIT(vc));
@@ -96,7 +79,7 @@ void check_credit_registers(Bench& bench, Apb& apb, const char* when, const Deli
 // quiet link restarts both receivers' counts at the buffer depth, since every entry is free then.
 int test_credit_registers(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_credit_registers");
 
@@ -155,7 +138,7 @@ int test_credit_registers(BenchOptions& options) {
 // COMMIT and for W1C bits, so each command below with byte 0 off must do nothing.
 int test_pstrb_commands(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_pstrb_commands");
   bench.run(2000);
@@ -230,7 +213,7 @@ int test_pstrb_commands(BenchOptions& options) {
 // flits until its own link reset, which drops every one of them past that ACK.
 int test_lost_flits(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_lost_flits");
 
   bool watching = false;
@@ -345,7 +328,7 @@ std::vector<int> stack_ports(int stack) {
 
 int test_quiesce_hold(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_quiesce_hold");
   bench.run(1000);
@@ -772,7 +755,7 @@ void check_hello(Bench& bench, const SidebandDecoder& decoder, int end, uint64_t
 
 int test_sideband_frames(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   SidebandDecoder decoder(bench);
   if (!bring_up(bench)) return bench.finish("spec_sideband_frames");
   for (int end = 0; end < kEnds; end++) check_hello(bench, decoder, end, bench.released_at(end));
@@ -1053,7 +1036,7 @@ std::vector<uint32_t> log_entries(ApbPort& port, uint32_t pointer, uint32_t code
 
 int test_down_cause_two(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   SidebandDecoder decoder(bench);
   std::vector<uint64_t> reverse_maps;  // cycles in which B's transmit map changed at its pins
   bench.monitor(1).on_marker.push_back([&](const MarkerRow& row) {
@@ -1173,7 +1156,7 @@ int test_down_cause_two(BenchOptions& options) {
 // checker counts nothing while the valid is low. Enabling the lane again changes no map.
 int test_spare_disable(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_spare_disable");
   bench.run(2000);
 
@@ -1243,7 +1226,7 @@ int test_spare_disable(BenchOptions& options) {
 int test_loopback_pin(BenchOptions& options) {
   Bench bench(options);
   bench.loopback_allowed = true;
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_loopback_pin");
   bench.run(1000);
 
@@ -1292,7 +1275,7 @@ int test_loopback_pin(BenchOptions& options) {
 // cause of B's request, and only the map of A to B changes.
 int test_crc_streak(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_crc_streak");
   bench.run(3000);
 
@@ -1400,7 +1383,7 @@ constexpr uint32_t kLogRemoteTimeout = 8;
 
 int test_remote_timeout(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_remote_timeout");
 
   for (uint32_t timeout : {1600u, 1250u}) {
@@ -1553,7 +1536,7 @@ int test_axi_manager_w(BenchOptions& options) {
 // commit then completes at both ends.
 int test_commit_before_link_up(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   SidebandDecoder decoder(bench);
   bench.reset_both(20);
@@ -1610,7 +1593,7 @@ int test_commit_before_link_up(BenchOptions& options) {
 int test_reset_outputs(BenchOptions& options) {
   Bench bench(options);
   bench.loopback_allowed = true;
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("spec_reset_outputs");
   bench.run(1000);
@@ -1674,7 +1657,7 @@ int test_reset_outputs(BenchOptions& options) {
 // acknowledgment switches, and once it comes the disable completes with nothing outstanding.
 int test_axi_quiesce(BenchOptions& options) {
   Bench bench(options);
-  Apb apb(bench);
+  ApbPair apb(bench);
   StackTracker tracker(bench);
   AxiTraffic& axi = bench.axi();
   axi.enable(true);
