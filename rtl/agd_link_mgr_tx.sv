@@ -42,6 +42,7 @@ module agd_link_mgr_tx
   logic status_ok;
   logic tx_active_q;
   agd_link_state_e state_next;
+  agd_tx_mode_e mode_next;
 
   // FAR RECEIVER STATUS
   assign applied = tx_mode_applied == TxAlign && tx_map_epoch_applied == tx_map.epoch;
@@ -116,13 +117,25 @@ module agd_link_mgr_tx
   end
 
   // LANE MODE
-  always_comb begin
-    case (tx_state)
-      LinkTrain, LinkRetrain: tx_mode = TxPrbs;
-      LinkAlign: tx_mode = TxAlign;
-      LinkActive: tx_mode = TxActive;
-      default: tx_mode = TxOff;
+  function automatic agd_tx_mode_e mode_of(agd_link_state_e state);
+    case (state)
+      LinkTrain, LinkRetrain: return TxPrbs;
+      LinkAlign: return TxAlign;
+      LinkActive: return TxActive;
+      default: return TxOff;
     endcase
+  endfunction
+
+  // The mode is registered from the next state, so the lane distributor sees a flop and not a
+  // decode of the state register. It follows tx_state exactly, because tx_state has no other load.
+  assign mode_next = mode_of(state_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_mode <= TxOff;
+    end else begin
+      tx_mode <= mode_next;
+    end
   end
 
   // FLIT ENABLE
@@ -182,6 +195,9 @@ module agd_link_mgr_tx
 
   assert property (replay_resume |-> tx_state == LinkActive);
   assert property (!(retrain_req && retrain_sw_req));
+
+  // Registered mode matches the state
+  assert property (tx_mode == mode_of(tx_state));
 `endif
 
 endmodule
