@@ -214,6 +214,61 @@ RTL: the transmit mode leaves the link manager straight from a decode of its
 state, and the distributor and the CRC generator pass the ready on without a
 register. No RTL was changed for this run.
 
+The transmit mode now leaves the link manager from a register of its own,
+which is loaded with the decode of the next state and reset to ``TxOff``. It
+holds the same value as the decode of ``tx_state`` in every cycle, because the
+state register has no load other than the next state and the reset, and an
+assertion at the end of ``agd_link_mgr_tx`` checks this. ``make synth-hier
+HIER_SYNTH=agd_link_mgr`` on commit ``043cabe``, with the other units taken
+from the run of ``dc9ea48``, ran in 14 minutes. The linked design meets
+2,500 ps with 166.7 ps left and 752,669 cells, and 20 endpoints have less
+than 250 ps (382 before). The link manager on its own keeps 1,182.7 ps with
+9,184 cells.
+
+The mode is no longer on the worst path. The path now starts at
+``u_tx.tx_map[1]``, which leaves the link manager at 169 ps, and runs through
+the compare of the whole map with the applied map in the lane distributor:
+
+.. list-table:: Worst path of ``make synth-hier`` at ``043cabe``
+   :header-rows: 1
+
+   * - Unit
+     - Logic on the path
+     - Net leaving the unit
+     - Arrival (ps)
+   * - ``agd_link_mgr``
+     - ``u_tx.tx_map[1]``, a register
+     - ``tx_map``
+     - 169
+   * - ``agd_lane_dist``
+     - ``map != map_q`` reduced over the whole map, then ``apply`` and
+       ``in_ready``
+     - ``ld_ready``
+     - 716
+   * - ``agd_crc_gen``
+     - ``out_ready`` passed on to ``in_ready``
+     - ``tx_ready``
+     - 967
+   * - ``agd_replay``
+     - next beat and sequence number planned from ``tx_ready`` into
+       ``u_tx.u_buf``
+     - (endpoint)
+     - 2,293
+
+The 20 endpoints are 13 bits of ``u_tx.u_buf.bank_tag_q`` (from 166.7 ps),
+two bits each of ``bank_addr_q``, ``bank_en_q`` and ``want_late_q`` and one
+of ``bank_we_q``. Every bit of ``cache_data_q`` now has more than 250 ps.
+
+The compare can be moved to the cycle before without changing the cycle
+behaviour. The distributor would register a flag that the mode or the map of
+the next cycle differs from the applied mode and map of the next cycle, which
+are ``mode`` and ``map`` when ``apply`` is high and ``mode_q`` and ``map_q``
+otherwise. The link manager would then have to give its next mode and next map
+as ports (``tx_map`` loads ``far_map`` when ``far_map_valid`` is high and the
+next state is ALIGN), and ``table_valid`` of ``agd_lane_map`` would be
+registered in the same way from the next map. ``apply`` then reduces to
+``!mid_flit`` and two flops. This change has not been made.
+
 The black-box script first retyped the unit instances of the top module only.
 ``agd_regs`` and ``agd_remote`` sit below ``agd_status``, so the top synthesis
 stopped on a module missing from the design. It now retypes the instances in
@@ -343,9 +398,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-hier``
    * - ``agd_link_mgr``
      - default
-     - 1147.3
-     - 9,138
-     - ``make synth-hier``
+     - 1182.7
+     - 9,184
+     - ``make synth-hier HIER_SYNTH=agd_link_mgr`` (``043cabe``)
    * - ``agd_sideband``
      - default
      - 1177.1
@@ -455,10 +510,11 @@ answers each ID in order). The promises of the specification are unchanged.
 Worst paths
 -----------
 
-The worst setup path of each design is listed below. The units and the linked
-default top come from ``make synth-hier`` on commit ``dc9ea48``, in the
-default configuration, and the small top from ``make synth SYN_CFG=small`` on
-the same commit. Register names are given without the cell suffix that
+The worst setup path of each design is listed below. The units come from
+``make synth-hier`` on commit ``dc9ea48``, in the default configuration, and
+the small top from ``make synth SYN_CFG=small`` on the same commit. The link
+manager and the linked default top come from ``make synth-hier
+HIER_SYNTH=agd_link_mgr`` on commit ``043cabe``. Register names are given without the cell suffix that
 synthesis adds.
 
 .. list-table::
@@ -469,9 +525,9 @@ synthesis adds.
      - Endpoint
      - Logic depth
    * - ``agd_adapter`` (default, linked)
-     - ``u_link_mgr.u_tx.tx_state[1]``
+     - ``u_link_mgr.u_tx.tx_map[1]``
      - ``u_replay.u_tx.u_buf.bank_tag_q[3]``
-     - 51
+     - 48
    * - ``agd_adapter`` (small)
      - ``axi_sub_req[124]`` (port)
      - ``u_axi_sub.u_wdata.balance_q[13]``
@@ -509,9 +565,9 @@ synthesis adds.
      - ``avail[20]``
      - 24
    * - ``agd_link_mgr``
-     - ``ctrl[145]`` (port)
-     - ``u_rx.timer[2]``
-     - 15
+     - ``ctrl[89]`` (port)
+     - ``u_rx.align_timer[13]``
+     - 14
    * - ``agd_sideband``
      - ``ctrl[74]`` (port)
      - ``own_retries[3]``
