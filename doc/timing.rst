@@ -223,7 +223,10 @@ HIER_SYNTH=agd_link_mgr`` on commit ``043cabe``, with the other units taken
 from the run of ``dc9ea48``, ran in 14 minutes. The linked design meets
 2,500 ps with 166.7 ps left and 752,669 cells, and 20 endpoints have less
 than 250 ps (382 before). The link manager on its own keeps 1,182.7 ps with
-9,184 cells.
+9,184 cells, and ``make synth-unit UNIT=agd_link_mgr SYN_CFG=small`` on the
+same commit gives 1,167.1 ps with 3,670 cells. The worst path of either runs
+from ``ctrl`` into a timer of the receive state machine, not through the
+transmit mode.
 
 The mode is no longer on the worst path. The path now starts at
 ``u_tx.tx_map[1]``, which leaves the link manager at 169 ps, and runs through
@@ -473,9 +476,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-units SYN_CFG=small``
    * - ``agd_link_mgr``
      - small
-     - 1260.6
-     - 3,572
-     - ``make synth-units SYN_CFG=small``
+     - 1167.1
+     - 3,670
+     - ``make synth-unit UNIT=agd_link_mgr SYN_CFG=small`` (``043cabe``)
    * - ``agd_sideband``
      - small
      - 1267.1
