@@ -174,11 +174,13 @@ left, except the default `agd_packer` in its latest run (see the known issues). 
 SYN_CORES=2`). The small top has 502.5 ps and 339,575 cells, with no endpoint under 250 ps
 (`make synth SYN_CFG=small` on main at commit `dc9ea48`). `make synth` of the default top did
 not finish flat in two attempts, so `make synth-hier` synthesizes it unit by unit and times the
-linked netlists in OpenROAD (752,623 cells, 1 hour 34 minutes, 4.4 GB at most). At `dc9ea48`
-it meets 2,500 ps at WC with 116.1 ps left, under the 250 ps we keep for placement on 382
-endpoints. Every one of them starts at the transmit state of the link manager and runs through
-the lane distributor's ready and the CRC generator into the replay buffer's bank and cache
-registers (the timing note gives the path). The timing note in `doc/` has every unit and which
+linked netlists in OpenROAD (752,669 cells; the first full run took 1 hour 34 minutes and
+4.4 GB at most). With the transmit lane mode of the link manager taken from a register (commit
+`043cabe`) it meets 2,500 ps at WC with 166.7 ps left (116.1 ps before), and 20 endpoints
+have less than the 250 ps we keep for placement. Each of them starts at the transmit map of the
+link manager and runs through the lane distributor's map compare, its ready and the CRC
+generator into the bank registers of the replay buffer. The timing note gives the path and the
+change that would move the map compare a cycle earlier, which was not made. The timing note in `doc/` has every unit and which
 runs predate the last RTL changes.
 
 `make pnr-units` lays out the 8-lane configuration unit by unit, the packer and the unpacker by
@@ -266,6 +268,9 @@ Weaknesses known without a failing test:
   (`make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1`), under the 250 ps margin at
   three endpoints reached from the `msg_valid` port through the fill. An earlier run gave 344.4 ps.
   The 8-beat packer rules leave the default logic as it was (see the timing note).
+- The linked default top has 166.7 ps of setup slack before placement (`make synth-hier`), under
+  the 250 ps margin at 20 bank registers of the replay buffer, on the path from the transmit map
+  of the link manager through the lane distributor's map compare.
 - A link-manager message waits for a configuration or register message that the sideband took
   before it was asked for, because a message once taken is never pre-empted. The arbiter already
   grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
