@@ -301,13 +301,14 @@ module agd_adapter
   logic [1:0] take_wait;
   logic [2:0] beat_rows;
   logic [1:0] crc_held_beats;
+  agd_ctrl_t replay_ctrl;
 
   agd_replay #(
       .Cfg(Cfg)
   ) u_replay (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .ctrl             (ctrl),
+      .ctrl             (replay_ctrl),
       .poison_retry     (poison_retry),
       .tx_enable        (tx_active),
       .link_active      (link_active),
@@ -651,6 +652,13 @@ module agd_adapter
       .retrain_cause        (retrain_cause),
       .lane_failed          (lane_failed)
   );
+
+  // A CMD retrain that leaves LINK_DOWN does not retrain the transmit direction, so the replay
+  // must not take it as one when it settles a poisoned flit.
+  always_comb begin
+    replay_ctrl = ctrl;
+    replay_ctrl.sw_retrain = ctrl.sw_retrain && rx_state != LinkDown;
+  end
 
   agd_sideband #(
       .Cfg(Cfg)

@@ -403,11 +403,18 @@ module agd_link_mgr
   logic replay_escalation;
   logic rx_far_retrain;
   agd_retrain_cause_e rx_far_cause;
+  logic down_exit;  // receive direction leaves LINK_DOWN on a software retrain
+  logic tx_sw_retrain;
 
   assign crc_retrain = replay_retrain_req && replay_retrain_cause == RetrainCrc;
   assign replay_escalation = replay_retrain_req && replay_retrain_cause != RetrainCrc;
   assign rx_far_retrain = far_retrain_rx || far_retrain_row;
   assign rx_far_cause = far_retrain_row ? far_retrain_row_cause : far_retrain_msg.cause;
+
+  // A CMD retrain that takes the receive direction out of LINK_DOWN retrains that direction
+  // alone. The transmit direction keeps its state and no SbRetrain goes out.
+  assign down_exit = rx_state == LinkDown && ctrl.sw_retrain && !force_down;
+  assign tx_sw_retrain = ctrl.sw_retrain && !down_exit;
 
   agd_link_mgr_tx u_tx (
       .clk                 (clk),
@@ -421,7 +428,7 @@ module agd_link_mgr
       .far_cause           (far_retrain_msg.cause),
       .local_retrain       (replay_escalation || tx_disable_hit),
       .local_cause         (replay_escalation ? RetrainReplay : RetrainLaneErr),
-      .sw_retrain          (ctrl.sw_retrain),
+      .sw_retrain          (tx_sw_retrain),
       .retrain_done        (req_done && req_kind == ReqRetrainTx),
       .retrain_sw_done     (req_done && req_kind == ReqRetrainSw),
       .tx_mode_applied     (tx_mode_applied),
@@ -528,7 +535,6 @@ module agd_link_mgr
   // OUTPUTS
   logic [16:0] retrain_sum;
   logic link_up_q;
-  logic down_exit;  // receive direction leaves LINK_DOWN on a software retrain
 
   assign retrain_sum = 17'(retrain_count) + 17'(tx_retrain_start) + 17'(rx_retrain_start);
   assign deskew_flush = link_flush || rx_align_flush;
@@ -538,7 +544,6 @@ module agd_link_mgr
   assign link_active = tx_state == LinkActive && rx_state == LinkActive;
   assign link_down = tx_state == LinkDown || rx_state == LinkDown;
   assign link_up = link_up_q && !link_down;
-  assign down_exit = rx_state == LinkDown && ctrl.sw_retrain && !force_down;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -598,6 +603,11 @@ module agd_link_mgr
   assert property (link_up |-> !link_down);
   assert property (link_down && !down_exit |=> down_cause != DownNone);
   assert property (down_exit |=> rx_state == LinkTrain && down_cause == DownNone);
+
+  // Leaving LINK_DOWN on CMD retrain sends no SbRetrain and leaves the transmit direction alone
+  assert property (down_exit && !owe_retrain_sw |=> !owe_retrain_sw);
+  assert property (down_exit && !far_retrain_tx && !replay_escalation && !tx_disable_hit |=>
+                   !tx_retrain_start);
   assert property (replay_resume |-> tx_active);
   assert property (!(crc_error && flit_far_valid));
 
