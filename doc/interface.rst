@@ -1408,7 +1408,8 @@ A remote access ends with PSLVERR and no effect seen locally in these cases:
 
 - No response has arrived 4 x SB_CFG ``timeout`` clocks (6,400 by default)
   after the access was taken from APB. This also raises ``remote_timeout`` in
-  IRQ_STATUS. At the default sideband settings the sideband marks itself
+  IRQ_STATUS. The event is signalled in the cycle the access ends, one cycle
+  before PREADY. At the default sideband settings the sideband marks itself
   failed after about 19,800 clocks, so the access ends well before that.
 - The sideband has failed. An access waiting then ends in the next cycle,
   and every later one ends in the cycle after it is taken, without a

@@ -135,7 +135,7 @@ module agd_remote
         local_addr_q   <= req_addr;
         local_wdata_q  <= req_wdata;
         local_access_q <= local_access_q + AccessBits'(1);
-        local_timer_q  <= '0;
+        local_timer_q  <= TimerBits'(1);
       end else if (local_busy_q) begin
         local_timer_q <= local_timer_q + TimerBits'(1);
       end
@@ -333,6 +333,12 @@ module agd_remote
   assert property (rsp_valid |-> !local_busy_q);
   assert property (far_valid_q || far_wait_q || resp_due_q |-> far_busy_q);
   assert property (timeout |-> rsp_valid && rsp_error);
+
+  // The timer counts the cycles since the take, so the timeout falls 4 x sb_timeout after it
+  assert property (local_take && !sb_failed |=> local_timer_q == TimerBits'(1));
+  assert property (local_busy_q && !local_end |=> local_timer_q == $past(
+      local_timer_q
+  ) + TimerBits'(1));
   assert property (!$isunknown({req_valid, sb_rx_valid, far_rsp_valid, sb_cancel, sb_failed}));
 `endif
 
