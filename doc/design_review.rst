@@ -13,7 +13,8 @@ the latency tests at eight seeds, findings 28 to 30 from the poison and
 retrain tests at x8, finding 31 from the formal notes, finding 32 from the
 link-down tests and finding 33 from the formal data check of the replay
 buffer, finding 34 from a reset test run with the fix of
-finding 26, and finding 35 from the layout of the packer allocator.
+finding 26, finding 35 from the layout of the packer allocator, and
+findings 36 and 37 from the specification tests at the top.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -442,3 +443,38 @@ The last column names the test or run that covers each finding.
        selected request is checked against the tables),
        ``link_small:latency_x8`` at seeds 1 to 8 (seed 4 still 41 cycles,
        see the known issues)
+   * - 36
+     - ``link:spec_down_cause_two`` at seed 1: A's lanes to B are cut to 7,
+       B's receive direction goes to LINK_DOWN with cause 2, the lanes are
+       restored and B writes CMD ``clear_failed`` and ``retrain`` (setup
+       phase in cycle 19036). B's receive direction enters TRAIN as
+       specified, but the same command pulse reached B's transmit state
+       machine, which was ACTIVE and took it as a software retrain. B sent
+       RETRAIN with cause 4 and both far directions 8 cycles after the
+       write, its transmit map changed in cycle 20843 and RETRAINS read 2.
+     - medium
+     - The link manager passes CMD ``retrain`` to the transmit direction
+       only when it does not take the receive direction out of LINK_DOWN.
+       The replay is not given the command while the receive direction
+       is down, so it does not settle a poisoned flit on a transmit
+       retrain that never happens. A transmit direction
+       that is down (cause 1 or 3) or already retraining ignores the
+       command, as before.
+     - ``link:spec_down_cause_two`` and ``link_small:spec_down_cause_two``
+       (RETRAINS 1, no RETRAIN frame, no map change from B to A), link
+       manager assertions on the LINK_DOWN exit, ``link_mgr`` benches
+   * - 37
+     - ``link:spec_remote_timeout``: with B held in reset, A's remote read
+       with its setup phase in cycle 5673 was taken in cycle 5674, but
+       PREADY with PSLVERR came in cycle 12077, 6,404 cycles after the
+       setup phase where the specification gives 6,403 (5,004 against
+       5,003 at SB_CFG ``timeout`` 1,250). The remote timer was cleared in
+       the take cycle and reached the limit one cycle after the timeout.
+     - low
+     - The timer starts at 1 in the take cycle, so it reaches 4 x
+       ``timeout`` in the cycle of the timeout and the access ends in the
+       next cycle. The remote block asserts that the timer counts the
+       cycles since the take.
+     - ``link:spec_remote_timeout`` and ``link_small:spec_remote_timeout``,
+       ``link:remote_far_reset``, ``reconfig:remote_timeout``, ``regs``
+       benches

@@ -1041,8 +1041,7 @@ pins and ports.
        RETRAINS 1, one code 4 entry with cause 4, the map of A to B up by one epoch on the lowest lanes, no
        RETRAIN frame from either end and no map change from B to A; every message arrives
      - Leaving LINK_DOWN
-     - fails in both benches (known issue): B sends RETRAIN for both directions 8 cycles after the CMD
-       write, its transmit direction retrains too and RETRAINS reads 2
+     - passes in both benches (RETRAINS 1, no map step from B to A)
    * - ``spec_spare_disable``
      - A disables the last spare, outside both maps; its lane enable must fall within 4 cycles of PREADY,
        no direction retrains for 5,000 cycles, B's LANE_ERR of the lane reads exactly 1 (the valid-drop)
@@ -1066,8 +1065,8 @@ pins and ports.
        the setup phase (taken one cycle after it, ended one cycle after the timeout, PREADY one cycle
        later), ``remote_timeout`` and one code 8 entry
      - Remote register access, timeout
-     - fails in both benches (known issue): PREADY comes one cycle later, 6,404 and 5,004 cycles after
-       the setup phase; ``remote_far_reset`` accepts 6,400 to 6,408
+     - passes in both benches, 6,403 and 5,003 cycles from the setup phase to PREADY; ``irq`` rises one
+       cycle after PREADY
    * - ``spec_axi_manager_w``
      - writes from A only; four times, with the W channel of B's manager idle, B's fabric holds AWREADY
        low for 1,500 cycles; the manager must present the AW and every W beat of its burst, which the
