@@ -1427,7 +1427,6 @@ gives 93.70% each way, and ``credit_start`` 28, 35 and 32 cycles at seed 1,
 as it does without the rules.
 
 The tests that still fail are listed in the known-issues file:
-``spec_down_cause_two`` and ``spec_remote_timeout`` in both benches, and
 ``replay:poison_same_seq`` and ``replay:poison_duplicate`` with their
 ``_small`` forms.
 
