@@ -109,6 +109,7 @@ module agd_replay
       .replay_timeout   (ctrl.replay_timeout),
       .replay_escalate  (ctrl.replay_escalate),
       .poison           (ctrl.poison || poison_retry),
+      .poison_dropped   (poison_retry),
       .tx_enable        (tx_enable),
       .link_active      (link_active),
       .flush            (flush),

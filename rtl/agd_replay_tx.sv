@@ -14,6 +14,7 @@ module agd_replay_tx
     input logic [   TimerBits-1:0] replay_timeout,
     input logic [EscalateBits-1:0] replay_escalate,
     input logic                    poison,
+    input logic                    poison_dropped,   // the distributor dropped the poisoned flit
 
     // LINK CONTROL
     input  logic                    tx_enable,
@@ -202,7 +203,7 @@ module agd_replay_tx
   logic [SlotBits-1:0] idle_slot;
   logic stamp_counts;
   logic stamp_now;
-  logic stamp_sequenced;
+  logic stamp_new;
   logic marker_pending_q;
   logic poison_pending_q;
   logic poison_apply;
@@ -407,8 +408,9 @@ module agd_replay_tx
   assign stamp_counts = direct_go && direct_source == SrcIdle && direct_beat == '0;
 
   assign stamp_now = !flush && ((ram_to_out && ram_last_q) || (direct_go && direct_last));
-  assign stamp_sequenced = ram_to_out || direct_source != SrcIdle;
-  assign poison_apply = stamp_now && stamp_sequenced && poison_pending_q;
+  // Only a new flit is poisoned, because the far receiver may already hold the seq of a copy.
+  assign stamp_new = !ram_to_out && direct_source != SrcIdle;
+  assign poison_apply = stamp_now && stamp_new && poison_pending_q;
 
   // POISON OUTCOME
   // The far receiver has failed the poisoned copy once it NAKs the seq before it, and has taken a
@@ -625,7 +627,7 @@ module agd_replay_tx
       marker_pending_q <= !flush && (marker_pending_q || marker_req) && !stamp_now;
       poison_pending_q <= !flush && ((poison_pending_q && !poison_apply) || poison);
       repeat_pending_q <= !flush && !poison_apply && !repeat_apply && !poison_report &&
-          (repeat_pending_q || poison_rearm);
+          !poison_dropped && (repeat_pending_q || poison_rearm);
     end
   end
 
@@ -641,7 +643,7 @@ module agd_replay_tx
       poison_sent_q <= 1'b1;
       poison_left_q <= 1'b0;
       poison_seq_q  <= poison_flit_seq;
-    end else if (poison_report || poison_rearm) begin
+    end else if (poison_report || poison_rearm || poison_dropped) begin
       poison_sent_q <= 1'b0;
       poison_left_q <= 1'b0;
     end else if (poison_sent_q && !tx_enable) begin
@@ -748,12 +750,19 @@ module agd_replay_tx
   assert property (tx_valid |-> !(tx_poison && tx_repeat));
   assert property (tx_valid && (tx_poison || tx_repeat) |-> tx_last);
 
-  // A repeat goes out only on the replayed copy of the kept seq
+  // A poison goes out only on a new flit, and a repeat only on the replayed copy of the kept seq
+  assert property (poison_apply |-> !ram_to_out && direct_go && direct_source != SrcIdle);
   assert property (repeat_apply |-> ram_to_out && poison_flit_seq == poison_seq_q);
 
   // Only a report of the far receiver settles a kept seq, and a resume arms its repeat
-  assert property (poison_sent_q && !flush && !poison_report && !poison_rearm |=> poison_sent_q);
+  assert property (poison_sent_q && !flush && !poison_report && !poison_rearm && !poison_dropped
+                   |=> poison_sent_q);
   assert property (poison_rearm && !repeat_apply && !flush |=> repeat_pending_q);
+
+  // A dropped poisoned flit never reached the far receiver, so it leaves no kept seq
+  assert property (poison_dropped && !poison_apply && !repeat_apply && !flush
+                   |=> !poison_sent_q && !repeat_pending_q);
+
   assert property (tx_valid && tx_ready && !tx_last && !flush |=> tx_valid);
   assert property (pk_valid && !pk_ready && !flush |=> pk_valid);
   assert property (pk_valid && !pk_ready && !flush |=> $stable({pk_data, pk_last, pk_hdr}));

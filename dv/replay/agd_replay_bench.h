@@ -163,6 +163,7 @@ struct Side {
   bool resume = false;
   bool poison = false;
   bool sw_retrain = false;  // CMD.retrain at this end, a pulse
+  bool drop_outside = false;  // beats taken with tx_enable low are dropped, as in the distributor
   bool traffic = true;
   double load = 0.9;
   int ready_period = 1;
@@ -222,6 +223,7 @@ struct Side {
   uint64_t retrain_crc = 0, retrain_replay = 0, out_of_window = 0, lost = 0;
   uint64_t poisoned = 0, poison_pulses = 0, idle_tx = 0, new_tx = 0, replay_tx = 0;
   uint64_t repeats = 0, cuts = 0, repeats_taken = 0;
+  uint64_t poison_drops = 0;  // poisoned flits dropped outside ACTIVE and handed back
   uint64_t idle_held = 0;
   uint64_t echoes = 0, late_reads = 0;
   bool far_valid_prev = false;
@@ -375,9 +377,9 @@ class Bench {
         error("%s %" PRIu64 " new-flit pulses for %" PRIu64 " sequenced flits taken", s.name,
               s.new_pulses, s.recs_total);
       }
-      if (s.poisoned != s.poison_pulses) {
-        error("%s %" PRIu64 " poison pulses, %" PRIu64 " poisoned transmissions", s.name,
-              s.poison_pulses, s.poisoned);
+      if (s.poisoned != s.poison_pulses + s.poison_drops) {
+        error("%s %" PRIu64 " poison pulses and %" PRIu64 " dropped, %" PRIu64
+              " poisoned transmissions", s.name, s.poison_pulses, s.poison_drops, s.poisoned);
       }
     }
   }
@@ -416,6 +418,7 @@ class Bench {
     m->replay_escalate = 0;
     m->crc_fail_retrain = 0;
     m->poison = 0;
+    m->poison_retry = 0;
     m->sw_retrain = 0;
     m->tx_enable = 0;
     m->link_active = 0;
@@ -510,6 +513,10 @@ class Bench {
     if (s.ready_chance < 1.0) ready = ready && rng_.chance(s.ready_chance);
     m->tx_ready = ready;
     m->take_wait = uint32_t(wait);
+
+    // A poisoned flit dropped outside ACTIVE goes back to the engine as a request.
+    m->poison_retry = s.drop_outside && !s.tx_enable && !flush && ready && m->tx_valid &&
+                      m->tx_last && m->tx_poison;
     m->beat_rows = uint32_t(period);
 
     // The credit count moves on after each stamp, as the credit unit does.
@@ -576,7 +583,7 @@ class Bench {
       // A flush drops a pending marker request and a pending poison.
       s.pend_hist[slot(now_)] = false;
       s.in_hist[slot(now_)].marker_req = 0;
-      s.poison_pulses = s.poisoned;
+      s.poison_pulses = s.poisoned - s.poison_drops;
     }
   }
 
@@ -820,7 +827,10 @@ class Bench {
           if (kind != Kind::Replay) error("%s repeat on a flit that is not replayed", s.name);
         }
         bool hit = decide_bad(s, false, kind, n);
-        bool cut = rng_.chance(p.p_cut);
+        // The receiver sees a flit cut at the drop as a cut flit.
+        bool dropped = s.drop_outside && !s.tx_enable;
+        if (dropped && poisoned) s.poison_drops++;
+        bool cut = dropped || rng_.chance(p.p_cut);
         bool bad = hit || cut || poisoned;
         if (kind == Kind::Idle && bad) s.idle_bad++;
         cb.code = cut ? Code::kCut : hit ? Code::kBad : poisoned ? Code::kPoison
@@ -1189,8 +1199,12 @@ std::vector<Test> make_tests() {
     };
   };
   auto random_script = [](Bench& b, uint64_t now) {
-    // No poison in the drain, where no sequenced flit may follow to carry it
-    if (now % 1500 == 700 && b.side(0).traffic) b.side(0).poison = true;
+    // No poison in the drain, where no new flit may follow to carry it. A request waits for a
+    // new flit, which a long replay can hold back for more than 1,300 cycles at 8 lanes, so none
+    // is sent while one is held, because it would merge with it.
+    Side& a = b.side(0);
+    bool held = a.poison_pulses + a.poison_drops > a.poisoned;
+    if (now % 1500 == 700 && a.traffic && !held) a.poison = true;
     if (now % 5000 == 4000) {
       b.side(0).resume = true;
       b.side(1).resume = true;
@@ -1633,6 +1647,57 @@ std::vector<Test> make_tests() {
                      std::printf("poisons %" PRIu64 ", repeats sent %" PRIu64 ", far CRC errors %" PRIu64 "\n",
                                  a.poison_pulses, a.repeats, far.crc_errors);
                      expect(b, a.poison_pulses >= 10, "poison pulses sent");
+                     expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poison");
+                   }});
+
+  // CMD.poison and CMD.retrain in one write. The retrain of both directions starts 0 to 4 cycles
+  // later, so in some rounds the distributor drops the poisoned last beat of the flit in progress
+  // and hands the request back, and in others the poisoned flit is cut on the wire.
+  tests.push_back({"poison_retrain_write", 40000 * kScale,
+                   [](Bench& b) {
+                     for (int i = 0; i < 2; i++) b.side(i).drop_outside = true;
+                   },
+                   [](Bench& b, uint64_t now) {
+                     static uint64_t retrain_at = kNever, retrain_end = kNever;
+                     static int round = 0;
+                     const uint64_t kPeriod = 3000 * kScale;
+                     const uint64_t kLength = 300;
+                     Side& a = b.side(0);
+                     if (now == retrain_end) {
+                       for (int i = 0; i < 2; i++) {
+                         b.side(i).link_active = true;
+                         b.side(i).tx_enable = true;
+                         b.side(i).resume = true;
+                       }
+                       retrain_end = kNever;
+                     }
+                     if (now == retrain_at) {
+                       for (int i = 0; i < 2; i++) {
+                         b.side(i).link_active = false;
+                         b.side(i).tx_enable = false;
+                         b.cut(i, now, now + kLength);
+                       }
+                       retrain_end = now + kLength;
+                       retrain_at = kNever;
+                     }
+                     if (a.m->poison_retry) {
+                       std::printf("cycle %" PRIu64 ": poisoned flit dropped, request handed back\n", now - 1);
+                     }
+                     if (now >= 1000 && now % kPeriod == 0 && now < 37000u * kScale) {
+                       a.poison = true;
+                       a.sw_retrain = true;
+                       retrain_at = now + uint64_t(round % 5);
+                       round++;
+                     }
+                   },
+                   [](Bench& b) {
+                     Side& a = b.side(0);
+                     Side& far = b.side(1);
+                     std::printf("poisons %" PRIu64 ", poisoned flits dropped %" PRIu64 ", repeats sent %" PRIu64
+                                 ", far CRC errors %" PRIu64 "\n",
+                                 a.poison_pulses, a.poison_drops, a.repeats, far.crc_errors);
+                     expect(b, a.poison_pulses >= 10, "poison pulses sent");
+                     expect(b, a.poison_drops > 0, "setup: a poisoned flit dropped by the distributor");
                      expect(b, far.crc_errors == a.poison_pulses, "one CRC error per poison");
                    }});
 

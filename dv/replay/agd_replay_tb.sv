@@ -12,6 +12,7 @@ module agd_replay_tb
     input logic [ 3:0] replay_escalate,
     input logic [ 3:0] crc_fail_retrain,
     input logic        poison,
+    input logic        poison_retry,  // from the model of the distributor drop
     input logic        sw_retrain,
 
     input  logic       tx_enable,
@@ -118,7 +119,7 @@ module agd_replay_tb
       .clk              (clk),
       .rst_n            (rst_n),
       .ctrl             (ctrl),
-      .poison_retry     (1'b0),
+      .poison_retry     (poison_retry),
       .tx_enable        (tx_enable),
       .link_active      (link_active),
       .flush            (flush),

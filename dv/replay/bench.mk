@@ -2,7 +2,7 @@ BENCHES += replay
 BIN_replay := build/replay/Vagd_replay_tb
 
 REPLAY_TESTS := basic quiet idle_timing idle_counts nak_wrap timer window ack_window resume_dup escalate link_hold \
-  crc_retrain poison poison_retrain poison_both_retrain poison_same_seq poison_duplicate flush late_read
+  crc_retrain poison poison_retrain poison_both_retrain poison_retrain_write poison_same_seq poison_duplicate flush late_read
 REPLAY_RANDOM_TESTS := random_errors random_slow random_mix random_cut
 REPLAY_SEEDS := 1 2 3
 TESTS += $(foreach test,$(REPLAY_TESTS),replay:$(test):1 replay:$(test)_small:1)
