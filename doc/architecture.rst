@@ -204,9 +204,13 @@ flit, a sequenced empty flit and an idle flit. A new flit gets its seq and is
 written into the replay buffer as it passes. Every flit gets a fresh trailer
 stamp. The CRC generator inserts the CRC into the last beat two cycles later,
 inverted for a poisoned flit and with its upper half inverted for a poison
-repeat. The replay engine keeps the seq of the last poisoned flit and marks
-its replayed copy as a repeat when the direction has retrained before the far
-receiver reported on it, whatever started the retrain.
+repeat. Only the first transmission of a new flit is poisoned. The replay
+engine keeps the seq of the last poisoned flit and marks its replayed copy as
+a repeat when the direction has retrained before the far receiver reported on
+it, whatever started the retrain. When the distributor drops the poisoned last
+beat outside ACTIVE, the adapter hands the request back (``poison_retry``)
+and the engine gives up the kept seq, because the far receiver never saw that
+CRC. The restored request then poisons a later new flit.
 The distributor cuts beats into rows, scrambles each logical lane, inserts
 marker rows between flits and drives the physical lanes through the lane
 map. At x16 and x8 it takes a beat every 2 or 4 cycles and backpressures the

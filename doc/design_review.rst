@@ -476,17 +476,21 @@ The last column names the test or run that covers each finding.
        behind B's expected seq and B takes it as good (0 for 12 in
        ``replay:poison_duplicate``).
      - low
-     - None yet. Poisoning only the first transmission of a new flit cured
-       both replay tests, but made ``link:poison_retrain`` count 2 CRC
-       errors at B in rounds 0 and 2 of 6 (CMD.poison and CMD.retrain in one
-       write, poisoned flit at A's pins at cycle 9354), so it was taken out
-       again. A replay bench run outside the suite, with the distributor
-       drop modeled, showed the cause: CMD.poison and CMD.retrain at cycle
-       3000, the poisoned last beat of the flit in progress dropped at 3002
-       and the request restored, but its seq stayed kept, so A sent a repeat
-       of it at 3485 that B counted, and then poisoned a new flit as well.
-       The rule therefore also needs a dropped poisoned flit to give up its
-       kept seq, which the replay bench cannot check today because it ties
-       ``poison_retry`` low.
-     - ``replay:poison_same_seq``, ``replay:poison_duplicate`` and their
-       ``_small`` forms (fail, see the known issues)
+     - A request poisons only the first transmission of a new flit, never a
+       replayed copy. With that rule alone ``link:poison_retrain`` counted 2
+       CRC errors at B in rounds 0 and 2 of 6 (CMD.poison and CMD.retrain in
+       one write). The distributor dropped the poisoned last beat of the flit
+       in progress and the request was restored (``poison_retry``), but the
+       seq stayed kept, so A sent a repeat of it that B counted and then
+       poisoned a new flit as well. A poisoned flit dropped by the distributor
+       now gives up its kept seq, so no repeat is sent for it, and the
+       restored request poisons a later new flit. The
+       replay testbench drives ``poison_retry`` from its model of the
+       distributor drop. With the new rule a request waits through a replay
+       for a new flit, more than 1,300 cycles at 8 lanes in the random tests,
+       which therefore send no request while one is held.
+     - ``replay:poison_same_seq`` (B counts 24 for 24),
+       ``replay:poison_duplicate`` (12 for 12),
+       ``replay:poison_retrain_write`` (12 for 12, 6 poisoned flits dropped
+       and handed back), their ``_small`` forms and the rest of the replay
+       bench pass

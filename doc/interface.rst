@@ -948,9 +948,11 @@ Receiver
 Poison
 ~~~~~~
 
-Error injection (CMD ``poison``) sends one transmission of the next
-sequenced flit, new or replayed, with its CRC inverted. The receiver tells a
-poisoned flit from a flit hit by bit errors by its CRC field:
+Error injection (CMD ``poison``) sends the first transmission of the next
+new sequenced flit with its CRC inverted. A replayed copy is never poisoned,
+because the far receiver may already hold its seq from an earlier copy and
+would then count nothing. The receiver tells a poisoned flit from a flit hit
+by bit errors by its CRC field:
 
 .. list-table::
    :header-rows: 1
@@ -984,11 +986,14 @@ request normally gives one CRC error at the far receiver and one replay.
 
 A request is held until a poisoned flit starts on the lanes:
 
+- A request taken during a replay waits for the first new flit after it.
 - A request taken while the transmit direction is not ACTIVE poisons the first
-  sequenced flit sent after the direction is ACTIVE again.
+  new flit sent after the direction is ACTIVE again.
 - A poisoned flit that the distributor drops because the direction has left
-  ACTIVE restores the request, which then poisons the first sequenced flit
-  sent after the direction is ACTIVE again.
+  ACTIVE never reached the far receiver. The transmitter restores the request
+  and does not keep the seq of the dropped flit, so no repeat is sent for it.
+  The request then poisons the first new flit sent after the direction is
+  ACTIVE again.
 - A request taken while another one is held merges with it.
 - A link reset cancels a request, held or on its way.
 
@@ -1015,7 +1020,7 @@ its good CRC. A repeat that the distributor drops because the direction left
 ACTIVE again is sent again after that retrain.
 
 A second request taken after the first has started on the lanes poisons the
-next sequenced flit. The transmitter then follows the newer seq only, and a
+next new flit. The transmitter then follows the newer seq only, and a
 repeat not yet sent for the older seq is dropped.
 
 The CRC errors counted at the far receiver are therefore:
