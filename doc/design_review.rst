@@ -493,4 +493,6 @@ The last column names the test or run that covers each finding.
        ``replay:poison_duplicate`` (12 for 12),
        ``replay:poison_retrain_write`` (12 for 12, 6 poisoned flits dropped
        and handed back), their ``_small`` forms and the rest of the replay
-       bench pass
+       bench pass. ``link:poison_retrain`` passes with 1 CRC error at B in
+       each of its 6 rounds, and the other poison tests of ``link`` and
+       ``link_small`` pass at seed 1

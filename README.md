@@ -250,14 +250,6 @@ Each failing test is listed in `dv/known_issues.txt` with its traced cause and d
   default build. A hold of a lone message until the last three beats of the offered flit cured
   seed 4 but took seeds 5 and 8 to 42 and 45 cycles, because a second message ends the hold and
   the fill then misses the hand-over of the offered flit (design review 27 and 35).
-- `replay:poison_same_seq` and its small twin: a second CMD.poison that lands on the NAK replay of
-  a poisoned seq is settled by a NAK that the far end sent before it saw that copy. When a retrain
-  then cuts the copy, the far end counts one CRC error for two poisoned flits. No repeat can help,
-  because the far end holds the seq from the first copy, and a rule is still to be chosen (design
-  review 37).
-- `replay:poison_duplicate` and its small twin: a CMD.poison taken at a resume poisons the replayed
-  copy of a flit the far end has already accepted. When a second retrain cuts it, its repeat is
-  behind the far end's expected seq and counts nothing (design review 37).
 
 Weaknesses known without a failing test:
 
