@@ -1426,9 +1426,7 @@ Every other test of the small bench passes with the rules. ``payload_x8``
 gives 93.70% each way, and ``credit_start`` 28, 35 and 32 cycles at seed 1,
 as it does without the rules.
 
-The tests that still fail are listed in the known-issues file:
-``replay:poison_same_seq`` and ``replay:poison_duplicate`` with their
-``_small`` forms.
+No test is listed in the known-issues file at present.
 
 Not covered yet
 ---------------

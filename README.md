@@ -243,16 +243,8 @@ each (`agd_coh_port`, `agd_crc_chk`, `agd_lane_dist` and `agd_link_mgr` among th
 
 ## Known issues
 
-Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI:
-
-- `replay:poison_same_seq` and its small twin: a second CMD.poison that lands on the NAK replay of
-  a poisoned seq is settled by a NAK that the far end sent before it saw that copy. When a retrain
-  then cuts the copy, the far end counts one CRC error for two poisoned flits. No repeat can help,
-  because the far end holds the seq from the first copy, and a rule is still to be chosen (design
-  review 37).
-- `replay:poison_duplicate` and its small twin: a CMD.poison taken at a resume poisons the replayed
-  copy of a flit the far end has already accepted. When a second retrain cuts it, its repeat is
-  behind the far end's expected seq and counts nothing (design review 37).
+Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI.
+No test is listed at present.
 
 Weaknesses known without a failing test:
 
