@@ -80,21 +80,30 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
+# Settings of one unit are looked up by its name, with the instance appended where it has one.
+unit_key = $(AGD_TOP)$(if $(AGD_INSTANCE),.$(AGD_INSTANCE))
+
 # The stream and coherence ports are mostly wide registered ports, so their pins and not their
-# cells set the size of their die. Their pins keep the default spacing of two tracks, because
-# pins on every track left the stream port congested next to its edges. The die is square with
-# a quarter more edge than the pins take on the 48 nm tracks of M4 and M5, which leaves room for
-# the corners and the power straps.
+# cells set the size of their die. The die is square with a quarter more edge than the pins take
+# on the 48 nm tracks of M4 and M5, which leaves room for the corners and the power straps. The
+# stream port keeps two tracks per pin, because pins on every track left it congested next to
+# its edges. The coherence port puts its pins on every track, because on the die of two tracks
+# per pin its clock tree was so deep that hold repair at WC reached its limit.
 port_pins.agd_str_port = 2513
 port_pins.agd_coh_port = 7207
+pin_tracks.agd_str_port = 2
+pin_tracks.agd_coh_port = 1
 ifneq ($(port_pins.$(AGD_TOP)),)
-  die_side := $(shell awk 'BEGIN { printf "%.3f", $(port_pins.$(AGD_TOP)) * 2 * 0.048 * 1.25 / 4 }')
+  die_side := $(shell awk 'BEGIN { printf "%.3f", $(port_pins.$(AGD_TOP)) * $(pin_tracks.$(AGD_TOP)) * 0.048 * 1.25 / 4 }')
   core_side := $(shell awk 'BEGIN { printf "%.3f", $(die_side) - 2 }')
   export DIE_AREA = 0 0 $(die_side) $(die_side)
   export CORE_AREA = 2 2 $(core_side) $(core_side)
-  export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+  export PLACE_PINS_ARGS = -min_distance $(pin_tracks.$(AGD_TOP)) -min_distance_in_tracks
 else
-  export CORE_UTILIZATION = 40
+  # The five-slot receive buffer is mostly RAM macros, and at 40% detailed placement found no
+  # legal site for 19 of the hold buffers packed between them.
+  core_utilization.agd_unpacker_rxbuf.vc1 = 30
+  export CORE_UTILIZATION = $(or $(core_utilization.$(unit_key)),40)
   export CORE_ASPECT_RATIO = 1
   export CORE_MARGIN = 2
   # Pins go on every track, because the crossbar and the wide ports of other units bring more
@@ -105,5 +114,9 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # TIMING REPAIR
+# Hold buffers allowed, in percent of the cells. The coherence port reached 60% with 108.8 ps
+# of hold still missing at WC, most of it on the message registers behind its input ports.
+hold_buffer_percent.agd_coh_port = 150
+export AGD_HOLD_BUFFER_PERCENT = $(or $(hold_buffer_percent.$(unit_key)),60)
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold.tcl
