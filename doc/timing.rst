@@ -80,6 +80,14 @@ need a timing mode per corner in the flow, which it does not have. Until then
 a unit with a deep tree still gets hold buffers on the inputs that it
 registers directly (see Layout).
 
+OpenSTA can also refer an input delay to the clock arrival at a pin of the
+tree (``set_input_delay -reference_pin``), and that arrival follows the tree
+at each corner. We do not use it. The pin must be named when the constraints
+are read, before CTS, so it cannot be chosen as the earliest sink, and an
+input launched at a later sink passes hold checks at earlier sinks that it
+would fail in the chip. At BC it would also launch the inputs of a deep unit
+later than the 45 ps of the smallest tree.
+
 No timing exception is set.
 
 Runs
@@ -618,7 +626,8 @@ SYN_CORES=2``. An earlier run of the first RTL gave -56.1 ps (6,595 cells,
 32 levels). The worst path now starts at the ``credit_avail`` port and goes
 through the credit compare and the fill to ``plan_ends``. The new registers
 have no load in the default build, so its figures above were not measured
-again. The allocator has not been laid out with this RTL.
+again. Laid out with this RTL, the allocator meets setup at WC with 69.5 ps
+left (see Layout).
 
 Area
 ----
@@ -815,28 +824,42 @@ a unit that registers many inputs directly needed a delay buffer on most of
 them. With the I/O clocks this is left only at WC, in units whose tree is
 slower than that of ``agd_reconfig`` (see Constraints), and the fake RAM
 macros ask for 50 ps of hold on every pin. We kept the limit, because the
-stream port still took buffers for half its cells.
+stream port still took buffers for half its cells. The coherence port may
+insert up to 150%, because at 60% it stopped with 108.8 ps of hold still
+missing at WC. The limit and the settings below are kept per unit in
+``syn/config.mk``.
 
 Pins are placed on every track instead of every second one, because the
 crossbar and the wide ports of other units bring more pins than a die at 40%
-utilization has room for at two tracks per pin. The stream and coherence
-ports are mostly wide registered ports, so their pins and not their cells set
-their die. Each gets a square die with a quarter more edge than its pins take
-at two tracks per pin on the 48 nm tracks of M4 and M5, which leaves room for
-the corners and the power straps:
+utilization has room for at two tracks per pin. The five-slot receive buffer
+(``agd_unpacker_rxbuf``, vc1) is laid out at 30%, because at 40% detailed
+placement found no legal site for 19 of the hold buffers between its RAM
+macros.
+
+The stream and coherence ports are mostly wide registered ports, so their
+pins and not their cells set their die. Each gets a square die with a quarter
+more edge than its pins take on the 48 nm tracks of M4 and M5, which leaves
+room for the corners and the power straps. The stream port keeps two tracks
+per pin, because pins on every track left it congested next to its edges. The
+coherence port stopped at CTS on a die of two tracks per pin (216.2 um), where
+its tree was five to six buffer levels deep, and now puts its pins on every
+track of a die of half the edge:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Pins
+     - Tracks per pin
      - Die (um)
    * - ``agd_str_port``
      - 2,513
+     - 2
      - 75.4 x 75.4
    * - ``agd_coh_port``
      - 7,207
-     - 216.2 x 216.2
+     - 1
+     - 108.1 x 108.1
 
 Most of the coherence port's die is empty, and its cell count in the table
 below is mostly filler cells.
@@ -850,11 +873,13 @@ of the RTL the unit was laid out from. Slack is in ps at the slow (WC) and
 fast (BC) corners, and the cell count includes tap, filler and hold buffer
 cells.
 
-Only ``agd_str_port`` was laid out with the I/O clocks of the constraints
-above, from the RTL of the main line at ``36fee1e`` (its commit ``d68130b``
-adds only flow changes). Every other row was laid out before them, with the
-port delays referred to ``core_clock`` and no latency, and has not been run
-again.
+The rows of ``agd_str_port`` and of the commits from ``dc9ea48`` on were laid
+out with the I/O clocks of the constraints above. ``agd_str_port`` has the RTL
+of the main line at ``36fee1e`` (its commit ``d68130b`` adds only flow
+changes), and the later commits all carry the RTL of ``68278d9``, the last
+change to the allocator. Every other row was laid out before the I/O clocks,
+with the port delays referred to ``core_clock`` and no latency, and has not
+been run again.
 
 .. list-table::
    :header-rows: 1
@@ -964,13 +989,13 @@ again.
      - 737.3
      - ``76efb1e``
    * - ``agd_packer_alloc``
-     - -15.3 / 792.7
-     - 9.1 / 18.7
+     - 69.5 / 821.3
+     - 21.8 / 34.2
      - 0
      - 0
-     - 17,790
-     - 886.1
-     - ``e6a0725``
+     - 20,825
+     - 989.4
+     - ``dc9ea48``
    * - ``agd_unpacker_asm`` (vc1)
      - 1056.2 / 1551.3
      - 23.5 / 22.2
@@ -1004,10 +1029,13 @@ again.
      - 1,641.8
      - ``d68130b``
 
-``agd_packer_alloc`` missed setup at WC by 15.3 ps after routing, and
-``make pnr-units`` fails on it. The RTL of that row (``e6a0725``) has since
-been changed to take the small build's requests from registers (see the
-packer paragraphs above), and the allocator has not been laid out again.
+``agd_packer_alloc`` missed setup at WC by 15.3 ps after routing on the RTL of
+``e6a0725``. With the small build's requests selected from registers (see the
+packer paragraphs above) it meets setup with 69.5 ps left. The worst path now
+runs from the ``credit_avail`` port through the credit compare and the fill to
+the ``plan_ends`` port (21 cells), so it sees both 500 ps port budgets. No
+register path comes closer than 491.2 ps. Hold repair at CTS inserted 79
+buffers for 66 endpoints.
 
 The stream port routed cleanly on its pin-sized die with pins on every second
 track. Its 2,513 pins, 7,372 cells after synthesis and a die of 5,684 um²
@@ -1044,8 +1072,8 @@ The other entries of ``PNR_UNITS`` have no layout with the I/O clocks:
 - ``agd_axi_sub`` and ``agd_deskew`` were not started, because beside the
   routing of ``agd_axi_mgr`` they would have taken more memory than is set
   aside for layout.
-- ``agd_packer_queue`` (vc1) and ``agd_replay`` wait for RTL changes in
-  progress, and so does a new layout of ``agd_packer_alloc``.
+- ``agd_packer_queue`` (vc1) and ``agd_replay`` waited for RTL changes that
+  are now in.
 - The 16 rows above were not run again with the new constraints.
 
 Five units stopped in earlier runs, and the flow settings above came from
