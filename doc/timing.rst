@@ -1047,34 +1047,53 @@ input ports. Its tree reaches the flops after 162 to 238 ps at WC and 109 to
 short at WC by about the difference (see Constraints). The allowance of 60%
 therefore stays.
 
-The other entries of ``PNR_UNITS`` have no layout with the I/O clocks:
+The other entries of ``PNR_UNITS`` have no routed layout with the I/O clocks.
+Where a run passed global routing, its figures below were read from that
+result with the timing commands of the check (global routing parasitics), by
+a script that is not part of the flow. The cell counts there are before
+filler.
 
+- ``agd_deskew`` (``b8eba3c``) reached detailed routing. At CTS, 557
+  endpoints were in hold violation at WC by up to 235.5 ps, nearly all of
+  them at the lane input registers (``g_lane[*].u_lane.data_q``) that take
+  the lane words straight from the ports, and 3,785 hold buffers were
+  inserted. After global routing it had 482.4 / 1265.9 ps of setup and
+  70.9 / 34.7 ps of hold (WC / BC), with 42,260 cells and 5,725.0 um². We
+  stopped it at 10% of the first pass of detailed routing (5.7 GB), because
+  beside the routing of the five-slot queue the two layouts were about to
+  take more memory than is set aside for layout.
+- ``agd_packer_queue`` (vc1) (``b8eba3c``) was in the first pass of
+  detailed routing (70%, 5.8 GB) when this table was made. At CTS, 2,571
+  endpoints were in hold violation at WC by up to 138.8 ps (a removal check
+  behind the reset port), most of them at the entry registers (``store_q``)
+  that take the message data from the ports, and 2,319 hold buffers were
+  inserted. After global routing it had 365.2 / 867.5 ps of setup and
+  22.7 / 32.5 ps of hold, with 22,802 cells and 2,773.3 um².
+- ``agd_replay`` (``a4f7057``) was started last, in place of the deskew
+  layout, and was in the floorplan stage when this table was made.
 - ``agd_axi_mgr`` went through CTS, where 3,155 endpoints were in violation
   by up to 159 ps and 8,164 hold buffers were inserted. Its run stopped in
   the first pass of detailed routing (30%, 4,708 violations left, 9.1 GB)
-  and was not started again, because a second run would not have finished
-  before this table was made.
-- ``agd_coh_port`` placed its 7,207 pins on its pin-sized die (8,948
-  positions) and stopped at CTS. Its 13,948 cells spread over the die, so
-  the tree has five to six buffer levels with 301 um of wire to a sink on
-  average. Hold repair found 3,109 endpoints in violation by up to 360 ps,
-  most of them at the message registers that take their data from the input
-  ports, and reached the 60%
-  limit after 13,442 buffers with 108.8 ps left. A smaller die with pins on
-  every track would shorten the tree, and a hold launch that follows the
-  tree at WC would remove most of these violations. Neither was tried.
+  and has not been started again.
+- ``agd_coh_port`` placed its 7,207 pins on its die of two tracks per pin
+  (8,948 positions) and stopped at CTS. Its 13,948 cells spread over the
+  die, so the tree has five to six buffer levels with 301 um of wire to a
+  sink on average. Hold repair found 3,109 endpoints in violation by up to
+  360 ps, most of them at the message registers that take their data from
+  the input ports, and reached the 60% limit after 13,442 buffers with
+  108.8 ps left. The smaller die and the allowance of 150% above are set
+  for its next run, which has not been started.
 - ``agd_unpacker_rxbuf`` (vc1) stopped at CTS. Hold repair found 2,003
   endpoints in violation by up to 211 ps, the worst at the write data pins of
   its RAM macros, which ask for 50 ps of hold. The 6,890 buffers it inserted
   met hold, but detailed placement then found no legal site for 19 of them.
-- ``agd_regs`` was started on the RTL of the main line at ``059e48b`` and
-  was still running.
-- ``agd_axi_sub`` and ``agd_deskew`` were not started, because beside the
-  routing of ``agd_axi_mgr`` they would have taken more memory than is set
-  aside for layout.
-- ``agd_packer_queue`` (vc1) and ``agd_replay`` waited for RTL changes that
-  are now in.
-- The 16 rows above were not run again with the new constraints.
+  The utilization of 30% above is set for its next run, which has not been
+  started.
+- ``agd_regs`` has no result, because its last run (RTL of the main line at
+  ``059e48b``) was lost. ``agd_axi_sub`` has never been laid out. Neither
+  was started, because the two layouts above held the memory set aside for
+  layout.
+- The 15 rows laid out before the I/O clocks were not run again.
 
 Five units stopped in earlier runs, and the flow settings above came from
 them:

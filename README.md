@@ -199,18 +199,19 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | `agd_crc_chk` | 1373.9 / 1721.1 | 24.0 / 23.2 | 0 | 0 | 15,590 | 908.7 | `09bf656` |
 | `agd_credit` | 704.4 / 1410.4 | 16.1 / 16.0 | 0 | 0 | 18,286 | 901.2 | `76efb1e` |
 | `agd_packer_xbar` | 728.4 / 1386.5 | 7.7 / 29.9 | 0 | 0 | 16,295 | 737.3 | `76efb1e` |
-| `agd_packer_alloc` | **-15.3** / 792.7 | 9.1 / 18.7 | 0 | 0 | 17,790 | 886.1 | `e6a0725` |
+| `agd_packer_alloc` | 69.5 / 821.3 | 21.8 / 34.2 | 0 | 0 | 20,825 | 989.4 | `dc9ea48` |
 | `agd_unpacker_asm` vc1 | 1056.2 / 1551.3 | 23.5 / 22.2 | 0 | 0 | 14,961 | 935.9 | `09bf656` |
 | `agd_unpacker_asm` vc2 | 1233.0 / 1625.6 | 21.5 / 22.7 | 0 | 0 | 15,335 | 942.8 | `76efb1e` |
 | `agd_lane_dist` | 879.7 / 1217.3 | 13.5 / 15.5 | 0 | 0 | 24,741 | 1,435.1 | `e6a0725` |
 | `agd_str_port` | 1131.5 / 1333.5 | 32.1 / 45.1 | 0 | 0 | 35,015 | 1,641.8 | `d68130b` |
 
-`agd_packer_alloc` misses setup at WC by 15.3 ps after routing (RTL of `e6a0725`, which is
-the allocator in the design now), so `make pnr-units` fails on it. The other 8 entries of the
-unit list have no layout yet, and rows from commits before the last RTL changes of a unit
-(`agd_link_mgr`, `agd_lane_dist`) predate them. Only `agd_str_port` was laid out with the
-port delays referred to virtual I/O clocks that arrive with the clock insertion delay (RTL of
-main at `36fee1e`), and the other rows predate that constraint.
+`agd_packer_alloc` meets setup at WC with 69.5 ps left on the RTL of `dc9ea48`, which selects
+the small build's requests from registers, on a path from the `credit_avail` port to the
+`plan_ends` port. The other 8 entries of the unit list have no routed layout yet, and rows from
+commits before the last RTL changes of a unit (`agd_link_mgr`, `agd_lane_dist`) predate them.
+Only `agd_str_port` and `agd_packer_alloc` were laid out with the port delays referred to
+virtual I/O clocks that arrive with the clock insertion delay, and the other rows predate that
+constraint.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.6% of the line points and 99.0% of the branch points of the RTL over the passing
@@ -224,8 +225,8 @@ must be killed by their test, two are waived with a reason and one is proved equ
 ## Not yet built
 
 - Layout of the eight units that have no row in the layout table above (the timing note lists
-  them), and a layout of `agd_packer_alloc` that meets setup. The 16 older rows have not been
-  laid out again with the I/O clocks. A unit with a deep clock tree still needs hold buffers at
+  them and how far each got). The 15 older rows have not been laid out again with the I/O
+  clocks. A unit with a deep clock tree still needs hold buffers at
   WC on the inputs that it registers directly, because one constraint file serves both corners
   and inputs launch for hold at the BC insertion delay (`agd_str_port` took 3,679 buffers).
 - The gate-level link test (`make gate-link`) has not run to the end, and the small top has not
@@ -247,9 +248,9 @@ Each failing test is listed in `dv/known_issues.txt` with its traced cause and d
 
 Weaknesses known without a failing test:
 
-- `agd_packer_alloc` in the small configuration has -56.1 ps of setup slack before placement
-  (`make synth-unit UNIT=agd_packer_alloc SYN_CFG=small`), on the path from the `wr_ptr` port
-  through the tables to the `plan_ends` port, and its last layout missed setup by 15.3 ps.
+- `agd_packer_alloc` in the small configuration keeps only 69.5 ps of setup at WC after
+  routing (`make pnr PNR_TOP=agd_packer_alloc`), on a port-to-port path from `credit_avail`
+  through the credit compare and the fill to `plan_ends` that sees both 500 ps port budgets.
 - A link-manager message waits for a configuration or register message that the sideband took
   before it was asked for, because a message once taken is never pre-empted. The arbiter already
   grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
