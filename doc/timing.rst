@@ -1062,15 +1062,16 @@ filler.
   stopped it at 10% of the first pass of detailed routing (5.7 GB), because
   beside the routing of the five-slot queue the two layouts were about to
   take more memory than is set aside for layout.
-- ``agd_packer_queue`` (vc1) (``b8eba3c``) was in the first pass of
-  detailed routing (70%, 5.8 GB) when this table was made. At CTS, 2,571
+- ``agd_packer_queue`` (vc1) (``b8eba3c``) was in the second pass of
+  detailed routing (50%, 7.3 GB) when this table was made, and the first
+  pass had left 7,049 violations. At CTS, 2,571
   endpoints were in hold violation at WC by up to 138.8 ps (a removal check
   behind the reset port), most of them at the entry registers (``store_q``)
   that take the message data from the ports, and 2,319 hold buffers were
   inserted. After global routing it had 365.2 / 867.5 ps of setup and
   22.7 / 32.5 ps of hold, with 22,802 cells and 2,773.3 um².
 - ``agd_replay`` (``a4f7057``) was started last, in place of the deskew
-  layout, and was in the floorplan stage when this table was made.
+  layout, and had reached CTS when this table was made.
 - ``agd_axi_mgr`` went through CTS, where 3,155 endpoints were in violation
   by up to 159 ps and 8,164 hold buffers were inserted. Its run stopped in
   the first pass of detailed routing (30%, 4,708 violations left, 9.1 GB)
