@@ -212,7 +212,8 @@ are the units that finished, each from the RTL of the commit named, and the timi
 `agd_packer_alloc` meets setup at WC with 69.5 ps left on the RTL of `dc9ea48`, which selects
 the small build's requests from registers, on a path from the `credit_avail` port to the
 `plan_ends` port. The other 8 entries of the unit list have no routed layout yet, and rows from
-commits before the last RTL changes of a unit (`agd_link_mgr`, `agd_lane_dist`) predate them.
+commits before the last RTL changes of a unit (`agd_link_mgr`, `agd_lane_dist`, `agd_remote`,
+`agd_packer_alloc`, `agd_packer_xbar`) predate them.
 Only `agd_str_port` and `agd_packer_alloc` were laid out with the port delays referred to
 virtual I/O clocks that arrive with the clock insertion delay, and the other rows predate that
 constraint.
