@@ -169,8 +169,8 @@ Results
 -------
 
 The figures below come from ``make coverage`` in a run of ``.ci/run`` in a
-fresh clone at the final RTL: 531 passing tests of every bench and 541 data
-files. The 11 known failures add nothing.
+fresh clone at the final RTL, with ``COVERAGE_STRICT=1``: 622 passing tests of
+every bench and 632 data files, with no known failure.
 
 .. list-table::
    :header-rows: 1
@@ -179,26 +179,23 @@ files. The 11 known failures add nothing.
      - Hit
      - Total
      - Coverage
-   * - lines, 50 files with points
-     - 1,780
-     - 1,788
-     - 99.6%
-   * - branches, 50 files with points
-     - 1,137
-     - 1,148
-     - 99.0%
+   * - lines, 51 files with points
+     - 1,934
+     - 1,940
+     - 99.7%
+   * - branches, 51 files with points
+     - 1,181
+     - 1,192
+     - 99.1%
    * - cover points
      - 72
-     - 73
-     -
+     - 72
+     - every point
 
-``agd_pkg``, ``agd_packer`` and ``agd_adapter`` have no points in the data,
-because the first holds functions and types only and the others only wire
-their sub-blocks. The cover point not hit in that run was ACTIVE to ALIGN at
-the transmitter, which has since been dropped as unreachable (see Cover
-points). Every remaining point was hit, so CI now runs ``make coverage`` with
-``COVERAGE_STRICT=1``. The suite has not been run in full with the point
-removed, so the figures above are still those of the run with 73 points.
+``agd_pkg`` and ``agd_adapter`` have no points in the data, because the first
+holds functions and types only and the second only wires its units. ACTIVE
+to ALIGN at the transmitter was dropped as unreachable (see Cover points), and
+every remaining point is hit.
 
 The link-down tests of the test plan take the other arcs into LINK_DOWN and
 PARAM:

@@ -87,10 +87,11 @@ started a make with a fixed job count per bench and concatenated the model into 
 units. Slow model files (constructors and coverage tables) are compiled at `-O0`, because the
 largest of them took more than 6 minutes at `-O1`. `make mutants` runs one mutant per core.
 
-A whole `.ci/run` in a fresh clone with an empty HOME took 1,047 s (17.5 minutes) on the
-8-core machine, with one layout and one Icarus compile running beside it: the bench builds
-about 7.5 minutes, `make test` (542 tests) about 5, then coverage, the mutants and the proofs,
-which run beside the rest. The last clean run before these changes took 2,605 s.
+A whole `.ci/run` in a fresh clone with an empty HOME took 2,079 s (34.7 minutes) on the
+8-core machine with nothing else running, against the 45 minutes we allow and the half hour we
+aim at: the bench builds and `make test` (622 tests) about 26 minutes, then coverage and the
+mutants, with the proofs beside the rest. An earlier run of the same script on an older commit,
+beside layout, synthesis and test runs that kept the load between 20 and 37, took 8,118 s.
 
 | path | contents |
 | --- | --- |
@@ -219,7 +220,7 @@ virtual I/O clocks that arrive with the clock insertion delay, and the other row
 constraint.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
-counts 99.6% of the line points and 99.1% of the branch points of the RTL over the passing
+counts 99.7% of the line points and 99.1% of the branch points of the RTL over the passing
 tests (Verilator puts line points on procedural blocks only), and every one of the 72 cover
 points of the test plan is hit, so CI runs it with `COVERAGE_STRICT=1`. The two arcs from RESET
 to LINK_DOWN and the arc from ACTIVE to ALIGN at the transmitter were dropped as unreachable,
