@@ -89,7 +89,7 @@ largest of them took more than 6 minutes at `-O1`. `make mutants` runs one mutan
 
 A whole `.ci/run` in a fresh clone with an empty HOME took 2,079 s (34.7 minutes) on the
 8-core machine with nothing else running, within CI's 120 minutes but above the half hour that
-we aim at. The bench builds and `make test` (622 tests) about 26 minutes, then coverage and the
+we aim at. The bench builds and `make test` (622 tests) took about 26 minutes, then coverage and the
 mutants, with the proofs beside the rest. An earlier run of the same script on an older commit,
 beside layout, synthesis and test runs that kept the load between 20 and 37, took 8,118 s.
 
