@@ -302,6 +302,15 @@ before placement. Note the following when reading these numbers:
   paths that start there.
 - The logic depth counts the cells on the path, buffers included, without the
   launching register.
+- ABC maps each module against the 2,500 ps period, and its constraints give
+  a driving cell and a load but no port delays. It keeps the longest path of
+  the module short and lets the other paths grow towards that length while it
+  recovers area, so a path from an input port comes out about as deep as the
+  longest path between registers, and the report then adds the 590 ps of the
+  port budget. The gate sizing of the floorplan stage repairs negative slack
+  only and leaves such a path as ABC mapped it. The slack of a port path
+  therefore moves with anything that changes the mapping (see the packer
+  under Worst paths).
 
 Results
 -------
@@ -825,13 +834,148 @@ allocator alone, so there is no earlier figure to compare it with.
 The default packer misses the 250 ps margin at three endpoints, all on paths
 from the ``msg_valid`` port of VC 6 through the push and the default fill:
 ``u_xbar.ends_q`` (240.8 ps, 34 levels), ``u_alloc.alloc_ptr_q`` (244.2 ps)
-and ``u_alloc.request_q`` (249.3 ps). The earlier run above gave 344.4 ps
-for the same paths. The 8-beat rules leave the default logic as it was (the
-hold input keeps its 2-beat form and the close term is constant), and Yosys
-gives the same cells for the default packer after ``proc``, ``flatten`` and
-``opt`` with and without them. The packer of the commit before the rules was
-not synthesized again, so whether the drop is a difference between runs or
-came from earlier RTL changes is open.
+and ``u_alloc.request_q`` (249.3 ps). The 8-beat rules leave the default logic
+as it was (the hold input keeps its 2-beat form and the close term is
+constant), and Yosys gives the same cells for the default packer after
+``proc``, ``flatten`` and ``opt`` with and without them. The same kind of path
+has given three figures:
+
+.. list-table:: Worst path of the default ``agd_packer`` alone, before placement
+   :header-rows: 1
+
+   * - RTL
+     - Synthesis
+     - Worst setup slack at WC (ps)
+     - Cells
+     - Levels
+     - Worst path
+     - Measured by
+   * - with the fill and the start hold
+     - modules kept
+     - 344.4
+     - 205,810
+     - 33
+     - ``msg_valid`` to ``u_alloc.arrive_q``
+     - ``make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1``
+   * - ``dc9ea48``
+     - flat
+     - 291.8
+     - 172,616
+     - 34
+     - ``msg[1280]`` (bit 0 of the VC 2 header) to ``u_alloc.request_q[27]``
+     - ``make synth-hier``
+   * - with the 8-beat rules
+     - modules kept
+     - 240.8
+     - 206,329
+     - 34
+     - ``msg_valid[6]`` to ``u_xbar.ends_q``
+     - ``make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1``
+
+Each worst path starts at an input port. All three runs map with ABC's speed
+script against the 2,500 ps period (``abc -script abc_speed.script`` with
+``-D 2500`` in the log of the flat run). The flat run maps the whole packer in
+one ABC call. With ``SYNTH_HIERARCHICAL=1`` the five-slot queues, the
+allocator and the crossbar stay modules of their own, each is mapped alone,
+and nothing is optimized across their boundaries. The floorplan stage of the
+flat run changed no cell ("No setup violations found"), because no path had
+negative slack.
+
+We timed the netlist of the flat run again in OpenROAD, with a script that is
+not part of the flow and the constraint file. The port path from ``msg[1280]``
+to ``u_alloc.request_q[27]`` takes 1,606 ps of logic after the 590 ps of the
+port budget. The longest path between registers, from
+``u_alloc.arrive_ok_q[6]`` to the same register, takes 1,705 ps (35 levels,
+782.8 ps left). ABC sees both start at the clock edge and makes them about as
+long, so a port path of the packer keeps roughly the slack of its longest
+register path less 590 ps. Where it lands in that range depends on the
+mapping, which changes with the module boundaries and with the RTL, and we
+take the 103.6 ps between the three runs to be of this kind. The reports and
+logs of the two hierarchical runs are no longer on the machine, so their paths
+could not be compared cell by cell. A hierarchical run of the current RTL was
+started and stopped in synthesis, because on the shared machine it could not
+finish in the time we had, so we do not know whether 240.8 ps repeats.
+
+The linked top of ``make synth-hier`` holds the flat packer netlist of its own
+unit step, not a hierarchical one. We timed the linked netlists of the run at
+``043cabe`` again with the same script and read the worst path into a packer
+register through each ``msg_valid`` bit:
+
+.. list-table:: Packer inputs in the linked default top, before placement
+   :header-rows: 1
+
+   * - VC
+     - ``msg_valid`` driven by
+     - Arrival at the packer (ps)
+     - Worst slack (ps)
+     - Worst slack from the valid register (ps)
+   * - 0
+     - ``req_valid_q`` and not ``link_flush`` (``agd_axi_sub``)
+     - 583
+     - 904.6
+     - 1,370.7
+   * - 1
+     - ``u_wdata.tx_valid_q`` and not ``link_flush`` (``agd_axi_sub``)
+     - 597
+     - 287.7
+     - 758.5
+   * - 2
+     - ``u_rsp.out_valid_q`` and not ``link_flush`` (``agd_axi_mgr``)
+     - 398
+     - 525.3
+     - 774.4
+   * - 3
+     - a register of ``agd_coh_port``
+     - 128
+     - 1,458.7
+     - 1,458.7
+   * - 4, 5
+     - registers of ``agd_coh_port``
+     - 126, 138
+     - 1,944.7, 1,937.3
+     - the same
+   * - 6
+     - a register of ``agd_coh_port``
+     - 112
+     - 761.8
+     - 761.8
+   * - 7
+     - a register of ``agd_str_port``
+     - 140
+     - 750.5
+     - 750.5
+
+Every ``msg`` bit comes from a register of its port, or for VC 1 from the read
+hold of the W RAM in ``agd_axi_sub`` (406 ps). Only the B flag of VC 2
+(``msg[1280]``, the unit's worst start) reaches the fill, and in the top it
+keeps 785.5 ps from ``u_rsp.tx_rsp_msg[0]``. The data bits end at the queue
+entries with more than 2,000 ps left.
+
+No packer endpoint of the linked top has less than 250 ps. The worst,
+287.7 ps at ``u_alloc.request_q[27]`` (42 levels), starts at the
+``link_flush`` register of the link manager. That register drives an INVx1
+with 41 loads in ten units and the top (329 ps slew), and the net reaches the
+AXI valids through five buffers in ``agd_axi_sub``, so the VC 1 valid arrives
+at 597 ps, about where a unit run puts it. The part of this path through the fill is
+false. In the cycle ``link_flush`` is high the allocator loads its flush
+values instead of the fill's results, and in the cycle after it
+``flush_hold_q`` holds the step low, so no slot is granted. The true paths
+through the valids start at the port registers and keep 750.5 ps or more,
+about what the packer's own register paths keep (782.8 ps).
+
+The 240.8 ps path is not in the linked top. Its netlist is not linked there,
+and the VC 6 valid it starts from is a register of ``agd_coh_port`` that
+reaches the packer at 112 ps, 478 ps before the 590 ps of a unit run. The
+miss comes from the input budget of the unit run. In the top only the flush
+term of the AXI valids arrives that late, on the false path above.
+
+No RTL was changed. The depth from the push through the fill is what lets a
+message pushed in a cycle join the beat of that cycle, so it cannot be cut
+inside the packer without changing the cycle behaviour, and no true packer
+path of the top needs it. Placement will buffer the ``link_flush`` net.
+Taking ``link_flush`` out of the AXI valids would remove the false path from
+the report, but it changes the handshake of the AXI units in the flush cycle
+and was not tried.
 
 Area
 ----
