@@ -885,10 +885,11 @@ We timed the netlist of the flat run again in OpenROAD, with a script that is
 not part of the flow and the constraint file. The port path from ``msg[1280]``
 to ``u_alloc.request_q[27]`` takes 1,606 ps of logic after the 590 ps of the
 port budget. The longest path between registers, from
-``u_alloc.arrive_ok_q[6]`` to the same register, takes 1,705 ps (35 levels,
-782.8 ps left). ABC sees both start at the clock edge and makes them about as
-long, so a port path of the packer keeps roughly the slack of its longest
-register path less 590 ps. Where it lands in that range depends on the
+``u_alloc.arrive_ok_q[6]`` to the same register, arrives at 1,705 ps (35
+levels, 782.8 ps left), and its logic after the register output takes
+1,604 ps. ABC sees both start at the clock edge and makes them equally long,
+so a port path of the packer keeps about the slack of its longest register
+path less 590 ps. Where it lands in that range depends on the
 mapping, which changes with the module boundaries and with the RTL, and we
 take the 103.6 ps between the three runs to be of this kind. The reports and
 logs of the two hierarchical runs are no longer on the machine, so their paths
