@@ -303,14 +303,12 @@ before placement. Note the following when reading these numbers:
 - The logic depth counts the cells on the path, buffers included, without the
   launching register.
 - ABC maps each module against the 2,500 ps period, and its constraints give
-  a driving cell and a load but no port delays. It keeps the longest path of
-  the module short and lets the other paths grow towards that length while it
-  recovers area, so a path from an input port comes out about as deep as the
-  longest path between registers, and the report then adds the 590 ps of the
-  port budget. The gate sizing of the floorplan stage repairs negative slack
-  only and leaves such a path as ABC mapped it. The slack of a port path
-  therefore moves with anything that changes the mapping (see the packer
-  under Worst paths).
+  a driving cell and a load but no port delays, so it treats an input port
+  like a register output. A cone fed by both is mapped as if the port arrived
+  with the register, and the report then adds the 590 ps of the port budget
+  to the port's path. The gate sizing of the floorplan stage repairs negative slack
+  only and leaves such a path as ABC mapped it (see the packer under Worst
+  paths).
 
 Results
 -------
@@ -884,18 +882,28 @@ negative slack.
 We timed the netlist of the flat run again in OpenROAD, with a script that is
 not part of the flow and the constraint file. The port path from ``msg[1280]``
 to ``u_alloc.request_q[27]`` takes 1,606 ps of logic after the 590 ps of the
-port budget. The longest path between registers, from
-``u_alloc.arrive_ok_q[6]`` to the same register, arrives at 1,705 ps (35
-levels, 782.8 ps left), and its logic after the register output takes
-1,604 ps. ABC sees both start at the clock edge and makes them equally long,
-so a port path of the packer keeps about the slack of its longest register
-path less 590 ps. Where it lands in that range depends on the
-mapping, which changes with the module boundaries and with the RTL, and we
-take the 103.6 ps between the three runs to be of this kind. The reports and
-logs of the two hierarchical runs are no longer on the machine, so their paths
-could not be compared cell by cell. A hierarchical run of the current RTL was
-started and stopped in synthesis, because on the shared machine it could not
-finish in the time we had, so we do not know whether 240.8 ps repeats.
+port budget. It is the longest cone of the packer, the fill from the arrival
+term of the allocator (``arrive_ok_q`` and ``push`` and not ``push_free``).
+From its register input, ``u_alloc.arrive_ok_q[6]``, the same cone takes
+1,604 ps after the register output, arrives at 1,705 ps (35 levels) and
+keeps 782.8 ps, the least of any path between registers of the packer. In a
+unit run the push enters that cone 490 ps after the register, which ABC does
+not know, so the unit keeps the slack of the fill less about 490 ps. The
+three figures differ by 103.6 ps, about 6% of the fill's length.
+
+The flow gives the same mapping for the same logic. ``make synth-unit
+UNIT=agd_packer_alloc SYN_CORES=1`` on the current RTL gave 12.6 ps, 37,010
+cells and 32 levels, exactly the figures of the earlier run with
+``SYN_CORES=2``. The 291.8 ps run differs from the others in
+``SYNTH_HIERARCHICAL``, and the two hierarchical runs differ in the RTL: the
+registered small-build takes, whose registers have no load at the default
+size, and the 8-beat rules came between them. We take the 103.6 ps to come
+from these differences in ABC's input, although none of them changes the
+default logic. The reports and logs of the two hierarchical runs are no longer
+on the machine, so their paths could not be compared cell by cell. A
+hierarchical run of the current RTL was started and stopped in synthesis,
+because on the shared machine it could not finish in the time we had, so we
+have not seen whether 240.8 ps repeats.
 
 The linked top of ``make synth-hier`` holds the flat packer netlist of its own
 unit step, not a hierarchical one. We timed the linked netlists of the run at

@@ -253,8 +253,9 @@ Weaknesses known without a failing test:
   packer, which were not laid out), on a port-to-port path from `credit_avail`
   through the credit compare and the fill to `plan_ends` that sees both 500 ps port budgets.
 - `agd_packer_alloc` at the default configuration, synthesized alone, has only 12.6 ps of setup
-  slack before placement (`make synth-unit UNIT=agd_packer_alloc SYN_CORES=2`), on the path from
-  the `push` port through the fill to the `plan_ends` port, which alone sees both port budgets.
+  slack before placement (`make synth-unit UNIT=agd_packer_alloc SYN_CORES=2`, and again the same
+  with `SYN_CORES=1`), on the path from the `push` port through the fill to the `plan_ends` port,
+  which alone sees both port budgets.
   Inside `agd_packer` the plan ends at the crossbar's registers.
 - `agd_packer` at the default configuration, synthesized alone, has 240.8 ps of setup slack
   before placement (`make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1`), under the
