@@ -960,17 +960,22 @@ hold of the W RAM in ``agd_axi_sub`` (406 ps). Only the B flag of VC 2
 keeps 785.5 ps from ``u_rsp.tx_rsp_msg[0]``. The data bits end at the queue
 entries with more than 2,000 ps left.
 
-No packer endpoint of the linked top has less than 250 ps. The worst,
-287.7 ps at ``u_alloc.request_q[27]`` (42 levels), starts at the
-``link_flush`` register of the link manager. That register drives an INVx1
-with 41 loads in ten units and the top (329 ps slew), and the net reaches the
-AXI valids through five buffers in ``agd_axi_sub``, so the VC 1 valid arrives
-at 597 ps, about where a unit run puts it. The part of this path through the fill is
-false. In the cycle ``link_flush`` is high the allocator loads its flush
-values instead of the fill's results, and in the cycle after it
-``flush_hold_q`` holds the step low, so no slot is granted. The true paths
-through the valids start at the port registers and keep 750.5 ps or more,
-about what the packer's own register paths keep (782.8 ps).
+No packer endpoint of the linked top has less than 250 ps. The three
+endpoints that miss in the unit run keep 287.7 ps (``u_alloc.request_q[27]``,
+42 levels, the worst of the packer), 289.8 ps (``u_alloc.alloc_ptr_q[18]``)
+and 320.9 ps (``u_xbar.ends_q[6]``), all on paths from the ``link_flush``
+register of the link manager. That register drives an INVx1 with 41 loads in
+ten units and the top (329 ps slew), and the net reaches the AXI valids
+through five buffers in ``agd_axi_sub``, so the VC 1 valid arrives at 597 ps,
+about where a unit run puts it. The part of these paths through the fill is
+false. In the cycle ``link_flush`` is high the allocator and the crossbar
+load their flush values instead of the fill's results, and in the cycle
+after it ``flush_hold_q`` holds the step low, so no slot is granted and no
+plan is offered. The paths from the port registers through the valids keep
+750.5 ps or more, about what the packer's own register paths keep
+(782.8 ps). Paths from ``link_flush`` that avoid the fill, such as the push
+into the tables in the cycle after a flush, could not be timed apart from
+the false ones.
 
 The 240.8 ps path is not in the linked top. Its netlist is not linked there,
 and the VC 6 valid it starts from is a register of ``agd_coh_port`` that
@@ -981,7 +986,7 @@ term of the AXI valids arrives that late, on the false path above.
 No RTL was changed. The depth from the push through the fill is what lets a
 message pushed in a cycle join the beat of that cycle, so it cannot be cut
 inside the packer without changing the cycle behaviour, and no true packer
-path of the top needs it. Placement will buffer the ``link_flush`` net.
+path of the top needs it. Placement buffers a net like ``link_flush``.
 Taking ``link_flush`` out of the AXI valids would remove the false path from
 the report, but it changes the handshake of the AXI units in the flush cycle
 and was not tried.
