@@ -253,10 +253,9 @@ Weaknesses known without a failing test:
   packer, which were not laid out), on a port-to-port path from `credit_avail`
   through the credit compare and the fill to `plan_ends` that sees both 500 ps port budgets.
 - `agd_packer_alloc` at the default configuration, synthesized alone, has only 12.6 ps of setup
-  slack before placement (`make synth-unit UNIT=agd_packer_alloc SYN_CORES=2`, and again the same
+  slack before placement (`make synth-unit UNIT=agd_packer_alloc SYN_CORES=2`, and the same again
   with `SYN_CORES=1`), on the path from the `push` port through the fill to the `plan_ends` port,
-  which alone sees both port budgets.
-  Inside `agd_packer` the plan ends at the crossbar's registers.
+  which alone sees both port budgets. Inside `agd_packer` the plan ends at the crossbar's registers.
 - `agd_packer` at the default configuration, synthesized alone, has 240.8 ps of setup slack
   before placement (`make synth-unit UNIT=agd_packer SYN_CORES=2 SYNTH_HIERARCHICAL=1`), under the
   250 ps margin at three endpoints reached from the `msg_valid` port of VC 6 through the fill.
@@ -266,7 +265,8 @@ Weaknesses known without a failing test:
   (`make synth-hier`, timed again by a script outside the flow) the VC 6 valid is a register and
   no packer endpoint is under 250 ps. The worst (287.7 ps) starts at `link_flush` and enters
   through the VC 1 valid of `agd_axi_sub`, and its part through the fill is false because a
-  flush clears the fill's registers. The true paths keep 750.5 ps or more (see the timing note).
+  flush clears the fill's registers. The paths from the port registers keep 750.5 ps or more (see
+  the timing note).
 - The linked default top has 166.7 ps of setup slack before placement (`make synth-hier`), under
   the 250 ps margin at 20 bank registers of the replay buffer, on the path from the transmit map
   of the link manager through the lane distributor's map compare.
