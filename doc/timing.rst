@@ -973,9 +973,9 @@ load their flush values instead of the fill's results, and in the cycle
 after it ``flush_hold_q`` holds the step low, so no slot is granted and no
 plan is offered. The paths from the port registers through the valids keep
 750.5 ps or more, about what the packer's own register paths keep
-(782.8 ps). Paths from ``link_flush`` that avoid the fill, such as the push
-into the tables in the cycle after a flush, could not be timed apart from
-the false ones.
+(782.8 ps). With ``u_alloc.flush_hold_q`` held high by case analysis, as in
+the cycle after a flush, the paths from ``link_flush`` into the packer keep
+839.4 ps or more (to ``u_xbar.used_q[2]``).
 
 The 240.8 ps path is not in the linked top. Its netlist is not linked there,
 and the VC 6 valid it starts from is a register of ``agd_coh_port`` that

@@ -265,8 +265,8 @@ Weaknesses known without a failing test:
   (`make synth-hier`, timed again by a script outside the flow) the VC 6 valid is a register and
   no packer endpoint is under 250 ps. The worst (287.7 ps) starts at `link_flush` and enters
   through the VC 1 valid of `agd_axi_sub`, and its part through the fill is false because a
-  flush clears the fill's registers. The paths from the port registers keep 750.5 ps or more (see
-  the timing note).
+  flush clears the fill's registers. The paths from the port registers keep 750.5 ps or more, and
+  those from `link_flush` in the cycle after a flush 839.4 ps (see the timing note).
 - The linked default top has 166.7 ps of setup slack before placement (`make synth-hier`), under
   the 250 ps margin at 20 bank registers of the replay buffer, on the path from the transmit map
   of the link manager through the lane distributor's map compare.
