@@ -612,6 +612,8 @@ uint8_t Bench::sideband_tx(int end) const { return dut_->sb_tx[end] & 1u; }
 
 uint64_t Bench::tx_lane_enable(int end) const { return dut_->phy_tx_lane_en[end]; }
 
+uint64_t Bench::tx_valid(int end) const { return dut_->phy_tx_valid[end]; }
+
 bool Bench::loopback(int end) const { return dut_->phy_loopback[end] & 1u; }
 
 bool Bench::apb_read(int end, uint32_t address, uint32_t& data) { return apb_transfer(end, address, false, 0, data); }

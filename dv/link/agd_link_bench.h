@@ -141,6 +141,7 @@ class Bench {
   uint32_t quiesce_req(int end) const;
   uint8_t sideband_tx(int end) const;
   uint64_t tx_lane_enable(int end) const;
+  uint64_t tx_valid(int end) const;
   bool loopback(int end) const;
 
   // Stacks whose quiesce_ack the test holds low, by end

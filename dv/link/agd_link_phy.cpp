@@ -2,6 +2,8 @@
 
 #include <cmath>
 
+#include "agd_link_format.h"
+
 namespace agd {
 
 // LANE
@@ -148,6 +150,7 @@ bool SidebandWire::watch(uint8_t bit) {
     frame_clock_ = 0;
     message_ = 0;
     dropping_ = false;
+    rewriting_ = false;
   }
   previous_ = bit;
   if (!in_frame_) return false;
@@ -160,11 +163,24 @@ bool SidebandWire::watch(uint8_t bit) {
       drop_type = -1;
       frames_dropped++;
     }
+    if (index == 4 && rewrite_type >= 0 && static_cast<int>(message_ & 0xfu) == rewrite_type) {
+      rewriting_ = true;
+      frames_rewritten++;
+    }
     if (index == 64) frames.emplace_back(message_, step_);
+  }
+
+  // Message bits from bit 4 on, then the CRC-8 bits of the rewritten message
+  bool rewritten = false;
+  if (rewriting_ && index >= 5 && index <= 64) {
+    rewritten = (rewrite_mask >> (index - 1)) & 1u;
+  } else if (rewriting_ && index >= 65 && index <= 72) {
+    uint32_t change = crc8(message_, 64) ^ crc8(message_ ^ rewrite_mask, 64);
+    rewritten = (change >> (index - 65)) & 1u;
   }
   bool corrupting = corrupt_ && index == kCorruptBit;
   if (corrupting && frame_clock_ % kBitClocks == 0) frames_corrupted++;
-  bool invert = (dropping_ && index == kDropBit) || corrupting;
+  bool invert = (dropping_ && index == kDropBit) || corrupting || rewritten;
   frame_clock_++;
   if (frame_clock_ == kFrameBits * kBitClocks) in_frame_ = false;
   return invert;

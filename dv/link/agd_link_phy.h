@@ -100,6 +100,13 @@ class SidebandWire {
   // none) has one payload bit inverted for a whole bit time, so the far end drops it on its CRC.
   int drop_type = -1;
   uint64_t frames_dropped = 0;
+
+  // Every frame of rewrite_type has the message bits of rewrite_mask inverted and its CRC-8
+  // recomputed, so the far end takes a good frame with other contents. The mask must leave the
+  // type bits 3:0 alone.
+  int rewrite_type = -1;
+  uint64_t rewrite_mask = 0;
+  uint64_t frames_rewritten = 0;
   std::vector<std::pair<uint64_t, uint64_t>> frames;  // message and step of its last bit
   uint64_t steps() const { return step_; }
 
@@ -114,6 +121,7 @@ class SidebandWire {
   uint64_t frame_clock_ = 0;
   uint64_t message_ = 0;
   bool dropping_ = false;
+  bool rewriting_ = false;
   bool cut_ = false;
   bool corrupt_ = false;
 };
