@@ -1,0 +1,839 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <functional>
+#include <vector>
+
+#include "agd_link_bench.h"
+#include "agd_link_regs.h"
+#include "agd_regs.h"
+
+namespace agd {
+
+namespace {
+
+constexpr int kStream = 4;
+constexpr uint64_t kBringUpCycles = 60000;
+constexpr bool kSmall = kNumLanes == kSmallConfig.num_lanes;
+
+bool bring_up(Bench& bench) {
+  bench.reset_both(20);
+  return bench.wait_link_up(kBringUpCycles);
+}
+
+uint32_t field(uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; }
+
+struct LinkStatus {
+  int tx = 0;
+  int rx = 0;
+  bool up = false;
+  int cause = 0;
+  bool down() const { return tx == AGD_STATE_LINK_DOWN && rx == AGD_STATE_LINK_DOWN; }
+};
+
+LinkStatus link_status(ApbPort& port) {
+  uint32_t value = port.read_ok(AGD_STATUS);
+  LinkStatus status;
+  status.tx = static_cast<int>(field(value, AGD_STATUS_TX_STATE_MASK, AGD_STATUS_TX_STATE_SHIFT));
+  status.rx = static_cast<int>(field(value, AGD_STATUS_RX_STATE_MASK, AGD_STATUS_RX_STATE_SHIFT));
+  status.up = value & AGD_STATUS_LINK_UP_MASK;
+  status.cause = static_cast<int>(field(value, AGD_STATUS_DOWN_CAUSE_MASK, AGD_STATUS_DOWN_CAUSE_SHIFT));
+  return status;
+}
+
+// Polls both ends until both directions of each are in LINK_DOWN
+bool wait_down(Bench& bench, ApbPair& apb, uint64_t timeout) {
+  uint64_t start = bench.time();
+  while (bench.time() - start < timeout) {
+    if (link_status(apb[0]).down() && link_status(apb[1]).down()) return true;
+    bench.run(200);
+  }
+  return false;
+}
+
+// Lowest usable lanes of a full-width map that leaves out the lanes given
+uint64_t lowest_mask(const std::vector<int>& excluded) {
+  uint64_t mask = 0;
+  int taken = 0;
+  for (int lane = 0; lane < kPhysLanes && taken < kNumLanes; lane++) {
+    if (std::find(excluded.begin(), excluded.end(), lane) != excluded.end()) continue;
+    mask |= 1ull << lane;
+    taken++;
+  }
+  return mask;
+}
+
+void check_map(Bench& bench, int transmitter, const std::vector<int>& excluded, const char* when) {
+  const LaneMap& map = bench.monitor(transmitter).map();
+  uint64_t expected = lowest_mask(excluded);
+  if (map.width != kNumLanes || map.mask != expected) {
+    bench.report().error(bench.time(), "%s: end %d transmits x%d on mask %010llx, expected x%d on %010llx", when,
+                         transmitter, map.width, static_cast<unsigned long long>(map.mask), kNumLanes,
+                         static_cast<unsigned long long>(expected));
+  }
+}
+
+// ERROR LOG
+// Word 0 of every entry written since the pointer given
+std::vector<uint32_t> log_since(ApbPort& port, uint32_t pointer) {
+  std::vector<uint32_t> words;
+  uint32_t next = port.read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK;
+  for (uint32_t index = pointer; index != next; index = (index + 1) % AGD_ERRLOG_ENTRIES) {
+    words.push_back(port.read_ok(AGD_ERRLOG_CODE(index)));
+  }
+  return words;
+}
+
+uint32_t log_pointer(ApbPort& port) { return port.read_ok(AGD_ERRLOG_PTR) & AGD_ERRLOG_PTR_NEXT_MASK; }
+
+uint32_t log_word(uint32_t code, uint32_t lane, uint32_t detail) {
+  return code | (lane << AGD_ERRLOG_LANE_SHIFT) | (detail << AGD_ERRLOG_DETAIL_SHIFT);
+}
+
+// Expects exactly the entries given, in any order
+void check_log(Bench& bench, int end, std::vector<uint32_t> words, std::vector<uint32_t> expected, const char* when) {
+  std::vector<uint32_t> seen = words;
+  std::sort(words.begin(), words.end());
+  std::sort(expected.begin(), expected.end());
+  if (words == expected) return;
+  std::string list;
+  for (uint32_t word : seen) {
+    char text[16];
+    std::snprintf(text, sizeof text, " %08x", word);
+    list += text;
+  }
+  std::string wanted;
+  for (uint32_t word : expected) {
+    char text[16];
+    std::snprintf(text, sizeof text, " %08x", word);
+    wanted += text;
+  }
+  bench.report().error(bench.time(), "%s: end %d logged%s, expected%s", when, end, list.empty() ? " nothing" : list.c_str(),
+                       wanted.empty() ? " nothing" : wanted.c_str());
+}
+
+// QUIET PINS
+// While the link is not up, no coherence or stream port may take a message and no lane may carry a
+// word. Counted by cycle and end.
+class QuietWatch {
+ public:
+  explicit QuietWatch(Bench& bench) : bench_(bench) {
+    bench.on_cycle.push_back([this] { cycle(); });
+  }
+  QuietWatch(const QuietWatch&) = delete;
+  QuietWatch& operator=(const QuietWatch&) = delete;
+
+  bool armed = false;
+
+  void check(const char* when) {
+    for (int end = 0; end < kEnds; end++) {
+      if (ready_[end] || valid_[end]) {
+        bench_.report().error(bench_.time(), "%s: end %d had a port ready in %llu cycles (first %llu) and lane valids in "
+                              "%llu cycles (first %llu) while the link was not up", when, end,
+                              static_cast<unsigned long long>(ready_[end]), static_cast<unsigned long long>(first_ready_[end]),
+                              static_cast<unsigned long long>(valid_[end]), static_cast<unsigned long long>(first_valid_[end]));
+      }
+      ready_[end] = 0;
+      valid_[end] = 0;
+    }
+  }
+
+ private:
+  void cycle() {
+    if (!armed) return;
+    uint64_t now = bench_.time() - 1;
+    for (int end = 0; end < kEnds; end++) {
+      if (bench_.in_reset(end)) continue;
+      bool ready = false;
+      for (int port = 0; port < kPortVcs; port++) ready = ready || bench_.tx_ready(end, port);
+      if (ready && ready_[end]++ == 0) first_ready_[end] = now;
+      if (bench_.tx_valid(end) && valid_[end]++ == 0) first_valid_[end] = now;
+    }
+  }
+
+  Bench& bench_;
+  std::array<uint64_t, kEnds> ready_{};
+  std::array<uint64_t, kEnds> valid_{};
+  std::array<uint64_t, kEnds> first_ready_{};
+  std::array<uint64_t, kEnds> first_valid_{};
+};
+
+// SIDEBAND FRAMES AT THE PINS
+constexpr int kSbHello = 1;
+constexpr int kSbParam = 2;
+constexpr int kSbAck = 10;
+constexpr uint64_t kSbBitClocks = 8;
+constexpr uint64_t kSbFrameClocks = 74 * kSbBitClocks;
+constexpr uint64_t kSbSlot = 600;
+
+struct SbFrame {
+  uint64_t start = 0;
+  uint64_t finish = 0;  // last clock of the stop bit
+  uint64_t message = 0;
+  int type() const { return static_cast<int>(message & 0xf); }
+  int tag() const { return static_cast<int>((message >> 4) & 0xf); }
+  uint64_t bits(int high, int low) const { return (message >> (8 + low)) & ((1ull << (high - low + 1)) - 1); }
+};
+
+class SidebandLog {
+ public:
+  explicit SidebandLog(Bench& bench) : bench_(bench) {
+    bench.on_cycle.push_back([this] { cycle(); });
+  }
+  SidebandLog(const SidebandLog&) = delete;
+  SidebandLog& operator=(const SidebandLog&) = delete;
+
+  std::array<std::vector<SbFrame>, kEnds> frames;
+  std::array<uint64_t, kEnds> starts{};  // frames started, the one on the wire included
+
+  void clear() {
+    for (int end = 0; end < kEnds; end++) {
+      frames[end].clear();
+      starts[end] = 0;
+    }
+  }
+
+  std::vector<SbFrame> of(int end, int type) const {
+    std::vector<SbFrame> found;
+    for (const SbFrame& frame : frames[end]) {
+      if (frame.type() == type) found.push_back(frame);
+    }
+    return found;
+  }
+
+ private:
+  struct Wire {
+    bool in_frame = false;
+    SbFrame frame;
+  };
+
+  void cycle() {
+    uint64_t now = bench_.time();
+    for (int end = 0; end < kEnds; end++) {
+      Wire& wire = wire_[end];
+      uint8_t bit = bench_.sideband_tx(end);
+      if (bench_.in_reset(end)) {
+        wire.in_frame = false;
+        continue;
+      }
+      if (!wire.in_frame) {
+        if (bit) continue;
+        wire.in_frame = true;
+        wire.frame = SbFrame();
+        wire.frame.start = now;
+        starts[end]++;
+      }
+      uint64_t clock = now - wire.frame.start;
+      uint64_t index = clock / kSbBitClocks;
+      if (clock % kSbBitClocks == 4 && index >= 1 && index <= 64) wire.frame.message |= static_cast<uint64_t>(bit) << (index - 1);
+      if (clock + 1 < kSbFrameClocks) continue;
+      wire.frame.finish = now;
+      frames[end].push_back(wire.frame);
+      wire.in_frame = false;
+    }
+  }
+
+  Bench& bench_;
+  std::array<Wire, kEnds> wire_{};
+};
+
+// DUPLICATES AND REPLAYS
+// With A's replay timeout below the round trip, the timer resends every flit of A before its ACK
+// can return. The first copy crossed the same clean lanes earlier and was accepted, so every later
+// copy reaches B behind its expected seq and is dropped as a duplicate: B's DUPLICATES must equal
+// the resent copies at A's pins, and A's REPLAYS the runs of them. Bursts are short enough that a
+// replay ends long before the timer can expire again, so every run at the pins is one replay.
+constexpr uint32_t kShortReplayTimeout = 100;
+
+int test_duplicates(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_duplicates");
+
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).enabled = false;
+    bench.sinks_open(end);
+  }
+  Source& stream = bench.source(0, kStream);
+  stream.enabled = true;
+  stream.gap = 1.0;
+  bench.run(3000);
+  bool quiet = bench.run_until([&] { return bench.checker().last_seq(0) == bench.checker().acked_seq(0); }, 5000);
+  if (!quiet) bench.report().error(bench.time(), "setup: flits of A still unacknowledged on a quiet link");
+
+  const uint32_t counters[] = {AGD_DUPLICATES, AGD_REPLAYS,           AGD_NAKS,
+                               AGD_CRC_ERRORS, AGD_ACK_OUT_OF_WINDOW, AGD_RETRAINS};
+  for (int end = 0; end < kEnds; end++) {
+    for (uint32_t counter : counters) apb[end].read_ok(counter);
+  }
+  uint64_t steps = bench.monitor(0).epoch_steps + bench.monitor(1).epoch_steps;
+  uint32_t replay_cfg = (AGD_REPLAY_CFG_RESET & ~AGD_REPLAY_CFG_TIMEOUT_MASK) | kShortReplayTimeout;
+  apb[0].write_ok(AGD_REPLAY_CFG, replay_cfg);
+
+  uint64_t first_copies = 0;
+  uint64_t copies = 0;
+  uint64_t runs = 0;
+  int previous = -1;
+  bool previous_first = true;
+  bool watching = true;
+  bench.checker().sequenced_listeners.push_back([&](const FlitSeen& seen, bool first) {
+    if (!watching || seen.end != 0) return;
+    int seq = seen.trailer.seq;
+    if (first) {
+      first_copies++;
+    } else {
+      copies++;
+      int ahead = previous < 0 ? 0 : seq_diff(seq, previous);
+      if (previous_first || ahead == 0 || ahead > kSeqWindow) runs++;
+    }
+    previous = seq;
+    previous_first = first;
+  });
+
+  // Lone beats, each in a flit of its own
+  constexpr int kLone = 30;
+  for (int round = 0; round < kLone; round++) {
+    stream.present_once = true;
+    bench.run(600 + bench.rng()() % 64);
+  }
+
+  // Short bursts: a few flits back to back
+  const uint64_t burst = kSmall ? 6 : 12;
+  for (int round = 0; round < 10; round++) {
+    uint64_t accepted = bench.model().accepted[0][kVcStream];
+    stream.gap = 0.0;
+    bench.run_until([&] { return bench.model().accepted[0][kVcStream] >= accepted + burst; }, 2000);
+    stream.gap = 1.0;
+    bench.run(1200 + bench.rng()() % 64);
+  }
+  bench.run(2000);
+  watching = false;
+
+  uint32_t duplicates = apb[1].read_ok(AGD_DUPLICATES);
+  uint32_t naks = apb[1].read_ok(AGD_NAKS);
+  uint32_t crc_errors = apb[1].read_ok(AGD_CRC_ERRORS);
+  uint32_t far_replays = apb[1].read_ok(AGD_REPLAYS);
+  uint32_t replays = apb[0].read_ok(AGD_REPLAYS);
+  uint32_t near_duplicates = apb[0].read_ok(AGD_DUPLICATES);
+  uint32_t out_of_window = apb[0].read_ok(AGD_ACK_OUT_OF_WINDOW);
+  std::array<uint32_t, kEnds> retrains{apb[0].read_ok(AGD_RETRAINS), apb[1].read_ok(AGD_RETRAINS)};
+  uint64_t steps_now = bench.monitor(0).epoch_steps + bench.monitor(1).epoch_steps;
+  std::printf("A's pins: %llu new flits, %llu copies in %llu runs; B: DUPLICATES %u, NAKS %u, CRC_ERRORS %u, REPLAYS %u; "
+              "A: REPLAYS %u, DUPLICATES %u, ACK_OUT_OF_WINDOW %u; RETRAINS %u and %u\n",
+              static_cast<unsigned long long>(first_copies), static_cast<unsigned long long>(copies),
+              static_cast<unsigned long long>(runs), duplicates, naks, crc_errors, far_replays, replays,
+              near_duplicates, out_of_window, retrains[0], retrains[1]);
+  if (runs < static_cast<uint64_t>(kLone)) {
+    bench.report().error(bench.time(), "setup: %llu replay runs at A's pins for %d lone flits, each must be resent by "
+                         "the timer", static_cast<unsigned long long>(runs), kLone);
+  }
+  if (duplicates != copies) {
+    bench.report().error(bench.time(), "B's DUPLICATES %u, %llu copies of accepted flits reached it", duplicates,
+                         static_cast<unsigned long long>(copies));
+  }
+  if (replays != runs) {
+    bench.report().error(bench.time(), "A's REPLAYS %u, %llu replays at its pins", replays,
+                         static_cast<unsigned long long>(runs));
+  }
+  if (naks || crc_errors || far_replays || near_duplicates || out_of_window) {
+    bench.report().error(bench.time(), "duplicates counted as errors: B's NAKS %u, CRC_ERRORS %u, REPLAYS %u; A's "
+                         "DUPLICATES %u, ACK_OUT_OF_WINDOW %u", naks, crc_errors, far_replays, near_duplicates,
+                         out_of_window);
+  }
+  if (retrains[0] || retrains[1] || steps_now != steps) {
+    bench.report().error(bench.time(), "a direction retrained under timer replays (RETRAINS %u and %u)", retrains[0],
+                         retrains[1]);
+  }
+
+  apb[0].write_ok(AGD_REPLAY_CFG, AGD_REPLAY_CFG_RESET);
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) {
+      bench.source(end, port).enabled = true;
+      bench.source(end, port).gap = 0.3;
+    }
+  }
+  bench.run(3000);
+  return bench.finish("plan_duplicates");
+}
+
+// LANE ERROR THRESHOLD
+// B's threshold is lowered to 5. One marker word of a lane of A's map is hit in each of five marker
+// runs: the count is not above the threshold and nothing happens. The sixth marks the lane failed
+// and retrains A to B alone without it. After a clear, five hits, a software retrain and five more
+// hits leave the lane in, because the count restarts when the direction enters ACTIVE; the sixth
+// hit of that period fails it again. LANE_ERR is read only before the first hit of a count and
+// after a failure, so that no clearing read falls inside a count, and it then holds every hit.
+constexpr uint32_t kThreshold = 5;
+constexpr uint32_t kPrbsClocks = 512;
+constexpr uint64_t kQuietCycles = 12000;  // about three periodic marker runs
+constexpr uint64_t kFailCycles = 20000;
+
+class MarkerHits {
+ public:
+  MarkerHits(Bench& bench, int lane) : bench_(bench), lane_(lane) {
+    bench.monitor(0).on_marker.push_back([this](const MarkerRow& row) { marker(row); });
+  }
+  MarkerHits(const MarkerHits&) = delete;
+  MarkerHits& operator=(const MarkerHits&) = delete;
+
+  int pending = 0;
+  int hits = 0;
+  uint64_t last_hit = 0;
+
+ private:
+  // One bit of the lane's word in the first row of a run, so the row keeps its majority and the
+  // lane shows its marker in the next row of the same run, which is no slip
+  void marker(const MarkerRow& row) {
+    bool first = row.time != previous_ + 1;
+    previous_ = row.time;
+    if (pending == 0 || !first || !row.consistent || !row.map.contains(lane_)) return;
+    if (!bench_.monitor(0).carrying_flits()) return;
+    bench_.channel(0).flip[lane_] ^= 1u << 3;
+    pending--;
+    hits++;
+    last_hit = row.time;
+  }
+
+  Bench& bench_;
+  int lane_;
+  uint64_t previous_ = ~0ull - 1;
+};
+
+bool lane_bit(uint32_t lo, uint32_t hi, int lane) { return ((lane < 32 ? lo : hi) >> (lane % 32)) & 1u; }
+
+int test_lane_threshold(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  const int lane = kSmall ? 3 : 11;
+  MarkerHits hits(bench, lane);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_lane_threshold");
+  apb[1].write_ok(AGD_TRAIN_CFG, (kThreshold << AGD_TRAIN_CFG_LANE_THRESHOLD_SHIFT) | kPrbsClocks);
+  bench.run(3000);
+
+  auto settle = [&](const std::vector<int>& excluded, const char* when) {
+    if (!bench.wait_link_up(kBringUpCycles)) return false;
+    bench.run(3000);
+    check_map(bench, 0, excluded, when);
+    return true;
+  };
+  auto clear = [&](std::array<uint32_t, kEnds>& pointer) {
+    for (int end = 0; end < kEnds; end++) {
+      apb[end].write_ok(AGD_IRQ_STATUS, kIrqAll);
+      apb[end].read_ok(AGD_RETRAINS);
+      pointer[end] = log_pointer(apb[end]);
+    }
+  };
+  auto hit = [&](int count) {
+    hits.pending = count;
+    bool done = bench.run_until([&] { return hits.pending == 0; }, 60000);
+    if (!done) bench.report().error(bench.time(), "setup: %d marker hits left unplaced", hits.pending);
+    return done;
+  };
+
+  // Not above the threshold: the lane stays, nothing is raised
+  auto expect_kept = [&](const char* when, uint64_t steps_a, uint64_t steps_b) {
+    bench.run(kQuietCycles);
+    LinkStatus status = link_status(apb[1]);
+    uint32_t failed_lo = apb[1].read_ok(AGD_LANE_FAILED_LO);
+    uint32_t failed_hi = apb[1].read_ok(AGD_LANE_FAILED_HI);
+    uint32_t irq = apb[1].read_ok(AGD_IRQ_STATUS);
+    std::printf("%s: %d hits, B rx state %d, LANE_FAILED %08x %02x, IRQ_STATUS %02x, map steps %llu and %llu\n", when,
+                hits.hits, status.rx, failed_lo, failed_hi, irq,
+                static_cast<unsigned long long>(bench.monitor(0).epoch_steps - steps_a),
+                static_cast<unsigned long long>(bench.monitor(1).epoch_steps - steps_b));
+    if (status.rx != AGD_STATE_ACTIVE || failed_lo || failed_hi || (irq & (kIrqLaneFailed | kIrqRetrain)) ||
+        bench.monitor(0).epoch_steps != steps_a || bench.monitor(1).epoch_steps != steps_b ||
+        !bench.monitor(0).map().contains(lane)) {
+      bench.report().error(bench.time(), "%s: lane %d acted on with %u marker errors at threshold %u", when, lane,
+                           kThreshold, kThreshold);
+    }
+  };
+
+  // Above it: B marks the lane failed and retrains its receive direction with cause 3, and asks A
+  // for A's transmit direction with the same cause
+  auto expect_failed = [&](const char* when, const std::array<uint32_t, kEnds>& pointer, uint64_t steps_a,
+                           uint64_t steps_b, uint32_t errors) {
+    uint64_t hit_at = hits.last_hit;
+    bool out = bench.run_until(
+        [&] { return bench.monitor(0).carrying_flits() && !bench.monitor(0).map().contains(lane); }, kFailCycles);
+    if (!out) {
+      bench.report().error(bench.time(), "%s: lane %d still in the map %llu cycles after its marker error %u", when,
+                           lane, static_cast<unsigned long long>(kFailCycles), kThreshold + 1);
+      return false;
+    }
+    std::printf("%s: A transmits without lane %d from cycle %llu, %llu cycles after the last hit\n", when, lane,
+                static_cast<unsigned long long>(bench.time()), static_cast<unsigned long long>(bench.time() - hit_at));
+    if (!settle({lane}, when)) return false;
+    uint32_t lane_errors = apb[1].read_ok(AGD_LANE_ERR(lane));
+    bool failed = lane_bit(apb[1].read_ok(AGD_LANE_FAILED_LO), apb[1].read_ok(AGD_LANE_FAILED_HI), lane);
+    std::array<uint32_t, kEnds> irq{};
+    std::array<uint32_t, kEnds> retrains{};
+    for (int end = 0; end < kEnds; end++) {
+      irq[end] = apb[end].read_ok(AGD_IRQ_STATUS);
+      retrains[end] = apb[end].read_ok(AGD_RETRAINS);
+    }
+    std::printf("%s: B LANE_ERR[%d] %u, failed %d, IRQ_STATUS %02x and %02x, RETRAINS %u and %u, map steps %llu and "
+                "%llu\n", when, lane, lane_errors, failed, irq[0], irq[1], retrains[0], retrains[1],
+                static_cast<unsigned long long>(bench.monitor(0).epoch_steps - steps_a),
+                static_cast<unsigned long long>(bench.monitor(1).epoch_steps - steps_b));
+    if (lane_errors != errors) {
+      bench.report().error(bench.time(), "%s: B's LANE_ERR[%d] %u for %u marker words hit", when, lane, lane_errors,
+                           errors);
+    }
+    if (!failed || !(irq[1] & kIrqLaneFailed)) {
+      bench.report().error(bench.time(), "%s: lane %d not marked failed at B (IRQ_STATUS %02x)", when, lane, irq[1]);
+    }
+    if ((irq[0] & kIrqLaneFailed) || !(irq[0] & kIrqRetrain) || !(irq[1] & kIrqRetrain)) {
+      bench.report().error(bench.time(), "%s: IRQ_STATUS %02x at A and %02x at B", when, irq[0], irq[1]);
+    }
+    if (retrains[0] != 1 || retrains[1] != 1 || bench.monitor(0).epoch_steps != steps_a + 1 ||
+        bench.monitor(1).epoch_steps != steps_b) {
+      bench.report().error(bench.time(), "%s: RETRAINS %u and %u, map steps %llu and %llu; expected A to B alone, once",
+                           when, retrains[0], retrains[1],
+                           static_cast<unsigned long long>(bench.monitor(0).epoch_steps - steps_a),
+                           static_cast<unsigned long long>(bench.monitor(1).epoch_steps - steps_b));
+    }
+    constexpr uint32_t kLaneErrors = 3;
+    check_log(bench, 0, log_since(apb[0], pointer[0]), {log_word(AGD_ERR_RETRAIN, 0, kLaneErrors)}, when);
+    check_log(bench, 1, log_since(apb[1], pointer[1]),
+              {log_word(AGD_ERR_RETRAIN, 0, kLaneErrors), log_word(AGD_ERR_LANE_FAILED, lane, 0)}, when);
+    return true;
+  };
+
+  // First period: five hits kept, the sixth fails the lane
+  std::array<uint32_t, kEnds> pointer{};
+  apb[1].read_ok(AGD_LANE_ERR(lane));
+  clear(pointer);
+  uint64_t steps_a = bench.monitor(0).epoch_steps;
+  uint64_t steps_b = bench.monitor(1).epoch_steps;
+  if (!hit(kThreshold)) return bench.finish("plan_lane_threshold");
+  expect_kept("five hits", steps_a, steps_b);
+  if (!hit(1) || !expect_failed("sixth hit", pointer, steps_a, steps_b, kThreshold + 1)) {
+    return bench.finish("plan_lane_threshold");
+  }
+
+  // The mark cleared and the lane back in the map
+  apb[1].write_ok(AGD_CMD, kCmdClearFailed | kCmdRetrain);
+  bench.run_until([&] { return !bench.monitor(0).carrying_flits(); }, 5000);
+  if (!settle({}, "after the clear")) return bench.finish("plan_lane_threshold");
+  apb[1].read_ok(AGD_LANE_ERR(lane));
+
+  // Five hits, a software retrain at B, five more: each period stays at five
+  clear(pointer);
+  steps_a = bench.monitor(0).epoch_steps;
+  steps_b = bench.monitor(1).epoch_steps;
+  if (!hit(kThreshold)) return bench.finish("plan_lane_threshold");
+  bench.run(3000);
+  apb[1].write_ok(AGD_CMD, kCmdRetrain);
+  bench.run_until([&] { return !bench.monitor(0).carrying_flits(); }, 5000);
+  if (!settle({}, "after the software retrain")) return bench.finish("plan_lane_threshold");
+  clear(pointer);
+  steps_a = bench.monitor(0).epoch_steps;
+  steps_b = bench.monitor(1).epoch_steps;
+  if (!hit(kThreshold)) return bench.finish("plan_lane_threshold");
+  expect_kept("five hits after a retrain", steps_a, steps_b);
+  if (!hit(1)) return bench.finish("plan_lane_threshold");
+  expect_failed("sixth hit after a retrain", pointer, steps_a, steps_b, 2 * kThreshold + 1);
+
+  apb[1].write_ok(AGD_CMD, kCmdClearFailed);
+  bench.run(3000);
+  return bench.finish("plan_lane_threshold");
+}
+
+// SKEW BOUND
+// One lane of A's map arrives 8 words after the others, which the deskew absorbs, then 9 words
+// after them, and then 9 words before them. Each 9-word case overflows at every hunt, the overflow
+// names that lane, and its second naming marks it failed and retrains the direction once, so the
+// new map takes a spare in its place. B to A keeps its map.
+int test_skew_bound(BenchOptions& options) {
+  options.max_skew = 0;
+  Bench bench(options);
+  ApbPair apb(bench);
+  const int lane = kSmall ? 5 : 13;
+
+  auto set_skews = [&](int lane_skew, int other_skew) {
+    for (int l = 0; l < kPhysLanes; l++) bench.channel(0).set_skew(l, l == lane ? lane_skew : other_skew);
+  };
+
+  struct Case {
+    const char* name;
+    int lane_skew;
+    int other_skew;
+    bool fails;
+  };
+  const Case cases[] = {{"lane 8 words late", 8, 0, false},
+                        {"lane 9 words late", 9, 0, true},
+                        {"lane 9 words early", 0, 9, true},
+                        {"no skew", 0, 0, false}};
+  for (const Case& round : cases) {
+    // The skew changes take effect during the reset, on words of the old session
+    set_skews(round.lane_skew, round.other_skew);
+    bench.reset_both(150);
+    if (!bench.wait_link_up(kBringUpCycles) || !registers_answer(bench, apb)) return bench.finish("plan_skew_bound");
+    bench.run(3000);
+
+    check_map(bench, 0, round.fails ? std::vector<int>{lane} : std::vector<int>{}, round.name);
+    check_map(bench, 1, {}, round.name);
+    bool failed = lane_bit(apb[1].read_ok(AGD_LANE_FAILED_LO), apb[1].read_ok(AGD_LANE_FAILED_HI), lane);
+    uint32_t failed_a = apb[0].read_ok(AGD_LANE_FAILED_LO) | apb[0].read_ok(AGD_LANE_FAILED_HI);
+    uint32_t irq = apb[1].read_ok(AGD_IRQ_STATUS);
+    uint32_t retrains = apb[1].read_ok(AGD_RETRAINS);
+    std::vector<uint32_t> words = log_since(apb[1], 0);
+    int epoch_gap = (bench.monitor(0).map().epoch - bench.monitor(1).map().epoch) & 0xf;
+    std::vector<uint32_t> lane_entries;
+    for (uint32_t word : words) {
+      if (field(word, AGD_ERRLOG_CODE_MASK, AGD_ERRLOG_CODE_SHIFT) == AGD_ERR_LANE_FAILED) lane_entries.push_back(word);
+    }
+    std::printf("%s: A to B mask %010llx epoch %d, B to A epoch %d; B LANE_FAILED bit %d, IRQ_STATUS %02x, RETRAINS %u, "
+                "%zu log entries, %zu of code 7\n", round.name, static_cast<unsigned long long>(bench.monitor(0).map().mask),
+                bench.monitor(0).map().epoch, bench.monitor(1).map().epoch, failed, irq, retrains, words.size(),
+                lane_entries.size());
+    if (failed_a) bench.report().error(bench.time(), "%s: A marked lanes %08x failed", round.name, failed_a);
+    if (round.fails) {
+      uint32_t expected = log_word(AGD_ERR_LANE_FAILED, static_cast<uint32_t>(lane), 0);
+      if (!failed || !(irq & kIrqLaneFailed) || lane_entries.size() != 1 || lane_entries[0] != expected) {
+        bench.report().error(bench.time(), "%s: lane %d failed %d, IRQ_STATUS %02x, %zu code-7 entries (first %08x), "
+                             "expected one of %08x", round.name, lane, failed, irq, lane_entries.size(),
+                             lane_entries.empty() ? 0u : lane_entries[0], expected);
+      }
+      if (retrains != 1 || epoch_gap != 1) {
+        bench.report().error(bench.time(), "%s: B RETRAINS %u and the map of A to B %d epochs past B to A, expected one "
+                             "retrain", round.name, retrains, epoch_gap);
+      }
+    } else if (failed || (irq & (kIrqLaneFailed | kIrqRetrain)) || retrains || epoch_gap || !lane_entries.empty()) {
+      bench.report().error(bench.time(), "%s: lane %d failed %d, IRQ_STATUS %02x, RETRAINS %u, epoch gap %d; expected "
+                           "a clean bring-up", round.name, lane, failed, irq, retrains, epoch_gap);
+    }
+  }
+  bench.run(3000);
+  return bench.finish("plan_skew_bound");
+}
+
+// SIDEBAND RETRY LIMIT
+// B to A is cut from reset, so neither HELLO is ever acknowledged. An end sends its HELLO once and
+// then once more per allowed retransmission, each after the timeout counted from the end of the
+// frame before, and the expiry after the last one fails the sideband. The limit is read at each
+// expiry, so lowering it below the retransmissions already made fails at the next one. B still
+// acknowledges every HELLO of A after its own sideband has failed.
+struct RetryRound {
+  const char* name;
+  int a_retry;        // written after reset, -1 to keep the reset value
+  int b_retry;
+  int a_lower_after;  // transmissions of A after which its limit drops to 2, 0 for none
+  int a_sends;
+  int b_sends;
+};
+
+constexpr uint32_t kSbTimeout = 1600;      // reset value
+constexpr uint32_t kSbShortTimeout = 1250;  // at least 1,200 plus twice the 4-clock wire delay
+
+uint32_t sb_cfg(int retry, uint32_t timeout) {
+  return (static_cast<uint32_t>(retry) << AGD_SB_CFG_RETRY_MAX_SHIFT) | timeout;
+}
+
+void check_retries(Bench& bench, const SidebandLog& log, int end, int sends, uint32_t timeout, const char* when) {
+  std::vector<SbFrame> hellos = log.of(end, kSbHello);
+  size_t others = log.frames[end].size() - hellos.size() - log.of(end, kSbAck).size();
+  std::printf("%s: end %d sent %zu HELLOs and %zu other messages\n", when, end, hellos.size(), others);
+  if (hellos.size() != static_cast<size_t>(sends) || others) {
+    bench.report().error(bench.time(), "%s: end %d sent %zu HELLOs and %zu other messages, expected %d HELLOs alone", when,
+                         end, hellos.size(), others, sends);
+  }
+  for (size_t i = 1; i < hellos.size(); i++) {
+    uint64_t gap = hellos[i].start - hellos[i - 1].finish;
+    if (hellos[i].message != hellos[0].message || gap < timeout || gap > timeout + kSbSlot) {
+      bench.report().error(bench.time(), "%s: end %d HELLO %zu (%016llx) starts %llu clocks after the one before ended, "
+                           "expected the same message after %u to %llu", when, end, i,
+                           static_cast<unsigned long long>(hellos[i].message), static_cast<unsigned long long>(gap),
+                           timeout, static_cast<unsigned long long>(timeout + kSbSlot));
+    }
+  }
+}
+
+int test_sideband_retry(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  SidebandLog log(bench);
+  QuietWatch quiet(bench);
+  bench.sideband(1).set_cut(true);
+
+  const RetryRound rounds[] = {{"limits 2 and 0", 2, 0, 0, 3, 1}, {"limit lowered after 4 sends", -1, -1, 4, 4, 9}};
+  for (const RetryRound& round : rounds) {
+    quiet.armed = true;
+    log.clear();
+    bench.reset_both(20);
+    uint64_t released = bench.time();
+    std::array<uint32_t, kEnds> timeout{kSbTimeout, kSbTimeout};
+    for (int end = 0; end < kEnds; end++) {
+      int retry = end == 0 ? round.a_retry : round.b_retry;
+      if (retry < 0) continue;
+      timeout[end] = end == 0 ? kSbShortTimeout : kSbTimeout;
+      apb[end].write_ok(AGD_SB_CFG, sb_cfg(retry, timeout[end]));
+    }
+    if (!log.frames[0].empty() || !log.frames[1].empty() || bench.time() > released + kSbSlot) {
+      bench.report().error(bench.time(), "setup: SB_CFG written after the first frame");
+    }
+
+    if (round.a_lower_after) {
+      bool started = bench.run_until([&] { return log.starts[0] >= static_cast<uint64_t>(round.a_lower_after); }, 40000);
+      if (!started) bench.report().error(bench.time(), "%s: A never started HELLO %d", round.name, round.a_lower_after);
+      apb[0].write_ok(AGD_SB_CFG, sb_cfg(2, kSbTimeout));
+      if (log.of(0, kSbHello).size() >= static_cast<size_t>(round.a_lower_after)) {
+        bench.report().error(bench.time(), "setup: A's SB_CFG written after its HELLO %d ended", round.a_lower_after);
+      }
+    }
+
+    // A's last HELLO: the state must not fall to LINK_DOWN before its expiry, and must before the
+    // next slot in which another HELLO could start
+    bool sent = bench.run_until([&] { return log.of(0, kSbHello).size() >= static_cast<size_t>(round.a_sends); }, 60000);
+    if (!sent) {
+      bench.report().error(bench.time(), "%s: A sent %zu HELLOs", round.name, log.of(0, kSbHello).size());
+      return bench.finish("plan_sideband_retry");
+    }
+    uint32_t a_timeout = timeout[0];
+    uint64_t expiry = log.of(0, kSbHello).back().finish + a_timeout;
+    bench.run_until([&] { return bench.time() + 40 >= expiry; }, 10000);
+    uint64_t down_at = 0;
+    while (bench.time() < expiry + kSbSlot) {
+      ApbResult read = apb[0].read(AGD_STATUS);
+      int tx = static_cast<int>(field(read.data, AGD_STATUS_TX_STATE_MASK, AGD_STATUS_TX_STATE_SHIFT));
+      if (tx != AGD_STATE_LINK_DOWN) continue;
+      down_at = read.start + 1;
+      break;
+    }
+    std::printf("%s: A's last HELLO ended in cycle %llu, LINK_DOWN read in cycle %llu (%lld after the expiry)\n",
+                round.name, static_cast<unsigned long long>(log.of(0, kSbHello).back().finish),
+                static_cast<unsigned long long>(down_at), static_cast<long long>(down_at) - static_cast<long long>(expiry));
+    if (!down_at || down_at + 2 < expiry) {
+      bench.report().error(bench.time(), "%s: A's transmitter in LINK_DOWN in cycle %llu, its last HELLO expires in "
+                           "cycle %llu", round.name, static_cast<unsigned long long>(down_at),
+                           static_cast<unsigned long long>(expiry));
+    }
+
+    if (!wait_down(bench, apb, 60000)) {
+      bench.report().error(bench.time(), "%s: not both ends in LINK_DOWN", round.name);
+      return bench.finish("plan_sideband_retry");
+    }
+    bench.run(3 * (kSbTimeout + kSbSlot));
+    check_retries(bench, log, 0, round.a_sends, a_timeout, round.name);
+    check_retries(bench, log, 1, round.b_sends, timeout[1], round.name);
+    std::vector<SbFrame> acks = log.of(1, kSbAck);
+    uint64_t hello_tag = log.of(0, kSbHello).empty() ? 0 : static_cast<uint64_t>(log.of(0, kSbHello)[0].tag());
+    size_t matching = 0;
+    for (const SbFrame& ack : acks) matching += ack.bits(4, 4) == 1 && ack.bits(3, 0) == hello_tag;
+    if (acks.size() != static_cast<size_t>(round.a_sends) || matching != acks.size() || !log.of(0, kSbAck).empty()) {
+      bench.report().error(bench.time(), "%s: B sent %zu ACKs, %zu of them for A's HELLO, A sent %zu; expected %d and "
+                           "none", round.name, acks.size(), matching, log.of(0, kSbAck).size(), round.a_sends);
+    }
+
+    // Held until reset: a software retrain changes nothing
+    for (int end = 0; end < kEnds; end++) apb[end].write_ok(AGD_CMD, kCmdClearFailed | kCmdRetrain);
+    bench.run(5000);
+    for (int end = 0; end < kEnds; end++) {
+      LinkStatus status = link_status(apb[end]);
+      uint32_t irq = apb[end].read_ok(AGD_IRQ_STATUS);
+      uint32_t retrains = apb[end].read_ok(AGD_RETRAINS);
+      std::vector<uint32_t> words = log_since(apb[end], 0);
+      bool logged = !words.empty() && words.size() <= 2;
+      for (uint32_t word : words) logged = logged && word == log_word(AGD_ERR_LINK_DOWN, 0, AGD_DOWN_SIDEBAND);
+      if (!status.down() || status.up || status.cause != AGD_DOWN_SIDEBAND || !(irq & kIrqLinkDown) ||
+          (irq & kIrqRetrain) || retrains || !logged) {
+        bench.report().error(bench.time(), "%s: end %d tx %d rx %d link_up %d cause %d, IRQ_STATUS %02x, RETRAINS %u, "
+                             "%zu log entries (first %08x); expected LINK_DOWN with cause 3 logged", round.name, end,
+                             status.tx, status.rx, status.up, status.cause, irq, retrains, words.size(),
+                             words.empty() ? 0u : words[0]);
+      }
+    }
+    quiet.check(round.name);
+  }
+
+  quiet.armed = false;
+  bench.sideband(1).set_cut(false);
+  if (!bring_up(bench)) return bench.finish("plan_sideband_retry");
+  bench.run(5000);
+  return bench.finish("plan_sideband_retry");
+}
+
+// PARAMETER MISMATCH
+// Both wires rewrite one field of every PARAM, or the version of every HELLO, and give the frame a
+// good CRC-8, so each end takes a far parameter that differs from its own. Both directions of both
+// ends go to LINK_DOWN with cause 1 without training, logged and raised, and CMD retrain does not
+// leave it. A reset with clean wires brings the link up.
+struct MismatchCase {
+  const char* name;
+  int type;
+  int payload_bit;
+};
+
+int test_param_mismatch(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  QuietWatch quiet(bench);
+  const MismatchCase cases[] = {{"num_lanes", kSbParam, 0},
+                                {"num_spares", kSbParam, 8},
+                                {"seq_bits", kSbParam, 16},
+                                {"replay_depth_log2", kSbParam, 24},
+                                {"rx_buf_log2", kSbParam, 32},
+                                {"HELLO version", kSbHello, 13}};
+  for (const MismatchCase& round : cases) {
+    for (int end = 0; end < kEnds; end++) {
+      bench.sideband(end).rewrite_type = round.type;
+      bench.sideband(end).rewrite_mask = 1ull << (8 + round.payload_bit);
+      bench.sideband(end).frames_rewritten = 0;
+    }
+    quiet.armed = true;
+    bench.reset_both(20);
+    bool down = wait_down(bench, apb, 30000);
+    std::printf("%s: %s LINK_DOWN at both ends by cycle %llu, %llu and %llu frames rewritten\n", round.name,
+                down ? "" : "no", static_cast<unsigned long long>(bench.time()),
+                static_cast<unsigned long long>(bench.sideband(0).frames_rewritten),
+                static_cast<unsigned long long>(bench.sideband(1).frames_rewritten));
+    if (!down || !bench.sideband(0).frames_rewritten || !bench.sideband(1).frames_rewritten) {
+      bench.report().error(bench.time(), "%s: no LINK_DOWN at both ends on a far parameter that differs", round.name);
+      continue;
+    }
+    for (int end = 0; end < kEnds; end++) apb[end].write_ok(AGD_CMD, kCmdClearFailed | kCmdRetrain);
+    bench.run(5000);
+    for (int end = 0; end < kEnds; end++) {
+      LinkStatus status = link_status(apb[end]);
+      uint32_t irq = apb[end].read_ok(AGD_IRQ_STATUS);
+      uint32_t retrains = apb[end].read_ok(AGD_RETRAINS);
+      std::vector<uint32_t> words = log_since(apb[end], 0);
+      bool logged = !words.empty() && words.size() <= 2;
+      for (uint32_t word : words) logged = logged && word == log_word(AGD_ERR_LINK_DOWN, 0, AGD_DOWN_PARAM_MISMATCH);
+      std::printf("%s: end %d tx %d rx %d cause %d, IRQ_STATUS %02x, RETRAINS %u, %zu log entries\n", round.name, end,
+                  status.tx, status.rx, status.cause, irq, retrains, words.size());
+      if (!status.down() || status.up || status.cause != AGD_DOWN_PARAM_MISMATCH || !(irq & kIrqLinkDown) ||
+          (irq & kIrqRetrain) || retrains || !logged) {
+        bench.report().error(bench.time(), "%s: end %d tx %d rx %d link_up %d cause %d, IRQ_STATUS %02x, RETRAINS %u, "
+                             "%zu log entries (first %08x); expected LINK_DOWN with cause 1 logged, after CMD retrain too",
+                             round.name, end, status.tx, status.rx, status.up, status.cause, irq, retrains, words.size(),
+                             words.empty() ? 0u : words[0]);
+      }
+    }
+    quiet.check(round.name);
+  }
+
+  quiet.armed = false;
+  for (int end = 0; end < kEnds; end++) bench.sideband(end).rewrite_type = -1;
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_param_mismatch");
+  for (int end = 0; end < kEnds; end++) {
+    LinkStatus status = link_status(apb[end]);
+    if (status.cause || !status.up) {
+      bench.report().error(bench.time(), "end %d cause %d, link_up %d after a reset with clean wires", end, status.cause,
+                           status.up);
+    }
+  }
+  bench.run(5000);
+  return bench.finish("plan_param_mismatch");
+}
+
+}  // namespace
+
+LinkTestEntry plan_duplicates_entry("plan_duplicates", test_duplicates);
+LinkTestEntry plan_lane_threshold_entry("plan_lane_threshold", test_lane_threshold);
+LinkTestEntry plan_skew_bound_entry("plan_skew_bound", test_skew_bound);
+LinkTestEntry plan_sideband_retry_entry("plan_sideband_retry", test_sideband_retry);
+LinkTestEntry plan_param_mismatch_entry("plan_param_mismatch", test_param_mismatch);
+
+}  // namespace agd
