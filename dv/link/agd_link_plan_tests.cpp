@@ -2,6 +2,7 @@
 #include <array>
 #include <cstdio>
 #include <functional>
+#include <string>
 #include <vector>
 
 #include "agd_link_bench.h"
@@ -51,11 +52,11 @@ bool wait_down(Bench& bench, ApbPair& apb, uint64_t timeout) {
   return false;
 }
 
-// Lowest usable lanes of a full-width map that leaves out the lanes given
-uint64_t lowest_mask(const std::vector<int>& excluded) {
+// Lowest usable lanes of a map that leaves out the lanes given
+uint64_t lowest_mask(const std::vector<int>& excluded, int width = kNumLanes) {
   uint64_t mask = 0;
   int taken = 0;
-  for (int lane = 0; lane < kPhysLanes && taken < kNumLanes; lane++) {
+  for (int lane = 0; lane < kPhysLanes && taken < width; lane++) {
     if (std::find(excluded.begin(), excluded.end(), lane) != excluded.end()) continue;
     mask |= 1ull << lane;
     taken++;
@@ -63,12 +64,13 @@ uint64_t lowest_mask(const std::vector<int>& excluded) {
   return mask;
 }
 
-void check_map(Bench& bench, int transmitter, const std::vector<int>& excluded, const char* when) {
+void check_map(Bench& bench, int transmitter, const std::vector<int>& excluded, const char* when,
+               int width = kNumLanes) {
   const LaneMap& map = bench.monitor(transmitter).map();
-  uint64_t expected = lowest_mask(excluded);
-  if (map.width != kNumLanes || map.mask != expected) {
+  uint64_t expected = lowest_mask(excluded, width);
+  if (map.width != width || map.mask != expected) {
     bench.report().error(bench.time(), "%s: end %d transmits x%d on mask %010llx, expected x%d on %010llx", when,
-                         transmitter, map.width, static_cast<unsigned long long>(map.mask), kNumLanes,
+                         transmitter, map.width, static_cast<unsigned long long>(map.mask), width,
                          static_cast<unsigned long long>(expected));
   }
 }
@@ -370,32 +372,34 @@ constexpr uint64_t kFailCycles = 20000;
 
 class MarkerHits {
  public:
-  MarkerHits(Bench& bench, int lane) : bench_(bench), lane_(lane) {
+  MarkerHits(Bench& bench, std::vector<int> lanes) : bench_(bench), lanes_(std::move(lanes)) {
     bench.monitor(0).on_marker.push_back([this](const MarkerRow& row) { marker(row); });
   }
   MarkerHits(const MarkerHits&) = delete;
   MarkerHits& operator=(const MarkerHits&) = delete;
 
   int pending = 0;
-  int hits = 0;
+  int hits = 0;  // rows hit
   uint64_t last_hit = 0;
 
  private:
-  // One bit of the lane's word in the first row of a run, so the row keeps its majority and the
+  // One bit of each lane's word in the first row of a run, so the row keeps its majority and the
   // lane shows its marker in the next row of the same run, which is no slip
   void marker(const MarkerRow& row) {
     bool first = row.time != previous_ + 1;
     previous_ = row.time;
-    if (pending == 0 || !first || !row.consistent || !row.map.contains(lane_)) return;
-    if (!bench_.monitor(0).carrying_flits()) return;
-    bench_.channel(0).flip[lane_] ^= 1u << 3;
+    if (pending == 0 || !first || !row.consistent || !bench_.monitor(0).carrying_flits()) return;
+    for (int lane : lanes_) {
+      if (!row.map.contains(lane)) return;
+    }
+    for (int lane : lanes_) bench_.channel(0).flip[lane] ^= 1u << 3;
     pending--;
     hits++;
     last_hit = row.time;
   }
 
   Bench& bench_;
-  int lane_;
+  std::vector<int> lanes_;
   uint64_t previous_ = ~0ull - 1;
 };
 
@@ -405,7 +409,7 @@ int test_lane_threshold(BenchOptions& options) {
   Bench bench(options);
   ApbPair apb(bench);
   const int lane = kSmall ? 3 : 11;
-  MarkerHits hits(bench, lane);
+  MarkerHits hits(bench, {lane});
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_lane_threshold");
   apb[1].write_ok(AGD_TRAIN_CFG, (kThreshold << AGD_TRAIN_CFG_LANE_THRESHOLD_SHIFT) | kPrbsClocks);
   bench.run(3000);
@@ -754,6 +758,354 @@ int test_sideband_retry(BenchOptions& options) {
   return bench.finish("plan_sideband_retry");
 }
 
+// LANES FAILED TOGETHER
+// The same marker rows hit several lanes of A's map, so their counts pass B's threshold together.
+// Each lane gets its own code 7 entry, lowest lane first, and the new map leaves all of them out:
+// x16 on the lowest 16 usable lanes when three of 34 fail, LINK_DOWN with cause 2 when two of 9
+// fail. CMD clear_failed with retrain at B brings the full map back.
+constexpr uint32_t kLowThreshold = 2;
+
+int test_lanes_failed_together(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  const std::vector<int> lanes = kSmall ? std::vector<int>{6, 3} : std::vector<int>{20, 5, 11};
+  std::vector<int> ascending = lanes;
+  std::sort(ascending.begin(), ascending.end());
+  MarkerHits hits(bench, lanes);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_lanes_failed_together");
+  apb[1].write_ok(AGD_TRAIN_CFG, (kLowThreshold << AGD_TRAIN_CFG_LANE_THRESHOLD_SHIFT) | kPrbsClocks);
+  bench.run(3000);
+
+  for (int end = 0; end < kEnds; end++) {
+    apb[end].write_ok(AGD_IRQ_STATUS, kIrqAll);
+    apb[end].read_ok(AGD_RETRAINS);
+  }
+  for (int lane : lanes) apb[1].read_ok(AGD_LANE_ERR(lane));
+  uint32_t pointer = log_pointer(apb[1]);
+  uint64_t steps_b = bench.monitor(1).epoch_steps;
+
+  hits.pending = kLowThreshold + 1;
+  if (!bench.run_until([&] { return hits.pending == 0; }, 60000)) {
+    bench.report().error(bench.time(), "setup: %d marker rows left unhit", hits.pending);
+    return bench.finish("plan_lanes_failed_together");
+  }
+  uint64_t hit_at = hits.last_hit;
+
+  const char* when = kSmall ? "two of 9 lanes failed" : "three of 34 lanes failed";
+  if (kSmall) {
+    LinkStatus status;
+    bool down = bench.run_until(
+        [&] {
+          if (bench.time() % 200 != 0) return false;
+          status = link_status(apb[1]);
+          return status.rx == AGD_STATE_LINK_DOWN;
+        },
+        150000);
+    std::printf("%s: B rx state %d, cause %d, %llu cycles after the last hit\n", when, status.rx, status.cause,
+                static_cast<unsigned long long>(bench.time() - hit_at));
+    if (!down || status.cause != AGD_DOWN_FEW_LANES || status.up) {
+      bench.report().error(bench.time(), "%s: B rx state %d, cause %d, link_up %d; expected LINK_DOWN with cause 2",
+                           when, status.rx, status.cause, status.up);
+    }
+    bench.run(2000);
+  } else {
+    bool degraded = bench.run_until(
+        [&] { return bench.monitor(0).carrying_flits() && bench.monitor(0).map().width == 16; }, kFailCycles);
+    if (!degraded) bench.report().error(bench.time(), "%s: A to B not at x16", when);
+    bench.run(3000);
+    check_map(bench, 0, lanes, when, 16);
+    std::printf("%s: A to B x%d mask %010llx from %llu cycles after the last hit\n", when, bench.monitor(0).map().width,
+                static_cast<unsigned long long>(bench.monitor(0).map().mask),
+                static_cast<unsigned long long>(bench.time() - hit_at));
+  }
+
+  uint32_t failed_lo = apb[1].read_ok(AGD_LANE_FAILED_LO);
+  uint32_t failed_hi = apb[1].read_ok(AGD_LANE_FAILED_HI);
+  uint64_t failed = (static_cast<uint64_t>(failed_hi) << 32) | failed_lo;
+  uint64_t expected_failed = 0;
+  for (int lane : lanes) expected_failed |= 1ull << lane;
+  uint32_t irq = apb[1].read_ok(AGD_IRQ_STATUS);
+  uint32_t wanted_irq = kIrqLaneFailed | kIrqRetrain | (kSmall ? kIrqLinkDown : 0);
+  std::vector<uint32_t> words = log_since(apb[1], pointer);
+  std::vector<uint32_t> lane_entries;
+  int retrain_entries = 0;
+  int down_entries = 0;
+  for (uint32_t word : words) {
+    uint32_t code = field(word, AGD_ERRLOG_CODE_MASK, AGD_ERRLOG_CODE_SHIFT);
+    if (code == AGD_ERR_LANE_FAILED) lane_entries.push_back(word);
+    retrain_entries += word == log_word(AGD_ERR_RETRAIN, 0, 3);
+    down_entries += word == log_word(AGD_ERR_LINK_DOWN, 0, AGD_DOWN_FEW_LANES);
+  }
+  std::string order;
+  for (uint32_t word : lane_entries) order += " " + std::to_string(field(word, AGD_ERRLOG_LANE_MASK, AGD_ERRLOG_LANE_SHIFT));
+  std::printf("%s: B LANE_FAILED %010llx, IRQ_STATUS %02x, %zu log entries, lanes in log order%s\n", when,
+              static_cast<unsigned long long>(failed), irq, words.size(), order.c_str());
+  if (failed != expected_failed || (irq & wanted_irq) != wanted_irq) {
+    bench.report().error(bench.time(), "%s: B LANE_FAILED %010llx, IRQ_STATUS %02x; expected %010llx and %02x set", when,
+                         static_cast<unsigned long long>(failed), irq, static_cast<unsigned long long>(expected_failed),
+                         wanted_irq);
+  }
+  bool in_order = lane_entries.size() == ascending.size();
+  for (size_t i = 0; in_order && i < ascending.size(); i++) {
+    in_order = lane_entries[i] == log_word(AGD_ERR_LANE_FAILED, static_cast<uint32_t>(ascending[i]), 0);
+  }
+  if (!in_order) {
+    bench.report().error(bench.time(), "%s: code 7 entries for lanes%s, expected one per failed lane, lowest first", when,
+                         order.c_str());
+  }
+  if (retrain_entries != 1 || down_entries != (kSmall ? 1 : 0) ||
+      words.size() != ascending.size() + 1 + (kSmall ? 1 : 0)) {
+    bench.report().error(bench.time(), "%s: %zu entries at B with %d retrains of cause 3 and %d LINK_DOWNs of cause 2",
+                         when, words.size(), retrain_entries, down_entries);
+  }
+  for (int lane : lanes) {
+    uint32_t count = apb[1].read_ok(AGD_LANE_ERR(lane));
+    if (count != kLowThreshold + 1) {
+      bench.report().error(bench.time(), "%s: B LANE_ERR[%d] %u for %u marker words hit", when, lane, count,
+                           kLowThreshold + 1);
+    }
+  }
+  if (bench.monitor(1).epoch_steps != steps_b) {
+    bench.report().error(bench.time(), "%s: B to A changed its map", when);
+  }
+
+  // Marks dropped and A to B retrained at full width
+  apb[1].write_ok(AGD_CMD, kCmdClearFailed | kCmdRetrain);
+  bool back = bench.run_until(
+      [&] { return bench.link_up() && bench.monitor(0).map().width == kNumLanes; }, kBringUpCycles);
+  if (!back) {
+    bench.report().error(bench.time(), "A to B not back at x%d after CMD clear_failed and retrain", kNumLanes);
+    return bench.finish("plan_lanes_failed_together");
+  }
+  bench.run(3000);
+  check_map(bench, 0, {}, "after the clear");
+  uint32_t cleared = apb[1].read_ok(AGD_LANE_FAILED_LO) | apb[1].read_ok(AGD_LANE_FAILED_HI);
+  if (cleared) bench.report().error(bench.time(), "LANE_FAILED %08x after CMD clear_failed", cleared);
+  bench.run(2000);
+  return bench.finish("plan_lanes_failed_together");
+}
+
+// DRAIN TIMEOUT AT EACH END
+// The far end times its drain from CFG propose and the proposer from CFG accept, and each raises
+// drain_timeout once, DRAIN_CFG clocks later, while the disable stays pending. First A's stream sink
+// holds B's beats, so B cannot drain and never accepts. Then B's sink holds A's beats, so B accepts
+// at once and A cannot drain. Each end's irq has drain_timeout alone enabled and is watched every
+// cycle. The slack covers the sideband receiver, which takes the frame a few cycles after its stop
+// bit leaves the far pins, and the two cycles from the event to IRQ_STATUS.
+constexpr uint32_t kDrainTimeout = 5000;
+constexpr uint64_t kDrainSlack = 32;
+constexpr int kSbCfgPropose = 5;
+constexpr int kSbCfgAccept = 6;
+
+int test_drain_timeout_ends(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  StackTracker tracker(bench);
+  SidebandLog log(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_drain_timeout_ends");
+  for (int end = 0; end < kEnds; end++) {
+    apb[end].write_ok(AGD_DRAIN_CFG, kDrainTimeout);
+    apb[end].write_ok(AGD_IRQ_ENABLE, kIrqDrainTimeout);
+  }
+  bench.run(1000);
+
+  std::array<uint64_t, kEnds> rise{};
+  std::array<uint64_t, kEnds> rises{};
+  std::array<bool, kEnds> level{};
+  bench.on_cycle.push_back([&] {
+    for (int end = 0; end < kEnds; end++) {
+      bool high = bench.irq(end);
+      if (high && !level[end]) {
+        rises[end]++;
+        if (!rise[end]) rise[end] = bench.time() - 1;
+      }
+      level[end] = high;
+    }
+  });
+
+  for (int waiting = 1; waiting >= 0; waiting--) {
+    int holder = 1 - waiting;  // holds the beats of the waiting end in its stream sink
+    const char* name = waiting == 1 ? "far end" : "proposer";
+    for (int end = 0; end < kEnds; end++) {
+      apb[end].write_ok(AGD_IRQ_STATUS, kIrqAll);
+      bench.sinks_open(end);
+      bench.source(end, kStream).gap = 0.3;
+    }
+    bench.source(waiting, kStream).gap = 0.0;
+    bench.sink(holder, kStream).hold = true;
+    std::array<uint32_t, kEnds> pointer{log_pointer(apb[0]), log_pointer(apb[1])};
+
+    // The holder's buffer full of the waiting end's beats
+    uint64_t taken = bench.model().accepted[waiting][kVcStream];
+    uint64_t still = 0;
+    bench.run_until(
+        [&] {
+          uint64_t now = bench.model().accepted[waiting][kVcStream];
+          still = now == taken ? still + 1 : 0;
+          taken = now;
+          return still >= 1000;
+        },
+        20000);
+    uint64_t delivered = bench.model().delivered[holder][kVcStream];
+    bench.run(1000);
+    if (still < 1000 || bench.model().delivered[holder][kVcStream] != delivered) {
+      bench.report().error(bench.time(), "setup: %s: the stream of end %d still flows into the held sink", name, waiting);
+    }
+    rise = {};
+    rises = {};
+    size_t proposals = log.of(0, kSbCfgPropose).size();
+    size_t switches = tracker.switches(waiting);
+    size_t accepts = log.of(1, kSbCfgAccept).size();
+
+    uint32_t mask = kStackAxi | kStackCoh;
+    tracker.expect_commit(mask);
+    apb[0].write_ok(AGD_SHADOW_CTRL, mask);
+    apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+    bench.run_until([&] { return rise[waiting] != 0; }, 3 * kDrainTimeout);
+    bench.run(kDrainSlack);
+
+    // The waiting end starts from the frame it times from
+    std::vector<SbFrame> frames = log.of(waiting == 1 ? 0 : 1, waiting == 1 ? kSbCfgPropose : kSbCfgAccept);
+    size_t before = waiting == 1 ? proposals : accepts;
+    uint64_t start = frames.size() > before ? frames[before].finish : 0;
+    std::printf("%s: CFG %s ended in cycle %llu, irq rose in cycles %llu and %llu (%llu and %llu times), %lld after "
+                "the frame plus DRAIN_CFG\n", name, waiting == 1 ? "propose" : "accept",
+                static_cast<unsigned long long>(start), static_cast<unsigned long long>(rise[0]),
+                static_cast<unsigned long long>(rise[1]), static_cast<unsigned long long>(rises[0]),
+                static_cast<unsigned long long>(rises[1]),
+                static_cast<long long>(rise[waiting]) - static_cast<long long>(start + kDrainTimeout));
+    if (!start || !rise[waiting] || rise[waiting] < start + kDrainTimeout ||
+        rise[waiting] > start + kDrainTimeout + kDrainSlack) {
+      bench.report().error(bench.time(), "%s: drain_timeout raised in cycle %llu (%llu times), the frame it times from "
+                           "ended in cycle %llu and DRAIN_CFG is %u", name,
+                           static_cast<unsigned long long>(rise[waiting]),
+                           static_cast<unsigned long long>(rises[waiting]), static_cast<unsigned long long>(start),
+                           kDrainTimeout);
+    }
+
+    // Raised once: cleared, it stays clear while the disable keeps waiting
+    apb[waiting].write_ok(AGD_IRQ_STATUS, kIrqDrainTimeout);
+    bench.run(2 * kDrainTimeout);
+    if (rises[waiting] != 1 || bench.irq(waiting)) {
+      bench.report().error(bench.time(), "%s: drain_timeout raised %llu times, irq %d after the clear", name,
+                           static_cast<unsigned long long>(rises[waiting]), bench.irq(waiting));
+    }
+    if (rises[holder]) {
+      bench.report().error(bench.time(), "%s: end %d, whose drain is not held, raised drain_timeout", name, holder);
+    }
+    if (waiting == 1 && log.of(1, kSbCfgAccept).size() != accepts) {
+      bench.report().error(bench.time(), "far end: B sent CFG accept before its drain");
+    }
+    CfgStatus status = CfgStatus::decode(apb[waiting].read_ok(AGD_CFG_STATUS));
+    if (!status.pending || tracker.switches(waiting) != switches || !(bench.quiesce_req(waiting) & kStackStream)) {
+      bench.report().error(bench.time(), "%s: pending %d, %llu switches, quiesce_req %x after the drain timeout", name,
+                           status.pending, static_cast<unsigned long long>(tracker.switches(waiting) - switches),
+                           bench.quiesce_req(waiting));
+    }
+    check_log(bench, waiting, log_since(apb[waiting], pointer[waiting]), {AGD_ERR_DRAIN_TIMEOUT}, name);
+    check_log(bench, holder, log_since(apb[holder], pointer[holder]), {}, name);
+
+    // Let go: the disable completes, and the stream comes back
+    bench.sink(holder, kStream).hold = false;
+    size_t switched = tracker.switches(0);
+    bool done = bench.run_until([&] { return tracker.switches(0) > switched && tracker.switches(1) > switched; }, 30000);
+    if (!done) {
+      bench.report().error(bench.time(), "%s: the pending disable did not complete once the sink let go", name);
+      return bench.finish("plan_drain_timeout_ends");
+    }
+    bench.run(2000);
+    tracker.expect_commit(kStacksAll);
+    apb[0].write_ok(AGD_SHADOW_CTRL, kStacksAll);
+    apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+    bench.run_until([&] { return tracker.switches(0) > switched + 1 && tracker.switches(1) > switched + 1; }, 30000);
+    bench.run(2000);
+  }
+  return bench.finish("plan_drain_timeout_ends");
+}
+
+// SPARE LANES ACROSS A RETRAIN
+// A spare carries the PRBS pattern throughout, with a spare marker word in each marker row and each
+// retrain row while its generator holds, and is checked continuously. On clean lanes no LANE_ERR
+// may count anything across a software retrain started at either end. The commanding end's last
+// spare is read every few cycles through the retrain, and the cycles of its counts are printed with
+// the retrain rows of the far transmitter, for diagnosis.
+int test_spare_errors(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  const int spare = kPhysLanes - 1;
+  int far = 1;
+  std::vector<uint64_t> rows;     // retrain rows at the far transmitter's pins
+  std::vector<uint64_t> markers;  // first rows of marker runs there
+  uint64_t rows_seen = 0;
+  uint64_t last_marker = 0;
+  for (int end = 0; end < kEnds; end++) {
+    bench.monitor(end).on_marker.push_back([&, end](const MarkerRow& row) {
+      if (end == far && row.time != last_marker + 1) markers.push_back(row.time);
+      if (end == far) last_marker = row.time;
+    });
+  }
+  bench.on_cycle.push_back([&] {
+    if (bench.monitor(far).retrain_rows == rows_seen) return;
+    rows_seen = bench.monitor(far).retrain_rows;
+    rows.push_back(bench.time() - 1);
+  });
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_spare_errors");
+  bench.run(3000);
+  for (int end = 0; end < kEnds; end++) {
+    for (int lane = 0; lane < kPhysLanes; lane++) apb[end].read_ok(AGD_LANE_ERR(lane));
+  }
+
+  for (int commander = 0; commander < kEnds; commander++) {
+    far = 1 - commander;
+    rows_seen = bench.monitor(far).retrain_rows;
+    rows.clear();
+    markers.clear();
+    uint64_t steps = bench.monitor(0).epoch_steps + bench.monitor(1).epoch_steps;
+    ApbResult command = apb[commander].write(AGD_CMD, kCmdRetrain);
+    uint32_t polled = 0;
+    while (bench.time() < command.end + 3000) {
+      ApbResult read = apb[commander].read(AGD_LANE_ERR(spare));
+      if (!read.data) continue;
+      polled += read.data;
+      std::printf("CMD retrain at end %d (PREADY in cycle %llu): its LANE_ERR[%d] read taken in cycle %llu adds %u\n",
+                  commander, static_cast<unsigned long long>(command.end), spare,
+                  static_cast<unsigned long long>(read.start + 1), read.data);
+    }
+    for (uint64_t row : rows) {
+      std::printf("retrain row at end %d's pins in cycle %llu, at end %d's pins in cycle %llu\n", far,
+                  static_cast<unsigned long long>(row), commander,
+                  static_cast<unsigned long long>(row + static_cast<uint64_t>(bench.options().delay[far])));
+    }
+    for (uint64_t row : markers) {
+      if (rows.empty() || row > rows.back()) break;
+      std::printf("marker run at end %d's pins from cycle %llu, at end %d's pins from cycle %llu\n", far,
+                  static_cast<unsigned long long>(row), commander,
+                  static_cast<unsigned long long>(row + static_cast<uint64_t>(bench.options().delay[far])));
+    }
+    if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("plan_spare_errors");
+    bench.run(3000);
+    if (bench.monitor(0).epoch_steps + bench.monitor(1).epoch_steps != steps + 2) {
+      bench.report().error(bench.time(), "setup: CMD retrain at end %d did not retrain both directions once", commander);
+    }
+    for (int end = 0; end < kEnds; end++) {
+      std::string counts;
+      uint32_t total = 0;
+      for (int lane = 0; lane < kPhysLanes; lane++) {
+        uint32_t count = apb[end].read_ok(AGD_LANE_ERR(lane)) + (end == commander && lane == spare ? polled : 0);
+        total += count;
+        counts += " " + std::to_string(count);
+      }
+      std::printf("CMD retrain at end %d: end %d LANE_ERR%s\n", commander, end, counts.c_str());
+      if (total) {
+        bench.report().error(bench.time(), "CMD retrain at end %d on clean lanes: end %d LANE_ERR%s", commander, end,
+                             counts.c_str());
+      }
+    }
+  }
+  bench.run(2000);
+  return bench.finish("plan_spare_errors");
+}
+
 // PARAMETER MISMATCH
 // Both wires rewrite one field of every PARAM, or the version of every HELLO, and give the frame a
 // good CRC-8, so each end takes a far parameter that differs from its own. Both directions of both
@@ -835,5 +1187,9 @@ LinkTestEntry plan_lane_threshold_entry("plan_lane_threshold", test_lane_thresho
 LinkTestEntry plan_skew_bound_entry("plan_skew_bound", test_skew_bound);
 LinkTestEntry plan_sideband_retry_entry("plan_sideband_retry", test_sideband_retry);
 LinkTestEntry plan_param_mismatch_entry("plan_param_mismatch", test_param_mismatch);
+LinkTestEntry plan_lanes_failed_together_entry("plan_lanes_failed_together", test_lanes_failed_together);
+LinkTestEntry plan_drain_timeout_ends_entry("plan_drain_timeout_ends", test_drain_timeout_ends);
+LinkTestEntry plan_spare_errors_entry("plan_spare_errors", test_spare_errors);
 
 }  // namespace agd
+
