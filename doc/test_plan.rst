@@ -96,6 +96,9 @@ The sideband wire decodes the frames that enter it, sampled as the receiver
 samples them. A test can name a message type, and the next frame of that type
 then has one payload bit inverted for a whole bit time, so the far end drops
 it on its CRC and the sender retransmits it.
+The wire can also rewrite chosen message bits
+of every frame of a type and give the frame the CRC-8 of its new contents, so
+the far end takes a good frame that differs from the one sent.
 
 Traffic
 ~~~~~~~
@@ -390,6 +393,14 @@ Default configuration
      - one lane 12 words late at bring-up; the map must leave it out
      - skew bound, design review 2
      - passes
+   * - ``plan_skew_bound``
+     - lane 13 of A's lanes 8 words behind the others at bring-up, then 9 behind, then 9 ahead of every
+       other lane, then no skew, each from a reset of both ends; at 8 and with no skew the map keeps the
+       lane and B marks, logs and retrains nothing; at 9 either way B marks the lane failed, logs exactly
+       one code 7 entry naming it, raises ``lane_failed``, counts one retrain, and the map of A to B takes a
+       spare one epoch past the map of B to A
+     - skew bound of 8 words, overflow names the late or early lane
+     - passes in both benches (lane 5 in the small one)
    * - ``sideband_errors``
      - six single-bit flips on the sideband wires during bring-up
      - sideband retransmit
@@ -582,6 +593,49 @@ Default configuration
        ``lane_failed`` set; CMD.clear_failed clears the mark
      - counters clear on read, lane failure
      - passes
+   * - ``plan_duplicates``
+     - A's replay timeout written to 100 clocks, below the 200-cycle round trip, and only A's stream
+       sending: 30 lone beats, then 10 bursts of 12 beats (6 at x8), so the timer resends every flit before
+       its ACK returns; every copy after the first transmission reaches B behind its expected seq, so B's
+       DUPLICATES must equal the copies at A's pins and A's REPLAYS the runs of copies there, and B's NAKS,
+       CRC_ERRORS and REPLAYS, A's DUPLICATES and ACK_OUT_OF_WINDOW and RETRAINS at both ends read 0
+     - DUPLICATES and REPLAYS exact, duplicates dropped silently, replay timer
+     - passes in both benches: 180 copies in 80 replays (120 in 80 at x8)
+   * - ``plan_replay_escalation``
+     - A's replay timeout written to 100 clocks with an escalation limit of 1, then of 0, and one lone
+       stream beat from A each time, so its flit sees expiries without ACK progress; A must send retrain
+       rows of cause 1, and RETRAINS 1, ``retrain`` and one code 4 entry of cause 1 must show at each end,
+       with only the map of A to B stepping by 1; the reset values are written back before the direction
+       resumes. The copies of the flit sent before the retrain rows are printed, not checked, because the
+       specification does not say whether the expiry that requests the retrain also replays.
+     - replay escalation to a retrain, cause 1
+     - passes in both benches, with 1 and 0 copies before the retrain rows
+   * - ``plan_lane_threshold``
+     - B's ``lane_threshold`` written to 5; one bit of lane 11's marker word (lane 3 at x8) flipped in the
+       first row of a marker run under traffic, five times: 12,000 cycles later no retrain, no mark and no
+       interrupt; the sixth: A to B leaves the lane out and takes a spare within 20,000 cycles, B's LANE_ERR
+       of the lane reads 6, LANE_FAILED and ``lane_failed`` are set, RETRAINS is 1 at each end, each end
+       logs one code 4 entry with cause 3 and B one code 7 entry naming the lane, and B to A keeps its map;
+       after CMD ``clear_failed``, five hits, a CMD ``retrain`` at B and five more hits leave the lane in,
+       and the sixth fails it again with LANE_ERR 11. LANE_ERR is read only before a count and after a
+       failure.
+     - lane error threshold, the count restarts when the direction enters ACTIVE
+     - passes in both benches, the lane out of the map about 2,700 cycles after the sixth hit
+   * - ``plan_lanes_failed_together``
+     - B's ``lane_threshold`` written to 2; the same three marker rows hit lanes 20, 5 and 11 of A's lanes
+       (6 and 3 at x8); the code 7 entries at B must name the lanes lowest first, one each, with one code 4
+       entry of cause 3, LANE_FAILED exactly these lanes and LANE_ERR 3 on each; at x32 the map of A to B is
+       x16 on the lowest 16 usable lanes, at x8 B's receive direction reaches LINK_DOWN with cause 2 and one
+       code 3 entry of cause 2; CMD ``clear_failed`` with ``retrain`` at B brings the full map back
+     - lanes marked failed together, error log order within a code, width degrade
+     - passes in both benches
+   * - ``plan_spare_errors``
+     - CMD ``retrain`` at A, then at B, on clean lanes under traffic; every LANE_ERR at both ends must read 0
+       after each; the commanding end's last spare is read every few cycles through the retrain and the
+       cycles of its counts are printed with the marker and retrain rows of the far transmitter
+     - spares checked continuously through a retrain
+     - fails in both benches (known issue): the commanding end counts 3 on every spare for each marker run
+       and for the retrain rows that reach it while its receive direction is already in RETRAIN
    * - ``errlog_wrap``
      - 17 software retrains at B: ERRLOG_PTR moves by 17 from 0 and sets ``wrapped``; the 16 entries read
        oldest first all hold code 4 alone, each stamped within 400 cycles after the cycle-counter value at
@@ -607,6 +661,14 @@ Default configuration
        a second time in 20,000 more cycles; the disable completes once the sink opens
      - drain timeout
      - passes
+   * - ``plan_drain_timeout_ends``
+     - DRAIN_CFG 5,000 at both ends and only ``drain_timeout`` enabled; A disables the stream stack while
+       A's stream sink holds B's beats, so B's drain waits, and then while B's sink holds A's beats, so A's
+       drain waits; ``irq`` of the waiting end must rise between 5,000 and 5,032 cycles after the CFG
+       propose (far end) or CFG accept (proposer) it times from left the far pins, once, with one code 6
+       entry, the disable still pending and ``quiesce_req`` held; the other end raises and logs nothing
+     - drain timeout at the far end and at the proposer
+     - passes in both benches, ``irq`` 7 cycles after the frame plus DRAIN_CFG at each end
    * - ``enable_idle_link``
      - no traffic; each stack disabled and enabled again from A; every switch at both ends' pins rides a
        sequenced empty flit; CFG_STATUS epoch follows the commits, ``switch_seq`` equals the seq of the far
@@ -698,6 +760,26 @@ Default configuration
        the wire mended brings the link up and traffic flows both ways
      - LINK_DOWN cause 3 before the first HELLO is acknowledged
      - passes at seeds 1 and 2
+   * - ``plan_sideband_retry``
+     - sideband from B to A cut from reset, so no HELLO is acknowledged; A's ``retry_max`` written to 2 with
+       a 1,250-clock timeout and B's to 0 before the first frame: exactly 3 HELLOs from A and 1 from B, each
+       a copy of the first, starting between the timeout and the timeout plus one slot after the one before
+       ended; A's transmitter reads LINK_DOWN no earlier than 2 cycles before the expiry of its last HELLO
+       and within a slot after it; B answers each HELLO of A with one ACK, after its own sideband has failed
+       too; then from reset values, A's limit lowered to 2 once its fourth HELLO has started: exactly 4 from
+       A and 9 from B; both ends in LINK_DOWN with cause 3, only code 3 entries with cause 3, still down after
+       CMD ``clear_failed`` and ``retrain`` with RETRAINS 0; no port ready and no lane valid until the reset
+       with the wire mended
+     - sideband retry limit, the limit read at each expiry
+     - passes in both benches; LINK_DOWN read 13 cycles after the expiry
+   * - ``plan_param_mismatch``
+     - both sideband wires rewrite bit 0 of one PARAM field in every frame (lane count, spare count, seq
+       width, replay depth, receive buffer depth, in turn) or bit 1 of the HELLO version, with a good
+       CRC-8, from a reset of both ends; both ends reach LINK_DOWN in both directions with cause 1,
+       ``link_down``, only code 3 entries with cause 1, no port ready and no lane valid, and no change after
+       CMD ``clear_failed`` and ``retrain`` (RETRAINS 0); a reset with clean wires brings the link up
+     - LINK_DOWN cause 1, parameter exchange
+     - passes in both benches, one code 3 entry at each end in every round
    * - ``down_sideband_active``
      - under traffic on every stack, every frame from A has one bit inverted and A starts a remote read; the
        read ends with PSLVERR; A and then B (whose retrain request gets no acknowledgment) reach LINK_DOWN
@@ -956,7 +1038,12 @@ expected at x8.
 The small bench also runs ``cut_during_replay``, ``poison``,
 ``stack_toggle``, ``sideband_errors``, ``reset_repeat`` and
 ``commit_back_to_back`` as in the default bench, with lane 4 cut in
-``cut_during_replay``. All six pass at seed 1. ``poison_retrain``,
+``cut_during_replay``. All six pass at seed 1.
+
+The nine ``plan_*`` tests run in both benches, with lane 3 for the
+threshold, lanes 6 and 3 failed together, lane 5 for the skew bound and lane 8
+as the spare. At x8 the two failed lanes leave 7 usable lanes, so that test
+expects LINK_DOWN with cause 2 where the default bench expects x16. ``poison_retrain``,
 ``errlog_wrap``, ``drain_timeout``, ``reconfig_stall``,
 ``remote_sideband_errors``, ``remote_far_reset``, ``reset_remote_pending`` and
 ``axi_stack_toggle`` also passed once at seed 1 in the small bench, and are
@@ -1426,7 +1513,18 @@ Every other test of the small bench passes with the rules. ``payload_x8``
 gives 93.70% each way, and ``credit_start`` 28, 35 and 32 cycles at seed 1,
 as it does without the rules.
 
-No test is listed in the known-issues file at present.
+``plan_spare_errors`` fails in both benches and is listed in the
+known-issues file with its traced cycles. A spare is checked continuously and
+carries a spare marker word in every marker row and retrain row, and in
+ACTIVE those words count nothing. An end whose receive direction is already in
+RETRAIN, though, counts 3 errors on every spare for each marker run and for
+the pair of retrain rows of the far transmitter that reach it: the two spare
+marker words and the word after them. After CMD ``retrain`` every spare of the
+commanding end reads 3 or 6 in LANE_ERR on clean lanes. The errors fall before
+TRAIN, so they should not enter the PRBS test of the spare. Whether a
+``lane_threshold`` below 3 can refuse a spare for them was not tested.
+
+The ``plan_*`` tests were run at seed 1 only.
 
 Not covered yet
 ---------------

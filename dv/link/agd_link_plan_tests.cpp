@@ -92,26 +92,25 @@ uint32_t log_word(uint32_t code, uint32_t lane, uint32_t detail) {
   return code | (lane << AGD_ERRLOG_LANE_SHIFT) | (detail << AGD_ERRLOG_DETAIL_SHIFT);
 }
 
-// Expects exactly the entries given, in any order
-void check_log(Bench& bench, int end, std::vector<uint32_t> words, std::vector<uint32_t> expected, const char* when) {
-  std::vector<uint32_t> seen = words;
-  std::sort(words.begin(), words.end());
-  std::sort(expected.begin(), expected.end());
-  if (words == expected) return;
+std::string hex_list(const std::vector<uint32_t>& words) {
   std::string list;
-  for (uint32_t word : seen) {
+  for (uint32_t word : words) {
     char text[16];
     std::snprintf(text, sizeof text, " %08x", word);
     list += text;
   }
-  std::string wanted;
-  for (uint32_t word : expected) {
-    char text[16];
-    std::snprintf(text, sizeof text, " %08x", word);
-    wanted += text;
-  }
-  bench.report().error(bench.time(), "%s: end %d logged%s, expected%s", when, end, list.empty() ? " nothing" : list.c_str(),
-                       wanted.empty() ? " nothing" : wanted.c_str());
+  return list.empty() ? " nothing" : list;
+}
+
+// Expects exactly the entries given, in any order
+void check_log(Bench& bench, int end, const std::vector<uint32_t>& words, std::vector<uint32_t> expected,
+               const char* when) {
+  std::vector<uint32_t> sorted = words;
+  std::sort(sorted.begin(), sorted.end());
+  std::sort(expected.begin(), expected.end());
+  if (sorted == expected) return;
+  bench.report().error(bench.time(), "%s: end %d logged%s, expected%s", when, end, hex_list(words).c_str(),
+                       hex_list(expected).c_str());
 }
 
 // QUIET PINS
@@ -356,6 +355,87 @@ int test_duplicates(BenchOptions& options) {
   }
   bench.run(3000);
   return bench.finish("plan_duplicates");
+}
+
+// REPLAY ESCALATION
+// With the replay timeout below the round trip, a lone flit of A sees expiries without ACK progress.
+// An expiry that finds the escalation limit already counted requests a retrain of A's transmit
+// direction with cause 1: at the second expiry with a limit of 1, at the first with 0. A sends its
+// retrain rows with cause 1, B retrains its receive direction on them, and each end counts and logs
+// one retrain of cause 1. The reset values come back before the direction resumes.
+int test_replay_escalation(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_replay_escalation");
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).enabled = false;
+    bench.sinks_open(end);
+  }
+  Source& stream = bench.source(0, kStream);
+  stream.enabled = true;
+  stream.gap = 1.0;
+  bench.run(3000);
+
+  uint64_t copies = 0;
+  bool counting = false;
+  bench.checker().sequenced_listeners.push_back([&](const FlitSeen& seen, bool first) {
+    if (counting && seen.end == 0 && !first) copies++;
+  });
+
+  constexpr uint32_t kReplayCause = 1;
+  for (uint32_t escalate : {1u, 0u}) {
+    char name[32];
+    std::snprintf(name, sizeof name, "escalation limit %u", escalate);
+    std::array<uint32_t, kEnds> pointer{};
+    for (int end = 0; end < kEnds; end++) {
+      apb[end].write_ok(AGD_IRQ_STATUS, kIrqAll);
+      apb[end].read_ok(AGD_RETRAINS);
+      pointer[end] = log_pointer(apb[end]);
+    }
+    uint64_t steps_a = bench.monitor(0).epoch_steps;
+    uint64_t steps_b = bench.monitor(1).epoch_steps;
+    uint64_t rows = bench.monitor(0).retrain_rows;
+    uint32_t replay_cfg = (AGD_REPLAY_CFG_RESET & ~(AGD_REPLAY_CFG_TIMEOUT_MASK | AGD_REPLAY_CFG_ESCALATE_MASK)) |
+                          (escalate << AGD_REPLAY_CFG_ESCALATE_SHIFT) | kShortReplayTimeout;
+    apb[0].write_ok(AGD_REPLAY_CFG, replay_cfg);
+    copies = 0;
+    counting = true;
+    stream.present_once = true;
+    bool retrained = bench.run_until([&] { return bench.monitor(0).retrain_rows != rows; }, 5000);
+    counting = false;
+    apb[0].write_ok(AGD_REPLAY_CFG, AGD_REPLAY_CFG_RESET);
+    std::printf("%s: retrain rows at A's pins %s, cause %d, %llu copies before them\n", name,
+                retrained ? "seen" : "not seen", bench.monitor(0).last_retrain_cause,
+                static_cast<unsigned long long>(copies));
+    if (!retrained || bench.monitor(0).last_retrain_cause != static_cast<int>(kReplayCause)) {
+      bench.report().error(bench.time(), "%s: no retrain rows of cause 1 from A for a flit never acknowledged in time",
+                           name);
+    }
+    if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("plan_replay_escalation");
+    bench.run(3000);
+
+    std::array<uint32_t, kEnds> retrains{apb[0].read_ok(AGD_RETRAINS), apb[1].read_ok(AGD_RETRAINS)};
+    std::array<uint32_t, kEnds> irq{apb[0].read_ok(AGD_IRQ_STATUS), apb[1].read_ok(AGD_IRQ_STATUS)};
+    std::printf("%s: RETRAINS %u and %u, IRQ_STATUS %02x and %02x, map steps %llu and %llu\n", name, retrains[0],
+                retrains[1], irq[0], irq[1], static_cast<unsigned long long>(bench.monitor(0).epoch_steps - steps_a),
+                static_cast<unsigned long long>(bench.monitor(1).epoch_steps - steps_b));
+    if (retrains[0] != 1 || retrains[1] != 1 || !(irq[0] & kIrqRetrain) || !(irq[1] & kIrqRetrain) ||
+        bench.monitor(0).epoch_steps != steps_a + 1 || bench.monitor(1).epoch_steps != steps_b) {
+      bench.report().error(bench.time(), "%s: RETRAINS %u and %u, IRQ_STATUS %02x and %02x; expected one retrain of A "
+                           "to B", name, retrains[0], retrains[1], irq[0], irq[1]);
+    }
+    for (int end = 0; end < kEnds; end++) {
+      check_log(bench, end, log_since(apb[end], pointer[end]), {log_word(AGD_ERR_RETRAIN, 0, kReplayCause)}, name);
+    }
+  }
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) {
+      bench.source(end, port).enabled = true;
+      bench.source(end, port).gap = 0.3;
+    }
+  }
+  bench.run(3000);
+  return bench.finish("plan_replay_escalation");
 }
 
 // LANE ERROR THRESHOLD
@@ -1190,6 +1270,7 @@ LinkTestEntry plan_param_mismatch_entry("plan_param_mismatch", test_param_mismat
 LinkTestEntry plan_lanes_failed_together_entry("plan_lanes_failed_together", test_lanes_failed_together);
 LinkTestEntry plan_drain_timeout_ends_entry("plan_drain_timeout_ends", test_drain_timeout_ends);
 LinkTestEntry plan_spare_errors_entry("plan_spare_errors", test_spare_errors);
+LinkTestEntry plan_replay_escalation_entry("plan_replay_escalation", test_replay_escalation);
 
 }  // namespace agd
 
