@@ -482,6 +482,14 @@ Default configuration
        the checker takes the poisoned flit as sent but not its trailer
      - poison
      - passes
+   * - ``plan_poison_hold``
+     - only A's stream, one beat at a time; three CMD.poison writes on a quiet link poison nothing for
+       3,000 cycles, then exactly the flit of the next beat, the seq after the last one sent, and B counts 1;
+       a request, a beat, a second request and a beat poison both flits and B counts 2; a request held when
+       B is reset poisons none of the beats after the new link up. The monitor allows exactly the poisoned
+       flits expected, so any other bad CRC at A's pins fails the test.
+     - poison request held, merged and cancelled by a link reset
+     - passes in both benches
    * - ``poison_retrain``
      - six rounds under saturated traffic, each a CMD.poison at A with a CMD.retrain at A: four in the same
        write, two in the write just after it. Each round must show exactly one bad CRC at the pins (zlib) and,
@@ -666,9 +674,11 @@ Default configuration
        A's stream sink holds B's beats, so B's drain waits, and then while B's sink holds A's beats, so A's
        drain waits; ``irq`` of the waiting end must rise between 5,000 and 5,032 cycles after the CFG
        propose (far end) or CFG accept (proposer) it times from left the far pins, once, with one code 6
-       entry, the disable still pending and ``quiesce_req`` held; the other end raises and logs nothing
-     - drain timeout at the far end and at the proposer
-     - passes in both benches, ``irq`` 7 cycles after the frame plus DRAIN_CFG at each end
+       entry stamped with the cycle counter of the cycle in which ``irq`` rose (0 in the second cycle after
+       ``rst_n`` rises), the disable still pending and ``quiesce_req`` held; the other end raises and logs
+       nothing
+     - drain timeout at the far end and at the proposer, error log timestamp
+     - passes in both benches, ``irq`` 8 cycles after the frame plus DRAIN_CFG at each end
    * - ``enable_idle_link``
      - no traffic; each stack disabled and enabled again from A; every switch at both ends' pins rides a
        sequenced empty flit; CFG_STATUS epoch follows the commits, ``switch_seq`` equals the seq of the far
@@ -1040,7 +1050,7 @@ The small bench also runs ``cut_during_replay``, ``poison``,
 ``commit_back_to_back`` as in the default bench, with lane 4 cut in
 ``cut_during_replay``. All six pass at seed 1.
 
-The nine ``plan_*`` tests run in both benches, with lane 3 for the
+The ten ``plan_*`` tests run in both benches, with lane 3 for the
 threshold, lanes 6 and 3 failed together, lane 5 for the skew bound and lane 8
 as the spare. At x8 the two failed lanes leave 7 usable lanes, so that test
 expects LINK_DOWN with cause 2 where the default bench expects x16. ``poison_retrain``,

@@ -438,6 +438,100 @@ int test_replay_escalation(BenchOptions& options) {
   return bench.finish("plan_replay_escalation");
 }
 
+// POISON REQUESTS HELD, MERGED AND CANCELLED
+// A poison request waits for the first transmission of the next new sequenced flit, so on a quiet
+// link three CMD poison writes poison nothing until A sends a beat, and then exactly that flit, the
+// seq after the last one sent. A request taken after the poisoned flit has started poisons the next
+// new flit. A link reset cancels a held request. The monitor allows exactly the poisoned flits
+// expected, so any other bad CRC at A's pins fails the test.
+int test_poison_hold(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_poison_hold");
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).enabled = false;
+    bench.sinks_open(end);
+  }
+  Source& stream = bench.source(0, kStream);
+  stream.enabled = true;
+  stream.gap = 1.0;
+  bench.run(3000);
+
+  std::vector<int> poisoned;
+  bench.monitor(0).on_flit.push_back([&](const FlitSeen& seen) {
+    if (seen.poisoned) poisoned.push_back(seen.trailer.seq);
+  });
+  auto send_beat = [&] {
+    uint64_t delivered = bench.model().delivered[1][kVcStream];
+    stream.present_once = true;
+    bool arrived = bench.run_until([&] { return bench.model().delivered[1][kVcStream] > delivered; }, 5000);
+    if (!arrived) bench.report().error(bench.time(), "a lone stream beat of A did not arrive");
+    bench.run(1000);
+  };
+
+  // Held on a quiet link, three requests merged into one
+  apb[1].read_ok(AGD_CRC_ERRORS);
+  bench.monitor(0).bad_crc_allowed = 1;
+  int next_seq = seq_add(bench.checker().last_seq(0), 1);
+  for (int write = 0; write < 3; write++) apb[0].write_ok(AGD_CMD, kCmdPoison);
+  bench.run(3000);
+  size_t early = poisoned.size();
+  send_beat();
+  uint32_t errors = apb[1].read_ok(AGD_CRC_ERRORS);
+  std::printf("three requests on a quiet link: %zu poisoned flits before the beat, seqs", early);
+  for (int seq : poisoned) std::printf(" %d", seq);
+  std::printf(" (next new seq %d), B's CRC_ERRORS %u\n", next_seq, errors);
+  if (early || poisoned.size() != 1 || poisoned[0] != next_seq || errors != 1) {
+    bench.report().error(bench.time(), "three merged requests on a quiet link: %zu poisoned flits (%zu before any new "
+                         "flit), B counts %u; expected one, seq %d, and 1", poisoned.size(), early, errors, next_seq);
+  }
+
+  // A second request after the first flit has started poisons the next new flit
+  poisoned.clear();
+  bench.monitor(0).bad_crc_allowed = 2;
+  apb[0].write_ok(AGD_CMD, kCmdPoison);
+  send_beat();
+  int first_seq = bench.checker().last_seq(0);
+  apb[0].write_ok(AGD_CMD, kCmdPoison);
+  send_beat();
+  int second_seq = bench.checker().last_seq(0);
+  errors = apb[1].read_ok(AGD_CRC_ERRORS);
+  std::printf("two requests, one per flit: poisoned seqs");
+  for (int seq : poisoned) std::printf(" %d", seq);
+  std::printf(" (new seqs %d and %d), B's CRC_ERRORS %u\n", first_seq, second_seq, errors);
+  if (poisoned != std::vector<int>{first_seq, second_seq} || errors != 2) {
+    bench.report().error(bench.time(), "two requests one flit apart: %zu poisoned flits, B counts %u; expected seqs %d "
+                         "and %d, and 2", poisoned.size(), errors, first_seq, second_seq);
+  }
+
+  // A link reset drops a held request
+  poisoned.clear();
+  bench.monitor(0).bad_crc_allowed = 0;
+  apb[0].write_ok(AGD_CMD, kCmdPoison);
+  bench.run(500);
+  bench.set_reset(1, true);
+  bench.run(40);
+  bench.set_reset(1, false);
+  if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("plan_poison_hold");
+  bench.run(2000);
+  for (int beat = 0; beat < 3; beat++) send_beat();
+  errors = apb[1].read_ok(AGD_CRC_ERRORS);
+  std::printf("request held across a reset of B: %zu poisoned flits, B's CRC_ERRORS %u\n", poisoned.size(), errors);
+  if (!poisoned.empty() || errors) {
+    bench.report().error(bench.time(), "a request held at a link reset poisoned %zu flits, B counts %u", poisoned.size(),
+                         errors);
+  }
+
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) {
+      bench.source(end, port).enabled = true;
+      bench.source(end, port).gap = 0.3;
+    }
+  }
+  bench.run(3000);
+  return bench.finish("plan_poison_hold");
+}
+
 // LANE ERROR THRESHOLD
 // B's threshold is lowered to 5. One marker word of a lane of A's map is hit in each of five marker
 // runs: the count is not above the threshold and nothing happens. The sixth marks the lane failed
@@ -971,7 +1065,8 @@ int test_lanes_failed_together(BenchOptions& options) {
 // holds B's beats, so B cannot drain and never accepts. Then B's sink holds A's beats, so B accepts
 // at once and A cannot drain. Each end's irq has drain_timeout alone enabled and is watched every
 // cycle. The slack covers the sideband receiver, which takes the frame a few cycles after its stop
-// bit leaves the far pins, and the two cycles from the event to IRQ_STATUS.
+// bit leaves the far pins, and the two cycles from the event to IRQ_STATUS. The log entry must carry
+// the cycle counter of the cycle in which irq rose.
 constexpr uint32_t kDrainTimeout = 5000;
 constexpr uint64_t kDrainSlack = 32;
 constexpr int kSbCfgPropose = 5;
@@ -997,7 +1092,7 @@ int test_drain_timeout_ends(BenchOptions& options) {
       bool high = bench.irq(end);
       if (high && !level[end]) {
         rises[end]++;
-        if (!rise[end]) rise[end] = bench.time() - 1;
+        if (!rise[end]) rise[end] = bench.time();
       }
       level[end] = high;
     }
@@ -1084,6 +1179,17 @@ int test_drain_timeout_ends(BenchOptions& options) {
     }
     check_log(bench, waiting, log_since(apb[waiting], pointer[waiting]), {AGD_ERR_DRAIN_TIMEOUT}, name);
     check_log(bench, holder, log_since(apb[holder], pointer[holder]), {}, name);
+
+    // The entry is written two cycles after the event, as the IRQ_STATUS bit is set, and stamped with
+    // the cycle counter, 0 in the first cycle after reset: the second after rst_n rises
+    uint32_t stamp = apb[waiting].read_ok(AGD_ERRLOG_TIME(pointer[waiting]));
+    uint64_t counter = rise[waiting] - (bench.released_at(waiting) + 2);
+    std::printf("%s: drain timeout entry stamped %u, irq rose at counter value %llu\n", name, stamp,
+                static_cast<unsigned long long>(counter));
+    if (stamp != static_cast<uint32_t>(counter)) {
+      bench.report().error(bench.time(), "%s: drain timeout entry stamped %u, its event set IRQ_STATUS at counter value "
+                           "%llu", name, stamp, static_cast<unsigned long long>(counter));
+    }
 
     // Let go: the disable completes, and the stream comes back
     bench.sink(holder, kStream).hold = false;
@@ -1271,6 +1377,7 @@ LinkTestEntry plan_lanes_failed_together_entry("plan_lanes_failed_together", tes
 LinkTestEntry plan_drain_timeout_ends_entry("plan_drain_timeout_ends", test_drain_timeout_ends);
 LinkTestEntry plan_spare_errors_entry("plan_spare_errors", test_spare_errors);
 LinkTestEntry plan_replay_escalation_entry("plan_replay_escalation", test_replay_escalation);
+LinkTestEntry plan_poison_hold_entry("plan_poison_hold", test_poison_hold);
 
 }  // namespace agd
 
