@@ -782,6 +782,14 @@ Default configuration
        with the wire mended
      - sideband retry limit, the limit read at each expiry
      - passes in both benches; LINK_DOWN read 13 cycles after the expiry
+   * - ``plan_sideband_order``
+     - A queues three sideband messages behind one in flight, twice: COMMIT, CMD ``retrain`` and a remote
+       read of B's ID, then CMD ``retrain``, COMMIT and the remote read; A's frames must carry the first
+       message, then the other of CFG propose and RETRAIN (MAP and RETRAIN of the retrain may come
+       between), and the register read after both; the read returns the ID
+     - sideband message order by client
+     - passes in both benches: CFG propose, RETRAIN, register read, MAP; then RETRAIN, CFG propose, MAP,
+       register read
    * - ``plan_param_mismatch``
      - both sideband wires rewrite bit 0 of one PARAM field in every frame (lane count, spare count, seq
        width, replay depth, receive buffer depth, in turn) or bit 1 of the HELLO version, with a good
@@ -1050,7 +1058,7 @@ The small bench also runs ``cut_during_replay``, ``poison``,
 ``commit_back_to_back`` as in the default bench, with lane 4 cut in
 ``cut_during_replay``. All six pass at seed 1.
 
-The ten ``plan_*`` tests run in both benches, with lane 3 for the
+The eleven ``plan_*`` tests run in both benches, with lane 3 for the
 threshold, lanes 6 and 3 failed together, lane 5 for the skew bound and lane 8
 as the spare. At x8 the two failed lanes leave 7 usable lanes, so that test
 expects LINK_DOWN with cause 2 where the default bench expects x16. ``poison_retrain``,

@@ -162,6 +162,11 @@ class QuietWatch {
 // SIDEBAND FRAMES AT THE PINS
 constexpr int kSbHello = 1;
 constexpr int kSbParam = 2;
+constexpr int kSbRetrain = 3;
+constexpr int kSbMap = 4;
+constexpr int kSbCfgPropose = 5;
+constexpr int kSbCfgAccept = 6;
+constexpr int kSbRegRead = 7;
 constexpr int kSbAck = 10;
 constexpr uint64_t kSbBitClocks = 8;
 constexpr uint64_t kSbFrameClocks = 74 * kSbBitClocks;
@@ -530,6 +535,79 @@ int test_poison_hold(BenchOptions& options) {
   }
   bench.run(3000);
   return bench.finish("plan_poison_hold");
+}
+
+// SIDEBAND MESSAGE ORDER
+// One message is in flight at a time, and queued messages go out link manager first, then
+// configuration, then register access. A queues three at once behind a message in flight: a CFG
+// propose in flight with a RETRAIN and a register read queued, then a RETRAIN in flight with a CFG
+// propose and a register read queued. The register read must leave last in both rounds. MAP
+// messages of the retrain may come in between, as they belong to the link manager too.
+
+const char* sb_name(int type) {
+  static const char* const names[] = {"type 0", "HELLO", "PARAM", "RETRAIN", "MAP", "CFG propose", "CFG accept",
+                                      "register read", "register write", "register response", "ACK"};
+  return type >= 0 && type <= 10 ? names[type] : "reserved type";
+}
+
+int test_sideband_order(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  StackTracker tracker(bench);
+  SidebandLog log(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_sideband_order");
+  bench.run(3000);
+
+  for (int round = 0; round < 2; round++) {
+    bool commit_first = round == 0;
+    size_t from = log.frames[0].size();
+    tracker.expect_commit(kStacksAll);
+    if (commit_first) {
+      apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+      apb[0].write_ok(AGD_CMD, kCmdRetrain);
+    } else {
+      apb[0].write_ok(AGD_CMD, kCmdRetrain);
+      apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+    }
+    apb[0].set_limit(ApbPort::kRemoteLimit);
+    ApbResult read = apb[0].read(kRemoteBase + AGD_ID);
+    apb[0].set_limit(ApbPort::kLocalLimit);
+    if (!read.ok() || read.data != kIdValue) {
+      bench.report().error(bench.time(), "round %d: remote ID read ended with %s, 0x%08x", round,
+                           apb_status_name(read.status), read.data);
+    }
+    if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("plan_sideband_order");
+    bench.run(3000);
+
+    std::vector<SbFrame> sent;
+    std::string order;
+    for (size_t i = from; i < log.frames[0].size(); i++) {
+      if (log.frames[0][i].type() == kSbAck) continue;
+      sent.push_back(log.frames[0][i]);
+      order += std::string(" ") + sb_name(log.frames[0][i].type());
+    }
+    std::printf("round %d (%s first): A sent%s\n", round, commit_first ? "COMMIT" : "CMD retrain", order.c_str());
+    int first = commit_first ? kSbCfgPropose : kSbRetrain;
+    int second = commit_first ? kSbRetrain : kSbCfgPropose;
+    bool ok = sent.size() >= 3 && sent[0].type() == first;
+    size_t at = 1;
+    while (ok && at < sent.size() && (sent[at].type() == kSbMap || sent[at].type() == kSbRetrain) && sent[at].type() != second) {
+      at++;
+    }
+    ok = ok && at < sent.size() && sent[at].type() == second;
+    size_t reads = 0;
+    for (size_t i = 0; i < sent.size(); i++) {
+      if (sent[i].type() != kSbRegRead) continue;
+      reads++;
+      ok = ok && i > at;
+    }
+    if (!ok || reads != 1) {
+      bench.report().error(bench.time(), "round %d: A sent%s; expected %s, then %s before the register read", round,
+                           order.c_str(), sb_name(first), sb_name(second));
+    }
+  }
+  bench.run(2000);
+  return bench.finish("plan_sideband_order");
 }
 
 // LANE ERROR THRESHOLD
@@ -1069,8 +1147,6 @@ int test_lanes_failed_together(BenchOptions& options) {
 // the cycle counter of the cycle in which irq rose.
 constexpr uint32_t kDrainTimeout = 5000;
 constexpr uint64_t kDrainSlack = 32;
-constexpr int kSbCfgPropose = 5;
-constexpr int kSbCfgAccept = 6;
 
 int test_drain_timeout_ends(BenchOptions& options) {
   Bench bench(options);
@@ -1378,6 +1454,7 @@ LinkTestEntry plan_drain_timeout_ends_entry("plan_drain_timeout_ends", test_drai
 LinkTestEntry plan_spare_errors_entry("plan_spare_errors", test_spare_errors);
 LinkTestEntry plan_replay_escalation_entry("plan_replay_escalation", test_replay_escalation);
 LinkTestEntry plan_poison_hold_entry("plan_poison_hold", test_poison_hold);
+LinkTestEntry plan_sideband_order_entry("plan_sideband_order", test_sideband_order);
 
 }  // namespace agd
 
