@@ -790,6 +790,14 @@ Default configuration
      - sideband message order by client
      - passes in both benches: CFG propose, RETRAIN, register read, MAP; then RETRAIN, CFG propose, MAP,
        register read
+   * - ``plan_response_first``
+     - three rounds: COMMIT at A, then A's remote read of B's ID and B's remote read of A's ID started in
+       the same cycle, so that B's request reaches A while A's CFG propose is still in flight and A's own
+       read waits; once the propose is acknowledged, A's register response must leave ahead of its register
+       read; both reads return the ID; every frame of both ends is printed with its cycles
+     - own responses ahead of own requests, both ends starting a remote access at once
+     - fails in both benches (known issue): A sends its read first and the response one frame later, about
+       1,200 cycles late
    * - ``plan_param_mismatch``
      - both sideband wires rewrite bit 0 of one PARAM field in every frame (lane count, spare count, seq
        width, replay depth, receive buffer depth, in turn) or bit 1 of the HELLO version, with a good
@@ -1058,7 +1066,7 @@ The small bench also runs ``cut_during_replay``, ``poison``,
 ``commit_back_to_back`` as in the default bench, with lane 4 cut in
 ``cut_during_replay``. All six pass at seed 1.
 
-The eleven ``plan_*`` tests run in both benches, with lane 3 for the
+The twelve ``plan_*`` tests run in both benches, with lane 3 for the
 threshold, lanes 6 and 3 failed together, lane 5 for the skew bound and lane 8
 as the spare. At x8 the two failed lanes leave 7 usable lanes, so that test
 expects LINK_DOWN with cause 2 where the default bench expects x16. ``poison_retrain``,
@@ -1541,6 +1549,12 @@ marker words and the word after them. After CMD ``retrain`` every spare of the
 commanding end reads 3 or 6 in LANE_ERR on clean lanes. The errors fall before
 TRAIN, so they should not enter the PRBS test of the spare. Whether a
 ``lane_threshold`` below 3 can refuse a spare for them was not tested.
+
+``plan_response_first`` fails in both benches and is listed in the
+known-issues file with its cycles. When an end's own register request and its
+response to a far request both wait behind another message, it sends the
+request first, so the far access waits one more frame and its ACK, about 1,200
+cycles. The specification has the response go first.
 
 The ``plan_*`` tests were run at seed 1 only.
 

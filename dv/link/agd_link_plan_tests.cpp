@@ -610,6 +610,73 @@ int test_sideband_order(BenchOptions& options) {
   return bench.finish("plan_sideband_order");
 }
 
+// RESPONSE AHEAD OF REQUEST
+// An end sends its own register responses ahead of its own register requests. A's CFG propose is
+// in flight when A queues a remote read and B's remote read of A arrives, so once the propose is
+// acknowledged A holds a response and a request of the same client: the response must leave first.
+constexpr int kSbRegResponse = 9;
+
+int test_response_first(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  StackTracker tracker(bench);
+  SidebandLog log(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_response_first");
+  bench.run(3000);
+
+  for (int round = 0; round < 3; round++) {
+    size_t from = log.frames[0].size();
+    uint64_t round_start = bench.time();
+    tracker.expect_commit(kStacksAll);
+    apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+    bench.run(static_cast<uint64_t>(round) * 100);
+    std::printf("round %d: COMMIT at A from cycle %llu, remote reads at both ends from cycle %llu\n", round,
+                static_cast<unsigned long long>(round_start), static_cast<unsigned long long>(bench.time()));
+    for (int end = 0; end < kEnds; end++) {
+      apb[end].set_limit(ApbPort::kRemoteLimit);
+      apb[end].start(kRemoteBase + AGD_ID, false);
+    }
+    apb_both(bench, apb[0], apb[1]);
+    for (int end = 0; end < kEnds; end++) {
+      apb[end].set_limit(ApbPort::kLocalLimit);
+      const ApbResult& read = apb[end].result();
+      if (!read.ok() || read.data != kIdValue) {
+        bench.report().error(bench.time(), "round %d: end %d remote ID read ended with %s, 0x%08x", round, end,
+                             apb_status_name(read.status), read.data);
+      }
+    }
+    bench.run(3000);
+
+    std::string order;
+    int response = -1;
+    int request = -1;
+    int index = 0;
+    for (size_t i = from; i < log.frames[0].size(); i++) {
+      int type = log.frames[0][i].type();
+      if (type == kSbAck) continue;
+      order += std::string(" ") + sb_name(type);
+      if (type == kSbRegResponse && response < 0) response = index;
+      if (type == kSbRegRead && request < 0) request = index;
+      index++;
+    }
+    std::printf("round %d: A sent%s\n", round, order.c_str());
+    for (int end = 0; end < kEnds; end++) {
+      for (const SbFrame& frame : log.frames[end]) {
+        if (frame.start < round_start) continue;
+        std::printf("round %d: end %d %s tag %d from cycle %llu to %llu\n", round, end, sb_name(frame.type()),
+                    frame.type() == kSbAck ? static_cast<int>(frame.bits(3, 0)) : frame.tag(),
+                    static_cast<unsigned long long>(frame.start), static_cast<unsigned long long>(frame.finish));
+      }
+    }
+    if (response < 0 || request < 0 || response > request) {
+      bench.report().error(bench.time(), "round %d: A sent%s; expected its register response ahead of its register read",
+                           round, order.c_str());
+    }
+  }
+  bench.run(2000);
+  return bench.finish("plan_response_first");
+}
+
 // LANE ERROR THRESHOLD
 // B's threshold is lowered to 5. One marker word of a lane of A's map is hit in each of five marker
 // runs: the count is not above the threshold and nothing happens. The sixth marks the lane failed
@@ -1455,6 +1522,7 @@ LinkTestEntry plan_spare_errors_entry("plan_spare_errors", test_spare_errors);
 LinkTestEntry plan_replay_escalation_entry("plan_replay_escalation", test_replay_escalation);
 LinkTestEntry plan_poison_hold_entry("plan_poison_hold", test_poison_hold);
 LinkTestEntry plan_sideband_order_entry("plan_sideband_order", test_sideband_order);
+LinkTestEntry plan_response_first_entry("plan_response_first", test_response_first);
 
 }  // namespace agd
 
