@@ -798,6 +798,15 @@ Default configuration
      - own responses ahead of own requests, both ends starting a remote access at once
      - fails in both benches (known issue): A sends its read first and the response one frame later, about
        1,200 cycles late
+   * - ``plan_stale_response``
+     - B's FAST_CAP at 9; B's register response to A's remote ID read dropped on the wire four times, so its
+       fifth copy arrives long after A's access ended with PSLVERR exactly 4 x 1,600 + 3 cycles after its
+       setup; A's next remote read of FAST_CAP, under way when the old response arrives, must return 9 or
+       time out in the same way, never the old data; a third read returns 9; ``remote_timeout`` and one code
+       8 entry per timeout
+     - response with an old access number dropped, remote timeout
+     - passes in both benches: B answers the second read after the fifth copy of the first response, and
+       it returns 9 after 5,402 cycles
    * - ``plan_param_mismatch``
      - both sideband wires rewrite bit 0 of one PARAM field in every frame (lane count, spare count, seq
        width, replay depth, receive buffer depth, in turn) or bit 1 of the HELLO version, with a good
@@ -1066,7 +1075,7 @@ The small bench also runs ``cut_during_replay``, ``poison``,
 ``commit_back_to_back`` as in the default bench, with lane 4 cut in
 ``cut_during_replay``. All six pass at seed 1.
 
-The twelve ``plan_*`` tests run in both benches, with lane 3 for the
+The thirteen ``plan_*`` tests run in both benches, with lane 3 for the
 threshold, lanes 6 and 3 failed together, lane 5 for the skew bound and lane 8
 as the spare. At x8 the two failed lanes leave 7 usable lanes, so that test
 expects LINK_DOWN with cause 2 where the default bench expects x16. ``poison_retrain``,

@@ -677,6 +677,88 @@ int test_response_first(BenchOptions& options) {
   return bench.finish("plan_response_first");
 }
 
+// STALE REMOTE RESPONSE
+// B's response to A's remote read of ID is dropped on the wire four times, so B sends it a fifth
+// time long after A's access timed out with PSLVERR at 4 x SB_CFG.timeout. A's next access reads
+// FAST_CAP (9 at B) while that old response is still on its way: the response carries the old
+// access number and must be dropped, so the access returns 9 or, if B drops the request because
+// it is still answering the first, times out exactly as the first did. A third access returns 9.
+constexpr uint64_t kRemoteTimeout = 4 * 1600;  // SB_CFG.timeout at reset
+
+int test_stale_response(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  SidebandLog log(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_stale_response");
+  apb[1].write_ok(AGD_FAST_CAP, 9);
+  bench.run(2000);
+  apb[0].write_ok(AGD_IRQ_STATUS, kIrqAll);
+  uint32_t pointer = log_pointer(apb[0]);
+
+  int drops_left = 4;
+  bench.on_cycle.push_back([&] {
+    if (drops_left > 0 && bench.sideband(1).drop_type < 0) {
+      bench.sideband(1).drop_type = kSbRegResponse;
+      drops_left--;
+    }
+  });
+  apb[0].set_limit(ApbPort::kRemoteLimit);
+  ApbResult first = apb[0].read(kRemoteBase + AGD_ID);
+  ApbResult second = apb[0].read(kRemoteBase + AGD_FAST_CAP);
+  bench.run(3000);
+  ApbResult third = apb[0].read(kRemoteBase + AGD_FAST_CAP);
+  apb[0].set_limit(ApbPort::kLocalLimit);
+
+  std::vector<SbFrame> responses = log.of(1, kSbRegResponse);
+  std::printf("B sent %zu register responses (%llu dropped on the wire)", responses.size(),
+              static_cast<unsigned long long>(bench.sideband(1).frames_dropped));
+  for (const SbFrame& frame : responses) {
+    std::printf(", access %llu data %08llx ending in cycle %llu", static_cast<unsigned long long>(frame.bits(51, 48)),
+                static_cast<unsigned long long>(frame.bits(31, 0)), static_cast<unsigned long long>(frame.finish));
+  }
+  std::printf("\n");
+  const ApbResult* reads[] = {&first, &second, &third};
+  for (int i = 0; i < 3; i++) {
+    std::printf("access %d: setup in cycle %llu, %s in cycle %llu (%llu cycles), data 0x%08x\n", i + 1,
+                static_cast<unsigned long long>(reads[i]->start), apb_status_name(reads[i]->status),
+                static_cast<unsigned long long>(reads[i]->end),
+                static_cast<unsigned long long>(reads[i]->end - reads[i]->start), reads[i]->data);
+  }
+
+  uint64_t first_expected = first.start + 1 + kRemoteTimeout + 2;
+  if (!first.error() || first.end != first_expected) {
+    bench.report().error(bench.time(), "first access ended with %s in cycle %llu, expected PSLVERR in cycle %llu",
+                         apb_status_name(first.status), static_cast<unsigned long long>(first.end),
+                         static_cast<unsigned long long>(first_expected));
+  }
+  uint64_t second_timeout = second.start + 1 + kRemoteTimeout + 2;
+  bool second_ok = (second.ok() && second.data == 9) || (second.error() && second.end == second_timeout);
+  if (!second_ok) {
+    bench.report().error(bench.time(), "second access ended with %s in cycle %llu with data 0x%08x; expected FAST_CAP "
+                         "9, or PSLVERR in cycle %llu", apb_status_name(second.status),
+                         static_cast<unsigned long long>(second.end), second.data,
+                         static_cast<unsigned long long>(second_timeout));
+  }
+  if (!third.ok() || third.data != 9) {
+    bench.report().error(bench.time(), "third access ended with %s, data 0x%08x; expected FAST_CAP 9",
+                         apb_status_name(third.status), third.data);
+  }
+  uint32_t irq = apb[0].read_ok(AGD_IRQ_STATUS);
+  std::vector<uint32_t> words = log_since(apb[0], pointer);
+  size_t timeouts = second.error() ? 2 : 1;
+  if (!(irq & kIrqRemoteTimeout) || words != std::vector<uint32_t>(timeouts, AGD_ERR_REMOTE_TIMEOUT)) {
+    bench.report().error(bench.time(), "IRQ_STATUS %02x, log%s; expected remote_timeout and %zu code 8 entries", irq,
+                         hex_list(words).c_str(), timeouts);
+  }
+  if (bench.sideband(1).frames_dropped != 4) {
+    bench.report().error(bench.time(), "setup: %llu responses dropped on the wire",
+                         static_cast<unsigned long long>(bench.sideband(1).frames_dropped));
+  }
+  apb[1].write_ok(AGD_FAST_CAP, AGD_FAST_CAP_RESET);
+  bench.run(2000);
+  return bench.finish("plan_stale_response");
+}
+
 // LANE ERROR THRESHOLD
 // B's threshold is lowered to 5. One marker word of a lane of A's map is hit in each of five marker
 // runs: the count is not above the threshold and nothing happens. The sixth marks the lane failed
@@ -1523,6 +1605,7 @@ LinkTestEntry plan_replay_escalation_entry("plan_replay_escalation", test_replay
 LinkTestEntry plan_poison_hold_entry("plan_poison_hold", test_poison_hold);
 LinkTestEntry plan_sideband_order_entry("plan_sideband_order", test_sideband_order);
 LinkTestEntry plan_response_first_entry("plan_response_first", test_response_first);
+LinkTestEntry plan_stale_response_entry("plan_stale_response", test_stale_response);
 
 }  // namespace agd
 
