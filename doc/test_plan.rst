@@ -799,7 +799,9 @@ Default configuration
      - fails in both benches (known issue): A sends its read first and the response one frame later, about
        1,200 cycles late
    * - ``plan_stale_response``
-     - B's FAST_CAP at 9; B's register response to A's remote ID read dropped on the wire four times, so its
+     - B's register response to A's remote ID read renumbered on the wire with a good CRC-8: the read ends
+       with PSLVERR exactly 4 x 1,600 + 3 cycles after its setup. B's FAST_CAP at 9; B's register
+       response to a second remote ID read dropped on the wire four times, so its
        fifth copy arrives long after A's access ended with PSLVERR exactly 4 x 1,600 + 3 cycles after its
        setup; A's next remote read of FAST_CAP, under way when the old response arrives, must return 9 or
        time out in the same way, never the old data; a third read returns 9; ``remote_timeout`` and one code

@@ -678,11 +678,12 @@ int test_response_first(BenchOptions& options) {
 }
 
 // STALE REMOTE RESPONSE
-// B's response to A's remote read of ID is dropped on the wire four times, so B sends it a fifth
-// time long after A's access timed out with PSLVERR at 4 x SB_CFG.timeout. A's next access reads
-// FAST_CAP (9 at B) while that old response is still on its way: the response carries the old
-// access number and must be dropped, so the access returns 9 or, if B drops the request because
-// it is still answering the first, times out exactly as the first did. A third access returns 9.
+// B's response to A's remote read, renumbered on the wire with a good CRC-8, is dropped, and the
+// read ends with PSLVERR at 4 x SB_CFG.timeout. Then B's response to a remote read of ID is dropped
+// on the wire four times, so B sends it a fifth time long after that access timed out as well. A's
+// next access reads FAST_CAP (9 at B) while the old response is still on its way: the response
+// carries the old access number and must be dropped, so the access returns 9 or, if B drops the
+// request because it is still answering the first, times out in the same way. A last read returns 9.
 constexpr uint64_t kRemoteTimeout = 4 * 1600;  // SB_CFG.timeout at reset
 
 int test_stale_response(BenchOptions& options) {
@@ -695,6 +696,25 @@ int test_stale_response(BenchOptions& options) {
   apb[0].write_ok(AGD_IRQ_STATUS, kIrqAll);
   uint32_t pointer = log_pointer(apb[0]);
 
+  // A response with another access number, otherwise good, is dropped as well
+  apb[0].set_limit(ApbPort::kRemoteLimit);
+  bench.sideband(1).rewrite_type = kSbRegResponse;
+  bench.sideband(1).rewrite_mask = 1ull << (8 + 48);
+  ApbResult renumbered = apb[0].read(kRemoteBase + AGD_ID);
+  bench.sideband(1).rewrite_type = -1;
+  uint64_t renumbered_expected = renumbered.start + 1 + kRemoteTimeout + 2;
+  std::printf("access with its response renumbered on the wire (%llu frames): setup in cycle %llu, %s in cycle %llu\n",
+              static_cast<unsigned long long>(bench.sideband(1).frames_rewritten),
+              static_cast<unsigned long long>(renumbered.start), apb_status_name(renumbered.status),
+              static_cast<unsigned long long>(renumbered.end));
+  if (!renumbered.error() || renumbered.end != renumbered_expected || bench.sideband(1).frames_rewritten != 1) {
+    bench.report().error(bench.time(), "access whose response carries another number ended with %s in cycle %llu, "
+                         "expected PSLVERR in cycle %llu", apb_status_name(renumbered.status),
+                         static_cast<unsigned long long>(renumbered.end),
+                         static_cast<unsigned long long>(renumbered_expected));
+  }
+  bench.run(3000);
+
   int drops_left = 4;
   bench.on_cycle.push_back([&] {
     if (drops_left > 0 && bench.sideband(1).drop_type < 0) {
@@ -702,7 +722,6 @@ int test_stale_response(BenchOptions& options) {
       drops_left--;
     }
   });
-  apb[0].set_limit(ApbPort::kRemoteLimit);
   ApbResult first = apb[0].read(kRemoteBase + AGD_ID);
   ApbResult second = apb[0].read(kRemoteBase + AGD_FAST_CAP);
   bench.run(3000);
@@ -745,7 +764,7 @@ int test_stale_response(BenchOptions& options) {
   }
   uint32_t irq = apb[0].read_ok(AGD_IRQ_STATUS);
   std::vector<uint32_t> words = log_since(apb[0], pointer);
-  size_t timeouts = second.error() ? 2 : 1;
+  size_t timeouts = second.error() ? 3 : 2;
   if (!(irq & kIrqRemoteTimeout) || words != std::vector<uint32_t>(timeouts, AGD_ERR_REMOTE_TIMEOUT)) {
     bench.report().error(bench.time(), "IRQ_STATUS %02x, log%s; expected remote_timeout and %zu code 8 entries", irq,
                          hex_list(words).c_str(), timeouts);
