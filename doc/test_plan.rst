@@ -95,10 +95,9 @@ word entered the channel, so a test can count the flits that were hit.
 The sideband wire decodes the frames that enter it, sampled as the receiver
 samples them. A test can name a message type, and the next frame of that type
 then has one payload bit inverted for a whole bit time, so the far end drops
-it on its CRC and the sender retransmits it.
-The wire can also rewrite chosen message bits
-of every frame of a type and give the frame the CRC-8 of its new contents, so
-the far end takes a good frame that differs from the one sent.
+it on its CRC and the sender retransmits it. The wire can also rewrite chosen
+message bits of every frame of a type and give the frame the CRC-8 of its new
+contents, so the far end takes a good frame that differs from the one sent.
 
 Traffic
 ~~~~~~~
@@ -800,14 +799,13 @@ Default configuration
        1,200 cycles late
    * - ``plan_stale_response``
      - B's register response to A's remote ID read renumbered on the wire with a good CRC-8: the read ends
-       with PSLVERR exactly 4 x 1,600 + 3 cycles after its setup. B's FAST_CAP at 9; B's register
-       response to a second remote ID read dropped on the wire four times, so its
-       fifth copy arrives long after A's access ended with PSLVERR exactly 4 x 1,600 + 3 cycles after its
-       setup; A's next remote read of FAST_CAP, under way when the old response arrives, must return 9 or
-       time out in the same way, never the old data; a third read returns 9; ``remote_timeout`` and one code
-       8 entry per timeout
-     - response with an old access number dropped, remote timeout
-     - passes in both benches: B answers the second read after the fifth copy of the first response, and
+       with PSLVERR exactly 4 x 1,600 + 3 cycles after its setup. Then, with B's FAST_CAP at 9, B's
+       response to a second remote ID read is dropped on the wire four times, so that read times out in the
+       same way and the fifth copy arrives long after; A's next remote read of FAST_CAP, under way when the
+       old response arrives, must return 9 or time out in the same way, never the old data; a last read
+       returns 9; ``remote_timeout`` and one code 8 entry per timeout
+     - response with another access number dropped, remote timeout
+     - passes in both benches: B answers the FAST_CAP read after the fifth copy of the old response, and
        it returns 9 after 5,402 cycles
    * - ``plan_param_mismatch``
      - both sideband wires rewrite bit 0 of one PARAM field in every frame (lane count, spare count, seq
