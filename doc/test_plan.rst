@@ -807,6 +807,14 @@ Default configuration
      - response with another access number dropped, remote timeout
      - passes in both benches: B answers the FAST_CAP read after the fifth copy of the old response, and
        it returns 9 after 5,402 cycles
+   * - ``plan_link_reset_cancel``
+     - A's remote read of B's ID on the sideband when B is reset, so A sends it again every timeout; B is
+       released so that its HELLO reaches A while the third copy is on the wire; the first two copies must
+       be good frames, the third must not be (it ends with a 0 stop bit), no copy may follow, and the access
+       must end with PSLVERR before the remote timeout and without ``remote_timeout``
+     - own message cancelled by a link reset
+     - passes in both benches: the third copy carries a 0 stop bit and the access ends one cycle after
+       B's HELLO is due at A, 4,710 cycles after its setup
    * - ``plan_param_mismatch``
      - both sideband wires rewrite bit 0 of one PARAM field in every frame (lane count, spare count, seq
        width, replay depth, receive buffer depth, in turn) or bit 1 of the HELLO version, with a good
@@ -1075,7 +1083,7 @@ The small bench also runs ``cut_during_replay``, ``poison``,
 ``commit_back_to_back`` as in the default bench, with lane 4 cut in
 ``cut_during_replay``. All six pass at seed 1.
 
-The thirteen ``plan_*`` tests run in both benches, with lane 3 for the
+The fourteen ``plan_*`` tests run in both benches, with lane 3 for the
 threshold, lanes 6 and 3 failed together, lane 5 for the skew bound and lane 8
 as the spare. At x8 the two failed lanes leave 7 usable lanes, so that test
 expects LINK_DOWN with cause 2 where the default bench expects x16. ``poison_retrain``,

@@ -176,6 +176,9 @@ struct SbFrame {
   uint64_t start = 0;
   uint64_t finish = 0;  // last clock of the stop bit
   uint64_t message = 0;
+  uint32_t crc = 0;
+  bool stop = false;
+  bool good() const { return stop && crc == crc8(message, 64); }
   int type() const { return static_cast<int>(message & 0xf); }
   int tag() const { return static_cast<int>((message >> 4) & 0xf); }
   uint64_t bits(int high, int low) const { return (message >> (8 + low)) & ((1ull << (high - low + 1)) - 1); }
@@ -232,6 +235,8 @@ class SidebandLog {
       uint64_t clock = now - wire.frame.start;
       uint64_t index = clock / kSbBitClocks;
       if (clock % kSbBitClocks == 4 && index >= 1 && index <= 64) wire.frame.message |= static_cast<uint64_t>(bit) << (index - 1);
+      if (clock % kSbBitClocks == 4 && index >= 65 && index <= 72) wire.frame.crc |= static_cast<uint32_t>(bit) << (index - 65);
+      if (clock % kSbBitClocks == 4 && index == 73) wire.frame.stop = bit;
       if (clock + 1 < kSbFrameClocks) continue;
       wire.frame.finish = now;
       frames[end].push_back(wire.frame);
@@ -776,6 +781,79 @@ int test_stale_response(BenchOptions& options) {
   apb[1].write_ok(AGD_FAST_CAP, AGD_FAST_CAP_RESET);
   bench.run(2000);
   return bench.finish("plan_stale_response");
+}
+
+// MESSAGE CANCELLED BY A LINK RESET
+// A's remote read is on the sideband when B is reset, so A sends it again every timeout. B is let go
+// so that its HELLO reaches A while the third copy is on the wire. The link reset at A cancels the
+// message: the copy on the wire ends with a 0 stop bit, so it is no good frame, no copy follows,
+// and the access ends with PSLVERR before the remote timeout, without remote_timeout.
+int test_link_reset_cancel(BenchOptions& options) {
+  Bench bench(options);
+  ApbPair apb(bench);
+  SidebandLog log(bench);
+  if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_link_reset_cancel");
+  bench.run(3000);
+  apb[0].write_ok(AGD_IRQ_STATUS, kIrqAll);
+
+  size_t from = log.frames[0].size();
+  apb[0].set_limit(ApbPort::kRemoteLimit);
+  apb[0].start(kRemoteBase + AGD_ID, false);
+  bench.run_until([&] { return log.starts[0] > from; }, 2000);
+  bench.set_reset(1, true);
+
+  auto copies = [&] {
+    std::vector<SbFrame> found;
+    for (size_t i = from; i < log.frames[0].size(); i++) {
+      if (log.frames[0][i].type() == kSbRegRead) found.push_back(log.frames[0][i]);
+    }
+    return found;
+  };
+
+  // B's first frame starts about a slot after it leaves reset and reaches A one frame later
+  bench.run_until([&] { return copies().size() >= 2; }, 10000);
+  std::vector<SbFrame> sent = copies();
+  bool released = false;
+  uint64_t cancel_target = 0;
+  if (sent.size() == 2) {
+    uint64_t gap = sent[1].start - sent[0].finish;
+    uint64_t third = sent[1].finish + gap;
+    cancel_target = third + 300;
+    uint64_t release = cancel_target - (kSbSlot + kSbFrameClocks + 8);
+    released = bench.run_until([&] { return bench.time() >= release; }, 10000);
+  }
+  if (!released) {
+    bench.report().error(bench.time(), "setup: %zu copies of A's register read while B is in reset", sent.size());
+    return bench.finish("plan_link_reset_cancel");
+  }
+  bench.set_reset(1, false);
+  bench.run_until([&] { return !apb[0].busy(); }, ApbPort::kRemoteLimit);
+  apb[0].set_limit(ApbPort::kLocalLimit);
+  ApbResult read = apb[0].result();
+  if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("plan_link_reset_cancel");
+  bench.run(5000);
+
+  sent = copies();
+  std::printf("A's register read sent %zu times:", sent.size());
+  for (const SbFrame& frame : sent) {
+    std::printf(" cycles %llu to %llu (%s, stop bit %d)", static_cast<unsigned long long>(frame.start),
+                static_cast<unsigned long long>(frame.finish), frame.good() ? "good" : "bad", frame.stop);
+  }
+  std::printf("; B's HELLO due at A near cycle %llu; the access ended with %s in cycle %llu, %llu after its setup\n",
+              static_cast<unsigned long long>(cancel_target), apb_status_name(read.status),
+              static_cast<unsigned long long>(read.end), static_cast<unsigned long long>(read.end - read.start));
+  uint32_t irq = apb[0].read_ok(AGD_IRQ_STATUS);
+  bool cut = sent.size() == 3 && sent[0].good() && sent[1].good() && !sent[2].good();
+  if (!cut) {
+    bench.report().error(bench.time(), "A sent its register read %zu times; expected two good copies and a third cut "
+                         "by the link reset", sent.size());
+  }
+  if (!read.error() || read.end >= read.start + 1 + kRemoteTimeout + 2 || (irq & kIrqRemoteTimeout)) {
+    bench.report().error(bench.time(), "the remote read cancelled by the link reset ended with %s after %llu cycles, "
+                         "IRQ_STATUS %02x", apb_status_name(read.status),
+                         static_cast<unsigned long long>(read.end - read.start), irq);
+  }
+  return bench.finish("plan_link_reset_cancel");
 }
 
 // LANE ERROR THRESHOLD
@@ -1625,6 +1703,7 @@ LinkTestEntry plan_poison_hold_entry("plan_poison_hold", test_poison_hold);
 LinkTestEntry plan_sideband_order_entry("plan_sideband_order", test_sideband_order);
 LinkTestEntry plan_response_first_entry("plan_response_first", test_response_first);
 LinkTestEntry plan_stale_response_entry("plan_stale_response", test_stale_response);
+LinkTestEntry plan_link_reset_cancel_entry("plan_link_reset_cancel", test_link_reset_cancel);
 
 }  // namespace agd
 

@@ -24,7 +24,8 @@ LINK_TESTS += spec_credit_registers spec_pstrb_commands spec_lost_flits spec_qui
   spec_remote_timeout spec_axi_manager_w spec_commit_before_link_up spec_reset_outputs spec_axi_quiesce
 LINK_TESTS += plan_duplicates plan_lane_threshold plan_skew_bound plan_sideband_retry plan_param_mismatch \
   plan_lanes_failed_together plan_drain_timeout_ends plan_spare_errors plan_replay_escalation \
-  plan_poison_hold plan_sideband_order plan_response_first plan_stale_response
+  plan_poison_hold plan_sideband_order plan_response_first plan_stale_response \
+  plan_link_reset_cancel
 LINK_TESTS += retrain_command_x32 retrain_command_x16 retrain_command_x8 retrain_lane_x32 retrain_lane_x16 \
   retrain_lane_x8 retrain_width_x32 retrain_width_x16 retrain_width_x8 retrain_command_ber retrain_stale_request
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
@@ -50,7 +51,8 @@ LINK_SMALL_TESTS += spec_credit_registers spec_pstrb_commands spec_lost_flits sp
   spec_remote_timeout spec_axi_manager_w spec_commit_before_link_up spec_reset_outputs spec_axi_quiesce
 LINK_SMALL_TESTS += plan_duplicates plan_lane_threshold plan_skew_bound plan_sideband_retry plan_param_mismatch \
   plan_lanes_failed_together plan_drain_timeout_ends plan_spare_errors plan_replay_escalation \
-  plan_poison_hold plan_sideband_order plan_response_first plan_stale_response
+  plan_poison_hold plan_sideband_order plan_response_first plan_stale_response \
+  plan_link_reset_cancel
 LINK_SMALL_TESTS += cut_during_replay poison stack_toggle sideband_errors reset_repeat commit_back_to_back
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
