@@ -16,7 +16,9 @@ buffer, finding 34 from a reset test run with the fix of
 finding 26, finding 35 from the layout of the packer allocator, findings
 36 and 37 from a review of the poison, cut-flit, counter, sideband, remote
 access, replay buffer and packer changes, and findings 38 and 39 from the
-specification tests at the top.
+specification tests at the top, and finding 40 from a review of the AXI
+bridge, the credit unit and the reconfiguration controller against the
+specification.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -534,3 +536,17 @@ The last column names the test or run that covers each finding.
      - ``link:spec_remote_timeout`` and ``link_small:spec_remote_timeout``,
        ``link:remote_far_reset``, ``reconfig:remote_timeout``, ``regs``
        benches
+   * - 40
+     - A stack disable waits on a stack that never acknowledges its
+       quiesce. After 5,000 clocks of the drain software lowers
+       ``DRAIN_CFG.timeout`` from 65,536 to 1,000. The controller compared its
+       timer with the limit for equality, so the timer had already passed the
+       new limit and ``drain_timeout`` would come only after the 24-bit timer
+       wrapped, about 16.8 million clocks later (none in the 2,000 clocks
+       after the write).
+     - low
+     - The timer is compared with greater-or-equal in every cycle, so a limit
+       lowered at or below the clocks waited raises ``drain_timeout`` in the
+       next cycle. The specification says so under Drain timeout.
+     - ``reconfig:drain_timeout_lowered`` (the timeout 1 cycle after the
+       write), ``reconfig:drain_timeout``, ``reconfig:drain_timeout_far``

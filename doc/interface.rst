@@ -1374,6 +1374,12 @@ reset) without the drain completing, the end raises ``drain_timeout`` in IRQ_STA
 pending and the end keeps waiting with ``quiesce_req`` asserted. Only a link
 reset or a reset ends the wait.
 
+The clocks waited are compared with ``DRAIN_CFG.timeout`` in every cycle, with
+greater-or-equal. A timeout written during the wait at or below the clocks
+already waited therefore raises ``drain_timeout`` in the cycle after the new
+value reaches the controller, and a timeout of 0 raises it as soon as the
+wait starts.
+
 Link reset
 ~~~~~~~~~~
 

@@ -329,6 +329,11 @@ module agd_reconfig
 
   // DRAIN TIMER
   // The drain is judged a cycle after the mask loads, so a mask just replaced never passes.
+  // The limit is compared with greater-or-equal because software may lower it during the wait.
+  logic drain_reached;
+
+  assign drain_reached = {1'b0, drain_timer_q} + (DrainTimerBits + 1)'(1) >= {1'b0, drain_limit};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drained_q <= 1'b0;
@@ -343,7 +348,7 @@ module agd_reconfig
         drain_expired_q <= 1'b0;
       end else if (!drain_expired_q) begin
         drain_timer_q <= drain_timer_q + DrainTimerBits'(1);
-        if (drain_timer_q == drain_limit - DrainTimerBits'(1)) begin
+        if (drain_reached) begin
           drain_expired_q <= 1'b1;
           drain_timeout_q <= 1'b1;
         end
@@ -456,6 +461,15 @@ module agd_reconfig
   assert property (switch_start |-> ((tx_enable_q & ~staged_value_q) & ~drain_mask_q) == '0);
   assert property (draining |-> drain_mask_q != '0);
   assert property (drain_timeout |-> draining);
+
+  // The timeout follows the limit in force, lowered or not
+  a_drain_timeout_reached :
+  assert property (draining && !drain_load && !link_flush && !drain_expired_q && drain_reached |=>
+                   drain_timeout);
+
+  a_drain_timeout_not_early :
+  assert property (drain_timeout |-> $past(drain_reached));
+
   assert property (!$isunknown({commit, sb_rx_valid, tx_new_valid, rx_accept, link_flush}));
 `endif
 

@@ -10,6 +10,7 @@ module agd_reconfig_tb
     input logic [15:0]                sb_timeout,
     input logic [ 3:0]                sb_retry_max,
     input logic [ 1:0]                wire_cut,
+    input logic [ 1:0][          23:0] drain_limit,
 
     // Link manager client, cancel and link state
     input  logic        [1:0] link_req_valid,
@@ -128,7 +129,7 @@ module agd_reconfig_tb
         .cfg_epoch_status   (cfg_epoch_status[e]),
         .switch_seq         (switch_seq[e]),
         .drain_timeout      (drain_timeout[e]),
-        .drain_limit        (24'd65536),
+        .drain_limit        (drain_limit[e]),
         .sb_tx_valid        (client_valid[SbClientConfig]),
         .sb_tx_ready        (client_ready[SbClientConfig]),
         .sb_tx_msg          (client_msg[SbClientConfig]),

@@ -192,6 +192,8 @@ void Reset() {
   top.sb_timeout = kSbTimeout;
   top.sb_retry_max = 8;
   top.wire_cut = 0;
+  Set(top.drain_limit, 0, 24, kDrainTimeout);
+  Set(top.drain_limit, 1, 24, kDrainTimeout);
   top.link_req_valid = 0;
   top.cancel = 0;
   top.link_flush = 0;
@@ -715,6 +717,42 @@ void TestDrainTimeout(uint64_t seed, bool far_end) {
   Finish();
 }
 
+// Software lowers DRAIN_CFG.timeout below the clocks the stuck end has already waited. The
+// timeout comes in the cycle after the new value, once, and the disable stays pending.
+void TestDrainTimeoutLowered(uint64_t seed) {
+  Start("drain_timeout_lowered", seed);
+  SetLoad(0.0);
+  const int stuck = 1;
+  const int waited = 5000;
+  const int lowered = 1000;
+  g_end[stuck].stack_acks[kStackAxi] = false;
+  g_expected[1] = 6;
+  Commit(0, 6);
+  Check(RunUntil([&] { return g_propose_count[stuck] > 0; }, 5000), "CFG propose did not arrive");
+  Run(waited);
+  Check(g_drain_timeouts[stuck] == 0, "drain timeout before the limit was lowered");
+  Set(g_top->drain_limit, stuck, 24, lowered);
+  const uint64_t written = g_cycle;
+  Run(2000);
+  Check(g_drain_timeouts[stuck] == 1, "end %d raised %d drain timeouts after the lower limit", stuck,
+        g_drain_timeouts[stuck]);
+  Check(g_drain_timeouts[stuck] == 0 || g_drain_timeout_cycle[stuck] == written + 1,
+        "drain timeout %lld cycles after the lower limit, expected 1",
+        static_cast<long long>(g_drain_timeout_cycle[stuck] - written));
+  Check(g_drain_timeouts[1 - stuck] == 0, "end %d raised a drain timeout", 1 - stuck);
+  Check(Pending(0) && Epoch(0) == 0 && (Get(g_top->quiesce, stuck, 3) & 1),
+        "disable did not stay pending with the stack quiesced");
+  LinkReset();
+  Run(10);
+  ExpectResetState();
+  Set(g_top->drain_limit, stuck, 24, kDrainTimeout);
+  g_end[stuck].stack_acks[kStackAxi] = true;
+  g_expected[1] = 5;
+  Commit(1, 5);
+  ExpectSettled(1, 20000);
+  Finish();
+}
+
 // A link reset in the middle of a reconfiguration drops it.
 void TestLinkReset(uint64_t seed) {
   Start("link_reset", seed);
@@ -913,6 +951,7 @@ int main(int argc, char** argv) {
       {"link_not_up", TestLinkNotUp},
       {"drain_timeout", [](uint64_t s) { TestDrainTimeout(s, false); }},
       {"drain_timeout_far", [](uint64_t s) { TestDrainTimeout(s, true); }},
+      {"drain_timeout_lowered", TestDrainTimeoutLowered},
       {"link_reset", TestLinkReset},
       {"remote_basic", TestRemoteBasic},
       {"remote_timeout", TestRemoteTimeout},
