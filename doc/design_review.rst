@@ -16,8 +16,8 @@ buffer, finding 34 from a reset test run with the fix of
 finding 26, finding 35 from the layout of the packer allocator, findings
 36 and 37 from a review of the poison, cut-flit, counter, sideband, remote
 access, replay buffer and packer changes, and findings 38 and 39 from the
-specification tests at the top, and finding 40 from a review of the AXI
-bridge, the credit unit and the reconfiguration controller against the
+specification tests at the top, and findings 40 and 41 from a review of the
+AXI bridge, the credit unit and the reconfiguration controller against the
 specification.
 The last column names the test or run that covers each finding.
 
@@ -550,3 +550,17 @@ The last column names the test or run that covers each finding.
        next cycle. The specification says so under Drain timeout.
      - ``reconfig:drain_timeout_lowered`` (the timeout 1 cycle after the
        write), ``reconfig:drain_timeout``, ``reconfig:drain_timeout_far``
+   * - 41
+     - Every write tag is in use and an AW waits. The B of one write is taken
+       at the port in cycle h. The specification said that the tag returns to
+       its list then and that AWREADY drops only while no tag is free, but
+       AWREADY stayed low in cycles h+1 and h+2 and rose in h+3. The tag
+       state sees the return a cycle late and the next tag is picked a cycle
+       ahead, so reads behave the same after their last R beat.
+     - low
+     - None in the RTL. The pick from registered state keeps the AW and AR
+       ready paths short, and two cycles per returned tag cost nothing
+       measurable at 64 outstanding. The specification now says that a
+       returned tag can be taken from the third cycle after the handshake.
+     - ``axi_sub:tag_return`` (the request taken in cycle h+3 in all eight
+       rounds), ``axi_sub:tags``

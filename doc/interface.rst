@@ -1112,7 +1112,10 @@ Subordinate
 - Each AW and AR takes a 6-bit tag from the write or read free list. AWREADY
   and ARREADY drop only while no tag of their kind is free, so 64 reads and 64
   writes can be outstanding. A tag returns to its list when the last R beat or
-  the B of its transaction has been taken at the port.
+  the B of its transaction has been taken at the port, and an AW or AR can
+  take it from the third cycle after that handshake, because the list picks
+  its next tag a cycle ahead from registered state. With every tag of a kind
+  in use, AWREADY or ARREADY therefore rises no earlier than that third cycle.
 - AW and AR share the VC 0 transmit queue, so together they take one request
   per cycle. When both are presented and both can go, they alternate.
 - Write data may come before its address. Up to 4 W beats are held ahead of

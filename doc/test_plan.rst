@@ -1547,6 +1547,11 @@ beat taken against the closing rule of the quiesce request.
    * - ``tags``
      - The far end holds every response. Exactly 64 reads and 64 writes are
        taken, AWREADY and ARREADY stay low, and all complete once released.
+   * - ``tag_return``
+     - Every tag of both kinds in use with an AW and an AR waiting, then one
+       B or one last R beat taken at the port, eight times. The request of
+       that kind is taken in the third cycle after the handshake, and the
+       other stays waiting.
    * - ``bstall``
      - BREADY is held low while the far end returns 64 B headers. No B is
        lost, no 65th write is taken, and the B responses leave in order.

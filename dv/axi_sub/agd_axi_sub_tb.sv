@@ -209,6 +209,10 @@ module agd_axi_sub_tb;
   int unsigned       late_aw = 0;  // AWs taken after closing because their W beats came first
   bit                reset_request = 1'b0;
   bit                arrival_check = 1'b1;  // off once a cut allows SLVERR completions
+  int unsigned       last_b_cycle = 0;
+  int unsigned       last_rlast_cycle = 0;
+  int unsigned       last_aw_cycle = 0;
+  int unsigned       last_ar_cycle = 0;
 
   task automatic error(string text);
     errors++;
@@ -594,6 +598,7 @@ module agd_axi_sub_tb;
     // AXI port handshakes
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
       int unsigned seq;
+      last_ar_cycle = cycle;
       seq = ar_pending.pop_front();
       fresh = 1'b0;
       txns[seq].taken = 1'b1;
@@ -607,6 +612,7 @@ module agd_axi_sub_tb;
     end
     if (axi_req.aw_valid && axi_rsp.aw_ready) begin
       int unsigned seq;
+      last_aw_cycle = cycle;
       seq = aw_pending.pop_front();
       fresh = 1'b0;
       txns[seq].taken = 1'b1;
@@ -635,9 +641,11 @@ module agd_axi_sub_tb;
     end
     if (axi_rsp.r_valid && axi_req.r_ready) begin
       r_beats++;
+      if (axi_rsp.r.last) last_rlast_cycle = cycle;
       check_r();
     end
     if (axi_rsp.b_valid && axi_req.b_ready) begin
+      last_b_cycle = cycle;
       check_b();
     end
 
@@ -998,6 +1006,72 @@ module agd_axi_sub_tb;
     wait_done(MaxCycles);
   endtask
 
+  // With every tag of a kind in use, one B or one last R beat is taken at the port while an AW
+  // and an AR wait. The tag it returns is taken by the waiting request of its kind in the third
+  // cycle after that handshake, and the request of the other kind stays waiting.
+  task automatic run_tag_return();
+    total = 400;
+    issue_pct = 100;
+    gen_pct = 100;
+    ready_pct = 100;
+    max_len = 1;
+    count_check = 1'b1;
+    b_stall = 1'b1;
+    r_stall = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      int unsigned writes_before;
+      int unsigned reads_before;
+      bit write_round;
+      write_round = round % 2 == 0;
+      while ((reads_out != Tags || writes_out != Tags || ar_pending.size() == 0 ||
+              aw_pending.size() == 0) && cycle < MaxCycles) begin
+        @(posedge clk);
+      end
+      wait_cycles(100);
+      if (!axi_req.aw_valid || !axi_req.ar_valid || axi_rsp.aw_ready || axi_rsp.ar_ready) begin
+        error($sformatf("round %0d: AW and AR not both waiting with every tag in use", round));
+      end
+      writes_before = writes_out;
+      reads_before = reads_out;
+
+      // Release one response, a beat at a time for a read, until its last beat is taken
+      if (write_round) begin
+        @(negedge clk);
+        while (!axi_rsp.b_valid && cycle < MaxCycles) @(negedge clk);
+        b_stall = 1'b0;
+        @(negedge clk);
+        b_stall = 1'b1;
+        while (writes_out == writes_before && cycle < MaxCycles) @(posedge clk);
+      end else begin
+        while (reads_out == reads_before && cycle < MaxCycles) begin
+          @(negedge clk);
+          while (!axi_rsp.r_valid && cycle < MaxCycles) @(negedge clk);
+          r_stall = 1'b0;
+          @(negedge clk);
+          r_stall = 1'b1;
+          wait_cycles(2);
+        end
+      end
+      wait_cycles(8);
+      if (write_round) begin
+        if (last_aw_cycle != last_b_cycle + 3) begin
+          error($sformatf("round %0d: AW taken %0d cycles after the B that returned its tag",
+                          round, int'(last_aw_cycle) - int'(last_b_cycle)));
+        end
+        if (last_ar_cycle > last_b_cycle) error($sformatf("round %0d: AR taken without a tag", round));
+      end else begin
+        if (last_ar_cycle != last_rlast_cycle + 3) begin
+          error($sformatf("round %0d: AR taken %0d cycles after the last R beat that returned its tag",
+                          round, int'(last_ar_cycle) - int'(last_rlast_cycle)));
+        end
+        if (last_aw_cycle > last_rlast_cycle) error($sformatf("round %0d: AW taken without a tag", round));
+      end
+    end
+    b_stall = 1'b0;
+    r_stall = 1'b0;
+    wait_done(MaxCycles);
+  endtask
+
   task automatic run_bstall();
     total = 300;
     issue_pct = 100;
@@ -1070,6 +1144,7 @@ module agd_axi_sub_tb;
       "close": run_close();
       "tags": run_tags();
       "bstall": run_bstall();
+      "tag_return": run_tag_return();
       "rate": run_rate();
       "linkdown": run_linkdown();
       "flush": run_flush();

@@ -1,7 +1,7 @@
 BENCHES += axi_sub
 BIN_axi_sub := build/axi_sub/Vagd_axi_sub_tb
 
-AXI_SUB_TESTS := random quiesce toggle close tags bstall rate linkdown flush reset
+AXI_SUB_TESTS := random quiesce toggle close tags tag_return bstall rate linkdown flush reset
 TESTS += $(foreach test,$(AXI_SUB_TESTS),axi_sub:$(test):1) axi_sub:random:2 axi_sub:linkdown:2 \
   axi_sub:flush:2
 
