@@ -222,9 +222,14 @@ moves one message per cycle in each direction.
 Every ready output (``str_tx_rsp.tready``, the four coherence readies, the
 AXI4 readies) is low while the adapter is in reset, while its stack is
 disabled, while the link is not up and while the transmit queue behind it is
-full. The stream and coherence readies, AWREADY and ARREADY also follow the
-quiesce rule under Stack enable and disable. Every valid output is low while
-the adapter is in reset. The first cycle after ``rst_n`` rises may carry a
+full. The AXI4 bridge has two exceptions. RREADY and BREADY of the manager
+depend only on its own room and are high while it drops old responses, in
+every link and stack state (see Manager). The subordinate takes AW, AR and W
+in LINK_DOWN, and W beats still owed after a link reset, to complete them
+with SLVERR (see Link down, link reset and stack disable). The stream and
+coherence readies, AWREADY and ARREADY also follow the quiesce rule under
+Stack enable and disable. Every valid output is low while the adapter is in
+reset. The first cycle after ``rst_n`` rises may carry a
 valid input, and the adapter must not lose it: it is either accepted (ready
 high) or left waiting.
 
