@@ -10,7 +10,7 @@ module agd_reconfig_tb
     input logic [15:0]                sb_timeout,
     input logic [ 3:0]                sb_retry_max,
     input logic [ 1:0]                wire_cut,
-    input logic [ 1:0][          23:0] drain_limit,
+    input logic [ 1:0][         23:0] drain_limit,
 
     // Link manager client, cancel and link state
     input  logic        [1:0] link_req_valid,
