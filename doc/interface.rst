@@ -222,9 +222,14 @@ moves one message per cycle in each direction.
 Every ready output (``str_tx_rsp.tready``, the four coherence readies, the
 AXI4 readies) is low while the adapter is in reset, while its stack is
 disabled, while the link is not up and while the transmit queue behind it is
-full. The stream and coherence readies, AWREADY and ARREADY also follow the
-quiesce rule under Stack enable and disable. Every valid output is low while
-the adapter is in reset. The first cycle after ``rst_n`` rises may carry a
+full. The AXI4 bridge has two exceptions. RREADY and BREADY of the manager
+depend only on its own room and are high while it drops old responses, in
+every link and stack state (see Manager). The subordinate takes AW, AR and W
+in LINK_DOWN, and W beats still owed after a link reset, to complete them
+with SLVERR (see Link down, link reset and stack disable). The stream and
+coherence readies, AWREADY and ARREADY also follow the quiesce rule under
+Stack enable and disable. Every valid output is low while the adapter is in
+reset. The first cycle after ``rst_n`` rises may carry a
 valid input, and the adapter must not lose it: it is either accepted (ready
 high) or left waiting.
 
@@ -1112,7 +1117,10 @@ Subordinate
 - Each AW and AR takes a 6-bit tag from the write or read free list. AWREADY
   and ARREADY drop only while no tag of their kind is free, so 64 reads and 64
   writes can be outstanding. A tag returns to its list when the last R beat or
-  the B of its transaction has been taken at the port.
+  the B of its transaction has been taken at the port, and an AW or AR can
+  take it from the third cycle after that handshake, because the list picks
+  its next tag a cycle ahead from registered state. With every tag of a kind
+  in use, AWREADY or ARREADY therefore rises no earlier than that third cycle.
 - AW and AR share the VC 0 transmit queue, so together they take one request
   per cycle. When both are presented and both can go, they alternate.
 - Write data may come before its address. Up to 4 W beats are held ahead of
@@ -1373,6 +1381,12 @@ end from CFG propose. After ``DRAIN_CFG.timeout`` clocks (65,536 after
 reset) without the drain completing, the end raises ``drain_timeout`` in IRQ_STATUS once. The disable stays
 pending and the end keeps waiting with ``quiesce_req`` asserted. Only a link
 reset or a reset ends the wait.
+
+The clocks waited are compared with ``DRAIN_CFG.timeout`` in every cycle, with
+greater-or-equal. A timeout written during the wait at or below the clocks
+already waited therefore raises ``drain_timeout`` in the cycle after the new
+value reaches the controller, and a timeout of 0 raises it as soon as the
+wait starts.
 
 Link reset
 ~~~~~~~~~~
