@@ -516,7 +516,8 @@ module agd_adapter
   logic [NumVcs-1:0] credit_returned;
   logic [NumVcs-1:0][CreditBits-1:0] credit_limit;
   // verilator lint_off UNUSEDSIGNAL
-  // No register counts over-grants. The credit unit drops them and checks them by assertion.
+  // No register counts over-grants. The credit unit drops them, and a far end that follows the
+  // credit rules never sends one.
   logic tx_overgrant;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -909,6 +910,7 @@ module agd_adapter
     assert property (free_entries[vc] <= 16'(Cfg.RxBufDepth));
   end
   assert property (link_flush |=> credit_held == '0);
+  assert property (!tx_overgrant);
 
   // Replay window
   assert property (tx_unacked <= SeqBits'(Cfg.ReplayDepth));
