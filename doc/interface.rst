@@ -1077,9 +1077,8 @@ buffer entry. A count from
 the far end is taken when it is 1 to 2,047 ahead of the limit (or no limit is
 held yet) and at most the buffer depth ahead of consumed. A newer count beyond
 that is an over-grant: it is ignored. A conforming far end never sends one, so
-no register counts it, and an assertion of the adapter flags it in simulation. Stale, equal or
-older counts
-are dropped silently. Lost, replayed or delayed trailers therefore cannot
+no register counts it, and an assertion of the adapter flags it in simulation.
+Stale, equal or older counts are dropped silently. Lost, replayed or delayed trailers therefore cannot
 over-grant, and the counts resume by themselves after any retrain or
 reconfiguration.
 
