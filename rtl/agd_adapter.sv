@@ -424,8 +424,10 @@ module agd_adapter
 
   // LANE DISTRIBUTOR
   agd_tx_mode_e tx_mode;
+  agd_tx_mode_e tx_mode_next;
   agd_tx_mode_e tx_mode_applied;
   agd_lane_map_t tx_map;
+  agd_lane_map_t tx_map_next;
   logic [MapEpochBits-1:0] tx_map_epoch_applied;
   logic [PhysLanes-1:0] lane_en;
   agd_retrain_cause_e tx_retrain_cause;
@@ -437,6 +439,8 @@ module agd_adapter
       .rst_n            (rst_sync_n),
       .mode             (tx_mode),
       .map              (tx_map),
+      .mode_next        (tx_mode_next),
+      .map_next         (tx_map_next),
       .mode_applied     (tx_mode_applied),
       .map_epoch_applied(tx_map_epoch_applied),
       .lane_en          (lane_en),
@@ -607,6 +611,8 @@ module agd_adapter
       .tx_state             (tx_state),
       .tx_mode              (tx_mode),
       .tx_map               (tx_map),
+      .tx_mode_next         (tx_mode_next),
+      .tx_map_next          (tx_map_next),
       .tx_mode_applied      (tx_mode_applied),
       .tx_map_epoch_applied (tx_map_epoch_applied),
       .marker_far_valid     (marker_seen),

@@ -73,6 +73,7 @@ module agd_deskew
       .clk         (clk),
       .rst_n       (rst_n),
       .map         (map),
+      .map_next    ('0),
       .table_valid (table_valid),
       .width       (width),
       .epoch       (epoch),

@@ -10,6 +10,8 @@ module agd_lane_dist
     input  logic                                        rst_n,
     input  agd_tx_mode_e                                mode,
     input  agd_lane_map_t                               map,
+    input  agd_tx_mode_e                                mode_next,
+    input  agd_lane_map_t                               map_next,
     output agd_tx_mode_e                                mode_applied,
     output logic               [MapEpochBits-1:0]       map_epoch_applied,
     input  logic               [   PhysLanes-1:0]       lane_en,
@@ -65,11 +67,13 @@ module agd_lane_dist
   /* verilator lint_on UNUSEDSIGNAL */
 
   agd_lane_map #(
-      .Cfg(Cfg)
+      .Cfg          (Cfg),
+      .ValidFromNext(1'b1)
   ) u_lane_map (
       .clk         (clk),
       .rst_n       (rst_n),
       .map         (map),
+      .map_next    (map_next),
       .table_valid (table_valid),
       .width       (table_width),
       .epoch       (table_epoch),
@@ -107,7 +111,9 @@ module agd_lane_dist
   logic last_row_of_beat;
   logic mid_flit;
   logic apply;
+  logic change_q;  // mode or map differs from the applied copy
   agd_tx_mode_e next_mode;
+  agd_lane_map_t next_map;
   logic marker_needed;
   logic take_next;
   logic take_first;
@@ -116,8 +122,11 @@ module agd_lane_dist
 
   assign last_row_of_beat = row_q == last_row(width_q);
   assign mid_flit = !flush && kind_q == RowData && !(last_row_of_beat && beat_index_q == LastBeat);
-  assign apply = !mid_flit && table_valid && (mode != mode_q || map != map_q);
+  // The compare with the applied mode and map is made a cycle early, from the next mode and map
+  // of the link manager, so that apply and in_ready start from flops.
+  assign apply = !mid_flit && table_valid && change_q;
   assign next_mode = apply ? mode : mode_q;
+  assign next_map = apply ? map : map_q;
 
   // Every marker insertion in ACTIVE is a run of at least two rows. A lone marker row is the
   // ALIGN pattern, which the receiver does not frame into flits.
@@ -188,6 +197,7 @@ module agd_lane_dist
     if (!rst_n) begin
       mode_q <= TxOff;
       map_q <= '0;
+      change_q <= 1'b0;
       width_q <= Width8;
       epoch_q <= '0;
       in_map_q <= '0;
@@ -212,6 +222,7 @@ module agd_lane_dist
         in_map_q <= table_in_map;
         logical_q <= table_logical;
       end
+      change_q <= mode_next != next_mode || map_next != next_map;
 
       kind_q <= kind_d;
       row_q <= row_d;
@@ -390,6 +401,9 @@ module agd_lane_dist
   // Retrain rows come only between ACTIVE and the PRBS rows of a retrain
   assert property (kind_d == RowRetrain |-> next_mode == TxPrbs && !mid_flit);
   assert property (apply && mode_q == TxActive && mode == TxPrbs |-> kind_d == RowRetrain);
+
+  // Registered compare matches the applied mode and map
+  assert property (change_q == (mode != mode_q || map != map_q));
 
   // Mode and map change only between flits
   assert property (mid_flit |=> $stable(mode_q) && $stable(map_q));

@@ -3,12 +3,17 @@ module agd_lane_map
   import agd_pkg::*;
 #(
     parameter agd_cfg_t Cfg = AgdDefaultCfg,
+    parameter bit ValidFromNext = 1'b0,  // table_valid registered from map_next
     localparam int unsigned PhysLanes = agd_phys_lanes(Cfg),
     localparam int unsigned NumLanes = Cfg.NumLanes
 ) (
     input logic clk,
     input logic rst_n,
     input agd_lane_map_t map,
+    // verilator lint_off UNUSEDSIGNAL
+    // The receive side has no next map and leaves ValidFromNext off.
+    input agd_lane_map_t map_next,  // map of the next cycle
+    // verilator lint_on UNUSEDSIGNAL
     output logic table_valid,  // tables below match map
     output agd_width_e width,
     output logic [MapEpochBits-1:0] epoch,
@@ -21,6 +26,7 @@ module agd_lane_map
 
   agd_lane_map_t                                  map_q;
   logic          [           1:0]                 settle_q;
+  logic          [           1:0]                 settle_d;
   logic          [LaneIdBits-1:0]                 width_lanes;
   logic          [ PhysLanes-1:0][LaneIdBits-1:0] rank;
   logic          [ PhysLanes-1:0]                 in_map;
@@ -36,15 +42,36 @@ module agd_lane_map
       settle_q <= '0;
     end else begin
       map_q <= map;
-      if (map != map_q) begin
-        settle_q <= '0;
-      end else if (settle_q != 2'(SettleCycles)) begin
-        settle_q <= settle_q + 1'b1;
-      end
+      settle_q <= settle_d;
     end
   end
 
-  assign table_valid = (settle_q == 2'(SettleCycles)) && (map == map_q);
+  always_comb begin
+    settle_d = settle_q;
+    if (map != map_q) begin
+      settle_d = '0;
+    end else if (settle_q != 2'(SettleCycles)) begin
+      settle_d = settle_q + 1'b1;
+    end
+  end
+
+  // The transmit side compares the next map a cycle early, so that table_valid leaves a flop.
+  if (ValidFromNext) begin : g_valid_next
+    logic valid_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= 1'b0;
+      end else begin
+        valid_q <= settle_d == 2'(SettleCycles) && map_next == map;
+      end
+    end
+
+    assign table_valid = valid_q;
+  end else begin : g_valid
+    assign table_valid = (settle_q == 2'(SettleCycles)) && (map == map_q);
+  end
+
   assign width = map_q.width;
   assign epoch = map_q.epoch;
 
@@ -109,6 +136,7 @@ module agd_lane_map
   endclocking
   default disable iff (!rst_n);
 
+  assert property (table_valid == (settle_q == 2'(SettleCycles) && map == map_q));
   assert property (table_valid |-> agd_width_lanes(map.width) <= NumLanes);
   assert property (table_valid |-> $countones(lane_in_map) <= agd_width_lanes(map.width));
 `endif

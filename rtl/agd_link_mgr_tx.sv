@@ -27,6 +27,8 @@ module agd_link_mgr_tx
     output agd_link_state_e tx_state,
     output agd_tx_mode_e tx_mode,
     output agd_lane_map_t tx_map,
+    output agd_tx_mode_e tx_mode_next,  // loaded into tx_mode at the next clock
+    output agd_lane_map_t tx_map_next,  // loaded into tx_map at the next clock
     output logic tx_active,
     output logic replay_resume,
     output logic retrain_req,  // pulse, send SbRetrain for this direction
@@ -42,7 +44,6 @@ module agd_link_mgr_tx
   logic status_ok;
   logic tx_active_q;
   agd_link_state_e state_next;
-  agd_tx_mode_e mode_next;
 
   // FAR RECEIVER STATUS
   assign applied = tx_mode_applied == TxAlign && tx_map_epoch_applied == tx_map.epoch;
@@ -99,9 +100,7 @@ module agd_link_mgr_tx
       retrain_sw_req <= 1'b0;
       retrain_start <= 1'b0;
 
-      if (far_map_valid && state_next == LinkAlign) begin
-        tx_map <= far_map;
-      end
+      tx_map <= tx_map_next;
 
       if (tx_state != LinkRetrain && state_next == LinkRetrain) begin
         retrain_start <= 1'b1;
@@ -116,6 +115,9 @@ module agd_link_mgr_tx
     end
   end
 
+  // NEXT MAP
+  assign tx_map_next = (far_map_valid && state_next == LinkAlign) ? far_map : tx_map;
+
   // LANE MODE
   function automatic agd_tx_mode_e mode_of(agd_link_state_e state);
     case (state)
@@ -128,13 +130,13 @@ module agd_link_mgr_tx
 
   // The mode is registered from the next state, so the lane distributor sees a flop and not a
   // decode of the state register. It follows tx_state exactly, because tx_state has no other load.
-  assign mode_next = mode_of(state_next);
+  assign tx_mode_next = mode_of(state_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_mode <= TxOff;
     end else begin
-      tx_mode <= mode_next;
+      tx_mode <= tx_mode_next;
     end
   end
 

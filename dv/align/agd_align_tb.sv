@@ -53,13 +53,27 @@ module agd_align_tb
 );
 
   agd_tx_mode_e                        mode_applied;
+  agd_tx_mode_e                        tx_mode_q;
   agd_lane_map_t                       tx_map;
+  agd_lane_map_t                       tx_map_q;
   agd_lane_map_t                       rx_map;
   logic          [PhysLanes-1:0][31:0] tx_words;
 
   assign tx_map = '{mask: tx_mask, width: agd_width_e'(tx_width), epoch: tx_epoch};
   assign rx_map = '{mask: rx_mask, width: agd_width_e'(rx_width), epoch: rx_epoch};
   assign tx_mode_applied = mode_applied;
+
+  // The distributor takes the mode and map of the next cycle as well, so the bench drives them
+  // into a register, as the link manager does. They reach the distributor a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_mode_q <= TxOff;
+      tx_map_q  <= '0;
+    end else begin
+      tx_mode_q <= agd_tx_mode_e'(tx_mode);
+      tx_map_q  <= tx_map;
+    end
+  end
   assign phy_tx_data = tx_words;
 
   agd_lane_dist #(
@@ -67,8 +81,10 @@ module agd_align_tb
   ) u_lane_dist (
       .clk              (clk),
       .rst_n            (rst_n),
-      .mode             (agd_tx_mode_e'(tx_mode)),
-      .map              (tx_map),
+      .mode             (tx_mode_q),
+      .map              (tx_map_q),
+      .mode_next        (agd_tx_mode_e'(tx_mode)),
+      .map_next         (tx_map),
       .mode_applied     (mode_applied),
       .map_epoch_applied(tx_epoch_applied),
       .lane_en          (lane_en),

@@ -98,8 +98,10 @@ module agd_link_mgr_tb
     agd_link_state_e tx_state_e;
     agd_link_state_e rx_state_e;
     agd_tx_mode_e tx_mode_e;
+    agd_tx_mode_e tx_mode_next_e;
     agd_rx_mode_e rx_mode_e;
     agd_lane_map_t tx_map_s;
+    agd_lane_map_t tx_map_next_s;
     agd_lane_map_t rx_map_s;
 
     always_comb begin
@@ -172,6 +174,8 @@ module agd_link_mgr_tb
         .tx_state            (tx_state_e),
         .tx_mode             (tx_mode_e),
         .tx_map              (tx_map_s),
+        .tx_mode_next        (tx_mode_next_e),
+        .tx_map_next         (tx_map_next_s),
         .tx_mode_applied     (agd_tx_mode_e'(tx_mode_applied[e])),
         .tx_map_epoch_applied(tx_map_epoch_applied[e]),
         .marker_far_valid    (marker_far_valid[e]),
@@ -233,6 +237,24 @@ module agd_link_mgr_tb
     assign rx_mode[e] = rx_mode_e;
     assign tx_map[e] = tx_map_s;
     assign rx_map[e] = rx_map_s;
+
+    // The next mode and map are what the transmit mode and map hold one clock later
+    logic next_seen_q;
+    agd_tx_mode_e mode_expected_q;
+    agd_lane_map_t map_expected_q;
+
+    always_ff @(posedge clk or negedge rst_n[e]) begin
+      if (!rst_n[e]) begin
+        next_seen_q <= 1'b0;
+      end else begin
+        next_seen_q <= 1'b1;
+        mode_expected_q <= tx_mode_next_e;
+        map_expected_q <= tx_map_next_s;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n[e]) next_seen_q |->
+                     tx_mode_e == mode_expected_q && tx_map_s == map_expected_q);
   end
 
 endmodule
