@@ -244,6 +244,13 @@ mode goes from ACTIVE to PRBS at a flit boundary it sends two retrain rows
 first, with the cause that the link manager latched when the direction left
 ACTIVE.
 
+A new mode or map from the link manager is applied only between flits. The
+link manager also gives the mode and map that its registers load at the next
+clock. The distributor compares these with the mode and map it will have
+applied by then and registers the result, and its lane table registers its
+valid flag from the next map in the same way. The ready of the distributor
+therefore starts at flops and not at a compare of the whole map.
+
 Receive path
 ------------
 

@@ -180,8 +180,9 @@ linked netlists in OpenROAD (752,669 cells; the first full run took 1 hour 34 mi
 `043cabe`) it meets 2,500 ps at WC with 166.7 ps left (116.1 ps before), and 20 endpoints
 have less than the 250 ps we keep for placement. Each of them starts at the transmit map of the
 link manager and runs through the lane distributor's map compare, its ready and the CRC
-generator into the bank registers of the replay buffer. The timing note gives the path and the
-change that would move the map compare a cycle earlier, which was not made. The timing note in `doc/` has every unit and which
+generator into the bank registers of the replay buffer. The map compare has since been moved a cycle
+earlier, so that the distributor's ready starts at flops, and the linked top has not been timed
+again since. The timing note in `doc/` has every unit and which
 runs predate the last RTL changes.
 
 `make pnr-units` lays out the 8-lane configuration unit by unit, the packer and the unpacker by
