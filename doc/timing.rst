@@ -270,15 +270,40 @@ The 20 endpoints are 13 bits of ``u_tx.u_buf.bank_tag_q`` (from 166.7 ps),
 two bits each of ``bank_addr_q``, ``bank_en_q`` and ``want_late_q`` and one
 of ``bank_we_q``. Every bit of ``cache_data_q`` now has more than 250 ps.
 
-The compare can be moved to the cycle before without changing the cycle
-behaviour. The distributor would register a flag that the mode or the map of
-the next cycle differs from the applied mode and map of the next cycle, which
-are ``mode`` and ``map`` when ``apply`` is high and ``mode_q`` and ``map_q``
-otherwise. The link manager would then have to give its next mode and next map
-as ports (``tx_map`` loads ``far_map`` when ``far_map_valid`` is high and the
-next state is ALIGN), and ``table_valid`` of ``agd_lane_map`` would be
-registered in the same way from the next map. ``apply`` then reduces to
-``!mid_flit`` and two flops. This change has not been made.
+The compare is now made a cycle earlier, with no change of cycle behaviour.
+The link manager gives the mode and the map that its transmit registers load
+at the next clock (``tx_mode_next`` and ``tx_map_next``, where ``tx_map``
+loads ``far_map`` when ``far_map_valid`` is high and the next state is
+ALIGN). The distributor registers a flag that the next mode or map differs
+from the applied mode and map of the next cycle, which are ``mode`` and
+``map`` when ``apply`` is high and ``mode_q`` and ``map_q`` otherwise. Its
+lane table (``agd_lane_map`` with ``ValidFromNext`` set) registers
+``table_valid`` from the next map in the same way. The deskew unit has no
+next map and keeps the combinational ``table_valid``. ``apply`` is now
+``!mid_flit`` and two flops, and the compare of the whole map now ends at
+these flops.
+The old compares are kept only in assertions at the end of ``agd_lane_dist``
+and ``agd_lane_map``, which check in every cycle that each flop equals its
+compare, so every bench that contains the distributor checks the equivalence.
+The link manager bench checks that the next mode and map are what the
+transmit registers hold one clock later. The alignment bench drives the mode
+and map into a register of its own, so they reach the distributor a cycle
+later than before.
+
+On this change ``make lint`` and ``make elab`` passed, and so did every test
+of the ``align`` bench (36), the ``link_mgr`` bench (36) and the
+``link_mgr_small`` bench (32). ``dv/mutants/run.sh`` killed 13 of the 15
+mutant rows of the ``align`` and ``link_mgr`` units, and the other two are the
+waived rows (m17 and m29). No formal task reads either module.
+The ``link_small`` bench passed all of its 90 tests. Of the 135 tests of the
+``link`` bench, 104 ran and passed, the latency tests among them, and the other
+31 were not run. The latencies are those of the RTL before the change: 22,
+25 and 38 cycles at seed 1 at x32, x16 and x8 (``link:latency_x32``,
+``link:latency_x16`` and ``link:latency_x8``), 21 to 22, 24 to 26 and 35 to 38
+over seeds 1 to 8, and 38 cycles at x8 on the 8-lane bench
+(``link_small:latency_x8``, 36 to 40 over seeds 1 to 8).
+No synthesis was run on this change, and the figures above are from the RTL
+before it. Those of ``make synth-hier`` will be added here when it has run.
 
 The black-box script first retyped the unit instances of the top module only.
 ``agd_regs`` and ``agd_remote`` sit below ``agd_status``, so the top synthesis
