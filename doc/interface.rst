@@ -233,6 +233,12 @@ reset. The first cycle after ``rst_n`` rises may carry a
 valid input, and the adapter must not lose it: it is either accepted (ready
 high) or left waiting.
 
+The ports share ``rst_n`` with the local fabric, as AXI4 expects of the two
+ends of an interface. An adapter reset while its fabric runs on therefore
+drops its valid outputs in the middle of a transfer, including the AXI4
+manager's AW, W and AR in the middle of a burst, and the fabric must be reset
+with it.
+
 Flits
 -----
 
