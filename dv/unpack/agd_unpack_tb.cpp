@@ -169,6 +169,7 @@ class Bench {
 
   // cycle
   void cycle();
+  bool reset_due();
   void new_phase();
   void boundary_policy();
   void check_outputs();
@@ -213,6 +214,9 @@ class Bench {
   int quiet_left_ = 20;
   int overrun_vc_ = -1;
   int overrun_target_ = 0;
+  int overrun_phases_ = 0;
+  enum class OverrunReset { None, Held, Taken };
+  OverrunReset overrun_reset_ = OverrunReset::None;
   std::array<int, kVcs> weight_{};
   double p_stop_ = 0.05;
   double p_sticky_ = 0.3;
@@ -300,6 +304,7 @@ class Bench {
   int64_t stat_axi_window_checks_ = 0;
   int64_t stat_timed_ = 0;
   int64_t stat_resets_ = 0;
+  int64_t stat_full_resets_ = 0;  // resets with the buffer of an overrun phase full
   int64_t stat_streamed_ = 0;
   int stat_min_free_ = 1 << 16;
   int64_t stat_latency_max_ = 0;
@@ -954,7 +959,12 @@ void Bench<Cfg>::new_phase() {
   phase_flits_ = rint(20, 300);
   flits_built_ = 0;
   overrun_vc_ = -1;
-  if (phase_count_ > 2 && chance(options_.overrun_rate)) {
+  overrun_reset_ = OverrunReset::None;
+
+  // The last phase overfills a buffer if no earlier phase did.
+  bool last_chance = phase_count_ == options_.phases && overrun_phases_ == 0;
+  if (phase_count_ > 2 && (chance(options_.overrun_rate) || last_chance)) {
+    overrun_phases_++;
     overrun_vc_ = rint(0, kVcs - 1);
     weight_[overrun_vc_] = 12;
     hold_ready_[overrun_vc_] = true;
@@ -999,6 +1009,21 @@ void Bench<Cfg>::boundary_policy() {
   }
 }
 
+// A reset drawn while an overrun phase fills its buffer waits until the buffer is full, because a
+// refill takes longer than the mean time between resets. Such a phase takes one reset at most.
+template <typename Cfg>
+bool Bench<Cfg>::reset_due() {
+  bool drawn = chance(options_.reset_rate);
+  if (overrun_vc_ < 0) return drawn;
+  if (overrun_reset_ == OverrunReset::Taken) return false;
+  if (drawn) overrun_reset_ = OverrunReset::Held;
+  bool full = static_cast<int>(expected_[overrun_vc_].size()) >= kDepth;
+  if (overrun_reset_ != OverrunReset::Held || !full) return false;
+  overrun_reset_ = OverrunReset::Taken;
+  stat_full_resets_++;
+  return true;
+}
+
 // CYCLE
 template <typename Cfg>
 void Bench<Cfg>::cycle() {
@@ -1018,7 +1043,7 @@ void Bench<Cfg>::cycle() {
         gap_--;
       } else if (chance(p_gap_)) {
         gap_ = rint(0, 5);
-      } else if (phase_ == Phase::Run && chance(options_.reset_rate)) {
+      } else if (phase_ == Phase::Run && reset_due()) {
         reset_in_traffic();
         return;
       } else if (phase_ == Phase::Run && chance(p_flush_)) {
@@ -1224,8 +1249,9 @@ int Bench<Cfg>::run() {
   std::printf("  B responses %" PRId64 ", AXI messages emptied by a flush %" PRId64 ", window checks %" PRId64
               "\n",
               delivered_b_, stat_axi_emptied_, stat_axi_window_checks_);
-  std::printf("  resets in traffic %" PRId64 ", fewest free entries %d, back-to-back pops in the drain %" PRId64 "\n",
-              stat_resets_, stat_min_free_, stat_streamed_);
+  std::printf("  resets in traffic %" PRId64 " (%" PRId64 " with an overrun buffer full), fewest free entries %d,"
+              " back-to-back pops in the drain %" PRId64 "\n",
+              stat_resets_, stat_full_resets_, stat_min_free_, stat_streamed_);
   std::printf("  latency from verdict to msg_valid into an empty buffer: %" PRId64 " messages, at most %" PRId64
               " cycles\n",
               stat_timed_, stat_latency_max_);

@@ -4,7 +4,8 @@ BIN_unpack := build/unpack/Vagd_unpack_tb
 UNPACK_TESTS := random random_small flush flush_small overrun overrun_small disable disable_small \
   backpressure backpressure_small reset reset_small counts counts_small
 TESTS += $(foreach test,$(UNPACK_TESTS),unpack:$(test):1) \
-  $(foreach seed,2 3,unpack:random:$(seed) unpack:random_small:$(seed))
+  $(foreach seed,2 3,unpack:random:$(seed) unpack:random_small:$(seed)) \
+  unpack:reset:4 unpack:counts_small:4
 
 UNPACK_RTL := rtl/agd_pkg.sv rtl/agd_ram_1r1w.sv rtl/agd_unpacker_route.sv rtl/agd_unpacker_asm.sv rtl/agd_unpacker_rxbuf.sv \
   rtl/agd_unpacker.sv rtl/agd_credit.sv
