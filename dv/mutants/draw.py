@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import functools
 import pathlib
 import re
 import subprocess
@@ -265,19 +266,117 @@ def quotas(weights, total):
     return share
 
 
+@functools.lru_cache(maxsize=None)
+def git_show(commit, path):
+    """Text of a file at a commit, or None where the commit does not hold it."""
+    result = subprocess.run(["git", "show", f"{commit}:{path}"], capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+@functools.lru_cache(maxsize=None)
+def table_at(commit):
+    """Rows of the table at a commit by id, each a list of its fields."""
+    rows = {}
+    for row in (git_show(commit, str(TABLE)) or "").splitlines():
+        fields = row.split("\t")
+        if row and not row.startswith("#") and fields[0] != "id":
+            rows[fields[0]] = fields
+    return rows
+
+
+def stripped_lines(text):
+    return [line.strip() for line in text.splitlines()]
+
+
+def committed_pin(fields, commits):
+    """Commit, line and file lines of the row's committed revision: the newest commit whose table
+    holds the row with the same file and old text, on a line of that file holding the text."""
+    for commit in commits:
+        pinned = table_at(commit).get(fields[0])
+        if pinned is None or (pinned[2], pinned[6]) != (fields[2], fields[6]):
+            return None, None, None
+        text = git_show(commit, fields[2])
+        line = int(pinned[3])
+        if text is not None and stripped_lines(text)[line - 1:line] == [fields[6]]:
+            return commit, line, stripped_lines(text)
+    return None, None, None
+
+
+@functools.lru_cache(maxsize=None)
+def lcs_table(first, second):
+    """Length of the longest common subsequence of every pair of prefixes."""
+    table = [[0] * (len(second) + 1)]
+    for item in first:
+        above = table[-1]
+        row = [0]
+        for column, other in enumerate(second):
+            row.append(above[column] + 1 if item == other else max(above[column + 1], row[column]))
+        table.append(row)
+    return table
+
+
+def partners(old_lines, old_index, lines):
+    """Lines that a line of the old file meets in the longest common subsequences of the two
+    files, and None as well where one of them leaves it out."""
+    forward = lcs_table(tuple(old_lines), tuple(lines))
+    backward = lcs_table(tuple(reversed(old_lines)), tuple(reversed(lines)))
+    total = forward[-1][-1]
+    after = len(old_lines) - old_index - 1
+    found = [index for index, other in enumerate(lines) if other == old_lines[old_index] and
+             forward[old_index][index] + 1 + backward[after][len(lines) - index - 1] == total]
+    if any(forward[old_index][split] + backward[after][len(lines) - split] == total
+           for split in range(len(lines) + 1)):
+        found.append(None)
+    return found
+
+
 def repin():
-    """Follow rows whose line moved: the old text must sit on exactly one line of the file."""
+    """Follow rows whose line moved. A row stays where its line alone holds the old text. Any
+    other row goes where its line at the row's committed revision went, which must be the same
+    line in every longest common subsequence of the file then and now."""
+    commits = subprocess.run(["git", "log", "--format=%H", "--", str(TABLE)], capture_output=True,
+                             text=True, check=True).stdout.split()
     rows = []
+    problems = []
     for row in TABLE.read_text().splitlines():
         fields = row.split("\t")
-        if not row.startswith("#") and fields[0] != "id":
-            lines = [line.strip() for line in pathlib.Path(fields[2]).read_text().splitlines()]
-            found = [number for number, text in enumerate(lines, 1) if text == fields[6]]
-            if lines[int(fields[3]) - 1:int(fields[3])] != [fields[6]] and len(found) == 1:
-                print(f"{fields[0]}: line {fields[3]} moved to {found[0]}", file=sys.stderr)
-                fields[3] = str(found[0])
-        rows.append("\t".join(fields))
-    TABLE.write_text("\n".join(rows) + "\n")
+        rows.append(fields)
+        if not row or row.startswith("#") or fields[0] == "id":
+            continue
+        lines = stripped_lines(pathlib.Path(fields[2]).read_text())
+        line = int(fields[3])
+        found = [index for index, other in enumerate(lines) if other == fields[6]]
+        if found == [line - 1]:
+            continue
+        if not found:
+            problems.append(f"{fields[0]}: the old text is on no line of {fields[2]}")
+            continue
+
+        commit, old_line, old_lines = committed_pin(fields, commits)
+        if old_lines is None:
+            problems.append(f"{fields[0]}: no commit holds the row on a line of {fields[2]} with "
+                            f"its old text")
+            continue
+        found = [old_line - 1] if old_lines == lines else partners(old_lines, old_line - 1, lines)
+        if found in ([], [None]):
+            problems.append(f"{fields[0]}: line {old_line} of {fields[2]} was changed or removed "
+                            f"since {commit[:10]}")
+            continue
+        if len(found) > 1:
+            places = ", ".join("removed" if index is None else str(index + 1) for index in found)
+            problems.append(f"{fields[0]}: line {old_line} of {fields[2]} at {commit[:10]} can be "
+                            f"taken as {places} now")
+            continue
+        if found[0] != line - 1:
+            print(f"{fields[0]}: line {line} moved to {found[0] + 1}", file=sys.stderr)
+            fields[3] = str(found[0] + 1)
+
+    # The table is written only when every row is placed
+    if problems:
+        for problem in problems:
+            print(problem, file=sys.stderr)
+        raise SystemExit(f"{len(problems)} rows could not be repinned, the table is unchanged")
+    TABLE.write_text("\n".join("\t".join(fields) for fields in rows) + "\n")
 
 
 def main():
