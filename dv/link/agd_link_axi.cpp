@@ -11,6 +11,9 @@ namespace agd {
 
 namespace {
 
+// Cycles by which the start of a new session at an end's pins precedes the monitor's lock on it
+constexpr uint64_t kSessionMargin = 200;
+
 uint64_t mix(uint64_t x) {
   x ^= x >> 31;
   x *= 0x7FB5D329728EA185ull;
@@ -1101,11 +1104,15 @@ void AxiTraffic::sequenced(const FlitSeen& seen, bool first) {
 
     // The link reset emptied the AXI queues, so no W message of a cut write follows. A write whose AW
     // was taken once the new session ran is not cut, even when its early W beats made it flagged.
+    // The subordinate opens at link up, a marker run and a flit before the monitor locks on the new
+    // session, and takes nothing in the bring-up before that, so the boundary moves back by a margin
+    // that lies inside the bring-up.
     AxiDriver& source = *driver_[transmitter];
     uint64_t fresh = fresh_flits_[transmitter];
     for (uint64_t serial : source.taken_order(kWrite)) {
       AxiTxn* txn = source.find(serial);
-      if (txn && txn->flagged && (fresh == 0 || txn->ax_time < fresh)) txn->link_w = txn->ax.beats();
+      bool cut = txn && txn->flagged && (fresh == 0 || txn->ax_time + kSessionMargin < fresh);
+      if (cut) txn->link_w = txn->ax.beats();
     }
   }
   for (int k = 0; k < seen.trailer.used_slots; k++) {
