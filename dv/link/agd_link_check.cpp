@@ -300,7 +300,10 @@ void LinkChecker::tick(uint64_t time) {
     bool outstanding = fresh_[0] && fresh_[1] && direction.last_new >= 0 &&
                        seq_diff(direction.last_new, direction.acked) > 0 &&
                        seq_diff(direction.last_new, direction.acked) <= kSeqWindow;
-    if (outstanding && flowing) {
+    // The replay timer runs only while both directions are ACTIVE, which each receiver reports in
+    // the trailers and markers at its own pins
+    bool timing = flowing && direction.reported_ready && direction_[1 - end].reported_ready;
+    if (outstanding && timing) {
       uint64_t limit = static_cast<uint64_t>(replay_timeout_ + delay_[0] + delay_[1] + 600);
       if (++direction.quiet_cycles == limit) {
         report_.error(time, "end %d seq %d neither acknowledged nor resent within the replay timeout", end,
