@@ -150,7 +150,7 @@ class Storm {
 
   // Lane bookkeeping per direction, indexed by the transmitting end
   uint64_t faulted(int direction) const;
-  uint64_t bad(int direction) const { return faulted(direction) | disable_[0] | disable_[1]; }
+  uint64_t bad(int direction) const { return faulted(direction) | disable_[0] | disable_[1] | planned_[direction]; }
   int bad_count(int direction) const { return popcount(bad(direction)); }
   int random_map_lane(int direction, uint64_t avoid);
 
@@ -199,6 +199,7 @@ class Storm {
   std::array<int, kEnds> width_written_{kNumLanes, kNumLanes};
   std::array<uint64_t, kEnds> disable_{};
   uint32_t enable_ = kStacksAll;
+  std::array<uint64_t, kEnds> planned_{};  // lanes a planned cut or disable takes, by direction
 
   // Lanes that were bad and are clean again: in a map only after their direction retrains
   std::array<uint64_t, kEnds> maybe_{};
@@ -481,6 +482,7 @@ bool Storm::plan_cut(Plan& plan) {
   if (lane < 0) return false;
   const LaneFault faults[] = {LaneFault::kCutLow, LaneFault::kCutGarbage, LaneFault::kStuck};
   LaneFault fault = faults[pick(0, 2)];
+  planned_[direction] |= 1ull << lane;
   plan.now = [this, direction, lane, fault] {
     set_fault(direction, lane, fault);
     Repair repair;
@@ -508,6 +510,8 @@ bool Storm::plan_tx_disable(Plan& plan) {
   write.end = end;
   write.address = high ? AGD_LANE_DISABLE_HI : AGD_LANE_DISABLE_LO;
   write.data = static_cast<uint32_t>(high ? mask >> 32 : mask);
+  planned_[0] |= 1ull << lane;
+  planned_[1] |= 1ull << lane;
   write.done = [this, end, mask, lane] {
     disable_[end] = mask;
     touched_[0] |= 1ull << lane;
@@ -758,6 +762,7 @@ void Storm::execute(std::vector<Plan>& group) {
       }
     }
   }
+  planned_.fill(0);
 }
 
 void Storm::wait_trigger(Trigger trigger) {
