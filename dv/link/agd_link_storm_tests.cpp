@@ -131,6 +131,7 @@ class Storm {
   Storm(Bench& bench, ApbPair& apb, StackTracker& tracker, bool resets);
 
   void round();
+  bool opening_done() const { return opening_.empty(); }
   void checkpoint(bool last);
   void restore();
   void summary() const;
@@ -205,6 +206,9 @@ class Storm {
   std::array<uint64_t, kEnds> maybe_{};
   std::array<uint64_t, kEnds> maybe_steps_{};
 
+  // Every kind opens one round, in random order, before the first events are drawn at random
+  std::vector<Kind> opening_;
+
   // Round state
   bool reset_round_ = false;
   bool sideband_round_ = false;
@@ -268,6 +272,10 @@ Storm::Storm(Bench& bench, ApbPair& apb, StackTracker& tracker, bool resets)
     });
   }
   bench.checker().sequenced_listeners.push_back([this](const FlitSeen& seen, bool) { repair_flit(seen); });
+  for (int kind = 0; kind < kKinds; kind++) {
+    if (kind != kReset || resets_) opening_.push_back(static_cast<Kind>(kind));
+  }
+  std::shuffle(opening_.begin(), opening_.end(), bench.rng());
 }
 
 uint64_t Storm::faulted(int direction) const {
@@ -817,6 +825,11 @@ void Storm::round() {
   std::string trace;
   for (int i = 0; i < events; i++) {
     Kind kind = draw_kind(round_kinds_);
+    bool opening = i == 0 && !opening_.empty();
+    if (opening) {
+      kind = opening_.front();
+      opening_.erase(opening_.begin());
+    }
     Trigger trigger = kSameCycle;
     if (i > 0) {
       std::vector<Trigger> options = {kSameCycle, kSoon, kInReplay};
@@ -837,6 +850,7 @@ void Storm::round() {
     }
     Plan next;
     bool planned = plan(kind, next);
+    if (!planned && opening) opening_.push_back(kind);
     for (int retry = 0; retry < 4 && !planned; retry++) {
       kind = draw_kind(round_kinds_);
       next = Plan();
@@ -1288,13 +1302,18 @@ int storm_test(BenchOptions& options, const char* name, bool resets, uint64_t bu
   bench.run(2000);
   storm.checkpoint(false);
   uint64_t end_time = bench.time() + budget;
-  while (bench.time() < end_time && bench.report().errors() == 0) {
+  while ((bench.time() < end_time || !storm.opening_done()) && bench.report().errors() == 0) {
     bench.run(static_cast<uint64_t>(std::uniform_int_distribution<int>(200, 2000)(bench.rng())));
     storm.round();
     storm.checkpoint(false);
   }
   storm.restore();
   storm.summary();
+  for (int kind = 0; kind < kKinds; kind++) {
+    if (storm.count[kind] == 0 && (kind != kReset || resets)) {
+      bench.report().error(bench.time(), "storm: no %s event ran", kKindNames[kind]);
+    }
+  }
 
   if (storm.repairs) {
     bench.report().measure("storm_repair_worst", static_cast<double>(storm.worst_repair), "cycles", "<= 5000",
