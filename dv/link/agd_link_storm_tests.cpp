@@ -271,7 +271,13 @@ Storm::Storm(Bench& bench, ApbPair& apb, StackTracker& tracker, bool resets)
       escalation_flit(seen);
     });
   }
-  bench.checker().sequenced_listeners.push_back([this](const FlitSeen& seen, bool) { repair_flit(seen); });
+  // The victim of an escalation is a new flit, because the far receiver may already hold a resent one
+  bench.checker().sequenced_listeners.push_back([this](const FlitSeen& seen, bool first) {
+    repair_flit(seen);
+    if (escalating_ && escalation_seq_ < 0 && first && seen.end == escalation_direction_) {
+      escalation_seq_ = seen.trailer.seq;
+    }
+  });
   for (int kind = 0; kind < kKinds; kind++) {
     if (kind != kReset || resets_) opening_.push_back(static_cast<Kind>(kind));
   }
@@ -384,12 +390,11 @@ void Storm::cycle() {
   }
 }
 
-// The first sequenced flit of the direction after arming is the victim. Each copy of it loses one
-// map lane to garbage on its way, from the channel step its first row leaves the lane.
+// The first new flit of the direction after arming is the victim. Each copy of it loses one map
+// lane to garbage on its way, from the channel step its first row leaves the lane.
 void Storm::escalation_flit(const FlitSeen& seen) {
   if (!escalating_ || seen.end != escalation_direction_) return;
   if (!seen.trailer.sequenced() || (!seen.crc_ok && !seen.repeat && !seen.poisoned)) return;
-  if (escalation_seq_ < 0) escalation_seq_ = seen.trailer.seq;
   if (seen.trailer.seq != escalation_seq_ || !seen.map.contains(escalation_lane_)) return;
   PhyChannel& channel = bench_.channel(seen.end);
   uint64_t last = channel.steps();
