@@ -26,6 +26,7 @@ constexpr uint64_t kQuietCycles = 3000;
 constexpr uint64_t kHangCycles = 30000;
 constexpr double kBer = 1e-7;
 constexpr uint64_t kAllLanes = (1ull << kPhysLanes) - 1;
+constexpr uint64_t kInFlightSteps = 200;  // channel delay and skew, with room
 
 // Bad lanes per direction at one time. The small build has one spare, and a second bad lane would
 // leave fewer than 8 usable lanes and take the direction down.
@@ -1183,7 +1184,14 @@ void Storm::heal(bool all) {
 void Storm::baseline() {
   for (int direction = 0; direction < kEnds; direction++) {
     dirty_[direction].clear();
-    flits_[direction].clear();
+
+    // Flits still in the channel belong to the next window, because the background errors come back
+    // before they arrive and are drawn as words leave the channel
+    uint64_t steps = bench_.channel(direction).steps();
+    uint64_t in_flight = steps > kInFlightSteps ? steps - kInFlightSteps : 0;
+    auto& flits = flits_[direction];
+    flits.erase(std::remove_if(flits.begin(), flits.end(), [&](const FlitRows& flit) { return flit.last < in_flight; }),
+                flits.end());
     bench_.channel(direction).injections.clear();
     poisoned_[direction] = 0;
     repeats_[direction] = 0;
@@ -1396,6 +1404,68 @@ int test_storm_align_retrain(BenchOptions& options) {
 }
 
 LinkTestEntry storm_align_retrain_entry("storm_align_retrain", test_storm_align_retrain);
+
+// CMD.RETRAIN WHILE THE RECEIVE DIRECTION WAITS IN ALIGN
+// The mirror case: a lane of A to B is cut, and B writes CMD.retrain as soon as its STATUS shows
+// its receive direction in ALIGN on the repaired map. The command retrains both directions of B,
+// so both maps must be renewed and flits must flow both ways again.
+int test_storm_align_rx_retrain(BenchOptions& options) {
+  options.max_skew = 2;
+  Bench bench(options);
+  bench.saturate(0);
+  bench.saturate(1);
+  ApbPair apb(bench);
+  bench.reset_both(20);
+  if (!bench.wait_link_up(kBringUpCycles) || !registers_answer(bench, apb)) {
+    return bench.finish("storm_align_rx_retrain");
+  }
+  bench.run(2000);
+  for (int end = 0; end < kEnds; end++) apb[end].read_ok(AGD_RETRAINS);
+  std::array<uint64_t, kEnds> steps = {bench.monitor(0).epoch_steps, bench.monitor(1).epoch_steps};
+  std::array<int, kEnds> epoch = {bench.monitor(0).map().epoch, bench.monitor(1).map().epoch};
+
+  int lane = bench.monitor(0).map().phys[2];
+  bench.channel(0).lane(lane).set_fault(LaneFault::kCutLow);
+  uint32_t status = 0;
+  bool align = bench.run_until(
+      [&] {
+        status = apb[1].read_ok(AGD_STATUS);
+        return AGD_FIELD_GET(status, AGD_STATUS_RX_STATE) == AGD_STATE_ALIGN &&
+               static_cast<int>(AGD_FIELD_GET(status, AGD_STATUS_RX_EPOCH)) != epoch[0];
+      },
+      20000);
+  if (!align) bench.report().error(bench.time(), "setup: B's receive direction never in ALIGN on a new map");
+  std::printf("CMD.retrain at B in cycle %llu, STATUS 0x%08x\n", static_cast<unsigned long long>(bench.time()), status);
+  apb[1].write_ok(AGD_CMD, AGD_CMD_RETRAIN);
+
+  bool done = bench.run_until(
+      [&] {
+        return flits_both_ways(bench) && bench.monitor(0).map().epoch != epoch[0] &&
+               bench.monitor(1).map().epoch != epoch[1];
+      },
+      40000);
+  if (!done) {
+    std::array<uint32_t, kEnds> final_status{};
+    for (int end = 0; end < kEnds; end++) final_status[end] = apb[end].read_ok(AGD_STATUS);
+    bench.report().error(bench.time(), "flits not flowing both ways on new maps 40,000 cycles after CMD.retrain at B: "
+                         "STATUS 0x%08x at A, 0x%08x at B", final_status[0], final_status[1]);
+    bench.channel(0).lane(lane).set_fault(LaneFault::kNone);
+    return bench.finish("storm_align_rx_retrain");
+  }
+  bench.run(4000);
+  uint64_t total = bench.monitor(0).epoch_steps - steps[0] + bench.monitor(1).epoch_steps - steps[1];
+  for (int end = 0; end < kEnds; end++) {
+    uint32_t retrains = apb[end].read_ok(AGD_RETRAINS);
+    if (retrains != total) {
+      bench.report().error(bench.time(), "end %d RETRAINS %u for %llu map epoch steps at the pins", end, retrains,
+                           static_cast<unsigned long long>(total));
+    }
+  }
+  bench.channel(0).lane(lane).set_fault(LaneFault::kNone);
+  return bench.finish("storm_align_rx_retrain");
+}
+
+LinkTestEntry storm_align_rx_retrain_entry("storm_align_rx_retrain", test_storm_align_rx_retrain);
 constexpr uint64_t kStormCycles = 150000;
 
 LinkTestEntry storm_reconfig_entry("storm_reconfig", [](BenchOptions& options) {

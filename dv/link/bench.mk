@@ -29,7 +29,7 @@ TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3
 TESTS += link:bringup:5
 TESTS += $(foreach seed,2 3 4 5 6 7 8,link:latency_x32:$(seed) link:latency_x16:$(seed) link:latency_x8:$(seed))
 TESTS += $(foreach seed,1 2 3,link:storm_reconfig:$(seed) link:storm_reset:$(seed))
-TESTS += link:storm_align_retrain:1
+TESTS += link:storm_align_retrain:1 link:storm_align_rx_retrain:1
 
 # AgdSmallCfg, the configuration make pnr builds
 LINK_SMALL_TESTS := format bringup traffic bit_errors nak_wrap spare_bringup stuck_zero reset_a reset_b \
@@ -53,7 +53,7 @@ TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 TESTS += $(foreach seed,2 3 4 5 6 7 8,link_small:latency_x8:$(seed))
 TESTS += link_small:axi_random:3
 TESTS += $(foreach seed,1 2,link_small:storm_reconfig:$(seed) link_small:storm_reset:$(seed))
-TESTS += link_small:storm_align_retrain:1
+TESTS += link_small:storm_align_retrain:1 link_small:storm_align_rx_retrain:1
 
 LINK_RTL ?= $(RTL_FILES)
 LINK_CPP := $(addprefix dv/link/,agd_link_bench.cpp agd_link_check.cpp agd_link_format.cpp \
