@@ -690,6 +690,33 @@ Default configuration
      - corner case stack disabled while the far end holds its credits, for the coherence stack and both
        directions of the drain
      - passes
+   * - ``storm_reconfig``
+     - every stack saturated both ways, AXI4 included, random backpressure at every receive port and every
+       AXI4 channel, skew up to 2 words, 1e-7 per lane both ways; 150,000 cycles of rounds of one to three
+       random events that follow each other in the same cycle, within 400 cycles, or inside a repair, a
+       stack drain or a replay, each round closed by a checkpoint (see Storms); a drain at the end
+     - invariants 1 to 3 under overlapping reconfigurations, repair target, counters against the PHY model
+     - passes at seeds 1 to 10 (1 to 3 in ``make test``), 15 to 18 rounds each; the worst checked repair is
+       4,753 cycles (seed 4)
+   * - ``storm_reset``
+     - ``storm_reconfig`` with a reset of one adapter for 20 to 60 cycles among the events
+     - the same across link resets
+     - passes at seeds 1 to 10 (1 to 3 in ``make test``); the worst checked repair is 4,549 cycles (seed 3)
+   * - ``storm_align_retrain``
+     - saturated both ways; the lane carrying logical lane 2 of A to B cut (valid low), and CMD.retrain at A
+       20 cycles after A's pins show the repaired map in ALIGN, before B's ready reaches A (A's STATUS must
+       read ALIGN then); A's pins must go back to TRAIN before the next map of A to B, and RETRAINS at each
+       end must equal the map epoch steps of both directions
+     - CMD.retrain at a transmitter that waits in ALIGN, a case an earlier ``storm_reset`` met
+     - fails at seed 1: A's transmitter stays in ALIGN while B retrains on A's ALIGN rows, RETRAINS reads 2
+       at A and 3 at B for 3 epoch steps (see Known failures)
+   * - ``storm_align_rx_retrain``
+     - saturated both ways; the lane carrying logical lane 2 of A to B cut (valid low), and CMD.retrain at B as
+       soon as B's STATUS shows its receive direction in ALIGN on the repaired map; within 40,000 cycles both
+       maps must be renewed and flits must flow both ways, and RETRAINS at each end must equal the map epoch
+       steps of both directions
+     - CMD.retrain at a receiver that waits in ALIGN, the deadlock of ``link_small`` ``storm_reset`` seed 1
+     - fails at seed 1: the link deadlocks with A's transmitter in TRAIN and B's in ALIGN (see Known failures)
    * - ``down_sideband_reset``
      - the sideband cut both ways from reset under traffic on every stack, AXI4 included; both ends must
        reach LINK_DOWN in both directions with cause 3 and ``link_down`` in IRQ_STATUS, send no flit, keep
@@ -939,6 +966,13 @@ expected at x8.
      - as in the default bench, with 60 messages per VC in 64-entry buffers
      - corner case stack disabled while the far end holds its credits
      - passes
+   * - ``storm_reconfig``, ``storm_reset``, ``storm_align_retrain``, ``storm_align_rx_retrain``
+     - as in the default bench; at most one lane of a direction is cut or disabled at once, because the
+       one spare is all the build has, and every width written caps at x8
+     - invariants 1 to 3 under overlapping reconfigurations
+     - ``storm_reconfig`` passes at seeds 1 to 10 and ``storm_reset`` at seeds 2 to 10 (seeds 1 and 2 of both
+       in ``make test``); ``storm_reset`` at seed 1 and the two directed tests fail on the cases in Known
+       failures; the worst checked repair is 4,355 cycles
    * - ``down_sideband_reset``, ``down_sideband_train``, ``down_sideband_retrain``, ``down_reset_in_retrain``,
        ``down_reset_in_align``, ``lane_disable_in_align``
      - as in the default bench; the lane disabled in ALIGN is replaced by the one spare
@@ -1197,6 +1231,108 @@ LOST_FLITS must read 0 at both ends, and IRQ_STATUS must show no
 ``link_down``, ``overrun``, ``disabled_drop``, ``lost_flits``,
 ``drain_timeout`` or ``remote_timeout``.
 
+Storms
+~~~~~~
+
+``storm_reconfig`` and ``storm_reset`` run the traffic of ``soak_mixed`` while events arrive in
+rounds rather than one at a time. A round has one to three events. Every kind of event opens one
+round, in an order drawn from the seed, before kinds are drawn at random, and the run goes on past
+its 150,000 cycles until every kind has opened a round. Each event after the first comes in the
+same cycle as the one before it, 1 to 400 cycles later, or inside the repair, stack drain or replay
+that an earlier event of the round started (a burst of one to three flipped rows on one lane
+provokes the replay). Register writes of one cycle at the two ends go out in the same cycle.
+Background bit errors at 1e-7 per lane run throughout, except around checkpoints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Stimulus
+     - Checked
+   * - cut
+     - one map lane of one direction cut (valid low), fed garbage or stuck; at most 4 lanes of a
+       direction are cut or disabled at once (1 at x8 with one spare)
+     - repair time against 5,000 cycles
+   * - tx_disable
+     - LANE_DISABLE at one end of a lane of its transmit map, a repair started at the transmitting end
+     - the lane leaves every map
+   * - width
+     - CTRL.max_width at one end or at both in one cycle, x32, x16 or x8
+     - map width, CTRL.max_width read back
+   * - retrain
+     - CMD.retrain at one end or at both in one cycle
+     - RETRAINS
+   * - crc_streak
+     - one map lane flipped on every row for more than ten flits
+     - the direction retrains; alone in its round, both ends log a retrain with cause 0
+   * - escalation
+     - every copy of the next sequenced flit of one direction gets one map lane replaced by garbage on
+       its way, so the far receiver never accepts it and the replay timer expires again and again
+     - the direction retrains within 12,240 cycles (five expiries, each after a replay of up to 128
+       flits at x8, plus 2,000); alone in its round, both ends log a retrain with cause 1
+   * - stacks
+     - SHADOW_CTRL and COMMIT with random nonzero enables at one end, or at both in the same cycle, in
+       which case die 0 switches first and die 1's held commit follows; the AXI4 fabric issues nothing
+       while its stack drains or stays disabled
+     - both ends switch once per commit, in epoch order
+   * - reset
+     - one adapter reset for 20 to 60 cycles, in ``storm_reset`` only; no commit follows a reset in
+       its round, because the far end drops or keeps it depending on when the HELLO arrives
+     - the link comes up again
+   * - ber
+     - 1e-6 or 1e-5 per lane on one or both directions for 2,000 to 6,000 cycles
+     -
+   * - sideband
+     - one bit flipped on a sideband wire, or the next RETRAIN, MAP, CFG propose, CFG accept or ACK
+       frame dropped on its CRC
+     -
+   * - poison
+     - CMD.poison at one end
+     - a poisoned flit at the pins
+
+After each round the bench waits until every effect of the round has ended, the link has carried
+flits both ways for 3,000 cycles without bit errors, and CFG_STATUS.pending is clear at both ends.
+It then checks:
+
+- STATUS, TX_MAP and RX_MAP of both ends against the maps the monitors decode;
+- that each map leaves out every cut or disabled lane, lies on the lowest usable lanes and is as wide
+  as these lanes and the receiver's max_width allow. A lane mended or enabled again may stay out until
+  its direction has retrained since;
+- CTRL.stack_enable, CTRL.max_width and CFG_STATUS at both ends, one switch per commit since the last
+  link reset, and ``switch_seq`` against the far switch flit;
+- the counters read since the last checkpoint against the pins and the PHY model: CRC_ERRORS at most
+  the flits at the pins that the channel hit (error rate, flips, lane faults) plus the poisoned copies
+  and repeats, and at least one per poisoned copy whose direction did not retrain; NAKS at least the
+  NAK episodes at the pins; DUPLICATES at most the flits resent; RETRAINS equal to the map epoch steps
+  of both directions, with IRQ_STATUS.retrain set exactly when they moved; OVERRUNS and
+  ACK_OUT_OF_WINDOW 0; LOST_FLITS 0, or at most 128 in a round with a reset; LANE_ERR of a lane the
+  PHY model left alone at most twice its words hit, when its direction stayed ACTIVE;
+- IRQ_STATUS without ``link_down``, ``overrun``, ``disabled_drop``, ``drain_timeout`` or
+  ``remote_timeout``, and without ``lost_flits`` unless there was a reset.
+
+A reset clears the counters of its end, so in a round with a reset the counter checks are limited to
+CRC_ERRORS, DUPLICATES, OVERRUNS, ACK_OUT_OF_WINDOW and LOST_FLITS. Cut lanes are then mended and disabled lanes enabled
+again, each with even chance, and CMD.clear_failed is written at both ends, after which LANE_FAILED
+must read 0. At the end every lane is mended, every stack enabled and every message drained. The
+delivery, credit, replay, map-agreement, stack and AXI4 checks of the bench run over the whole test,
+and so does the watchdog of ``soak_mixed``.
+
+A repair is checked against the 5,000-cycle target only when nothing else could restart it. A repair
+that a reset, a sideband error or another retrain trigger of the round (cut, lane disable, width,
+retrain, CRC streak, escalation) overlaps is printed as ``storm_repair_exempt_worst`` instead. Such a
+trigger retrains the direction again, as the specification allows, and the repair then takes a
+second retrain.
+
+We do not check LANE_ERR of unharmed lanes in a window in which their direction retrained, and print
+their sum instead. Over seeds 1 to 10 it was 69 to 2,565 per run in the default bench and at most 61
+in the small one. In the runs we traced, a spare of the small build counted 3 errors for each marker
+run or pair of retrain rows that reached its receiver in RETRAIN, because its checker took the spare
+marker words for PRBS errors. The specification says that lanes outside the
+map still count in RETRAIN because they carry the PRBS pattern throughout, which the spare marker
+words of marker and retrain rows contradict. Remote register access, LINK_DOWN and slips are not
+among the events. A run takes 40 to 60 seconds of CPU time in the default bench and 15 to 25 in the
+small one.
+
 Measurements
 ------------
 
@@ -1285,6 +1421,11 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 5,000 cycles
      - 3,279
      - ``soak_mixed``
+   * - worst repair of a lane cut in the storms with no other retrain trigger, reset or lost sideband frame
+       while it ran, seeds 1 to 10
+     - at most 5,000 cycles
+     - 4,753
+     - ``storm_reconfig``, ``storm_reset``
    * - small configuration: payload, no errors, A to B and B to A
      - none
      - 93.70% and 93.70%
@@ -1305,6 +1446,10 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 64 cycles
      - 1 or less for every stack
      - ``link_small`` ``reconfig_stall_axi``
+   * - small configuration: worst repair of a lane cut in the storms, as above, seeds 1 to 10
+     - at most 5,000 cycles
+     - 4,355
+     - ``link_small`` ``storm_reconfig``, ``storm_reset``
 
 A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1
 to 8. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
@@ -1426,7 +1571,36 @@ Every other test of the small bench passes with the rules. ``payload_x8``
 gives 93.70% each way, and ``credit_start`` 28, 35 and 32 cycles at seed 1,
 as it does without the rules.
 
-No test is listed in the known-issues file at present.
+``storm_align_retrain`` fails at seed 1 in both benches and is in the known-issues file. The default
+bench's ``storm_reset`` ran into the same case at seed 1 in a bench version that drew another storm
+from the seed. A CMD.retrain at an end whose transmit direction waits in ALIGN for the far ready does
+not take that direction back through TRAIN. The far receiver, ACTIVE on the new map by then, takes the request for its receive direction,
+runs its PRBS test on the ALIGN rows (scrambled zeros are PRBS31, and the marker words stay below the
+error threshold) and sends MAP. The transmitter follows the MAP from ALIGN, so its pins show no PRBS
+row, the two ends of the direction do not move through the same states, and RETRAINS at the
+commanding end reads one less than the epoch steps at the pins while the far end counts them all.
+With the command written 400 cycles later, once the transmitter is ACTIVE, both ends count 3.
+
+``storm_align_rx_retrain`` fails at seed 1 in both benches, and the link does not recover. B writes
+CMD.retrain while its receive direction waits in ALIGN on the map that replaces a cut lane. B's
+receive direction does not retrain and goes ACTIVE on that map, but B's request still takes A's
+transmitter from ALIGN back to TRAIN. A's transmitter then waits in TRAIN for a MAP that B, ACTIVE,
+never sends, and B's transmitter, retraining for the command as well, waits in ALIGN for a ready that
+A can only send in markers and trailers of the direction stuck in TRAIN. No flit moves either way,
+``link_up`` stays high and no LINK_DOWN follows. ``link_small`` ``storm_reset`` fails at seed 1 on
+this deadlock in its second round and is in the known-issues file with the two directed tests. In the
+runs traced, B's
+CMD.retrain in ALIGN and A's transmitter in ALIGN (``storm_align_retrain``) both leave the two ends of
+one direction in different states, and the specification's rule that a request for the transmit
+direction is taken in ALIGN assumes that the far receiver trains after its acknowledgment, which B's
+receiver does not.
+
+The storms also showed two false reports of the bench, both fixed. The AXI4 scoreboard counted a
+write whose AW the surviving end took in the cycles between its link up and the monitor's lock on
+the new session as cut, and matched its W messages to later writes. The replay timer check counted
+while a receiver had left ACTIVE but the far transmitter, whose retrain request was held up by a lost
+sideband frame, still sent flits, although the specification stops the timer whenever either
+direction is not ACTIVE.
 
 Not covered yet
 ---------------
