@@ -213,7 +213,6 @@ class Storm {
   // Round state
   bool reset_round_ = false;
   bool sideband_round_ = false;
-  bool commit_round_ = false;
   bool disable_commit_ = false;
   std::vector<Kind> round_kinds_;
   std::vector<Repair> repairs_;
@@ -645,7 +644,6 @@ bool Storm::plan_stacks(Plan& plan) {
     }
     if (axi_off) bench_.axi().traffic(false);
     enable_ = value[ends.back()];
-    commit_round_ = true;
     bench_.report().note(bench_.time(), "storm: commit of stacks %x at end %d%s", enable_, ends.front(),
                          ends.size() > 1 ? " and both ends" : "");
   };
@@ -821,7 +819,6 @@ void Storm::round() {
   rounds++;
   reset_round_ = false;
   sideband_round_ = false;
-  commit_round_ = false;
   disable_commit_ = false;
   round_kinds_.clear();
   log_checks_.clear();
