@@ -697,11 +697,11 @@ Default configuration
        stack drain or a replay, each round closed by a checkpoint (see Storms); a drain at the end
      - invariants 1 to 3 under overlapping reconfigurations, repair target, counters against the PHY model
      - passes at seeds 1 to 10 (1 to 3 in ``make test``), 15 to 18 rounds each; the worst checked repair is
-       4,753 cycles (seed 4)
+       4,753 cycles (seed 3)
    * - ``storm_reset``
      - ``storm_reconfig`` with a reset of one adapter for 20 to 60 cycles among the events
      - the same across link resets
-     - passes at seeds 1 to 10 (1 to 3 in ``make test``); the worst checked repair is 4,549 cycles (seed 3)
+     - passes at seeds 1 to 10 (1 to 3 in ``make test``); the worst checked repair is 4,549 cycles (seed 2)
    * - ``storm_align_retrain``
      - saturated both ways; the lane carrying logical lane 2 of A to B cut (valid low), and CMD.retrain at A
        20 cycles after A's pins show the repaired map in ALIGN, before B's ready reaches A (A's STATUS must
@@ -972,7 +972,7 @@ expected at x8.
      - invariants 1 to 3 under overlapping reconfigurations
      - ``storm_reconfig`` passes at seeds 1 to 10 and ``storm_reset`` at seeds 2 to 10 (seeds 1 and 2 of both
        in ``make test``); ``storm_reset`` at seed 1 and the two directed tests fail on the cases in Known
-       failures; the worst checked repair is 4,355 cycles
+       failures; the worst checked repair is 4,355 cycles (``storm_reset`` seed 4)
    * - ``down_sideband_reset``, ``down_sideband_train``, ``down_sideband_retrain``, ``down_reset_in_retrain``,
        ``down_reset_in_align``, ``lane_disable_in_align``
      - as in the default bench; the lane disabled in ALIGN is replaced by the one spare
