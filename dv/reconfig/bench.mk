@@ -2,9 +2,10 @@ BENCHES += reconfig
 BIN_reconfig := build/reconfig/Vagd_reconfig_tb
 
 RECONFIG_TESTS := quiet_switch under_load far_holds_credits far_load contest contest_swapped commit_held link_not_up \
-  drain_timeout drain_timeout_far link_reset remote_basic remote_timeout remote_cancel remote_sb_failed
+  drain_timeout drain_timeout_far link_reset remote_basic remote_timeout remote_cancel remote_sb_failed \
+  remote_response_first
 TESTS += $(foreach test,$(RECONFIG_TESTS),reconfig:$(test):1)
-TESTS += $(foreach test,under_load contest remote_basic,reconfig:$(test):2)
+TESTS += $(foreach test,under_load contest remote_basic remote_response_first,reconfig:$(test):2)
 
 RECONFIG_SOURCES := rtl/agd_pkg.sv rtl/agd_sync.sv rtl/agd_sideband.sv rtl/agd_reconfig.sv rtl/agd_remote.sv \
   dv/reconfig/agd_reconfig_tb.sv

@@ -29,6 +29,9 @@ constexpr int kStackStream = 2;
 constexpr int kTypeHello = 1;
 constexpr int kTypeCfgPropose = 5;
 constexpr int kTypeCfgAccept = 6;
+constexpr int kTypeRegRead = 7;
+constexpr int kTypeRegWrite = 8;
+constexpr int kTypeRegResp = 9;
 constexpr int kDrainTimeout = 65536;
 constexpr int kSbTimeout = 1600;
 constexpr int kRemoteTimeout = 4 * kSbTimeout;
@@ -164,6 +167,7 @@ std::array<int, 2> g_propose_count{};
 std::array<uint64_t, 2> g_accept_seen{};  // cycle a CFG accept reached each end
 std::array<int, 2> g_drain_timeouts{};
 std::array<uint64_t, 2> g_drain_timeout_cycle{};
+std::array<std::vector<int>, 2> g_reg_received;  // register message types delivered at each end
 
 double Uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(g_rng); }
 
@@ -184,6 +188,7 @@ void Reset() {
   g_accept_seen = {};
   g_drain_timeouts = {};
   g_drain_timeout_cycle = {};
+  g_reg_received = {};
 
   Vagd_reconfig_tb& top = *g_top;
   top.rst_n = 0;
@@ -390,6 +395,8 @@ void ObserveEnd(int e) {
       ++g_propose_count[e];
     }
     if ((msg & 0xF) == kTypeCfgAccept) g_accept_seen[e] = g_cycle;
+    const int type = static_cast<int>(msg & 0xF);
+    if (type == kTypeRegRead || type == kTypeRegWrite || type == kTypeRegResp) g_reg_received[e].push_back(type);
   }
 
   if (Get(top.drain_timeout, e, 1)) {
@@ -827,6 +834,57 @@ void TestRemoteBasic(uint64_t seed) {
   Finish();
 }
 
+// End 0's remote read waits behind its CFG propose while end 1's remote read of end 0 arrives and
+// is answered. Once the propose is acknowledged, end 0 must send the response before its read.
+void TestRemoteResponseFirst(uint64_t seed) {
+  Start("remote_response_first", seed);
+  SetLoad(0.0);
+  for (int round = 0; round < 4; ++round) {
+    const int epoch = round + 1;
+    const int value = round % 2 ? 7 : 3;
+    g_expected[epoch & kEpochMask] = value;
+    g_reg_received = {};
+    Commit(0, value);
+    Run(static_cast<int>(round * 3 + g_rng() % 4));
+
+    const std::array<int, 2> addr = {0x10 + 4 * round, 0x40 + 4 * round};
+    for (int e = 0; e < 2; ++e) {
+      Set(g_top->req_valid, e, 1, 1);
+      Set(g_top->req_write, e, 1, 0);
+      Set(g_top->req_addr, e, 16, addr[e]);
+    }
+    std::array<bool, 2> ended{};
+    std::array<bool, 2> failed{};
+    std::array<uint32_t, 2> data{};
+    for (int i = 0; i < 20000 && !(ended[0] && ended[1]); ++i) {
+      const std::array<bool, 2> ready = {static_cast<bool>(Get(g_top->req_ready, 0, 1)),
+                                         static_cast<bool>(Get(g_top->req_ready, 1, 1))};
+      Step();
+      for (int e = 0; e < 2; ++e) {
+        if (ready[e]) Set(g_top->req_valid, e, 1, 0);
+        if (!ended[e] && Get(g_top->rsp_valid, e, 1)) {
+          ended[e] = true;
+          failed[e] = Get(g_top->rsp_error, e, 1) || Get(g_top->remote_timeout, e, 1);
+          data[e] = static_cast<uint32_t>(Get(g_top->rsp_rdata, e, 32));
+        }
+      }
+    }
+    for (int e = 0; e < 2; ++e) {
+      Check(ended[e] && !failed[e], "round %d: end %d remote read did not end normally", round, e);
+      Check(data[e] == RegValue(g_end[1 - e], addr[e]), "round %d: end %d read %08x, expected %08x", round, e,
+            data[e], RegValue(g_end[1 - e], addr[e]));
+    }
+
+    std::string order;
+    for (int type : g_reg_received[1]) order += " " + std::to_string(type);
+    const std::vector<int> expected = {kTypeRegResp, kTypeRegRead};
+    Check(g_reg_received[1] == expected, "round %d: end 1 received types%s from end 0, expected 9 7", round,
+          order.c_str());
+    ExpectSettled(epoch & kEpochMask, 20000);
+  }
+  Finish();
+}
+
 // The far register file never answers: PSLVERR and the interrupt at 4 x timeout, and a late
 // answer is not taken by the next access.
 void TestRemoteTimeout(uint64_t seed) {
@@ -918,6 +976,7 @@ int main(int argc, char** argv) {
       {"remote_timeout", TestRemoteTimeout},
       {"remote_cancel", TestRemoteCancel},
       {"remote_sb_failed", TestRemoteSbFailed},
+      {"remote_response_first", TestRemoteResponseFirst},
   };
   int run = 0;
   for (const Entry& test : tests) {
