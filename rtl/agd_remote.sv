@@ -72,6 +72,7 @@ module agd_remote
   logic                             sb_wait_q;
   agd_sb_msg_t                      sb_msg_q;
   logic                             sb_free;
+  logic                             sb_replace;  // due response swapped in for a request not taken
   logic                             sb_raise_response;
   logic                             sb_raise_request;
   agd_sb_reg_t                      tx_reg;
@@ -142,6 +143,9 @@ module agd_remote
 
       if (local_send_q && sb_raise_request) begin
         local_send_q <= 1'b0;
+      end
+      if (sb_replace && local_busy_q) begin
+        local_send_q <= 1'b1;
       end
 
       // An answer in the cycle of a cancel or failure still ends the access with PSLVERR.
@@ -250,11 +254,15 @@ module agd_remote
   assign far_req_wdata = far_wdata_q;
 
   // SIDEBAND CLIENT
-  // Responses go ahead of own requests. A request message already raised stays raised when its
-  // access ends, because the client handshake allows no withdrawal outside a cancel.
+  // Responses go ahead of own requests. A request still offered when a response falls due is
+  // replaced by the response in that same cycle, also if the sideband takes it then, and is
+  // offered again later if its access still waits. A request whose access has ended stays
+  // offered until it is taken or replaced, since the handshake allows no withdrawal outside a
+  // cancel.
 
   assign sb_free = !sb_valid_q && !sb_wait_q && !far_reset;
-  assign sb_raise_response = sb_free && resp_due_q;
+  assign sb_replace = sb_valid_q && resp_due_q && sb_msg_q.msg_type != SbRegResp && !far_reset;
+  assign sb_raise_response = resp_due_q && (sb_free || sb_replace);
   assign sb_raise_request = sb_free && !resp_due_q && local_send_q && !local_end && !sb_failed;
 
   always_comb begin
@@ -293,7 +301,7 @@ module agd_remote
         sb_wait_q <= 1'b0;
       end
       if (sb_raise_response) begin
-        sb_valid_q <= 1'b1;
+        sb_valid_q <= sb_free || !sb_tx_ready;
         sb_msg_q   <= response_msg;
       end else if (sb_raise_request) begin
         sb_valid_q <= 1'b1;
@@ -303,7 +311,7 @@ module agd_remote
   end
 
   assign sb_tx_valid = sb_valid_q;
-  assign sb_tx_msg   = sb_msg_q;
+  assign sb_tx_msg   = sb_replace ? response_msg : sb_msg_q;
 
   // The sideband filters duplicates by tag, and the access number is sliced from the payload.
   logic unused_rx;
@@ -315,10 +323,28 @@ module agd_remote
   endclocking
   default disable iff (!rst_n);
 
-  // Sideband client handshake
-  assert property (sb_tx_valid && !sb_tx_ready && !sb_cancel |=> sb_tx_valid && $stable(sb_tx_msg));
+  // Sideband client handshake, where only a due response may replace a waiting request
+  assert property (sb_tx_valid && !sb_tx_ready && !sb_cancel |=> sb_tx_valid && ($stable(
+      sb_tx_msg
+  ) || $past(
+      sb_tx_msg.msg_type
+  ) != SbRegResp && sb_tx_msg.msg_type == SbRegResp));
   assert property (sb_tx_valid |-> sb_tx_msg.msg_type inside {SbRegRead, SbRegWrite, SbRegResp});
   assert property (sb_tx_done |-> !sb_tx_valid);
+
+  // Responses ahead of own requests
+  a_response_first :
+  assert property (sb_tx_valid && resp_due_q && !far_reset |-> sb_tx_msg.msg_type == SbRegResp);
+
+  a_replace_taken :
+  assert property (sb_replace && sb_tx_ready |=> sb_wait_q && !sb_tx_valid && !resp_due_q);
+
+  a_replace_held :
+  assert property (sb_replace && !sb_tx_ready |=> sb_tx_valid && sb_msg_q.msg_type == SbRegResp &&
+                   !resp_due_q);
+
+  a_replaced_request_kept :
+  assert property (sb_replace && local_busy_q && !local_end |=> local_busy_q && local_send_q);
 
   // Register file handshakes
   assert property (far_req_valid && !far_req_ready |=> far_req_valid && $stable(

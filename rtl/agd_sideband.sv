@@ -415,11 +415,14 @@ module agd_sideband
     else $fatal(1, "agd_sideband needs at least 4 clocks per bit");
   end
 
-  // Client handshakes
+  // Client handshakes. A register response due at the remote client may take the place of its
+  // waiting register request, so that responses go ahead of requests.
   for (genvar c = 0; c < SbClients; c++) begin : g_client_assert
-    assert property (req_valid[c] && !req_ready[c] && !cancel |=> req_valid[c] && $stable(
+    assert property (req_valid[c] && !req_ready[c] && !cancel |=> req_valid[c] && ($stable(
         req_msg[c]
-    ));
+    ) || $past(
+        req_msg[c].msg_type
+    ) inside {SbRegRead, SbRegWrite} && req_msg[c].msg_type == SbRegResp));
     assert property (req_valid[c] |-> req_msg[c].msg_type inside {SbHello, SbParam, SbRetrain,
                                                                    SbMap, SbCfgPropose,
                                                                    SbCfgAccept, SbRegRead,
