@@ -15,8 +15,9 @@ link-down tests and finding 33 from the formal data check of the replay
 buffer, finding 34 from a reset test run with the fix of
 finding 26, finding 35 from the layout of the packer allocator, findings
 36 and 37 from a review of the poison, cut-flit, counter, sideband, remote
-access, replay buffer and packer changes, and findings 38 and 39 from the
-specification tests at the top.
+access, replay buffer and packer changes, findings 38 and 39 from the
+specification tests at the top, and finding 40 from the plan tests at the
+top.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -534,3 +535,32 @@ The last column names the test or run that covers each finding.
      - ``link:spec_remote_timeout`` and ``link_small:spec_remote_timeout``,
        ``link:remote_far_reset``, ``reconfig:remote_timeout``, ``regs``
        benches
+   * - 40
+     - ``link:plan_response_first``: COMMIT at A, then a remote read at
+       both ends in the same cycle. A's CFG propose is on the sideband from
+       cycle 7654, and A's remote read, set up in cycle 7651, is offered to
+       the sideband while the propose waits for its ACK. B's read of A
+       ends at B's ``sb_tx`` in cycle 8247 and A's response is due a few
+       cycles later, but the client offers one
+       message at a time and raised a response only when nothing was
+       offered. When B's ACK of the propose (cycle 8847) freed the
+       sideband, A sent its read from cycle 8855 and the response only from
+       cycle 10057, after the read's ACK, about 1,200 cycles late. The
+       arbiter was not at fault, because both messages come from client 2.
+     - medium
+     - A response that falls due while the client offers a request not yet
+       taken replaces it in the same cycle, on ``sb_tx_msg`` and in the
+       client register, and the request is offered again after it if its
+       access still waits. A request already taken is not pre-empted, and
+       the link manager keeps its place ahead of both. The client handshake
+       assertions of ``agd_sideband`` and ``agd_remote`` allow a waiting
+       register request to change into a register response and nothing
+       else, and ``agd_remote`` asserts that a message offered while a
+       response is due is that response.
+     - ``reconfig:remote_response_first`` (failed in all 4 rounds on the
+       RTL before the fix, passes at seeds 1 to 3),
+       ``link:plan_response_first`` and ``link_small:plan_response_first``
+       (pass, A's response from cycle 8855 and 8836),
+       ``link:repair_commit_queued`` and ``link:repair_remote_burst``
+       (pass, 4,395 and 3,935 cycles as before), mutant rows m23, m24 and
+       m64 (killed) and m65 (proved equivalent)

@@ -795,8 +795,8 @@ Default configuration
        read waits; once the propose is acknowledged, A's register response must leave ahead of its register
        read; both reads return the ID; every frame of both ends is printed with its cycles
      - own responses ahead of own requests, both ends starting a remote access at once
-     - fails in both benches (known issue): A sends its read first and the response one frame later, about
-       1,200 cycles late
+     - passes in both benches (design review 40): in round 0 A's response goes from cycle 8855 (8836 in
+       ``link_small``), after the propose and its ACK of B's read, and its read follows the response's ACK
    * - ``plan_stale_response``
      - B's register response to A's remote ID read renumbered on the wire with a good CRC-8: the read ends
        with PSLVERR exactly 4 x 1,600 + 3 cycles after its setup. Then, with B's FAST_CAP at 9, B's
@@ -1566,12 +1566,6 @@ marker words and the word after them. After CMD ``retrain`` every spare of the
 commanding end reads 3 or 6 in LANE_ERR on clean lanes. The errors fall before
 TRAIN, so they should not enter the PRBS test of the spare. Whether a
 ``lane_threshold`` below 3 can refuse a spare for them was not tested.
-
-``plan_response_first`` fails in both benches and is listed in the
-known-issues file with its cycles. When an end's own register request and its
-response to a far request both wait behind another message, it sends the
-request first, so the far access waits one more frame and its ACK, about 1,200
-cycles. The specification has the response go first.
 
 The ``plan_*`` tests were run at seed 1 only.
 
