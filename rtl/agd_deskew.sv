@@ -100,7 +100,7 @@ module agd_deskew
   logic         [PhysLanes-1:0]       prbs_report;
 
   assign hunt_mode = (mode == RxAlign || mode == RxActive) && table_valid;
-  assign spare_hold = mode == RxAlign || mode == RxActive;
+  assign spare_hold = mode != RxOff;
   assign fifo_enable = align_q != AlignIdle;
   assign discard = align_q == AlignSettle || align_q == AlignHunt;
   assign hunt = align_q == AlignHunt;
@@ -622,6 +622,9 @@ module agd_deskew
   assert property (overflow_lanes != '0 |-> $past(overflow) && (overflow_lanes & ~in_map) == '0);
   assert property (table_valid |-> agd_width_lanes(width) <= NumLanes);
   assert property (!$isunknown({mode, flush, phy_rx_valid}));
+
+  // Spare marker words are skipped in every mode that reports PRBS errors
+  assert property (prbs_report != '0 |-> spare_hold);
 `endif
 
 endmodule

@@ -171,6 +171,9 @@ module agd_deskew_lane
   assert property (push && !pop |-> count_q < CountBits'(Depth));
   assert property (count_q <= CountBits'(Depth));
   assert property (!$isunknown({restart, pop_all, discard, hunt, fifo_enable}));
+
+  // A skipped spare marker word never reports a PRBS error
+  assert property (spare_hold && spare_marker && valid_q |-> ##2 !prbs_err);
 `endif
 
 endmodule
