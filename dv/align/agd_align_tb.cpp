@@ -31,6 +31,7 @@ enum WidthCode { kWidth8 = 0, kWidth16 = 1, kWidth32 = 2 };
 constexpr int kAlignMarkerRows = 32;
 constexpr int kMarkerRows = 4096;
 constexpr int kSkewMax = 8;
+constexpr unsigned kRetrainSoftware = 4;
 
 int width_code(int lanes) { return lanes == 32 ? kWidth32 : lanes == 16 ? kWidth16 : kWidth8; }
 
@@ -108,7 +109,7 @@ uint32_t get_word(const VlWide<N>& port, int index) {
 
 // ROW SOURCE
 // Rows as a transmitter sends them, written from the lane format alone.
-enum class RowType { kPrbs, kMarker, kFiller, kData };
+enum class RowType { kPrbs, kMarker, kFiller, kData, kRetrain };
 
 struct RowInfo {
   RowType type = RowType::kPrbs;
@@ -123,6 +124,10 @@ class RowSource {
 
   void force_markers() { force_marker = true; }
 
+  // Two retrain rows after the flit in progress, as on leaving ACTIVE for RETRAIN
+  void send_retrain_rows() { retrain_rows = 2; }
+  bool retrain_pending() const { return retrain_rows > 0; }
+
   void set_mode(int new_mode) {
     if (new_mode != mode && (new_mode == kTxAlign || new_mode == kTxActive)) force_marker = true;
     mode = new_mode;
@@ -132,7 +137,13 @@ class RowSource {
     Row row;
     info.number++;
     const int rows_per_flit = kFlitWords / model.width();
-    if (mode == kTxPrbs) {
+    if (retrain_rows > 0 && flit_row < 0) {
+      retrain_rows--;
+      row = model.retrain_row(kRetrainSoftware);
+      info.type = RowType::kRetrain;
+      rows_since++;
+      run = 0;
+    } else if (mode == kTxPrbs) {
       row = model.prbs_row();
       info.type = RowType::kPrbs;
     } else if (mode == kTxAlign) {
@@ -187,6 +198,7 @@ class RowSource {
   }
 
   bool force_marker = true;
+  int retrain_rows = 0;
   int rows_since = 0;
   int run = 0;
   int flit_row = -1;
@@ -1193,6 +1205,106 @@ void test_hot_redundant(Bench<Top>& bench) {
   std::printf("lane %d: %d bit errors, %d counted\n", spare, injected, bench.prbs_err[spare]);
 }
 
+// Spare marker words skipped and real errors counted on the lanes outside the map, in each
+// receive mode. The far end in ACTIVE while this end is in TRAIN is the start of a retrain.
+template <class Top>
+void test_spare_skip(Bench<Top>& bench) {
+  const int phys = bench.cfg.phys;
+  const int width = bench.cfg.lanes;
+  const uint64_t mask = lowest_lanes(phys);
+  bench.set_source_map(mask, width, 5);
+  bench.set_rx_map(mask, width, 5);
+  bench.source.active_marker_rows = 16;
+  bench.set_skew(random_skew(phys, bench.rng, kSkewMax));
+  std::vector<int> outside;
+  for (int p = 0; p < phys; ++p)
+    if (bench.source.model.logical()[p] < 0) outside.push_back(p);
+  check(!outside.empty(), "no lane outside the map");
+
+  // Lock on PRBS
+  bench.source.set_mode(kTxPrbs);
+  bench.top->rx_mode = kRxTrain;
+  bench.run(100);
+  for (int p : outside) check(get_bit(bench.top->prbs_locked, p), "spare lane %d not locked", p);
+
+  // Each phase runs clean, then with single bit errors on spare PRBS words
+  auto phase = [&](const char* what, int rx_mode, const std::function<void()>& drive) {
+    bench.top->rx_mode = rx_mode;
+    for (int pass = 0; pass < 2; ++pass) {
+      const bool inject = pass == 1;
+      std::vector<int> injected(phys, 0);
+      int injected_all = 0;
+      int marker_rows = 0;
+      int retrain_rows = 0;
+      const std::vector<int> base = bench.prbs_err;
+      bench.hook = [&](Row& row, const RowInfo& info) {
+        if (info.type == RowType::kMarker) marker_rows++;
+        if (info.type == RowType::kRetrain) retrain_rows++;
+        if (info.type == RowType::kMarker || info.type == RowType::kRetrain) return;
+        if (!inject || info.number % 11 != 0) return;
+        const int lane = outside[bench.rng() % outside.size()];
+        row.word[lane] ^= 1u << (bench.rng() % 32);
+        injected[lane]++;
+        injected_all++;
+      };
+      drive();
+      bench.hook = nullptr;
+      bench.run(2 * kSkewMax);
+
+      check(marker_rows + retrain_rows > 0, "%s: no marker or retrain row", what);
+      if (inject) check(injected_all > 0, "%s: no bit error injected", what);
+      int counted_all = 0;
+      for (int p : outside) {
+        const int counted = bench.prbs_err[p] - base[p];
+        counted_all += counted;
+        check(counted >= injected[p] && counted <= 3 * injected[p],
+              "%s: spare lane %d: %d PRBS errors for %d bit errors over %d marker and %d retrain rows",
+              what, p, counted, injected[p], marker_rows, retrain_rows);
+        check(get_bit(bench.top->prbs_locked, p), "%s: spare lane %d lost lock", what, p);
+      }
+      std::printf("%s: %d marker rows, %d retrain rows, %d bit errors, %d counted\n", what,
+                  marker_rows, retrain_rows, injected_all, counted_all);
+    }
+  };
+
+  // TRAIN while the far end sends flits, marker runs and retrain rows, then PRBS
+  phase("train, far end active", kRxTrain, [&] {
+    for (int k = 0; k < 20; ++k) bench.source.pending.push_back(make_flit(0, bench.rng));
+    bench.source.set_mode(kTxActive);
+    bench.run_until([&] { return bench.source.pending.empty(); }, 400);
+    bench.source.send_retrain_rows();
+    bench.run_until([&] { return !bench.source.retrain_pending(); }, 40);
+    bench.source.set_mode(kTxPrbs);
+    bench.run(40);
+  });
+
+  // TRAIN while the far end is already in ALIGN
+  phase("train, far end align", kRxTrain, [&] {
+    bench.source.set_mode(kTxAlign);
+    bench.run(8 * kAlignMarkerRows);
+  });
+
+  phase("align", kRxAlign, [&] {
+    bench.source.set_mode(kTxAlign);
+    bench.run(8 * kAlignMarkerRows);
+    check(bench.top->aligned, "align: not aligned");
+  });
+
+  phase("active", kRxActive, [&] {
+    const int ok_before = bench.flits_ok;
+    source_active(bench, 20);
+    check(bench.flits_ok - ok_before == 20, "active: %d of 20 flits delivered", bench.flits_ok - ok_before);
+  });
+
+  // A retrain row reaching a receiver still in ACTIVE
+  phase("active, retrain rows", kRxActive, [&] {
+    bench.source.send_retrain_rows();
+    bench.run_until([&] { return !bench.source.retrain_pending(); }, 40);
+    bench.source.set_mode(kTxPrbs);
+    bench.run(40);
+  });
+}
+
 // A map that uses a spare at each width
 template <class Top>
 void test_map_spare(Bench<Top>& bench, int width) {
@@ -1468,6 +1580,7 @@ bool run_test(const std::string& name, const Config& cfg, uint64_t seed, Verilat
   else if (name == "majority_x8") test_majority(bench, 8);
   else if (name == "prbs_train") test_prbs_train(bench);
   else if (name == "hot_redundant") test_hot_redundant(bench);
+  else if (name == "spare_skip") test_spare_skip(bench);
   else if (name == "map_spare") test_map_spare(bench, full);
   else if (name == "map_spare_x16") test_map_spare(bench, 16);
   else if (name == "map_spare_x8") test_map_spare(bench, 8);

@@ -6,6 +6,7 @@
 namespace lane_model {
 
 constexpr uint32_t kMarkerSync = 0xB4;
+constexpr uint32_t kRetrainSync = 0x4B;
 constexpr int kFlitWords = 64;
 
 // CRC-8, polynomial 0x07, initial 0, most significant bit first
@@ -31,6 +32,12 @@ inline uint32_t marker_word(const Marker& m) {
   uint32_t low = kMarkerSync | ((m.lane & 0x3F) << 8) | (uint32_t(m.spare) << 14) |
                  ((m.tx_map_epoch & 0xF) << 15) | ((m.rx_map_epoch & 0xF) << 19) |
                  (uint32_t(m.rx_ready) << 23);
+  return low | (uint32_t(crc8(low, 24)) << 24);
+}
+
+// Same layout as a marker, with the retrain cause in place of rx_map_epoch
+inline uint32_t retrain_word(unsigned lane, unsigned epoch, unsigned cause) {
+  const uint32_t low = kRetrainSync | ((lane & 0x3F) << 8) | ((epoch & 0xF) << 15) | ((cause & 0xF) << 19);
   return low | (uint32_t(crc8(low, 24)) << 24);
 }
 
@@ -151,6 +158,16 @@ class TxModel {
     Row row(phys_);
     for (int p = 0; p < phys_; ++p) row.word[p] = lane_marker(p);
     for (int i = 0; i < data_lanes_; ++i) scrambler_[i].load(prbs_seed(i));
+    return row;
+  }
+
+  // Lanes outside the map send their spare marker word and hold their PRBS, as in a marker row
+  Row retrain_row(unsigned cause) {
+    Row row(phys_);
+    for (int p = 0; p < phys_; ++p) {
+      const int i = logical_[p];
+      row.word[p] = i < 0 ? lane_marker(p) : retrain_word(unsigned(i), epoch_, cause);
+    }
     return row;
   }
 
