@@ -259,6 +259,13 @@ a valid retrain word, both with the lane's logical number. A row with a
 majority of retrain words stops the framing and passes the voted cause to
 the link manager, which takes the receive direction from ACTIVE to RETRAIN
 two cycles after the row leaves the FIFOs.
+Each lane also has a PRBS checker on its input register, ahead of the FIFO.
+A valid spare marker word with the lane's own physical number skips the
+checker in every receive mode but off, because the far generator holds while
+it sends that word. A lane outside the map reports checker errors in every
+mode but off, and a lane of the map only in the TRAIN receive mode, which
+TRAIN and RETRAIN share. The status block drops the errors of map lanes while
+the direction is in RETRAIN.
 When framing is lost inside a flit, the deskew unit completes the flit with
 zero beats flagged as cut, so the stages below always see whole flits.
 The CRC checker gives the last beat one of five verdicts: good, poisoned,

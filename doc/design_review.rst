@@ -15,8 +15,8 @@ link-down tests and finding 33 from the formal data check of the replay
 buffer, finding 34 from a reset test run with the fix of
 finding 26, finding 35 from the layout of the packer allocator, findings
 36 and 37 from a review of the poison, cut-flit, counter, sideband, remote
-access, replay buffer and packer changes, and findings 38 and 39 from the
-specification tests at the top.
+access, replay buffer and packer changes, findings 38 and 39 from the
+specification tests at the top, and finding 40 from the plan tests at the top.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -534,3 +534,28 @@ The last column names the test or run that covers each finding.
      - ``link:spec_remote_timeout`` and ``link_small:spec_remote_timeout``,
        ``link:remote_far_reset``, ``reconfig:remote_timeout``, ``regs``
        benches
+   * - 40
+     - ``link:plan_spare_errors`` at seed 1: after CMD ``retrain`` at B
+       (PREADY in cycle 14198) B's receive direction is in RETRAIN. A's
+       marker run reaches B's pins from cycle 14601 and A's retrain rows in
+       cycles 14903 and 14904, and B's LANE_ERR[32] and LANE_ERR[33] count
+       3 for each, 6 in all. A counts the same for B's retrain rows after
+       CMD ``retrain`` at A, and ``link_small`` the same on spare lane 8.
+       The deskew skipped spare marker words in the spare PRBS check only
+       in the ALIGN and ACTIVE receive modes. TRAIN and RETRAIN use the
+       TRAIN receive mode, where the lanes outside the map are still
+       counted, so the two spare marker words and the word after them
+       counted as PRBS errors.
+     - low
+     - Spare marker words are skipped in every receive mode other than
+       off, which covers every mode in which a lane reports PRBS errors.
+       A real bit error on a spare still counts in each mode. The deskew
+       asserts that a reporting mode always skips, and each lane asserts
+       that a skipped word reports no error.
+     - ``align:spare_skip`` and ``align:spare_skip_small`` (clean spares
+       and single bit errors with the receiver in TRAIN while the far end
+       sends flits, marker runs and retrain rows, in TRAIN with the far end
+       in ALIGN, in ALIGN and in ACTIVE) pass at seeds 1 and 2 and fail on
+       the RTL before the fix. ``link:plan_spare_errors`` and
+       ``link_small:plan_spare_errors`` pass at seed 1 with every LANE_ERR
+       at 0.

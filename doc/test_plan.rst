@@ -641,8 +641,7 @@ Default configuration
        after each; the commanding end's last spare is read every few cycles through the retrain and the
        cycles of its counts are printed with the marker and retrain rows of the far transmitter
      - spares checked continuously through a retrain
-     - fails in both benches (known issue): the commanding end counts 3 on every spare for each marker run
-       and for the retrain rows that reach it while its receive direction is already in RETRAIN
+     - passes in both benches
    * - ``errlog_wrap``
      - 17 software retrains at B: ERRLOG_PTR moves by 17 from 0 and sets ``wrapped``; the 16 entries read
        oldest first all hold code 4 alone, each stamped within 400 cycles after the cycle-counter value at
@@ -1556,16 +1555,11 @@ Every other test of the small bench passes with the rules. ``payload_x8``
 gives 93.70% each way, and ``credit_start`` 28, 35 and 32 cycles at seed 1,
 as it does without the rules.
 
-``plan_spare_errors`` fails in both benches and is listed in the
-known-issues file with its traced cycles. A spare is checked continuously and
-carries a spare marker word in every marker row and retrain row, and in
-ACTIVE those words count nothing. An end whose receive direction is already in
-RETRAIN, though, counts 3 errors on every spare for each marker run and for
-the pair of retrain rows of the far transmitter that reach it: the two spare
-marker words and the word after them. After CMD ``retrain`` every spare of the
-commanding end reads 3 or 6 in LANE_ERR on clean lanes. The errors fall before
-TRAIN, so they should not enter the PRBS test of the spare. Whether a
-``lane_threshold`` below 3 can refuse a spare for them was not tested.
+``plan_spare_errors`` failed in both benches before the deskew skipped spare
+marker words in the TRAIN receive mode. An end whose receive direction was
+already in RETRAIN counted 3 errors on every spare for each marker run and for
+the pair of retrain rows of the far transmitter that reached it (the two spare
+marker words and the word after them). It passes now in both benches at seed 1.
 
 ``plan_response_first`` fails in both benches and is listed in the
 known-issues file with its cycles. When an end's own register request and its
