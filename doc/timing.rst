@@ -301,8 +301,221 @@ tests. The latencies are those of the RTL before the change: 22,
 ``link:latency_x16`` and ``link:latency_x8``), 21 to 22, 24 to 26 and 35 to 38
 over seeds 1 to 8, and 38 cycles at x8 on the 8-lane bench
 (``link_small:latency_x8``, 36 to 40 over seeds 1 to 8).
-No synthesis was run on this change, and the figures above are from the RTL
-before it. Those of ``make synth-hier`` will be added here when it has run.
+The figures above are from the RTL before this change.
+
+``make synth-hier HIER_SYNTH="agd_link_mgr agd_lane_dist agd_replay agd_remote
+agd_regs agd_reconfig"`` on commit ``c5d67ab`` synthesized again the six units
+whose logic had changed since ``dc9ea48`` and took the other nine from the run
+of ``dc9ea48``. In between, the packer gained rules for 8-beat flits only, so
+its logic at the default 2-beat flits is unchanged, and the deskew unit ties
+the new next-map input of its lane table to zero without reading it. The
+replay engine had not been synthesized since the poison changes. The unit
+rows of the six units in Results come from this run.
+
+The linked design meets 2,500 ps at WC with 52.9 ps left and 751,883 cells,
+and 2,064 endpoints have less than 250 ps. Every one of them starts at
+``u_link_mgr.link_flush`` and ends in the replay buffer: 2,039 bits of
+``cache_data_q`` (from 172.3 ps), three bits of ``cache_tag_q``, and 13 bits
+of ``bank_tag_q`` (from 52.9 ps), three of ``want_late_q`` and two each of
+``bank_addr_q``, ``bank_en_q`` and ``bank_we_q``.
+
+.. list-table:: Worst path of ``make synth-hier`` at ``c5d67ab``
+   :header-rows: 1
+
+   * - Unit
+     - Logic on the path
+     - Net leaving the unit
+     - Arrival (ps)
+   * - ``agd_link_mgr``
+     - ``link_flush``, a register whose output inverter drives 42 loads at
+       345 ps slew
+     - ``link_flush``
+     - 263
+   * - ``agd_lane_dist``
+     - ``flush`` through the row schedule to ``in_ready``
+     - ``ld_ready``
+     - 782
+   * - ``agd_crc_gen``
+     - ``out_ready`` passed on to ``in_ready``
+     - ``tx_ready``
+     - 989
+   * - ``agd_replay``
+     - next beat and sequence number planned from ``tx_ready`` into
+       ``u_tx.u_buf``
+     - (endpoint)
+     - 2,413
+
+The part of this path through the ready is false in both cycles in which
+``link_flush`` changes:
+
+- While ``link_flush`` is high, no input of ``agd_replay_buf`` depends on
+  ``tx_ready``. The flush branch comes first in the flit sequencer, the window
+  and the replay pointer, and ``decide``, ``direct_go`` and ``replay_go`` are
+  low. The buffer then sees no write and no read, and its plan holds no flit,
+  no replay and no oldest entry, so its registers load the same value
+  whatever the ready is. The buffer has no flush input of its own.
+- In the cycle after a flush, ``tx_ready`` is high whatever ``ld_ready`` is.
+  The flush has cleared ``out_valid_q`` of the CRC generator, whose
+  ``in_ready`` is ``!beat_valid || !out_valid_q || out_ready``.
+
+Other registers of the replay transmitter do depend on ``tx_ready`` while
+``link_flush`` is high (``out_data_q`` loads through ``ram_to_out``), so their
+paths stay timed.
+
+We timed the linked netlists of this run again in OpenROAD, with a script
+that is not part of the flow and the same constraint file and netlists as
+``syn/hier_timing.tcl``. Two exceptions state the argument above: a falling
+``link_flush`` through ``ld_ready`` is false at every endpoint, and a rising
+``link_flush`` through ``tx_ready`` is false at the registers of
+``u_replay.u_tx.u_buf``. The exceptions name the driver pins of the three
+nets, because an exception through a net crashed this OpenSTA build. With them
+the linked design keeps 183.1 ps, and 20 endpoints have less than 250 ps.
+``set_false_path -from`` the ``link_flush`` register gives the same two
+figures. The paths from ``link_flush`` that the two exceptions leave keep
+278.3 ps or more (into ``u_packer.u_alloc.request_q[27]``, the false path
+through the fill described under Worst paths), and those of a rising
+``link_flush`` through ``tx_ready`` keep 516.6 ps (into
+``u_replay.u_tx.poison_sent_q``). We did not use ``set_case_analysis`` on
+``link_flush``, because holding it low would also hide the real paths of the
+flush cycle.
+
+The 20 endpoints are the registers of the run at ``043cabe``: 13 bits of
+``u_tx.u_buf.bank_tag_q`` (from 183.1 ps), two bits each of ``bank_addr_q``,
+``bank_en_q`` and ``want_late_q`` and one of ``bank_we_q``. Each worst path
+now starts at the applied width of the distributor, with 54 cells after the
+register:
+
+.. list-table:: Worst path at ``c5d67ab`` without the paths of ``link_flush``
+   :header-rows: 1
+
+   * - Unit
+     - Logic on the path
+     - Net leaving the unit
+     - Arrival (ps)
+   * - ``agd_lane_dist``
+     - ``width_q[1]``, the last row of the beat at that width compared with
+       ``row_q``, then ``mid_flit``, ``take`` and ``in_ready`` (15 cells)
+     - ``ld_ready``
+     - 652
+   * - ``agd_crc_gen``
+     - ``out_ready`` passed on to ``in_ready`` (4 cells)
+     - ``tx_ready``
+     - 859
+   * - ``agd_replay``
+     - next beat and sequence number planned from ``tx_ready`` into
+       ``u_tx.u_buf`` (35 cells)
+     - (endpoint)
+     - 2,283
+
+Only the replay engine has endpoints under 250 ps. The worst endpoint of
+each unit, with the paths of ``link_flush`` set false, is listed below
+(109,041 endpoints timed):
+
+.. list-table:: Worst endpoint of each unit at ``c5d67ab`` without the paths of ``link_flush``
+   :header-rows: 1
+
+   * - Endpoint in
+     - Worst setup slack at WC (ps)
+     - Startpoint
+     - Endpoint
+   * - ``agd_replay``
+     - 183.1
+     - ``u_lane_dist.width_q[1]``
+     - ``u_replay.u_tx.u_buf.bank_tag_q[3]``
+   * - ``agd_packer``
+     - 750.5
+     - ``u_str_port.tx_msg_valid``
+     - ``u_packer.u_alloc.alloc_ptr_q[18]``
+   * - ``agd_axi_sub``
+     - 859.3
+     - ``u_axi_sub.u_wdata.hold_write_q[0]``
+     - ``u_axi_sub.u_wdata.balance_q[12]``
+   * - ``agd_deskew``
+     - 1,097.2
+     - ``u_deskew.row_retrain_q[4]``
+     - ``u_deskew.far_retrain_cause[3]``
+   * - outputs
+     - 1,150.8
+     - ``u_axi_sub.u_wdata.hold_write_q[0]``
+     - ``axi_sub_rsp[528]`` (port)
+   * - ``agd_axi_mgr``
+     - 1,207.0
+     - ``axi_mgr_rsp[524]`` (port)
+     - ``u_axi_mgr.u_write_tags.head_q[18]``
+   * - ``agd_credit``
+     - 1,234.8
+     - ``u_replay.u_rx.far_stamp[14]``
+     - ``u_credit.avail[25]``
+   * - ``agd_lane_dist``
+     - 1,294.4
+     - ``u_lane_dist.u_lane_map.map_q[13]``
+     - ``u_lane_dist.u_lane_map.lane_logical[176]``
+   * - ``agd_remote``
+     - 1,343.7
+     - ``penable`` (port)
+     - ``u_status.u_remote.rsp_rdata[21]``
+   * - ``agd_reconfig``
+     - 1,363.4
+     - ``u_lane_dist.width_q[1]``
+     - ``u_reconfig.empty_acked_q``
+   * - ``agd_regs``
+     - 1,386.2
+     - ``penable`` (port)
+     - ``u_status.u_regs.req_error_q``
+   * - ``agd_unpacker``
+     - 1,458.7
+     - ``u_unpacker.g_vc[1].u_rxbuf.read_ptr_q[3]``
+     - the same register
+   * - ``agd_crc_gen``
+     - 1,489.1
+     - ``u_lane_dist.width_q[1]``
+     - ``u_crc_gen.u_core.running_q[20]``
+   * - ``agd_sideband``
+     - 1,614.1
+     - ``u_sideband.own_msg[59]``
+     - ``u_sideband.tx_shift[70]``
+   * - the top's own cells
+     - 1,616.4
+     - ``str_rx_rsp`` (port)
+     - ``u_str_port.u_rx_skid.skid_data_q[599]``
+   * - ``agd_link_mgr``
+     - 1,642.4
+     - ``u_status.u_regs.ctrl[76]``
+     - ``u_link_mgr.u_rx.timer[1]``
+   * - ``agd_crc_chk``
+     - 1,767.5
+     - ``u_deskew.out_data[408]``
+     - ``u_crc_chk.u_core.partial_q[11]``
+
+Against ``043cabe`` (166.7 ps) the ready leaves the distributor 64 ps earlier
+(652 against 716 ps) and the CRC generator 108 ps earlier (859 against
+967 ps), but the replay engine's part grew from 1,326 to 1,424 ps. None of
+the poison changes is in the cone of the buffer's registers. They change the
+poison and repeat flags and the kept seq, and neither the sequencer, the
+window nor the plan reads these. The 98 ps come from a different mapping of
+the same logic, and the unit on its own shows it too: its worst path, from
+``below_beats`` into ``u_tx.u_buf.bank_tag_q[3]``, grew from 30 to 36 cells,
+and its slack fell from 414.0 to 366.5 ps.
+
+No RTL was changed. The chain can be shortened in three ways, none of which
+was tried:
+
+- A register stage with a registered ready between the CRC generator and the
+  replay engine. It adds a cycle to every transmitted beat, which the 8-lane
+  configuration cannot take, because its stream latency at x8 reaches the
+  40-cycle limit at some seeds.
+- A skid buffer at the input of the CRC generator, whose ``in_ready`` then
+  comes from a flop. It adds no cycle while beats flow and costs a beat
+  register (1,024 bits at the default) with its multiplexer, and the replay
+  engine must count the held beat in ``below_beats``. The replay engine's
+  part would start at a flop, about 100 ps after the clock instead of
+  859 ps.
+- A ready planned a cycle ahead in the distributor, registered from its next
+  row, beat and mode as the map compare is now. It adds no cycle and a few
+  flops, but needs the next ``link_flush`` from the link manager and would
+  take ``marker_req`` a cycle later. The CRC generator would still pass the
+  ready on, so the replay engine's part would start about 300 ps after the
+  clock instead of 859 ps.
 
 The black-box script first retyped the unit instances of the top module only.
 ``agd_regs`` and ``agd_remote`` sit below ``agd_status``, so the top synthesis
@@ -324,8 +537,11 @@ before placement. Note the following when reading these numbers:
 - A unit on its own sees every port as a free input. In the top, ``ctrl``
   comes from registers of ``agd_regs``, and the top's own rows include the
   paths that start there.
-- The logic depth counts the cells on the path, buffers included, without the
-  launching register.
+- The logic depth counts the cells on the path, buffers included. A path from
+  a register counts the launching register too.
+- The flow sets no timing exception. Where a worst path is false, the
+  figure without it comes from a script outside the flow, and the text says
+  so (see Default top, unit by unit).
 - ABC maps each module against the 2,500 ps period, and its constraints give
   a driving cell and a load but no port delays, so it treats an input port
   like a register output. A cone fed by both is mapped as if the port arrived
@@ -349,9 +565,10 @@ subordinate (area), the skid buffer (flush input, used by the AXI manager),
 the poison retry (``agd_crc_gen``, ``agd_replay``, ``agd_adapter``) and the
 link manager's far retrain request. The units that changed were measured again
 with ``make synth-unit`` on the RTL of that time. The default rows below now
-come from the unit step of ``make synth-hier`` on commit ``dc9ea48``, which
-takes every unit through the same stages as ``make synth-unit``, and the small
-rows from the runs named in each row. We started ``make synth`` of the default top twice. The first run was stopped
+come from the unit step of ``make synth-hier``, which takes every unit
+through the same stages as ``make synth-unit``, on commit ``dc9ea48`` or, for
+the six units synthesized again, on commit ``c5d67ab``. The small rows come
+from the runs named in each row. We started ``make synth`` of the default top twice. The first run was stopped
 by the machine running out of memory after 55 minutes, and the second was
 still in technology mapping after more than two hours, so the default top is
 synthesized unit by unit instead (``make synth-hier``, see Default top, unit
@@ -415,14 +632,14 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-hier``
    * - ``agd_replay``
      - default
-     - 414.0
-     - 52,704
-     - ``make synth-hier``
+     - 366.5
+     - 51,814
+     - ``make synth-hier HIER_SYNTH=<units>`` (``c5d67ab``)
    * - ``agd_lane_dist``
      - default
-     - 924.4
-     - 80,749
-     - ``make synth-hier``
+     - 1006.1
+     - 80,875
+     - ``make synth-hier HIER_SYNTH=<units>`` (``c5d67ab``)
    * - ``agd_deskew``
      - default
      - 1097.2
@@ -440,9 +657,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-hier``
    * - ``agd_link_mgr``
      - default
-     - 1182.7
-     - 9,184
-     - ``make synth-hier HIER_SYNTH=agd_link_mgr`` (``043cabe``)
+     - 871.3
+     - 9,093
+     - ``make synth-hier HIER_SYNTH=<units>`` (``c5d67ab``)
    * - ``agd_sideband``
      - default
      - 1177.1
@@ -452,17 +669,17 @@ answers each ID in order). The promises of the specification are unchanged.
      - default
      - 1164.4
      - 14,139
-     - ``make synth-hier``
+     - ``make synth-hier HIER_SYNTH=<units>`` (``c5d67ab``)
    * - ``agd_reconfig``
      - default
      - 1427.9
-     - 850
-     - ``make synth-hier``
+     - 917
+     - ``make synth-hier HIER_SYNTH=<units>`` (``c5d67ab``)
    * - ``agd_remote``
      - default
-     - 1493.3
-     - 1,482
-     - ``make synth-hier``
+     - 1495.5
+     - 1,484
+     - ``make synth-hier HIER_SYNTH=<units>`` (``c5d67ab``)
    * - ``agd_axi_sub``
      - default
      - 859.3
@@ -555,8 +772,9 @@ Worst paths
 The worst setup path of each design is listed below. The units come from
 ``make synth-hier`` on commit ``dc9ea48``, in the default configuration, and
 the small top from ``make synth SYN_CFG=small`` on the same commit. The link
-manager and the linked default top come from ``make synth-hier
-HIER_SYNTH=agd_link_mgr`` on commit ``043cabe``. Register names are given without the cell suffix that
+manager, the distributor, the replay engine, the register file, the remote and
+reconfiguration units and the linked default top come from the run of
+``make synth-hier`` on commit ``c5d67ab`` (see Default top, unit by unit). Register names are given without the cell suffix that
 synthesis adds.
 
 .. list-table::
@@ -567,9 +785,9 @@ synthesis adds.
      - Endpoint
      - Logic depth
    * - ``agd_adapter`` (default, linked)
-     - ``u_link_mgr.u_tx.tx_map[1]``
+     - ``u_link_mgr.link_flush``
      - ``u_replay.u_tx.u_buf.bank_tag_q[3]``
-     - 48
+     - 54
    * - ``agd_adapter`` (small)
      - ``axi_sub_req[124]`` (port)
      - ``u_axi_sub.u_wdata.balance_q[13]``
@@ -587,13 +805,13 @@ synthesis adds.
      - ``u_alloc.request_q[27]``
      - 34
    * - ``agd_replay``
-     - ``below_beats[1]`` (port)
+     - ``below_beats[0]`` (port)
      - ``u_tx.u_buf.bank_tag_q[3]``
-     - 30
+     - 36
    * - ``agd_lane_dist``
-     - ``map[29]`` (port)
+     - ``flush`` (port)
      - ``in_ready`` (port)
-     - 12
+     - 13
    * - ``agd_deskew``
      - ``row_retrain_q[4]``
      - ``far_retrain_cause[3]``
@@ -607,9 +825,9 @@ synthesis adds.
      - ``avail[20]``
      - 24
    * - ``agd_link_mgr``
-     - ``ctrl[89]`` (port)
-     - ``u_rx.align_timer[13]``
-     - 14
+     - ``sb_rx_msg[2]`` (port)
+     - ``tx_map_next[45]`` (port)
+     - 16
    * - ``agd_sideband``
      - ``ctrl[74]`` (port)
      - ``own_retries[3]``
@@ -623,9 +841,9 @@ synthesis adds.
      - ``seq_empty_req`` (port)
      - 1
    * - ``agd_remote``
-     - ``ctrl[89]`` (port)
-     - ``sb_tx_msg[18]``
-     - 7
+     - ``sb_cancel`` (port)
+     - ``sb_tx_msg[53]``
+     - 8
    * - ``agd_axi_sub``
      - ``u_wdata.hold_write_q[0]``
      - ``u_wdata.balance_q[12]``
