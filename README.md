@@ -175,15 +175,17 @@ left, except the default `agd_packer` in its latest run (see the known issues). 
 SYN_CORES=2`). The small top has 502.5 ps and 339,575 cells, with no endpoint under 250 ps
 (`make synth SYN_CFG=small` on main at commit `dc9ea48`). `make synth` of the default top did
 not finish flat in two attempts, so `make synth-hier` synthesizes it unit by unit and times the
-linked netlists in OpenROAD (752,669 cells; the first full run took 1 hour 34 minutes and
-4.4 GB at most). With the transmit lane mode of the link manager taken from a register (commit
-`043cabe`) it meets 2,500 ps at WC with 166.7 ps left (116.1 ps before), and 20 endpoints
-have less than the 250 ps we keep for placement. Each of them starts at the transmit map of the
-link manager and runs through the lane distributor's map compare, its ready and the CRC
-generator into the bank registers of the replay buffer. The map compare has since been moved a cycle
-earlier, so that the distributor's ready starts at flops, and the linked top has not been timed
-again since. The timing note in `doc/` has every unit and which
-runs predate the last RTL changes.
+linked netlists in OpenROAD (751,883 cells; the first full run took 1 hour 34 minutes and
+4.4 GB at most). At commit `c5d67ab`, with the lane distributor's mode and map compare made a
+cycle early, it meets 2,500 ps at WC with 52.9 ps left, and 2,064 endpoints of the replay
+buffer have less than the 250 ps we keep for placement. Each of these paths starts at the
+`link_flush` register and runs through the ready of the distributor and of the CRC generator,
+and that part is false: while `link_flush` is high the replay buffer's inputs do not depend on
+the ready, and in the cycle after it the CRC generator's ready is high. Timed again without
+them by a script outside the flow, the linked top keeps 183.1 ps (166.7 ps at `043cabe`), and
+20 bank registers of the replay buffer have less than 250 ps, on the ready chain from the
+distributor's applied width through the CRC generator into the replay engine's read planning.
+The timing note in `doc/` has every unit and which runs predate the last RTL changes.
 
 `make pnr-units` lays out the 8-lane configuration unit by unit, the packer and the unpacker by
 their sub-blocks, and prints one table from the check reports (`make pnr-table` prints it
@@ -264,13 +266,17 @@ Weaknesses known without a failing test:
   starts at an input port, which ABC maps as if it arrived with the clock while the report adds
   the 590 ps port budget, so these figures move with the mapping. In the linked top
   (`make synth-hier`, timed again by a script outside the flow) the VC 6 valid is a register and
-  no packer endpoint is under 250 ps. The worst (287.7 ps) starts at `link_flush` and enters
-  through the VC 1 valid of `agd_axi_sub`, and its part through the fill is false because a
-  flush clears the fill's registers. The paths from the port registers keep 750.5 ps or more, and
+  no packer endpoint is under 250 ps. The worst (287.7 ps at `043cabe`, 278.3 ps at
+  `c5d67ab`) starts at `link_flush` and enters through the VC 1 valid of `agd_axi_sub`, and its
+  part through the fill is false because a flush clears the fill's registers. The paths from the port registers keep 750.5 ps or more, and
   those from `link_flush` in the cycle after a flush 839.4 ps (see the timing note).
-- The linked default top has 166.7 ps of setup slack before placement (`make synth-hier`), under
-  the 250 ps margin at 20 bank registers of the replay buffer, on the path from the transmit map
-  of the link manager through the lane distributor's map compare.
+- The linked default top has 52.9 ps of setup slack before placement (`make synth-hier` at
+  `c5d67ab`), on false paths from `link_flush` through the ready chain, which the flow times
+  because it sets no exception. Without them (a script outside the flow) it keeps 183.1 ps,
+  under the 250 ps margin at 20 bank registers of the replay buffer, on the ready chain of 54
+  cells from the lane distributor through the CRC generator into the replay engine's read
+  planning. A skid buffer at the CRC generator's input would cut it without adding a cycle and
+  was not tried.
 - A link-manager message waits for a configuration or register message that the sideband took
   before it was asked for, because a message once taken is never pre-empted. The arbiter already
   grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
