@@ -488,14 +488,14 @@ each unit, with the paths of ``link_flush`` set false, is listed below
      - ``u_crc_chk.u_core.partial_q[11]``
 
 Against ``043cabe`` (166.7 ps) the ready leaves the distributor 64 ps earlier
-(652 against 716 ps) and the CRC generator 108 ps earlier (859 against
-967 ps), but the replay engine's part grew from 1,326 to 1,424 ps. None of
-the poison changes is in the cone of the buffer's registers. They change the
+(652 against 716 ps) and the CRC generator 108 ps earlier (859 against 967
+ps), but the replay engine's part grew from 1,326 to 1,424 ps. None of the
+poison changes is in the cone of the buffer's registers. They change the
 poison and repeat flags and the kept seq, and neither the sequencer, the
-window nor the plan reads these. The 98 ps come from a different mapping of
-the same logic, and the unit on its own shows it too: its worst path, from
-``below_beats`` into ``u_tx.u_buf.bank_tag_q[3]``, grew from 30 to 36 cells,
-and its slack fell from 414.0 to 366.5 ps.
+window nor the plan reads these. We take the 98 ps to come from a different
+mapping of the same logic, and the unit on its own shows it too: its worst
+path, from ``below_beats`` into ``u_tx.u_buf.bank_tag_q[3]``, grew from 30 to
+36 cells, and its slack fell from 414.0 to 366.5 ps.
 
 No RTL was changed. The chain can be shortened in three ways, none of which
 was tried:
