@@ -58,6 +58,9 @@ endif
 export AGD_COMMIT ?=
 
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
+# Minimum delay of the inputs in ps, read by the constraints and by the scripts that refer the
+# inputs to the clock tree after CTS
+export AGD_INPUT_DELAY_MIN = 50
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang

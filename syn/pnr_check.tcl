@@ -7,12 +7,18 @@ if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
   estimate_parasitics -global_routing
 }
 set_propagated_clock [all_clocks]
+source [file join [file dirname [info script]] input_hold.tcl]
+lassign [agd_refer_input_hold] hold_pin hold_delay earliest_wc earliest_bc
 
 set report [open $::env(REPORTS_DIR)/agd_pnr_check.rpt w]
 puts $report "design $::env(DESIGN_NAME)"
 puts $report "commit $::env(AGD_COMMIT)"
 puts $report "cells [llength [get_cells *]]"
 puts $report "area [sta::format_area [rsz::design_area] 1]"
+puts $report "input_hold_reference $hold_pin"
+puts $report "input_hold_delay [format %.3f $hold_delay]"
+puts $report "earliest_sink_WC [format %.1f $earliest_wc]"
+puts $report "earliest_sink_BC [format %.1f $earliest_bc]"
 
 # WORST SLACK PER CORNER
 foreach corner {WC BC} {
