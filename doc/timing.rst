@@ -20,29 +20,34 @@ cycle to the logic on the far side of the port.
    * - Ports
      - Maximum delay (ps)
      - Minimum delay (ps)
-     - Clock
+     - Launched or captured at
    * - Inputs other than ``clk``
      - 500
      - 50
-     - ``io_in_clock``
+     - ``io_in_clock`` for the maximum, the earliest sink of ``core_clock``
+       for the minimum
    * - Outputs
      - 500
      - -50
      - ``io_out_clock``
 
-The port delays refer to two virtual clocks of the same period. In the chip
-the flops on the far side of a port sit behind the same clock tree as the
-unit's own flops, so the virtual clocks arrive with the insertion delay of
-that tree. Without it, a unit laid out alone sees its inputs launched at the
-clock port while its flops are clocked a tree later, and hold repair puts a
-delay buffer on nearly every input that is registered directly.
+In the chip the flops on the far side of a port sit behind the same clock
+tree as the unit's own flops. A unit laid out alone has only its own tree, so
+its ports refer to clocks that stand for the flops of the neighbour. Without
+them, a unit sees its inputs launched at the clock port while its flops are
+clocked a tree later, and hold repair puts a delay buffer on nearly every
+input that is registered directly.
 
-The latency is a source latency (``set_clock_latency -source``), so it applies
-to the ideal clocks before CTS and stays when the flow propagates the clocks
-afterwards. We checked both cases in OpenSTA on the CTS result of
-``agd_reconfig``: the input and output paths showed the same virtual clock
-arrival with ideal and with propagated clocks, and the SDC that the flow
-writes after CTS keeps the latency.
+Setup and outputs
+~~~~~~~~~~~~~~~~~
+
+Inputs launch for setup, and outputs are captured for both checks, at two
+virtual clocks of the same period. Their latency is a source latency
+(``set_clock_latency -source``), so it applies to the ideal clocks before CTS
+and stays when the flow propagates the clocks afterwards. We checked both
+cases in OpenSTA on the CTS result of ``agd_reconfig``: the input and output
+paths showed the same virtual clock arrival with ideal and with propagated
+clocks, and the SDC that the flow writes after CTS keeps the latency.
 
 .. list-table::
    :header-rows: 1
@@ -51,42 +56,213 @@ writes after CTS keeps the latency.
      - Source latency (ps)
      - Used for
    * - ``io_in_clock``
-     - 45 early, 90 late
-     - launch of every input, 45 ps for hold and 90 ps for setup
+     - 90
+     - launch of every input for setup
    * - ``io_out_clock``
      - 45
      - capture at every output
 
 The figures come from the clock tree of ``agd_reconfig`` after CTS (the flow's
-``cts`` stage, ``report_clock_latency`` on the result). Its earliest sink is
+``cts`` stage, ``report_clock_latency`` on the result). Its earliest sink was
 reached after 91.4 ps at WC and 47.5 ps at BC, its latest after 102.8 ps and
-52.9 ps, and we rounded the earliest down. The tree of the smallest unit is
-the shortest, so a larger unit never sees its ports launched later than its
-own flops are clocked, and no hold check at BC is optimistic. The stream port
-(``agd_str_port``, 1,834 flops) has a deeper tree, whose earliest sink is
-reached after 162.3 ps at WC and 108.9 ps at BC.
+52.9 ps, and we rounded the earliest down. Setup binds at WC, so an input
+launches at the WC figure. An output is captured at the BC figure for both
+checks. A range there would capture hold at the WC figure and ask for a buffer
+on every registered output, while the BC figure only costs its outputs 45 ps
+of setup at WC.
 
-The tree is about twice as slow at WC as at BC, and a single figure would be
-wrong by that difference at one corner. Setup binds at WC and hold at BC, so
-an input launches at the WC figure for setup and at the BC figure for hold.
-An output is captured at the BC figure for both checks. A range there would
-capture hold at the WC figure and ask for a buffer on every registered
-output, while the BC figure only costs its outputs 45 ps of setup at WC.
+Hold at the inputs
+~~~~~~~~~~~~~~~~~~
 
-What is left is pessimism in hold at WC, where an input still launches at
-45 ps against a tree that takes 90 ps or more, and 160 ps or more in the larger
-units. One constraint file serves both corners, so a latency per corner would
-need a timing mode per corner in the flow, which it does not have. Until then
-a unit with a deep tree still gets hold buffers on the inputs that it
-registers directly (see Layout).
+An input launches for hold at the clock pin of the earliest sink of the
+unit's own tree (``set_input_delay -clock core_clock -min 50
+-reference_pin``). OpenSTA takes the arrival at the reference pin from the
+corner that it times, so one constraint file launches the inputs at the WC
+tree in the WC check and at the BC tree in the BC check. The minimum delay is
+set once, as ``AGD_INPUT_DELAY_MIN`` in ``syn/config.mk``, because the
+scripts below need it as well.
 
-OpenSTA can also refer an input delay to the clock arrival at a pin of the
-tree (``set_input_delay -reference_pin``), and that arrival follows the tree
-at each corner. We do not use it. The pin must be named when the constraints
-are read, before CTS, so it cannot be chosen as the earliest sink, and an
-input launched at a later sink passes hold checks at earlier sinks that it
-would fail in the chip. At BC it would also launch the inputs of a deep unit
-later than the 45 ps of the smallest tree.
+The tree exists only after CTS. Until then the clock is ideal and every sink
+is at the clock edge, so the constraints name the clock pin of any register.
+After CTS, ``syn/input_hold.tcl`` reads the earliest sink of each corner from
+``report_clock_latency`` and moves the reference there. It runs before the
+hold repair of CTS and of global routing (``syn/pnr_hold.tcl``) and again in
+the check of ``make pnr``, which writes the pin, the minimum delay and the two
+latencies into its report. If the earliest sink differs between the corners,
+the pin that is late by less at the other corner is taken and the minimum
+delay is lowered by that difference, so that no input launches after the
+earliest sink at either corner.
+
+The check stays safe at both corners for the following reasons:
+
+- In the top every unit sits behind one clock tree whose leaves are
+  balanced. The neighbour's flop that launches an input and our flop that
+  captures it are leaves of that tree, so they are clocked together at either
+  corner.
+- Laid out alone, our flops are clocked between the earliest and the latest
+  sink of our own tree, with figures of their own at WC and at BC. The input
+  launches at the earliest sink of the corner being timed. At a capturing
+  flop that is clocked ``t`` after the earliest sink, the check therefore
+  assumes the neighbour's flop to be clocked ``t`` before the capturing flop.
+  That skew is zero at the earliest sink and at most the spread of our own
+  tree at the latest, and never negative.
+- The balanced top has no skew between the two flops, so the check never
+  assumes less than the chip gives. It is exact at the earliest sink and
+  pessimistic by the spread of our tree at later sinks, at WC and at BC alike,
+  because each corner takes the reference from its own delays.
+- Skew that is left in the top tree is not covered by the check and must fit
+  in the 50 ps minimum delay, as it had to before at the earliest sink of
+  ``agd_reconfig`` at BC.
+- The 50 ps minimum delay is what the neighbour's output must deliver after
+  the clock of its own flop. The output hold check captures at 45 ps and
+  enforces this only for a flop that is clocked at 45 ps (see What is
+  left).
+
+The old constraint launched every input for hold at a fixed 45 ps at both
+corners. At WC this assumed the neighbour's flop to be clocked 45 ps or more
+before our earliest flop, which a balanced tree never does, and a unit whose
+tree reaches its flops after 160 to 240 ps at WC took thousands of hold
+buffers. After routing, the earliest sink of ``agd_reconfig`` was reached
+after 43.2 ps at BC, so the fixed 45 ps was also 1.8 ps optimistic at BC in
+the one unit it was taken from.
+
+What the tools offer
+~~~~~~~~~~~~~~~~~~~~
+
+We looked for a latency per corner in OpenSTA and the flow (OpenROAD 26Q2) by
+the command help, the OpenSTA sources and trials on the CTS result of
+``agd_reconfig``:
+
+- ``set_clock_latency`` and ``set_timing_derate`` have no corner option, and a
+  derate would scale the unit's own clock paths as well.
+- OpenSTA has modes (``set_mode``, ``define_scene -mode``, ``read_sdc
+  -mode``), so each corner could have a mode with its own latency. The flow
+  defines its corners with ``define_corners`` in one mode, and every stage
+  reads one SDC and writes one (``write_sdc`` has no mode option). In our
+  trial with one scene per mode, the scene that was defined first reported
+  no timing path at all, in either order. We did not pursue it.
+- ``-network_latency_included`` only leaves out the latency of an ideal clock.
+  A propagated clock adds none to an input delay anyway.
+- ``-reference_pin`` launches an input at the arrival at the pin, in each
+  corner, for the minimum and the maximum. The clock of the input delay must
+  reach the pin, so a virtual clock gives no launch at all. OpenSTA keeps one
+  input delay per port and clock edge, with one reference pin, so a maximum
+  delay on ``core_clock`` would share the pin of the minimum. The maximum
+  therefore stays on ``io_in_clock``.
+- A removed input delay stays in OpenSTA's table of reference pins, and the
+  report that the flow writes after CTS stopped on it (ORD-2018, "Pin is not
+  ITerm or BTerm or modITerm"). The script therefore only moves the reference
+  of the one input delay per port and never removes it.
+- The hold repair of CTS and of global routing calls ``repair_timing``, which
+  repairs the hold checks of both corners, so it sees the launch of each
+  corner. No hold repair runs before CTS.
+
+Measured
+~~~~~~~~
+
+We laid out two units with the old constraint (inputs launched for hold at
+45 ps at both corners, from a copy of commit ``a7f762f``) and with the new one,
+each with ``make pnr PNR_TOP=<unit> SYN_CORES=1`` (``PNR_INSTANCE=vc0`` for the
+queue), one run at a time. The RTL is that of ``a7f762f`` in every run. The
+figures are those of the check report, slack is in ps at WC / BC, and hold
+buffers are those that the repair of CTS and of global routing inserted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Hold launch
+     - Hold buffers
+     - Setup (ps)
+     - Hold (ps)
+     - Cells
+     - Area (um²)
+     - Run time
+     - Peak memory
+   * - ``agd_reconfig``
+     - 45 ps
+     - 0
+     - 1376.7 / 1416.1
+     - 16.3 / 6.7
+     - 2,285
+     - 105.3
+     - 15 min 32 s
+     - 0.98 GB
+   * - ``agd_reconfig``
+     - earliest sink
+     - 0
+     - 1376.7 / 1416.1
+     - 58.2 / 6.7
+     - 2,285
+     - 105.3
+     - 10 min 38 s
+     - 0.98 GB
+   * - ``agd_packer_queue`` (vc0)
+     - 45 ps
+     - 133
+     - 1206.3 / 1401.3
+     - 10.1 / 40.0
+     - 7,514
+     - 423.2
+     - 25 min 51 s
+     - 1.47 GB
+   * - ``agd_packer_queue`` (vc0)
+     - earliest sink
+     - 0
+     - 1205.0 / 1401.4
+     - 24.6 / 33.3
+     - 7,389
+     - 413.5
+     - 28 min 46 s
+     - 1.46 GB
+
+The run times were taken beside three other layouts on a machine with a load
+of 20 to 30, so they compare poorly between runs. The peak memory is the
+largest process of the run.
+
+With the old constraint the CTS repair of the queue found 351 endpoints in
+hold violation, by up to 69.7 ps at the reset pin of ``wr_ptr`` (a
+removal check behind ``rst_n``), and most of them were the entry registers
+(``store_q``) that take the message from the ports, by up to about 16 ps. It
+inserted 133 buffers. With the new constraint neither repair found a
+violation. The tree of the
+queue reached its sinks after 132.7 to 152.9 ps at WC and 66.8 to 78.3 ps at
+BC, so its inputs now launch 87.7 ps later at WC and 21.8 ps later at BC than
+with the old constraint. The least hold slack at BC fell from 40.0 to 33.3 ps
+and is now a register loop inside the queue (``store_q[2][107]``), not a port.
+The reconfiguration unit needed no hold buffer with either constraint. Its
+least hold slack at WC, a removal check behind ``rst_n``, rose from 16.3 to
+58.2 ps, and the least at BC is a registered output (6.7 ps) in both runs.
+
+In the check of the queue the earliest sinks at WC and at BC were two
+different flops of the same entry (``store_q[3][73]`` and ``store_q[3][82]``).
+The BC one was taken, which is 0.008 ps later at WC, and the minimum delay was
+lowered to 49.992 ps.
+
+What is left
+~~~~~~~~~~~~
+
+The setup launch of the inputs and the capture of the outputs still use the
+fixed figures of the smallest tree, and two of their checks are not sound by
+the argument above:
+
+- An input launches for setup at 90 ps. In a unit whose latest sink is later,
+  the setup check assumes the neighbour's flop to be clocked before the
+  capturing flop by up to that difference, which the balanced top does not
+  give. The latest sink of the queue above was reached after 152.9 ps at WC,
+  so its input setup checks were up to 62.9 ps optimistic, and those of the
+  stream port (238 ps) up to 148 ps. The input budget of 500 ps leaves these
+  paths with hundreds of ps of slack.
+- An output is captured for hold at 45 ps, which enforces the 50 ps minimum
+  delay only for a flop clocked at 45 ps. We measured the least delay from
+  the clock of the launching flop to a registered output on the routed
+  layouts above: 125.6 ps at WC and 58.3 ps at BC in ``agd_reconfig``, 145.4
+  ps and 66.4 ps in the queue. Every output there has a buffer that the flow
+  inserted, so the 50 ps are met, but no check enforces them.
+- Both could refer to a sink of the tree in the same way. An input delay
+  without a clock takes the clock of its reference pin and is kept apart from
+  the one on ``core_clock``, which would give the setup launch a reference of
+  its own (the latest sink). We have not tried it in a layout.
 
 No timing exception is set.
 
@@ -1025,10 +1201,12 @@ Hold repair in the flow may insert buffers up to 60% of the cells
 (``syn/pnr_hold.tcl``), against a default of 20%. The rows laid out before
 the I/O clocks checked every input for hold against the clock at the port, so
 a unit that registers many inputs directly needed a delay buffer on most of
-them. With the I/O clocks this is left only at WC, in units whose tree is
-slower than that of ``agd_reconfig`` (see Constraints), and the fake RAM
-macros ask for 50 ps of hold on every pin. We kept the limit, because the
-stream port still took buffers for half its cells. The coherence port may
+them. With the I/O clocks at a fixed 45 ps this was left at WC, in units whose
+tree is slower than that of ``agd_reconfig``, and the inputs now launch at the
+earliest sink of the unit's own tree (see Constraints). The fake RAM macros
+still ask for 50 ps of hold on every pin. We kept the limit, because the
+stream port took buffers for half its cells with the fixed 45 ps and has not
+been laid out with the new constraint. The coherence port may
 insert up to 150%, because at 60% it stopped with 108.8 ps of hold still
 missing at WC. The limit and the settings below are kept per unit in
 ``syn/config.mk``.
@@ -1078,10 +1256,11 @@ fast (BC) corners, and the cell count includes tap, filler and hold buffer
 cells.
 
 The rows of ``agd_str_port`` and of the commits from ``dc9ea48`` on were laid
-out with the I/O clocks of the constraints above. ``agd_str_port`` has the RTL
-of the main line at ``36fee1e`` (its commit ``d68130b`` adds only flow
-changes), and the later commits all carry the RTL of ``68278d9``, the last
-change to the allocator. Every other row was laid out before the I/O clocks,
+out with the I/O clocks, when every input still launched for hold at a fixed
+45 ps (Constraints gives the runs with the current launch). ``agd_str_port``
+has the RTL of the main line at ``36fee1e`` (its commit ``d68130b`` adds only
+flow changes), and the later commits all carry the RTL of ``68278d9``, the
+last change to the allocator. Every other row was laid out before the I/O clocks,
 with the port delays referred to ``core_clock`` and no latency, and has not
 been run again.
 
@@ -1247,9 +1426,10 @@ leave most of its 35,015 cells as filler. Hold repair at CTS still found 1,840
 endpoints in violation by up to 129 ps and inserted 3,679 buffers, most of
 them in front of the message and skid registers that take their data from the
 input ports. Its tree reaches the flops after 162 to 238 ps at WC and 109 to
-160 ps at BC, while an input launches for hold at 45 ps, so these inputs fall
-short at WC by about the difference (see Constraints). The allowance of 60%
-therefore stays.
+160 ps at BC, while an input launched for hold at 45 ps in this run, so these
+inputs fell short at WC by about the difference. The inputs now launch at the
+earliest sink (see Constraints), but the stream port has not been laid out
+again, and the allowance of 60% stays until it is.
 
 The other entries of ``PNR_UNITS`` have no routed layout with the I/O clocks.
 Where a run passed global routing, its figures below were read from that

@@ -217,7 +217,8 @@ commits before the last RTL changes of a unit (`agd_link_mgr`, `agd_lane_dist`, 
 `agd_packer_alloc`, `agd_packer_xbar`) predate them.
 Only `agd_str_port` and `agd_packer_alloc` were laid out with the port delays referred to
 virtual I/O clocks that arrive with the clock insertion delay, and the other rows predate that
-constraint.
+constraint. No row has the current hold launch of the inputs, at the earliest sink of the unit's
+own tree, which the timing note measures on two units.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.7% of the line points and 99.1% of the branch points of the RTL over the passing
@@ -289,10 +290,17 @@ Weaknesses known without a failing test:
 - The formal notes list two findings that no proof fails on: an ACK matched in the cycle a
   message is first sent, and the credit return bound holding only while flits have two or more
   beats.
-- A unit laid out alone still needs hold buffers at WC on the inputs that it registers directly.
-  The I/O clocks launch inputs for hold at the BC insertion delay (45 ps) in both corners,
-  because one constraint file serves both, while the WC trees reach their flops after 160 ps or
-  more (`agd_str_port` took 3,679 buffers).
+- A unit laid out alone launches its inputs for hold at the earliest sink of its own clock tree
+  at each corner, which is sound while the leaves of the top's tree are balanced and any skew
+  left between them fits in the 50 ps minimum input delay. The setup launch of the inputs (90 ps)
+  and the capture of the outputs (45 ps) are still fixed figures of the smallest tree. Against
+  a balanced top, the setup check of an input is optimistic by up to its unit's latest sink less
+  90 ps (62.9 ps in `agd_packer_queue` vc0 at WC), and the hold check of an output enforces
+  the 50 ps minimum delay only for a flop clocked at 45 ps. The timing note has the figures.
+- Only `agd_reconfig` and `agd_packer_queue` vc0 have been laid out with the new hold launch of
+  the inputs (the queue took no hold buffer, against 133 with the fixed 45 ps). The units whose
+  hold buffers were counted in the thousands (`agd_str_port`, `agd_coh_port`, `agd_axi_mgr`,
+  `agd_deskew`) have not been laid out again.
 - The fake memory macros are simulated only in the gate-level tests, because the RTL benches
   use the flop arrays of the RAM wrappers.
 - The reconfiguration Murphi model was cut down to fit five minutes on a loaded machine. It no
