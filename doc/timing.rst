@@ -149,10 +149,12 @@ the command help, the OpenSTA sources and trials on the CTS result of
   input delay per port and clock edge, with one reference pin, so a maximum
   delay on ``core_clock`` would share the pin of the minimum. The maximum
   therefore stays on ``io_in_clock``.
-- A removed input delay stays in OpenSTA's table of reference pins, and the
-  report that the flow writes after CTS stopped on it (ORD-2018, "Pin is not
-  ITerm or BTerm or modITerm"). The script therefore only moves the reference
-  of the one input delay per port and never removes it.
+- In the OpenSTA sources a removed input delay is left in the table of
+  reference pins. A first version of the script removed the input delays and
+  set them again, and the report that the flow writes after CTS then stopped
+  with ORD-2018 ("Pin is not ITerm or BTerm or modITerm"), which we took to be
+  that entry. The script now only moves the reference of the one input delay
+  per port and never removes it, and the error has not come back.
 - The hold repair of CTS and of global routing calls ``repair_timing``, which
   repairs the hold checks of both corners, so it sees the launch of each
   corner. No hold repair runs before CTS.

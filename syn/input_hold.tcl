@@ -28,9 +28,9 @@ proc agd_input_launch { inputs corner } {
 }
 
 # The minimum delays of the inputs stay one input delay per port, which is only given a new
-# reference and never removed. OpenSTA keeps a removed input delay in its table of reference
-# pins, and the flow's CTS report stopped on the dangling entry (ORD-2018). With -add_delay the
-# smaller of the old and the new value is kept.
+# reference and never removed. OpenSTA leaves a removed input delay in its table of reference
+# pins, and the flow's CTS report stopped with ORD-2018 when the delays were removed and set
+# again. With -add_delay the smaller of the old and the new value is kept.
 proc agd_set_input_hold { inputs name delay } {
   set pin [sta::find_pin $name]
   if { $pin eq "NULL" } {
