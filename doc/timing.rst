@@ -162,10 +162,11 @@ the command help, the OpenSTA sources and trials on the CTS result of
 Measured
 ~~~~~~~~
 
-We laid out two units with the old constraint (inputs launched for hold at
+We laid out three units with the old constraint (inputs launched for hold at
 45 ps at both corners, from a copy of commit ``a7f762f``) and with the new one,
 each with ``make pnr PNR_TOP=<unit> SYN_CORES=1`` (``PNR_INSTANCE=vc0`` for the
-queue), one run at a time. The RTL is that of ``a7f762f`` in every run. The
+queue), one run at a time. The RTL is that of ``a7f762f`` in every run (the
+new run of the link manager reports ``b7deae9``, which changed no RTL). The
 figures are those of the check report, slack is in ps at WC / BC, and hold
 buffers are those that the repair of CTS and of global routing inserted.
 
@@ -217,21 +218,49 @@ buffers are those that the repair of CTS and of global routing inserted.
      - 413.5
      - 28 min 46 s
      - 1.46 GB
+   * - ``agd_link_mgr``
+     - 45 ps
+     - 107
+     - 1110.0 / 1302.2
+     - 5.5 / 27.5
+     - 9,974
+     - 496.6
+     - 41 min 20 s
+     - 1.60 GB
+   * - ``agd_link_mgr``
+     - earliest sink
+     - 0
+     - 1110.5 / 1302.8
+     - 32.2 / 27.6
+     - 9,908
+     - 488.7
+     - 30 min 25 s
+     - 3.52 GB
 
 The run times were taken beside three other layouts on a machine with a load
 of 20 to 30, so they compare poorly between runs. The peak memory is the
-largest process of the run.
+largest process of the run, which was detailed routing in every run. We have
+not found why it took 3.52 GB in the new run of the link manager against 1.60
+GB in the old one.
 
 With the old constraint the CTS repair of the queue found 351 endpoints in
-hold violation, by up to 69.7 ps at the reset pin of ``wr_ptr`` (a
-removal check behind ``rst_n``), and most of them were the entry registers
+hold violation, by up to 69.7 ps at the reset pin of ``wr_ptr`` (a removal
+check behind ``rst_n``), and most of them were the entry registers
 (``store_q``) that take the message from the ports, by up to about 16 ps. It
 inserted 133 buffers. With the new constraint neither repair found a
-violation. The tree of the
-queue reached its sinks after 132.7 to 152.9 ps at WC and 66.8 to 78.3 ps at
-BC, so its inputs now launch 87.7 ps later at WC and 21.8 ps later at BC than
-with the old constraint. The least hold slack at BC fell from 40.0 to 33.3 ps
-and is now a register loop inside the queue (``store_q[2][107]``), not a port.
+violation. The tree of the queue reached its sinks after 132.7 to 152.9 ps at
+WC and 66.8 to 78.3 ps at BC, so its inputs now launch 87.7 ps later at WC
+and 21.8 ps later at BC than with the old constraint. The least hold slack at
+BC fell from 40.0 to 33.3 ps and is now a register loop inside the queue
+(``store_q[2][107]``), not a port.
+
+The link manager had 156 endpoints in violation at CTS with the old
+constraint, by up to 65.9 ps at ``phy_loopback``, and the next were the lane
+enables and the transmit map, registers that take ``ctrl`` and the far map
+from the ports. It inserted 107 buffers, and none with the new constraint.
+Its least hold slack at WC rose from 5.5 ps (``ctrl[36]`` into
+``lane_en[8]``) to 32.2 ps.
+
 The reconfiguration unit needed no hold buffer with either constraint. Its
 least hold slack at WC, a removal check behind ``rst_n``, rose from 16.3 to
 58.2 ps, and the least at BC is a registered output (6.7 ps) in both runs.
@@ -251,16 +280,18 @@ the argument above:
 - An input launches for setup at 90 ps. In a unit whose latest sink is later,
   the setup check assumes the neighbour's flop to be clocked before the
   capturing flop by up to that difference, which the balanced top does not
-  give. The latest sink of the queue above was reached after 152.9 ps at WC,
-  so its input setup checks were up to 62.9 ps optimistic, and those of the
-  stream port (238 ps) up to 148 ps. The input budget of 500 ps leaves these
+  give. The latest sink of the queue above was reached after 152.9 ps at WC
+  (152.1 ps in the link manager), so its input setup checks were up to 62.9
+  ps optimistic, and those of the stream port (238 ps) up to 148 ps. The input budget of 500 ps leaves these
   paths with hundreds of ps of slack.
 - An output is captured for hold at 45 ps, which enforces the 50 ps minimum
   delay only for a flop clocked at 45 ps. We measured the least delay from
   the clock of the launching flop to a registered output on the routed
-  layouts above: 125.6 ps at WC and 58.3 ps at BC in ``agd_reconfig``, 145.4
-  ps and 66.4 ps in the queue. Every output there has a buffer that the flow
-  inserted, so the 50 ps are met, but no check enforces them.
+  layouts above with the new constraint: 125.6 ps at WC and 58.3 ps at BC in
+  ``agd_reconfig``, 145.4 ps and 66.4 ps in the queue, 115.9 ps and 54.6 ps
+  in the link manager (``phy_loopback``). Every output there has a buffer that
+  the flow inserted, so the 50 ps are met, but no check enforces them, and the
+  link manager keeps only 4.6 ps of that margin at BC.
 - Both could refer to a sink of the tree in the same way. An input delay
   without a clock takes the clock of its reference pin and is kept apart from
   the one on ``core_clock``, which would give the setup launch a reference of

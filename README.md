@@ -218,7 +218,7 @@ commits before the last RTL changes of a unit (`agd_link_mgr`, `agd_lane_dist`, 
 Only `agd_str_port` and `agd_packer_alloc` were laid out with the port delays referred to
 virtual I/O clocks that arrive with the clock insertion delay, and the other rows predate that
 constraint. No row has the current hold launch of the inputs, at the earliest sink of the unit's
-own tree, which the timing note measures on two units.
+own tree, which the timing note measures on three units.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.7% of the line points and 99.1% of the branch points of the RTL over the passing
@@ -297,8 +297,9 @@ Weaknesses known without a failing test:
   a balanced top, the setup check of an input is optimistic by up to its unit's latest sink less
   90 ps (62.9 ps in `agd_packer_queue` vc0 at WC), and the hold check of an output enforces
   the 50 ps minimum delay only for a flop clocked at 45 ps. The timing note has the figures.
-- Only `agd_reconfig` and `agd_packer_queue` vc0 have been laid out with the new hold launch of
-  the inputs (the queue took no hold buffer, against 133 with the fixed 45 ps). The units whose
+- Only `agd_reconfig`, `agd_packer_queue` vc0 and `agd_link_mgr` have been laid out with the
+  new hold launch of the inputs (the queue and the link manager took no hold buffer, against 133
+  and 107 with the fixed 45 ps). The units whose
   hold buffers were counted in the thousands (`agd_str_port`, `agd_coh_port`, `agd_axi_mgr`,
   `agd_deskew`) have not been laid out again.
 - The fake memory macros are simulated only in the gate-level tests, because the RTL benches
