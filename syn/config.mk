@@ -103,6 +103,9 @@ else
   # The five-slot receive buffer is mostly RAM macros, and at 40% detailed placement found no
   # legal site for 19 of the hold buffers packed between them.
   core_utilization.agd_unpacker_rxbuf.vc1 = 30
+  # Detailed routing of the deskew lanes at 40% stalled twice in its first pass, with memory
+  # growing past 9 GB, although global routing left no overflow.
+  core_utilization.agd_deskew = 30
   export CORE_UTILIZATION = $(or $(core_utilization.$(unit_key)),40)
   export CORE_ASPECT_RATIO = 1
   export CORE_MARGIN = 2
