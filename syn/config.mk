@@ -106,6 +106,9 @@ else
   # Detailed routing of the deskew lanes at 40% stalled twice in its first pass, with memory
   # growing past 9 GB, although global routing left no overflow.
   core_utilization.agd_deskew = 30
+  # Detailed placement in CTS found no legal site for the hold buffers of the AXI subordinate
+  # (21,694 of them) at 40%.
+  core_utilization.agd_axi_sub = 30
   export CORE_UTILIZATION = $(or $(core_utilization.$(unit_key)),40)
   export CORE_ASPECT_RATIO = 1
   export CORE_MARGIN = 2
@@ -118,8 +121,9 @@ export MACRO_PLACE_HALO = 2 2
 
 # TIMING REPAIR
 # Hold buffers allowed, in percent of the cells. The coherence port reached 60% with 108.8 ps
-# of hold still missing at WC, most of it on the message registers behind its input ports.
-hold_buffer_percent.agd_coh_port = 150
+# of hold still missing at WC, most of it on the message registers behind its input ports, and
+# gets the most that repair_timing accepts.
+hold_buffer_percent.agd_coh_port = 100
 export AGD_HOLD_BUFFER_PERCENT = $(or $(hold_buffer_percent.$(unit_key)),60)
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold.tcl
