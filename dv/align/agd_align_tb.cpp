@@ -1305,6 +1305,129 @@ void test_spare_skip(Bench<Top>& bench) {
   });
 }
 
+// A clean PRBS word on a spare that is also a valid spare marker word of that lane. The spare
+// generators are placed so that such a word comes a few hundred words after the checkers lock,
+// once with the far end in PRBS and the receiver in TRAIN, and twice from ALIGN into ACTIVE,
+// the second time with single bit errors.
+template <class Top>
+void test_spare_lookalike(Bench<Top>& bench) {
+  const int phys = bench.cfg.phys;
+  const int width = bench.cfg.lanes;
+  const uint64_t mask = lowest_lanes(phys);
+  bench.set_source_map(mask, width, 3);
+  bench.set_rx_map(mask, width, 3);
+  bench.source.active_marker_rows = 16;
+  bench.set_skew(random_skew(phys, bench.rng, kSkewMax));
+  std::vector<int> outside;
+  for (int p = 0; p < phys; ++p)
+    if (bench.source.model.logical()[p] < 0) outside.push_back(p);
+  check(!outside.empty(), "no lane outside the map");
+
+  // Spare marker words of each spare that the PRBS31 recurrence allows (bit 31 = bit 0 ^ bit 3)
+  std::vector<uint32_t> lookalike(phys, 0);
+  for (int p : outside) {
+    for (unsigned fields = 0; fields < 512 && lookalike[p] == 0; ++fields) {
+      Marker m;
+      m.lane = unsigned(p);
+      m.spare = true;
+      m.tx_map_epoch = fields & 0xF;
+      m.rx_map_epoch = (fields >> 4) & 0xF;
+      m.rx_ready = (fields >> 8) & 1;
+      const uint32_t word = marker_word(m);
+      if (((word >> 31) & 1) == ((word ^ (word >> 3)) & 1)) lookalike[p] = word;
+    }
+    check(lookalike[p] != 0, "spare lane %d: no spare marker word fits the PRBS31 recurrence", p);
+  }
+
+  // Word `position` from here on each spare is its lookalike
+  auto place = [&](int position) {
+    for (int p : outside) {
+      Prbs31 generator(lookalike[p] >> 1);
+      generator.rewind(position + 1);
+      Prbs31 forward = generator;
+      for (int k = 0; k < position; ++k) forward.next();
+      check(forward.next() == lookalike[p], "spare lane %d: lookalike not placed", p);
+      bench.source.model.load_prbs(p, generator.state());
+    }
+  };
+
+  auto phase = [&](const char* what, int position, bool inject, bool markers,
+                   const std::function<void()>& drive) {
+    int words = 0;
+    int marker_rows = 0;
+    int retrain_rows = 0;
+    int seen_mode = -1;
+    std::vector<int> injected(phys, 0);
+    int injected_all = 0;
+    const std::vector<int> base = bench.prbs_err;
+    bench.hook = [&](Row& row, const RowInfo& info) {
+      if (info.type == RowType::kMarker) marker_rows++;
+      if (info.type == RowType::kRetrain) retrain_rows++;
+      if (info.type == RowType::kMarker || info.type == RowType::kRetrain) return;
+      const int index = words++;
+      if (index == position) {
+        for (int p : outside)
+          check(row.word[p] == lookalike[p], "%s: spare lane %d sends %08x, not its lookalike %08x", what,
+                p, row.word[p], lookalike[p]);
+        seen_mode = bench.top->rx_mode;
+      }
+      if (!inject || index % 11 != 0 || std::abs(index - position) <= 2) return;
+      const int lane = outside[bench.rng() % outside.size()];
+      row.word[lane] ^= 1u << (bench.rng() % 32);
+      injected[lane]++;
+      injected_all++;
+    };
+    drive();
+    bench.run_until([&] { return words > position + 2 * kSkewMax + 20; }, 4 * position + 1000);
+    bench.hook = nullptr;
+    bench.run(2 * kSkewMax);
+
+    check(seen_mode >= 0, "%s: lookalike words never sent", what);
+    if (markers) check(marker_rows > 0, "%s: no marker row", what);
+    if (inject) check(injected_all > 0, "%s: no bit error injected", what);
+    int counted_all = 0;
+    for (int p : outside) {
+      const int counted = bench.prbs_err[p] - base[p];
+      counted_all += counted;
+      check(counted >= injected[p] && counted <= 3 * injected[p],
+            "%s: spare lane %d: %d PRBS errors for %d bit errors", what, p, counted, injected[p]);
+      check(get_bit(bench.top->prbs_locked, p), "%s: spare lane %d lost lock", what, p);
+    }
+    std::printf("%s: lookalike in receive mode %d, %d marker rows, %d retrain rows, %d bit errors, %d counted\n",
+                what, seen_mode, marker_rows, retrain_rows, injected_all, counted_all);
+    return seen_mode;
+  };
+
+  // TRAIN with the far end sending the PRBS pattern
+  place(600);
+  bench.source.set_mode(kTxPrbs);
+  bench.top->rx_mode = kRxTrain;
+  bench.run(100);
+  for (int p : outside) check(get_bit(bench.top->prbs_locked, p), "spare lane %d not locked", p);
+  phase("train", 500, false, false, [] {});
+
+  // ALIGN, then ACTIVE with flits and marker runs. The generators are placed with the receiver
+  // off, where no error is reported, because the jump is a break in the pattern.
+  for (int pass = 0; pass < 2; ++pass) {
+    const bool inject = pass == 1;
+    const int settle = 30;
+    deskew_reset(bench);
+    place(400);
+    bench.run(settle);
+    bench.top->rx_mode = kRxAlign;
+    const int seen_mode = phase(inject ? "active, bit errors" : "active", 400 - settle, inject, true, [&] {
+      check(source_align(bench), "no alignment");
+      bench.top->rx_mode = kRxActive;
+      const int rows_per_flit = kFlitWords / width;
+      const int ok_before = bench.flits_ok;
+      const int flits = 500 / rows_per_flit;
+      source_active(bench, flits);
+      check(bench.flits_ok - ok_before == flits, "%d of %d flits delivered", bench.flits_ok - ok_before, flits);
+    });
+    check(seen_mode == kRxActive, "lookalike sent in receive mode %d, not in ACTIVE", seen_mode);
+  }
+}
+
 // A map that uses a spare at each width
 template <class Top>
 void test_map_spare(Bench<Top>& bench, int width) {
@@ -1581,6 +1704,7 @@ bool run_test(const std::string& name, const Config& cfg, uint64_t seed, Verilat
   else if (name == "prbs_train") test_prbs_train(bench);
   else if (name == "hot_redundant") test_hot_redundant(bench);
   else if (name == "spare_skip") test_spare_skip(bench);
+  else if (name == "spare_lookalike") test_spare_lookalike(bench);
   else if (name == "map_spare") test_map_spare(bench, full);
   else if (name == "map_spare_x16") test_map_spare(bench, 16);
   else if (name == "map_spare_x8") test_map_spare(bench, 8);

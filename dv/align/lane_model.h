@@ -75,6 +75,14 @@ class Prbs31 {
   }
   uint32_t next() { return step(state_); }
 
+  // Back by whole words. Bit b[n-31] comes back as b[n] XOR b[n-28].
+  void rewind(int words) {
+    for (int k = 0; k < 32 * words; ++k) {
+      const uint32_t bit = ((state_ >> 30) ^ (state_ >> 2)) & 1;
+      state_ = ((state_ << 1) & 0x7FFFFFFFu) | bit;
+    }
+  }
+
  private:
   static uint32_t step(uint32_t& s) {
     uint32_t word = 0;
@@ -146,6 +154,9 @@ class TxModel {
     m.rx_ready = rx_ready_;
     return marker_word(m);
   }
+
+  // State of the PRBS pattern on a lane outside the map
+  void load_prbs(int phys, uint32_t state) { prbs_[phys].load(state); }
 
   Row prbs_row() {
     Row row(phys_);
