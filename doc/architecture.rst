@@ -269,7 +269,9 @@ two cycles after the row leaves the FIFOs.
 Each lane also has a PRBS checker on its input register, ahead of the FIFO.
 A valid spare marker word with the lane's own physical number skips the
 checker in every receive mode but off, because the far generator holds while
-it sends that word. A lane outside the map reports checker errors in every
+it sends that word. A word of that form that equals the checker's
+prediction is still checked, because a clean PRBS word has that form about
+once in 2^23 words. A lane outside the map reports checker errors in every
 mode but off, and a lane of the map only in the TRAIN receive mode, which
 TRAIN and RETRAIN share. The status block drops the errors of map lanes while
 the direction is in RETRAIN.

@@ -507,6 +507,10 @@ link reset, and runs freely except in marker rows, when the lane sends a spare
 marker word instead and the generator holds. In TRAIN every enabled lane
 carries the PRBS pattern. The receiver checks it with a self-synchronizing
 checker that predicts each word from the 31 bits received before it.
+The checker skips a valid spare marker word with the lane's own physical
+number and keeps its history over it, except when the word equals the
+prediction, because about one clean PRBS31 word in 2^23 has that form and is
+checked like any other.
 
 Marker word
 ~~~~~~~~~~~

@@ -128,18 +128,26 @@ module agd_deskew_lane
   assign head_retrain = head.retrain;
 
   // PRBS CHECK
+  // A clean PRBS word can itself be a valid spare marker word of this lane (about 1 in 2^23),
+  // so only a spare marker word that breaks the prediction is skipped. Skipping a lookalike
+  // would leave the checker one word behind the far generator.
+  logic        prbs_match;
+  logic        prbs_skip;
   logic        prbs_error;
   // Error counting is left to the link manager.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [15:0] prbs_error_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign prbs_skip = spare_hold && spare_marker && !prbs_match;
+
   agd_prbs_chk u_prbs_chk (
       .clk        (clk),
       .rst_n      (rst_n),
-      .hold       (!valid_q || (spare_hold && spare_marker)),
+      .hold       (!valid_q || prbs_skip),
       .unlock     (!valid_q),
       .data_in    (data_q),
+      .match      (prbs_match),
       .error      (prbs_error),
       .error_count(prbs_error_count),
       .locked     (prbs_locked)
@@ -173,7 +181,10 @@ module agd_deskew_lane
   assert property (!$isunknown({restart, pop_all, discard, hunt, fifo_enable}));
 
   // A skipped spare marker word never reports a PRBS error
-  assert property (spare_hold && spare_marker && valid_q |-> ##2 !prbs_err);
+  assert property (prbs_skip && valid_q |-> ##2 !prbs_err);
+
+  // A spare marker word that matches the prediction is checked as PRBS and passes
+  assert property (spare_hold && spare_marker && prbs_match && valid_q |-> !prbs_skip ##1 !prbs_error);
 `endif
 
 endmodule

@@ -8,6 +8,7 @@ module agd_prbs_chk #(
     input  logic                 hold,         // skip this word
     input  logic                 unlock,       // drop the lock, e.g. on a valid gap
     input  logic [         31:0] data_in,
+    output logic                 match,        // data_in equals its prediction
     output logic                 error,        // the last checked word had an error
     output logic [CountBits-1:0] error_count,  // bit errors while locked, saturating
     output logic                 locked
@@ -34,6 +35,7 @@ module agd_prbs_chk #(
   end
 
   assign mismatch = predicted ^ data_in;
+  assign match = mismatch == '0;
 
   // STAGE 1: WORD CHECK AND LOCK
   logic [       31:0] mismatch_q;

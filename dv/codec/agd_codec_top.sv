@@ -194,6 +194,7 @@ module agd_codec_top #(
       .hold       (prbs_hold),
       .unlock     (prbs_unlock),
       .data_in    (prbs_data),
+      .match      (),
       .error      (prbs_error),
       .error_count(prbs_error_count),
       .locked     (prbs_locked)
