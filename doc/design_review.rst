@@ -18,7 +18,8 @@ finding 26, finding 35 from the layout of the packer allocator, findings
 access, replay buffer and packer changes, findings 38 and 39 from the
 specification tests at the top, findings 40 and 41 from a review of the
 AXI bridge, the credit unit and the reconfiguration controller against the
-specification, and findings 42 and 43 from the plan tests at the top.
+specification, findings 42 and 43 from the plan tests at the top, and finding
+44 from a count of spare marker words in the PRBS patterns of the spares.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -618,3 +619,35 @@ The last column names the test or run that covers each finding.
        the RTL before the fix. ``link:plan_spare_errors`` and
        ``link_small:plan_spare_errors`` pass at seed 1 with every LANE_ERR
        at 0.
+   * - 44
+     - A clean spare in ACTIVE counts PRBS errors. About one PRBS31 word
+       in 2^23 is a valid spare marker word with the lane's own number
+       (23 fixed bits), and the checker skipped every such word and held
+       its history, so the next word was checked against a prediction one
+       word old and counted as an error. That is about 48 counts a second
+       per spare at 400 MHz, and with counts restarting only when the
+       direction enters ACTIVE, a clean spare passes the default lane error
+       threshold of 64 after about 1.4 s and is marked failed, so the
+       adapter loses its spares within seconds of link-up.
+     - medium
+     - A spare marker word is skipped only when it also differs from the
+       checker's prediction. A clean PRBS word always equals the
+       prediction, so a lookalike is checked as PRBS. A real spare marker
+       word equals the prediction only when the next PRBS word is that
+       same word (below 1 in 2^23), and then costs one counted error, on
+       the first PRBS word after the marker run. The
+       specification states the rule under Scrambler and PRBS, and each
+       lane asserts that a matching spare marker word is checked and
+       passes.
+     - ``align:spare_lookalike`` and ``align:spare_lookalike_small``
+       place such a word on every spare a few hundred words after the
+       checkers lock, in TRAIN with the far end sending PRBS and twice from
+       ALIGN into ACTIVE with flits and marker runs, the second time with
+       single bit errors. They fail on the RTL before the fix with one
+       error per clean spare in each clean phase, and pass at seeds 1 and
+       2. The other align tests pass at seed 1. ``plan_spare_errors``,
+       ``spare_bringup``, ``spec_spare_disable``, ``marginal_lane``,
+       ``lane_cut``, ``counters`` and the ``retrain_lane`` and
+       ``retrain_command`` tests of both link benches pass at seed 1.
+       Mutant rows m59, m60, m80 and m81 of the two changed files are
+       killed.
