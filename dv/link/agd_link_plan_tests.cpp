@@ -24,6 +24,23 @@ bool bring_up(Bench& bench) {
 
 uint32_t field(uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; }
 
+// Every source quiet and every sink open, so that single flits can be followed
+void traffic_off(Bench& bench) {
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).enabled = false;
+    bench.sinks_open(end);
+  }
+}
+
+void traffic_on(Bench& bench) {
+  for (int end = 0; end < kEnds; end++) {
+    for (int port = 0; port < kPortVcs; port++) {
+      bench.source(end, port).enabled = true;
+      bench.source(end, port).gap = 0.3;
+    }
+  }
+}
+
 struct LinkStatus {
   int tx = 0;
   int rx = 0;
@@ -261,10 +278,7 @@ int test_duplicates(BenchOptions& options) {
   ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_duplicates");
 
-  for (int end = 0; end < kEnds; end++) {
-    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).enabled = false;
-    bench.sinks_open(end);
-  }
+  traffic_off(bench);
   Source& stream = bench.source(0, kStream);
   stream.enabled = true;
   stream.gap = 1.0;
@@ -357,12 +371,7 @@ int test_duplicates(BenchOptions& options) {
   }
 
   apb[0].write_ok(AGD_REPLAY_CFG, AGD_REPLAY_CFG_RESET);
-  for (int end = 0; end < kEnds; end++) {
-    for (int port = 0; port < kPortVcs; port++) {
-      bench.source(end, port).enabled = true;
-      bench.source(end, port).gap = 0.3;
-    }
-  }
+  traffic_on(bench);
   bench.run(3000);
   return bench.finish("plan_duplicates");
 }
@@ -377,10 +386,7 @@ int test_replay_escalation(BenchOptions& options) {
   Bench bench(options);
   ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_replay_escalation");
-  for (int end = 0; end < kEnds; end++) {
-    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).enabled = false;
-    bench.sinks_open(end);
-  }
+  traffic_off(bench);
   Source& stream = bench.source(0, kStream);
   stream.enabled = true;
   stream.gap = 1.0;
@@ -438,12 +444,7 @@ int test_replay_escalation(BenchOptions& options) {
       check_log(bench, end, log_since(apb[end], pointer[end]), {log_word(AGD_ERR_RETRAIN, 0, kReplayCause)}, name);
     }
   }
-  for (int end = 0; end < kEnds; end++) {
-    for (int port = 0; port < kPortVcs; port++) {
-      bench.source(end, port).enabled = true;
-      bench.source(end, port).gap = 0.3;
-    }
-  }
+  traffic_on(bench);
   bench.run(3000);
   return bench.finish("plan_replay_escalation");
 }
@@ -458,10 +459,7 @@ int test_poison_hold(BenchOptions& options) {
   Bench bench(options);
   ApbPair apb(bench);
   if (!bring_up(bench) || !registers_answer(bench, apb)) return bench.finish("plan_poison_hold");
-  for (int end = 0; end < kEnds; end++) {
-    for (int port = 0; port < kPortVcs; port++) bench.source(end, port).enabled = false;
-    bench.sinks_open(end);
-  }
+  traffic_off(bench);
   Source& stream = bench.source(0, kStream);
   stream.enabled = true;
   stream.gap = 1.0;
@@ -532,12 +530,7 @@ int test_poison_hold(BenchOptions& options) {
                          errors);
   }
 
-  for (int end = 0; end < kEnds; end++) {
-    for (int port = 0; port < kPortVcs; port++) {
-      bench.source(end, port).enabled = true;
-      bench.source(end, port).gap = 0.3;
-    }
-  }
+  traffic_on(bench);
   bench.run(3000);
   return bench.finish("plan_poison_hold");
 }
