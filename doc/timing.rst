@@ -1688,14 +1688,17 @@ of the RTL the unit was laid out from. Slack is in ps at the slow (WC) and
 fast (BC) corners, and the cell count includes tap, filler and hold buffer
 cells.
 
-The rows of ``agd_str_port`` and of the commits from ``dc9ea48`` on were laid
-out with the I/O clocks, when every input still launched for hold at a fixed
-45 ps (Constraints gives the runs with the current launch). ``agd_str_port``
-has the RTL of the main line at ``36fee1e`` (its commit ``d68130b`` adds only
-flow changes), and the later commits all carry the RTL of ``68278d9``, the
-last change to the allocator. Every other row was laid out before the I/O clocks,
-with the port delays referred to ``core_clock`` and no latency, and has not
-been run again.
+The rows of ``agd_reconfig``, ``agd_packer_queue`` (vc0) and ``agd_link_mgr``
+were laid out with inputs launched for hold at the earliest sink of the unit
+(see Constraints), on the RTL of ``a7f762f`` (``b7deae9`` changes only the
+flow). The row of ``agd_regs`` has the same RTL and the earlier hold launch at
+45 ps. The rows of ``agd_str_port`` and of ``dc9ea48`` were laid out with the
+I/O clocks and the 45 ps launch. ``agd_str_port`` has the RTL of the main
+line at ``36fee1e`` (its commit ``d68130b`` adds only flow changes). Every
+other row was laid out before the I/O clocks, with the port delays referred
+to ``core_clock`` and no latency, and has not been run again. The rows of
+``agd_reconfig`` and ``agd_link_mgr`` predate the drain timeout fix and the
+map-compare change of those units.
 
 .. list-table::
    :header-rows: 1
@@ -1709,13 +1712,13 @@ been run again.
      - Area (um²)
      - RTL commit
    * - ``agd_reconfig``
-     - 1421.3 / 1460.9
-     - 7.2 / 25.1
+     - 1376.7 / 1416.1
+     - 58.2 / 6.7
      - 0
      - 0
-     - 2,321
-     - 107.8
-     - ``c595b98``
+     - 2,285
+     - 105.3
+     - ``a7f762f``
    * - ``agd_remote``
      - 1512.0 / 1794.3
      - 11.8 / 28.5
@@ -1733,21 +1736,21 @@ been run again.
      - 379.9
      - ``e6a0725``
    * - ``agd_link_mgr``
-     - 1109.6 / 1323.3
-     - 8.0 / 23.2
+     - 1110.5 / 1302.8
+     - 32.2 / 27.6
      - 0
      - 0
-     - 9,470
-     - 479.1
-     - ``e6a0725``
+     - 9,908
+     - 488.7
+     - ``b7deae9``
    * - ``agd_packer_queue`` (vc0)
-     - 1161.4 / 1434.3
-     - 6.3 / 22.4
+     - 1205.0 / 1401.4
+     - 24.6 / 33.3
      - 0
      - 0
-     - 7,800
-     - 444.6
-     - ``e6a0725``
+     - 7,389
+     - 413.5
+     - ``a7f762f``
    * - ``agd_unpacker_asm`` (vc0)
      - 1663.3 / 1850.1
      - 17.1 / 35.0
@@ -1844,6 +1847,14 @@ been run again.
      - 35,015
      - 1,641.8
      - ``d68130b``
+   * - ``agd_regs``
+     - 964.3 / 1225.8
+     - 25.3 / 31.4
+     - 0
+     - 0
+     - 29,491
+     - 1,820.8
+     - ``a7f762f``
 
 ``agd_packer_alloc`` missed setup at WC by 15.3 ps after routing on the RTL of
 ``e6a0725``. With the small build's requests selected from registers (see the
@@ -1864,54 +1875,50 @@ inputs fell short at WC by about the difference. The inputs now launch at the
 earliest sink (see Constraints), but the stream port has not been laid out
 again, and the allowance of 60% stays until it is.
 
-The other entries of ``PNR_UNITS`` have no routed layout with the I/O clocks.
-Where a run passed global routing, its figures below were read from that
-result with the timing commands of the check (global routing parasitics), by
-a script that is not part of the flow. The cell counts there are before
-filler.
+Seven entries of ``PNR_UNITS`` have no routed layout. Six of them have been
+started at least twice and ``agd_replay`` once, and the best figure of each is
+given below. Figures after global
+routing come from the flow's own report of that stage (``5_global_route.rpt``
+of ``make pnr``, setup at WC), except where a script outside the flow is
+named. Cell counts are before filler. Every run below used the hold launch at
+45 ps that the constraints had before the change described in Constraints,
+so most of their hold buffers would no longer be inserted.
 
-- ``agd_deskew`` (``b8eba3c``) reached detailed routing. At CTS, 557
-  endpoints were in hold violation at WC by up to 235.5 ps, nearly all of
-  them at the lane input registers (``g_lane[*].u_lane.data_q``) that take
-  the lane words straight from the ports, and 3,785 hold buffers were
-  inserted. After global routing it had 482.4 / 1265.9 ps of setup and
-  70.9 / 34.7 ps of hold (WC / BC), with 42,260 cells and 5,725.0 um². We
-  stopped it at 10% of the first pass of detailed routing (5.7 GB), because
-  beside the routing of the five-slot queue the two layouts were about to
-  take more memory than is set aside for layout.
-- ``agd_packer_queue`` (vc1) (``b8eba3c``) was in the second pass of
-  detailed routing (50%, 7.3 GB) when this table was made, and the first
-  pass had left 7,049 violations. At CTS, 2,571
-  endpoints were in hold violation at WC by up to 138.8 ps (a removal check
-  behind the reset port), most of them at the entry registers (``store_q``)
-  that take the message data from the ports, and 2,319 hold buffers were
-  inserted. After global routing it had 365.2 / 867.5 ps of setup and
-  22.7 / 32.5 ps of hold, with 22,802 cells and 2,773.3 um².
-- ``agd_replay`` (``a4f7057``) was started last, in place of the deskew
-  layout, and had reached CTS when this table was made.
-- ``agd_axi_mgr`` went through CTS, where 3,155 endpoints were in violation
-  by up to 159 ps and 8,164 hold buffers were inserted. Its run stopped in
-  the first pass of detailed routing (30%, 4,708 violations left, 9.1 GB)
-  and has not been started again.
-- ``agd_coh_port`` placed its 7,207 pins on its die of two tracks per pin
-  (8,948 positions) and stopped at CTS. Its 13,948 cells spread over the
-  die, so the tree has five to six buffer levels with 301 um of wire to a
-  sink on average. Hold repair found 3,109 endpoints in violation by up to
-  360 ps, most of them at the message registers that take their data from
-  the input ports, and reached the 60% limit after 13,442 buffers with
-  108.8 ps left. The smaller die and the allowance of 150% above are set
-  for its next run, which has not been started.
-- ``agd_unpacker_rxbuf`` (vc1) stopped at CTS. Hold repair found 2,003
-  endpoints in violation by up to 211 ps, the worst at the write data pins of
-  its RAM macros, which ask for 50 ps of hold. The 6,890 buffers it inserted
-  met hold, but detailed placement then found no legal site for 19 of them.
-  The utilization of 30% above is set for its next run, which has not been
-  started.
-- ``agd_regs`` has no result, because its last run (RTL of the main line at
-  ``059e48b``) was lost. ``agd_axi_sub`` has never been laid out. Neither
-  was started, because the two layouts above held the memory set aside for
-  layout.
-- The 15 rows laid out before the I/O clocks were not run again.
+- ``agd_deskew`` was started three times on the same deskew RTL (``b8eba3c``
+  and ``a7f762f`` differ only elsewhere). At 40% utilization detailed routing
+  stalled twice at 10% of its first pass. The second time it made no progress
+  for 62 minutes while its memory grew from 4.5 to 9.3 GB, although global
+  routing had left no overflow and used 13% of the routing resources, and we
+  stopped it. At 30% utilization CTS inserted 3,879 hold buffers and global
+  routing left 374.6 ps of setup at WC. That run was stopped as detailed
+  routing began, to leave memory to the layouts closer to the end. Best
+  figure: after global routing at 40%, 482.4 / 1265.9 ps of setup and
+  70.9 / 34.7 ps of hold (WC / BC, read by a script outside the flow), with
+  42,260 cells.
+- ``agd_packer_queue`` (vc1) took up detailed routing from its earlier global
+  routing (same RTL) and was killed by the kernel for lack of memory at 80%
+  of the first pass (4,565 violations, 6.7 GB), when a gate-level compile
+  started beside three layouts. Best figure: after global routing, 365.2 /
+  867.5 ps of setup and 22.7 / 32.5 ps of hold, with 22,802 cells.
+- ``agd_axi_mgr`` went through CTS again (3,155 endpoints in hold violation,
+  8,164 buffers), kept 728.2 ps of setup at WC after global routing, and was
+  stopped in the second pass of detailed routing at 50% with 4,708
+  violations (9.0 GB), because it could not finish in the time left.
+- ``agd_axi_sub`` at 40% utilization inserted 21,694 hold buffers at CTS
+  within the 60% limit, and detailed placement in CTS then found no legal
+  site for them (DPL-0036). It is set to 30% in ``syn/config.mk`` for its
+  next run. No figure after CTS.
+- ``agd_coh_port`` stopped at the start of CTS, because ``repair_timing``
+  refuses a buffer allowance above 100% and the configuration asked for 150%.
+  The allowance is now 100%. COH_RESULT
+- ``agd_unpacker_rxbuf`` (vc1) at 30% utilization inserted 7,343 hold buffers
+  for 2,006 endpoints at CTS and was stopped there to free the machine. In
+  its earlier run at 40% the 6,890 buffers met hold, and detailed placement
+  found no site for 19 of them.
+- ``agd_replay`` was not started again. Its earlier run reached CTS.
+- The 15 rows laid out before the I/O clocks were not run again, and the rows
+  of ``agd_lane_dist``, ``agd_remote``, ``agd_packer_alloc`` and
+  ``agd_packer_xbar`` predate the last RTL changes of those units.
 
 Five units stopped in earlier runs, and the flow settings above came from
 them:

@@ -115,8 +115,8 @@ beside layout, synthesis and test runs that kept the load between 20 and 37, too
 
 | target | test | last result |
 | --- | --- | --- |
-| `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | passes on the netlist of `make synth SYN_CFG=small` at commit `dc9ea48`: both ends up at cycle 4,235 and every message delivered by cycle 4,954; the Icarus compile of the two netlists took 49 minutes and 6.3 GB, the run 19 minutes and 2.8 GB |
-| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | passes on the netlist of `make synth SYN_CFG=small` at commit `dc9ea48`: the Icarus compile took 15 minutes and 3.4 GB, the run under a minute |
+| `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | passed on the netlist of `make synth SYN_CFG=small` at commit `dc9ea48`: both ends up at cycle 4,235 and every message delivered by cycle 4,954; the Icarus compile of the two netlists took 49 minutes and 6.3 GB, the run 19 minutes and 2.8 GB. Not run on a later netlist: its compile on the netlist of `a7f762f` was stopped after 22 minutes, when the machine ran short of memory beside three layouts |
+| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | passes on the netlist of `make synth SYN_CFG=small` at commit `a7f762f`: the Icarus compile and the run took 15 minutes together |
 
 We use Icarus for both. The C++ link bench would run the netlist under Verilator, but the
 PDK's Verilog models use table primitives that Verilator does not accept, and with cell models
@@ -172,8 +172,8 @@ corner, at the default configuration and with `SYN_CFG=small`, and `make synth S
 times the whole 8-lane top with every unit in place. Every unit met it with more than 250 ps
 left, except the default `agd_packer` in its latest run (see the known issues). `agd_replay`, which had the least (281.5 ps default), now has 504.0 ps default and
 330.1 ps small after the change to its write queues (`make synth-unit UNIT=agd_replay
-SYN_CORES=2`). The small top has 502.5 ps and 339,575 cells, with no endpoint under 250 ps
-(`make synth SYN_CFG=small` on main at commit `dc9ea48`). `make synth` of the default top did
+SYN_CORES=2`). The small top has 641.5 ps and 338,377 cells, with no endpoint under 250 ps
+(`make synth SYN_CFG=small` on main at commit `a7f762f`, before the RTL changes that followed). `make synth` of the default top did
 not finish flat in two attempts, so `make synth-hier` synthesizes it unit by unit and times the
 linked netlists in OpenROAD (751,883 cells; the first full run took 1 hour 34 minutes and
 4.4 GB at most). At commit `c5d67ab`, with the lane distributor's mode and map compare made a
@@ -195,11 +195,11 @@ are the units that finished, each from the RTL of the commit named, and the timi
 
 | unit | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC violations | cells | area (µm²) | RTL commit |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `agd_reconfig` | 1421.3 / 1460.9 | 7.2 / 25.1 | 0 | 0 | 2,321 | 107.8 | `c595b98` |
+| `agd_reconfig` | 1376.7 / 1416.1 | 58.2 / 6.7 | 0 | 0 | 2,285 | 105.3 | `a7f762f` |
 | `agd_remote` | 1512.0 / 1794.3 | 11.8 / 28.5 | 0 | 0 | 4,377 | 251.0 | `c595b98` |
 | `agd_sideband` | 1278.3 / 1389.2 | 11.1 / 24.2 | 0 | 0 | 6,818 | 379.9 | `e6a0725` |
-| `agd_link_mgr` | 1109.6 / 1323.3 | 8.0 / 23.2 | 0 | 0 | 9,470 | 479.1 | `e6a0725` |
-| `agd_packer_queue` vc0 | 1161.4 / 1434.3 | 6.3 / 22.4 | 0 | 0 | 7,800 | 444.6 | `e6a0725` |
+| `agd_link_mgr` | 1110.5 / 1302.8 | 32.2 / 27.6 | 0 | 0 | 9,908 | 488.7 | `b7deae9` |
+| `agd_packer_queue` vc0 | 1205.0 / 1401.4 | 24.6 / 33.3 | 0 | 0 | 7,389 | 413.5 | `a7f762f` |
 | `agd_unpacker_asm` vc0 | 1663.3 / 1850.1 | 17.1 / 35.0 | 0 | 0 | 2,320 | 145.6 | `c595b98` |
 | `agd_unpacker_rxbuf` vc0 | 1341.9 / 1428.8 | 19.1 / 12.0 | 0 | 0 | 8,597 | 890.9 | `c595b98` |
 | `agd_unpacker_route` | 977.8 / 1336.6 | 33.5 / 26.3 | 0 | 0 | 32,152 | 1,886.0 | `a83a630` |
@@ -212,16 +212,19 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | `agd_unpacker_asm` vc2 | 1233.0 / 1625.6 | 21.5 / 22.7 | 0 | 0 | 15,335 | 942.8 | `76efb1e` |
 | `agd_lane_dist` | 879.7 / 1217.3 | 13.5 / 15.5 | 0 | 0 | 24,741 | 1,435.1 | `e6a0725` |
 | `agd_str_port` | 1131.5 / 1333.5 | 32.1 / 45.1 | 0 | 0 | 35,015 | 1,641.8 | `d68130b` |
+| `agd_regs` | 964.3 / 1225.8 | 25.3 / 31.4 | 0 | 0 | 29,491 | 1,820.8 | `a7f762f` |
 
 `agd_packer_alloc` meets setup at WC with 69.5 ps left on the RTL of `dc9ea48`, which selects
 the small build's requests from registers, on a path from the `credit_avail` port to the
-`plan_ends` port. The other 8 entries of the unit list have no routed layout yet, and rows from
-commits before the last RTL changes of a unit (`agd_link_mgr`, `agd_lane_dist`, `agd_remote`,
-`agd_packer_alloc`, `agd_packer_xbar`) predate them.
-Only `agd_str_port` and `agd_packer_alloc` were laid out with the port delays referred to
-virtual I/O clocks that arrive with the clock insertion delay, and the other rows predate that
-constraint. No row has the current hold launch of the inputs, at the earliest sink of the unit's
-own tree, which the timing note measures on three units.
+`plan_ends` port. `agd_reconfig`, `agd_packer_queue` vc0 and `agd_link_mgr` were laid out with
+the inputs launched for hold at the earliest sink of the unit's own tree, at each corner (see
+the timing note), and need no hold buffer there. `agd_regs` took 1,968 hold buffers with the
+earlier launch at 45 ps. Seven entries of the unit list have no routed layout: `agd_deskew`,
+`agd_packer_queue` vc1, `agd_axi_mgr`, `agd_axi_sub`, `agd_coh_port`, `agd_unpacker_rxbuf` vc1
+and `agd_replay`. The timing note gives how far each got and its best figure (for example 728.2 ps of setup at WC after global routing for
+`agd_axi_mgr`). The rows of `agd_reconfig`, `agd_link_mgr`, `agd_lane_dist`, `agd_remote`,
+`agd_packer_alloc` and `agd_packer_xbar` predate the last RTL changes of those units, and every
+row but those of `agd_str_port`, `agd_packer_alloc` and the four above predates the I/O clocks.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.7% of the line points and 99.1% of the branch points of the RTL over the passing
@@ -230,8 +233,8 @@ points of the test plan is hit, so CI runs it with `COVERAGE_STRICT=1`. The two 
 to LINK_DOWN and the arc from ACTIVE to ALIGN at the transmitter were dropped as unreachable,
 and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks, among
 them an unbounded proof that every beat leaving the replay buffer is the one written for its
-seq, across the seq wrap. The Murphi models pass `make model`, the reconfiguration model in
-143 s after it was cut down. The mutant table has 80 rows. 70 are run by `make mutants` and must be
+seq, across the seq wrap. The Murphi models pass `make model` (run at `a7f762f`; the models read no RTL), the
+reconfiguration model in 148 s after it was cut down. The mutant table has 80 rows. 70 are run by `make mutants` and must be
 killed by their test, 8 are proved equivalent by `dv/mutants/prove.sh`, and two are waived with
 a reason. Every module of the RTL that holds logic has at least one row. `agd_skid` has one,
 because none of the fault operators reaches its data lines, and 16 other modules have one row
@@ -239,11 +242,15 @@ each (`agd_coh_port`, `agd_crc_chk`, `agd_lane_dist` and `agd_link_mgr` among th
 
 ## Not yet built
 
-- Layout of the eight units that have no row in the layout table above (the timing note lists
-  them and how far each got). The 15 older rows have not been laid out again with the I/O
-  clocks.
+- Layout of seven entries of the unit list (`agd_deskew`, `agd_packer_queue` vc1, `agd_axi_mgr`,
+  `agd_axi_sub`, `agd_coh_port`, `agd_unpacker_rxbuf` vc1, `agd_replay`). The first six were
+  started at least twice and stopped for memory, for time or for a placement failure, and
+  `agd_replay` once (it reached CTS). The timing note gives how far each got. Thirteen older rows have not been laid out again with the I/O clocks.
 - Placed and routed timing of the whole top. The units are laid out one by one, and the default
   top is timed before placement only (`make synth-hier`).
+- `make synth SYN_CFG=small`, `make gate-x` and `make gate-link` on the final RTL. The small top
+  was last synthesized at `a7f762f`, before the map-compare change, the drain timeout, remote
+  response and spare check fixes that followed.
 
 ## Known issues
 
