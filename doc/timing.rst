@@ -783,15 +783,15 @@ still in technology mapping after more than two hours, so the default top is
 synthesized unit by unit instead (``make synth-hier``, see Default top, unit
 by unit).
 
-``make synth SYN_CFG=small`` on commit ``dc9ea48`` meets 2,500 ps with
-502.5 ps left and 339,575 cells, and no endpoint has less than 250 ps. Its
-worst path runs from the ``axi_sub_req`` port into the write-data balance
-counter of ``agd_axi_sub`` (22 cells, see Worst paths). The run took 38
-minutes on the shared machine, 20 of them in Yosys, and no process of it used
-more than 2.0 GB. At commit ``e6a0725`` the same counter was the end of the
-worst path with 234.2 ps left and 341,959 cells. That path started at the
-counter's own hold register and had 29 cells, and it left two endpoints under
-250 ps.
+``make synth SYN_CFG=small`` on commit ``3721238`` meets 2,500 ps with
+747.3 ps left and 340,624 cells, and no endpoint has less than 250 ps. Its
+worst path runs from the replay transmitter's ``ack_seq_q`` into the bank
+tags of the replay buffer (34 cells, see Worst paths). The synthesis took
+19 minutes in Yosys and the whole run 39 minutes on the shared machine. At
+``a7f762f`` the same path was the worst with 641.5 ps left and 338,377 cells.
+At commit ``dc9ea48`` the run gave 502.5 ps and 339,575 cells, with its worst
+path from the ``axi_sub_req`` port into the write-data balance counter of
+``agd_axi_sub``.
 
 ``agd_crc_chk`` was measured again at both configurations with ``make
 synth-unit`` after it gained the compares for a poisoned flit and a poison
@@ -821,8 +821,8 @@ answers each ID in order). The promises of the specification are unchanged.
      - Measured by
    * - ``agd_adapter``
      - small
-     - 502.5
-     - 339,575
+     - 747.3
+     - 340,624
      - ``make synth SYN_CFG=small``
    * - ``agd_crc_gen``
      - default
@@ -980,7 +980,7 @@ Worst paths
 
 The worst setup path of each design is listed below. The units come from
 ``make synth-hier`` on commit ``dc9ea48``, in the default configuration, and
-the small top from ``make synth SYN_CFG=small`` on the same commit. The link
+the small top from ``make synth SYN_CFG=small`` on commit ``3721238``. The link
 manager, the distributor, the replay engine, the register file, the remote and
 reconfiguration units and the linked default top come from the run of
 ``make synth-hier`` on commit ``c5d67ab`` (see Default top, unit by unit). Register names are given without the cell suffix that
@@ -998,9 +998,9 @@ synthesis adds.
      - ``u_replay.u_tx.u_buf.bank_tag_q[3]``
      - 54
    * - ``agd_adapter`` (small)
-     - ``axi_sub_req[124]`` (port)
-     - ``u_axi_sub.u_wdata.balance_q[13]``
-     - 22
+     - ``u_replay.u_tx.ack_seq_q[2]``
+     - ``u_replay.u_tx.u_buf.bank_tag_q[12]``
+     - 35
    * - ``agd_crc_gen``
      - ``out_ready`` (port)
      - ``in_ready`` (port)

@@ -172,8 +172,9 @@ corner, at the default configuration and with `SYN_CFG=small`, and `make synth S
 times the whole 8-lane top with every unit in place. Every unit met it with more than 250 ps
 left, except the default `agd_packer` in its latest run (see the known issues). `agd_replay`, which had the least (281.5 ps default), now has 504.0 ps default and
 330.1 ps small after the change to its write queues (`make synth-unit UNIT=agd_replay
-SYN_CORES=2`). The small top has 641.5 ps and 338,377 cells, with no endpoint under 250 ps
-(`make synth SYN_CFG=small` on main at commit `a7f762f`, before the RTL changes that followed). `make synth` of the default top did
+SYN_CORES=2`). The small top has 747.3 ps and 340,624 cells, with no endpoint under 250 ps
+(`make synth SYN_CFG=small` on main at commit `3721238`, before the spare check fix of the
+lookalike marker words). `make synth` of the default top did
 not finish flat in two attempts, so `make synth-hier` synthesizes it unit by unit and times the
 linked netlists in OpenROAD (751,883 cells; the first full run took 1 hour 34 minutes and
 4.4 GB at most). At commit `c5d67ab`, with the lane distributor's mode and map compare made a
@@ -249,8 +250,8 @@ each (`agd_coh_port`, `agd_crc_chk`, `agd_lane_dist` and `agd_link_mgr` among th
 - Placed and routed timing of the whole top. The units are laid out one by one, and the default
   top is timed before placement only (`make synth-hier`).
 - `make synth SYN_CFG=small`, `make gate-x` and `make gate-link` on the final RTL. The small top
-  was last synthesized at `a7f762f`, before the map-compare change, the drain timeout, remote
-  response and spare check fixes that followed.
+  was last synthesized at `3721238`, before the last fix of the spare check, and `make gate-link`
+  last passed on the netlist of `dc9ea48`.
 
 ## Known issues
 
