@@ -805,8 +805,26 @@ Enabling a lane again changes no map. The lane comes back at the next retrain
 of each direction. A retrain for a map change, at either end of the direction,
 has cause 3 (lane errors). An end that retrains its receive direction asks the
 far end for its transmit direction only, and an end that retrains its transmit
-direction asks for the far receive direction only. CMD ``retrain`` asks for
-both and has cause 4, and CMD ``clear_failed`` drops every failed-lane mark.
+direction asks for the far receive direction only. CMD ``clear_failed`` drops
+every failed-lane mark.
+
+CMD ``retrain`` retrains every direction of the end that is in ALIGN or
+ACTIVE, with cause 4. A direction in TRAIN or RETRAIN is already training and
+ignores the command. The ``SbRetrain`` that follows names exactly the far
+directions that pair with the retrained ones: ``far_tx`` when the receive
+direction retrained and ``far_rx`` when the transmit direction did. No
+``SbRetrain`` goes out when neither did, and each retrained direction trains
+only after a request naming it has been acknowledged. A MAP already owed goes
+out before that request, so that the far transmitter is in ALIGN on the map
+when the request reaches it. Directions in ALIGN are included for two
+reasons:
+
+- The far transmitter takes the request for its direction in ALIGN and then
+  waits in TRAIN for a new MAP, so a receive direction that stayed in ALIGN
+  would leave the link without flits in either direction.
+- A transmitter that stayed in ALIGN would send ALIGN rows to a far receiver
+  that retrains on the request. Scrambled zeros pass the PRBS test, so that
+  receiver would send a new MAP with no PRBS row sent at all.
 
 A retrain of a direction has one cause at each end. The end that triggers it
 uses its own cause (0 CRC, 1 replay, 2 alignment, 3 lane errors, 4 software),
@@ -1856,7 +1874,7 @@ otherwise. Bits not listed read 0.
      - 0
      - ``retrain``
      - 0
-     - 1 starts a software retrain of the receive direction
+     - 1 starts a software retrain (see Map change, repair and retrain)
    * - CMD
      - 1
      - ``poison``
