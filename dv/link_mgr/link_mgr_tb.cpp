@@ -1092,6 +1092,126 @@ void TestSwRetrain(uint64_t seed) {
   EndTest();
 }
 
+// CMD RETRAIN AGAINST ALIGN
+// Directions named by the last SbRetrain that end `e` handed to its sideband since `cycle`
+bool LastRetrainAsks(int e, uint64_t cycle, bool* far_rx, bool* far_tx) {
+  bool found = false;
+  for (const SbEvent& ev : g_handed[e]) {
+    if (ev.cycle < cycle || SbTypeOf(ev.msg) != kSbRetrain) continue;
+    uint64_t payload = SbPayloadOf(ev.msg);
+    *far_rx = (payload >> 8) & 1;
+    *far_tx = (payload >> 9) & 1;
+    found = true;
+  }
+  return found;
+}
+
+// CMD retrain retrains every direction of the end that is in ALIGN or ACTIVE and names exactly
+// those in its SbRetrain, so each end counts one retrain per map epoch step of each direction.
+void CheckCommandRetrain(int e, uint64_t cycle, const int epoch_before[2], int steps_before) {
+  int far = 1 - e;
+  bool both = RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  CHECK(both, "link not active again: end 0 tx %s rx %s, end 1 tx %s rx %s", StateName(g_out[0].tx_state),
+        StateName(g_out[0].rx_state), StateName(g_out[1].tx_state), StateName(g_out[1].rx_state));
+  Run(3000);
+  CheckMaps("after CMD retrain");
+  bool far_rx = false;
+  bool far_tx = false;
+  CHECK(LastRetrainAsks(e, cycle, &far_rx, &far_tx), "end %d sent no SbRetrain after CMD retrain", e);
+  CHECK(far_rx && far_tx, "end %d SbRetrain asks far_rx %d far_tx %d", e, far_rx, far_tx);
+  for (int end = 0; end < 2; ++end)
+    CHECK(g_out[end].rx_map.epoch == ((epoch_before[end] + 1) & 0xF), "end %d receive epoch %d after %d", end,
+          g_out[end].rx_map.epoch, epoch_before[end]);
+  for (int end = 0; end < 2; ++end)
+    CHECK(g_out[end].retrain_count == steps_before + 2, "end %d retrain count %d, expected %d", end,
+          g_out[end].retrain_count, steps_before + 2);
+  CHECK(g_out[far].rx_state == kActive && g_out[e].rx_state == kActive, "receive directions not ACTIVE");
+}
+
+// B's receiver retrains on CRC errors, and CMD retrain is written at B while its receive
+// direction waits in ALIGN on the new map and A's transmitter has taken that map
+void TestSwRetrainRxAlign(uint64_t seed) {
+  StartTest("sw_retrain_rx_align", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  bool align = RunUntil([] { return g_out[1].rx_state == kAlign && g_out[0].tx_state == kAlign; },
+                        kBringUpLimit);
+  CHECK(align, "setup: end 1 receiver %s, end 0 transmitter %s", StateName(g_out[1].rx_state),
+        StateName(g_out[0].tx_state));
+  int epoch[2] = {g_out[0].rx_map.epoch, g_out[1].rx_map.epoch};
+  uint64_t cycle = g_cycle;
+  Set(g_top->sw_retrain, 1, 1, 1);
+  Run(3);
+  CHECK(g_out[1].rx_state == kRetrain && g_out[1].tx_state == kRetrain, "end 1 tx %s rx %s after CMD retrain",
+        StateName(g_out[1].tx_state), StateName(g_out[1].rx_state));
+  bool trained = RunUntil([] { return g_out[0].tx_state == kTrain; }, kBringUpLimit);
+  CHECK(trained, "end 0 transmitter never back in TRAIN");
+  CheckCommandRetrain(1, cycle, epoch, 1);
+  EndTest();
+}
+
+// The mirror case: CMD retrain at A while A's transmitter waits in ALIGN for B's ready
+void TestSwRetrainTxAlign(uint64_t seed) {
+  StartTest("sw_retrain_tx_align", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  bool align = RunUntil([] { return g_out[0].tx_state == kAlign && g_out[1].rx_state == kActive; },
+                        kBringUpLimit);
+  CHECK(align, "setup: end 0 transmitter %s, end 1 receiver %s", StateName(g_out[0].tx_state),
+        StateName(g_out[1].rx_state));
+  int epoch[2] = {g_out[0].rx_map.epoch, g_out[1].rx_map.epoch};
+  uint64_t cycle = g_cycle;
+  Set(g_top->sw_retrain, 0, 1, 1);
+  Run(3);
+  CHECK(g_out[0].tx_state == kRetrain && g_out[0].rx_state == kRetrain, "end 0 tx %s rx %s after CMD retrain",
+        StateName(g_out[0].tx_state), StateName(g_out[0].rx_state));
+  bool trained = RunUntil([] { return g_out[0].tx_state == kTrain; }, kBringUpLimit);
+  CHECK(trained, "end 0 transmitter never back in TRAIN");
+  CheckCommandRetrain(0, cycle, epoch, 1);
+  EndTest();
+}
+
+// CMD retrain at A while A's transmitter waits in TRAIN for the MAP of B's retrain. The
+// transmitter already trains, so it ignores the command, and the SbRetrain asks only for B's
+// transmitter.
+void TestSwRetrainTxTrain(uint64_t seed) {
+  StartTest("sw_retrain_tx_train", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int epoch[2] = {g_out[0].rx_map.epoch, g_out[1].rx_map.epoch};
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  bool train = RunUntil([] { return g_out[0].tx_state == kTrain; }, kBringUpLimit);
+  CHECK(train, "setup: end 0 transmitter %s", StateName(g_out[0].tx_state));
+  uint64_t cycle = g_cycle;
+  Set(g_top->sw_retrain, 0, 1, 1);
+  Run(3);
+  CHECK(g_out[0].tx_state == kTrain && g_out[0].rx_state == kRetrain, "end 0 tx %s rx %s after CMD retrain",
+        StateName(g_out[0].tx_state), StateName(g_out[0].rx_state));
+  bool both = RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  CHECK(both, "link not active again");
+  Run(3000);
+  CheckMaps("after CMD retrain");
+  bool far_rx = true;
+  bool far_tx = false;
+  CHECK(LastRetrainAsks(0, cycle, &far_rx, &far_tx), "end 0 sent no SbRetrain after CMD retrain");
+  CHECK(!far_rx && far_tx, "end 0 SbRetrain asks far_rx %d far_tx %d", far_rx, far_tx);
+  CHECK(g_out[0].rx_map.epoch == ((epoch[0] + 1) & 0xF), "end 0 receive epoch %d after %d", g_out[0].rx_map.epoch,
+        epoch[0]);
+  CHECK(g_out[1].rx_map.epoch == ((epoch[1] + 1) & 0xF), "end 1 receive epoch %d after %d", g_out[1].rx_map.epoch,
+        epoch[1]);
+  for (int end = 0; end < 2; ++end)
+    CHECK(g_out[end].retrain_count == 2, "end %d retrain count %d, expected 2", end, g_out[end].retrain_count);
+  EndTest();
+}
+
 // Marker errors on one lane of the map: marker requests, then the lane fails and a spare
 // takes its place
 void TestLaneFail(uint64_t seed) {
@@ -1599,6 +1719,9 @@ int main(int argc, char** argv) {
       {"retrain_both_ends", TestRetrainBothEnds},
       {"retrain_same_direction", TestRetrainSameDirection},
       {"sw_retrain", TestSwRetrain},
+      {"sw_retrain_rx_align", TestSwRetrainRxAlign},
+      {"sw_retrain_tx_align", TestSwRetrainTxAlign},
+      {"sw_retrain_tx_train", TestSwRetrainTxTrain},
       {"lane_fail", TestLaneFail},
       {"overflow_fail", TestOverflowFail},
       {"crc_marker_req", TestCrcMarkerReq},
