@@ -18,7 +18,7 @@ finding 26, finding 35 from the layout of the packer allocator, findings
 access, replay buffer and packer changes, and findings 38 and 39 from the
 specification tests at the top, and findings 40 and 41 from a review of the
 AXI bridge, the credit unit and the reconfiguration controller against the
-specification.
+specification, and finding 42 from the storm tests at the top.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -564,3 +564,32 @@ The last column names the test or run that covers each finding.
        returned tag can be taken from the third cycle after the handshake.
      - ``axi_sub:tag_return`` (the request taken in cycle h+3 in all eight
        rounds), ``axi_sub:tags``
+   * - 42
+     - CMD ``retrain`` meets a direction in ALIGN after a repair. In
+       ``link:storm_align_rx_retrain`` at seed 1, B writes the command in
+       cycle 8930 while its receive direction waits in ALIGN on the repaired
+       map. B's receive direction ignores the command and goes ACTIVE, but
+       B's ``SbRetrain`` still names A's transmitter, which leaves ALIGN for
+       TRAIN and waits for a MAP that never comes. B's transmitter waits in
+       ALIGN for a ready that A cannot send, so no flit moves, ``link_up``
+       stays high and no LINK_DOWN follows. In ``link:storm_align_retrain``
+       A writes the command while its transmitter waits in ALIGN. The
+       transmitter stays in ALIGN, B's receiver retrains on the ALIGN rows,
+       which pass the PRBS test, and RETRAINS reads 2 at A and 3 at B for 3
+       epoch steps.
+     - high
+     - Open. The specification now gives the rule under Map change, repair
+       and retrain. A link manager change that retrains a direction in ALIGN
+       on the command and names only the retrained directions in the
+       request passed both link manager benches and the listed default
+       link tests, but ``link:storm_reconfig`` at seed 2 then failed. At B,
+       the request went out in cycle 118993 ahead of a MAP owed since cycle
+       117157, A's transmitter took it in TRAIN and ignored it, and A's
+       transmitter later followed two MAPs from ALIGN without a retrain
+       (RETRAINS 3 at A for 4 epoch steps). The change also has to send an
+       owed MAP before the software request. It is not in the RTL.
+     - ``link_mgr:sw_retrain_rx_align``, ``sw_retrain_tx_align`` and
+       ``sw_retrain_tx_train`` in both link manager benches (fail, known
+       issues), ``link:storm_align_rx_retrain``, ``link:storm_align_retrain``,
+       ``link_small:storm_reset`` and the ``link_small`` forms of the two
+       directed tests (fail, known issues)

@@ -1743,6 +1743,19 @@ one direction in different states, and the specification's rule that a request f
 direction is taken in ALIGN assumes that the far receiver trains after its acknowledgment, which B's
 receiver does not.
 
+The link manager benches have three tests of CMD ``retrain`` against
+directions in TRAIN and ALIGN (``sw_retrain_rx_align``,
+``sw_retrain_tx_align``, ``sw_retrain_tx_train``), with expected values from
+Map change, repair and retrain. All three fail at seed 1 in both benches on
+the present RTL and are in the known-issues file. With a trial change to the
+link manager that follows the rule except for the order of MAP and request,
+all 35 tests of each link manager bench passed at seed 1, and so did the two
+directed storm tests and the retrain, repair, link-down, ``lane_cut`` and
+``soak_mixed`` tests of the default link bench, ``storm_reset`` at seeds 1
+to 3 and ``storm_reconfig`` at seeds 1 and 3. ``storm_reconfig`` failed at
+seed 2 (finding 42 of the design review). The small link bench was not run
+with the change.
+
 The storms also showed two false reports of the bench, both fixed. The AXI4 scoreboard counted a
 write whose AW the surviving end took in the cycles between its link up and the monitor's lock on
 the new session as cut, and matched its W messages to later writes. The replay timer check counted
