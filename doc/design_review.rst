@@ -587,7 +587,9 @@ The last column names the test or run that covers each finding.
        117157, A's transmitter took it in TRAIN and ignored it, and A's
        transmitter later followed two MAPs from ALIGN without a retrain
        (RETRAINS 3 at A for 4 epoch steps). The change also has to send an
-       owed MAP before the software request. It is not in the RTL.
+       owed MAP before the software request. With that order added, both
+       link manager benches pass (35 tests each at seed 1), but the link
+       benches were not run with it, so it is not in the RTL.
      - ``link_mgr:sw_retrain_rx_align``, ``sw_retrain_tx_align`` and
        ``sw_retrain_tx_train`` in both link manager benches (fail, known
        issues), ``link:storm_align_rx_retrain``, ``link:storm_align_retrain``,
