@@ -666,20 +666,22 @@ The last column names the test or run that covers each finding.
        which pass the PRBS test, and RETRAINS reads 2 at A and 3 at B for 3
        epoch steps.
      - high
-     - Open. The specification now gives the rule under Map change, repair
-       and retrain. A link manager change that retrains a direction in ALIGN
-       on the command and names only the retrained directions in the
-       request passed both link manager benches and the listed default
-       link tests, but ``link:storm_reconfig`` at seed 2 then failed. At B,
-       the request went out in cycle 118993 ahead of a MAP owed since cycle
-       117157, A's transmitter took it in TRAIN and ignored it, and A's
-       transmitter later followed two MAPs from ALIGN without a retrain
-       (RETRAINS 3 at A for 4 epoch steps). The change also has to send an
-       owed MAP before the software request. With that order added, both
-       link manager benches pass (35 tests each at seed 1), but the link
-       benches were not run with it, so it is not in the RTL.
+     - The specification gives the rule under Map change, repair and
+       retrain. CMD ``retrain`` now retrains a direction in ALIGN as well as
+       in ACTIVE, the software request keeps one bit per direction and names
+       exactly the far directions that pair with the retrained ones, each
+       retrained direction waits for the ACK of a request naming it, and a
+       MAP already owed is sent before the software request. A first version
+       without that order failed ``link:storm_reconfig`` at seed 2: at B the
+       request went out in cycle 118993 ahead of a MAP owed since cycle
+       117157, A's transmitter took it in TRAIN and ignored it, and later
+       followed two MAPs from ALIGN without a retrain (RETRAINS 3 at A for
+       4 epoch steps).
      - ``link_mgr:sw_retrain_rx_align``, ``sw_retrain_tx_align`` and
-       ``sw_retrain_tx_train`` in both link manager benches (fail, known
-       issues), ``link:storm_align_rx_retrain``, ``link:storm_align_retrain``,
-       ``link_small:storm_reset`` and the ``link_small`` forms of the two
-       directed tests (fail, known issues)
+       ``sw_retrain_tx_train`` in both link manager benches,
+       ``link:storm_align_rx_retrain``, ``link:storm_align_retrain``, their
+       ``link_small`` forms, ``link_small:storm_reset`` at seed 1 (all
+       failed before the fix), ``storm_reconfig`` and ``storm_reset`` at
+       seeds 1 to 3 (default) and 1 to 2 (small), the retrain, repair,
+       link-down, ``lane_cut`` and ``soak_mixed`` tests of both link
+       benches, mutant rows m28, m30, m31, m78 and m79

@@ -1734,15 +1734,9 @@ receiver does not.
 The link manager benches have three tests of CMD ``retrain`` against
 directions in TRAIN and ALIGN (``sw_retrain_rx_align``,
 ``sw_retrain_tx_align``, ``sw_retrain_tx_train``), with expected values from
-Map change, repair and retrain. All three fail at seed 1 in both benches on
-the present RTL and are in the known-issues file. With a trial change to the
-link manager that follows the rule except for the order of MAP and request,
-all 35 tests of each link manager bench passed at seed 1, and so did the two
-directed storm tests and the retrain, repair, link-down, ``lane_cut`` and
-``soak_mixed`` tests of the default link bench, ``storm_reset`` at seeds 1
-to 3 and ``storm_reconfig`` at seeds 1 and 3. ``storm_reconfig`` failed at
-seed 2 (finding 45 of the design review). The small link bench was not run
-with the change.
+Map change, repair and retrain. All three failed at seed 1 in both benches
+before the fix of finding 45 of the design review, and pass with it, as do
+the directed storm tests and the storm tests at every seed of the suite.
 
 The storms also showed two false reports of the bench, both fixed. The AXI4 scoreboard counted a
 write whose AW the surviving end took in the cycles between its link up and the monitor's lock on

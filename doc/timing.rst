@@ -1875,14 +1875,14 @@ inputs fell short at WC by about the difference. The inputs now launch at the
 earliest sink (see Constraints), but the stream port has not been laid out
 again, and the allowance of 60% stays until it is.
 
-Seven entries of ``PNR_UNITS`` have no routed layout. Six of them have been
-started at least twice and ``agd_replay`` once, and the best figure of each is
-given below. Figures after global
+Seven entries of ``PNR_UNITS`` have no routed layout. Each has been started at
+least twice, and the best figure of each is given below. Figures after global
 routing come from the flow's own report of that stage (``5_global_route.rpt``
 of ``make pnr``, setup at WC), except where a script outside the flow is
 named. Cell counts are before filler. Every run below used the hold launch at
 45 ps that the constraints had before the change described in Constraints,
-so most of their hold buffers would no longer be inserted.
+except the last runs of ``agd_coh_port`` and ``agd_replay``, so most of their
+hold buffers would no longer be inserted.
 
 - ``agd_deskew`` was started three times on the same deskew RTL (``b8eba3c``
   and ``a7f762f`` differ only elsewhere). At 40% utilization detailed routing
@@ -1910,12 +1910,18 @@ so most of their hold buffers would no longer be inserted.
   next run. No figure after CTS.
 - ``agd_coh_port`` stopped at the start of CTS, because ``repair_timing``
   refuses a buffer allowance above 100% and the configuration asked for 150%.
-  The allowance is now 100%. COH_RESULT
+  The allowance is now 100%. Run again with the inputs launched for hold at
+  the earliest sink (see Constraints), CTS found no endpoint in hold
+  violation and inserted no buffer, and global routing left 967.5 ps of
+  setup at WC and no hold violation, on a die 22% filled by the 2,403 um² of
+  its cells. Detailed routing was at 20% of its first pass with no
+  violation when it was stopped to free the machine for the final checks.
 - ``agd_unpacker_rxbuf`` (vc1) at 30% utilization inserted 7,343 hold buffers
   for 2,006 endpoints at CTS and was stopped there to free the machine. In
   its earlier run at 40% the 6,890 buffers met hold, and detailed placement
   found no site for 19 of them.
-- ``agd_replay`` was not started again. Its earlier run reached CTS.
+- ``agd_replay`` reached CTS in its earlier run. Its second run, with the
+  new hold launch, was stopped in detailed placement for time.
 - The 15 rows laid out before the I/O clocks were not run again, and the rows
   of ``agd_lane_dist``, ``agd_remote``, ``agd_packer_alloc`` and
   ``agd_packer_xbar`` predate the last RTL changes of those units.

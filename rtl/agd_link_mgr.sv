@@ -223,6 +223,14 @@ module agd_link_mgr
   logic issue;
   agd_retrain_cause_e rx_retrain_cause;
   logic [MapEpochBits-1:0] sw_epoch_q;  // transmit map epochs the owed requests were made under
+  logic sw_far_rx_q;  // directions the owed software request asks for
+  logic sw_far_tx_q;
+  logic sw_keep;
+  // verilator lint_off UNUSEDSIGNAL
+  agd_sb_retrain_t sent_retrain;  // request in flight, held in sb_tx_msg until the next issue
+  // verilator lint_on UNUSEDSIGNAL
+  logic sw_rx_done;
+  logic sw_tx_done;
   logic [MapEpochBits-1:0] tx_req_epoch_q;
   agd_retrain_cause_e tx_req_cause_q;
 
@@ -247,11 +255,15 @@ module agd_link_mgr
       next_kind = ReqParam;
       next_msg.msg_type = SbParam;
       next_msg.payload = own_param;
+    end else if (owe_map) begin
+      next_kind = ReqMap;
+      next_msg.msg_type = SbMap;
+      next_msg.payload = map_payload;
     end else if (owe_retrain_sw) begin
       next_kind = ReqRetrainSw;
       retrain_payload.cause = RetrainSoftware;
-      retrain_payload.far_rx = 1'b1;
-      retrain_payload.far_tx = 1'b1;
+      retrain_payload.far_rx = sw_far_rx_q;
+      retrain_payload.far_tx = sw_far_tx_q;
       retrain_payload.tx_epoch = sw_epoch_q;
       next_msg.msg_type = SbRetrain;
       next_msg.payload = retrain_payload;
@@ -279,6 +291,10 @@ module agd_link_mgr
                  (owe_hello || owe_param || owe_retrain_sw || owe_retrain_rx || owe_retrain_tx ||
                   owe_map);
   assign req_done = sb_tx_done && req_wait && !req_stale;
+  assign sw_keep = owe_retrain_sw && !(issue && next_kind == ReqRetrainSw);
+  assign sent_retrain = sb_tx_msg.payload;
+  assign sw_rx_done = req_done && req_kind == ReqRetrainSw && sent_retrain.far_tx;
+  assign sw_tx_done = req_done && req_kind == ReqRetrainSw && sent_retrain.far_rx;
 
   // LINK RESET OF REQUESTS
   // MAP and RETRAIN are cancelled in the sideband, or withdrawn if not yet taken, so that a resend
@@ -313,6 +329,8 @@ module agd_link_mgr
       own_param_done <= 1'b0;
       just_reset <= 1'b1;
       sw_epoch_q <= '0;
+      sw_far_rx_q <= 1'b0;
+      sw_far_tx_q <= 1'b0;
       tx_req_epoch_q <= '0;
       tx_req_cause_q <= RetrainReplay;
     end else begin
@@ -346,11 +364,15 @@ module agd_link_mgr
       if (req_done && req_kind == ReqParam) own_param_done <= 1'b1;
 
       // New requests from the direction state machines. The transmit map can move on before the
-      // request is issued, so its epoch is taken now.
+      // request is issued, so its epoch is taken now. A software request names only the directions
+      // of this end that CMD retrain took into RETRAIN, because the far end acts on every direction
+      // named and would otherwise wait for a MAP or PRBS rows that never come.
       if (tx_retrain_sw_req || rx_retrain_sw_req) begin
         owe_retrain_sw <= 1'b1;
-        sw_epoch_q <= tx_map.epoch;
+        sw_far_rx_q <= tx_retrain_sw_req || (sw_keep && sw_far_rx_q);
+        sw_far_tx_q <= rx_retrain_sw_req || (sw_keep && sw_far_tx_q);
       end
+      if (tx_retrain_sw_req) sw_epoch_q <= tx_map.epoch;
       if (rx_retrain_req) owe_retrain_rx <= 1'b1;
       if (tx_retrain_req) begin
         owe_retrain_tx <= 1'b1;
@@ -432,7 +454,7 @@ module agd_link_mgr
       .local_cause         (replay_escalation ? RetrainReplay : RetrainLaneErr),
       .sw_retrain          (tx_sw_retrain),
       .retrain_done        (req_done && req_kind == ReqRetrainTx),
-      .retrain_sw_done     (req_done && req_kind == ReqRetrainSw),
+      .retrain_sw_done     (sw_tx_done),
       .tx_mode_applied     (tx_mode_applied),
       .tx_map_epoch_applied(tx_map_epoch_applied),
       .marker_far_valid    (marker_far_valid),
@@ -474,7 +496,7 @@ module agd_link_mgr
       .overflow        (overflow),
       .lane_fail       (lane_fail_in_map),
       .retrain_done    (req_done && req_kind == ReqRetrainRx),
-      .retrain_sw_done (req_done && req_kind == ReqRetrainSw),
+      .retrain_sw_done (sw_rx_done),
       .map_done        (req_done && req_kind == ReqMap),
       .aligned         (aligned),
       .prbs_locked     (prbs_locked & ~lane_valid_drop),        // lock shows one cycle past a drop
@@ -607,6 +629,18 @@ module agd_link_mgr
   assert property (link_up |-> !link_down);
   assert property (link_down && !down_exit |=> down_cause != DownNone);
   assert property (down_exit |=> rx_state == LinkTrain && down_cause == DownNone);
+
+  // CMD retrain restarts every direction in ALIGN or ACTIVE, and its request names exactly those
+  assert property (ctrl.sw_retrain && rx_state inside {LinkAlign, LinkActive} && !force_down &&
+                   !link_reset |=> rx_state == LinkRetrain);
+  assert property (tx_sw_retrain && tx_state inside {LinkAlign, LinkActive} && !map_in &&
+                   !force_down && !link_reset |=> tx_state == LinkRetrain);
+  assert property (tx_retrain_sw_req |-> tx_state == LinkRetrain);
+  assert property (rx_retrain_sw_req |-> rx_state == LinkRetrain);
+  assert property ($rose(sw_far_rx_q) |-> $past(tx_retrain_sw_req));
+  assert property ($rose(sw_far_tx_q) |-> $past(rx_retrain_sw_req));
+  assert property (issue && next_kind == ReqRetrainSw |-> sw_far_rx_q || sw_far_tx_q);
+  assert property (owe_retrain_sw && sw_far_tx_q && !force_down |-> rx_state == LinkRetrain);
 
   // Leaving LINK_DOWN on CMD retrain sends no SbRetrain and leaves the transmit direction alone
   assert property (down_exit && !owe_retrain_sw |=> !owe_retrain_sw);

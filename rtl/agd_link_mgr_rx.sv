@@ -83,6 +83,7 @@ module agd_link_mgr_rx
   logic overflow_limit;
   logic align_fail;
   logic far_request;
+  logic sw_trigger;
   logic active_trigger;
   logic own_trigger;
 
@@ -140,10 +141,13 @@ module agd_link_mgr_rx
   // A far request that meets a retrain in progress was made under the map being replaced, so
   // only ACTIVE takes it. A disabled lane still in the new map triggers again from ACTIVE.
   assign far_request = far_retrain && rx_state == LinkActive;
+  // CMD retrain restarts a direction waiting in ALIGN as well, because the software request it
+  // sends asks the far transmitter to retrain and that transmitter takes it in ALIGN.
+  assign sw_trigger = sw_retrain && rx_state inside {LinkAlign, LinkActive};
   assign active_trigger = far_retrain || sw_retrain || crc_retrain || misaligned ||
                           overflow_limit || lane_fail || map_change;
-  assign own_trigger = !far_request &&
-                       (rx_state == LinkActive ? active_trigger && !sw_retrain : align_fail);
+  assign own_trigger = !far_request && !sw_trigger &&
+                       (rx_state == LinkActive ? active_trigger : align_fail);
 
   // NEXT STATE
   always_comb begin
@@ -158,7 +162,7 @@ module agd_link_mgr_rx
         end
       end
       LinkAlign: begin
-        if (align_fail) state_next = LinkRetrain;
+        if (align_fail || sw_retrain) state_next = LinkRetrain;
         else if (aligned && seen_unaligned) state_next = LinkActive;
       end
       LinkActive: if (active_trigger) state_next = LinkRetrain;
@@ -307,11 +311,11 @@ module agd_link_mgr_rx
       if (rx_state != LinkRetrain && state_next == LinkRetrain) begin
         retrain_start <= 1'b1;
         wait_done <= !far_request;
-        wait_sw <= !far_request && rx_state == LinkActive && sw_retrain;
-        retrain_sw_req <= !far_request && rx_state == LinkActive && sw_retrain;
+        wait_sw <= !far_request && sw_trigger;
+        retrain_sw_req <= !far_request && sw_trigger;
         retrain_req <= own_trigger;
         if (far_request) retrain_cause <= far_cause;
-        else if (rx_state == LinkActive && sw_retrain) retrain_cause <= RetrainSoftware;
+        else if (sw_trigger) retrain_cause <= RetrainSoftware;
         else if (rx_state == LinkActive && crc_retrain) retrain_cause <= RetrainCrc;
         else if (rx_state == LinkActive && (lane_fail || map_change)) begin
           retrain_cause <= RetrainLaneErr;

@@ -62,6 +62,7 @@ module agd_link_mgr_tx
       LinkAlign: begin
         if (far_retrain) state_next = LinkRetrain;
         else if (far_map_valid) state_next = LinkAlign;
+        else if (sw_retrain) state_next = LinkRetrain;
         else if (status_ok) state_next = LinkActive;
       end
       LinkActive: begin

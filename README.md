@@ -116,7 +116,7 @@ beside layout, synthesis and test runs that kept the load between 20 and 37, too
 | target | test | last result |
 | --- | --- | --- |
 | `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | passed on the netlist of `make synth SYN_CFG=small` at commit `dc9ea48`: both ends up at cycle 4,235 and every message delivered by cycle 4,954; the Icarus compile of the two netlists took 49 minutes and 6.3 GB, the run 19 minutes and 2.8 GB. Not run on a later netlist: its compile on the netlist of `a7f762f` was stopped after 22 minutes, when the machine ran short of memory beside three layouts |
-| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | passes on the netlist of `make synth SYN_CFG=small` at commit `a7f762f`: the Icarus compile and the run took 15 minutes together |
+| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | passes on the netlists of `make synth SYN_CFG=small` at commits `a7f762f` and `3721238`: the Icarus compile and the run took 15 to 16 minutes together |
 
 We use Icarus for both. The C++ link bench would run the netlist under Verilator, but the
 PDK's Verilog models use table primitives that Verilator does not accept, and with cell models
@@ -173,8 +173,8 @@ times the whole 8-lane top with every unit in place. Every unit met it with more
 left, except the default `agd_packer` in its latest run (see the known issues). `agd_replay`, which had the least (281.5 ps default), now has 504.0 ps default and
 330.1 ps small after the change to its write queues (`make synth-unit UNIT=agd_replay
 SYN_CORES=2`). The small top has 747.3 ps and 340,624 cells, with no endpoint under 250 ps
-(`make synth SYN_CFG=small` on main at commit `3721238`, before the spare check fix of the
-lookalike marker words). `make synth` of the default top did
+(`make synth SYN_CFG=small` on main at commit `3721238`, before the last fixes of the spare
+check and of CMD retrain in ALIGN). `make synth` of the default top did
 not finish flat in two attempts, so `make synth-hier` synthesizes it unit by unit and times the
 linked netlists in OpenROAD (751,883 cells; the first full run took 1 hour 34 minutes and
 4.4 GB at most). At commit `c5d67ab`, with the lane distributor's mode and map compare made a
@@ -244,14 +244,14 @@ each (`agd_coh_port`, `agd_crc_chk`, `agd_lane_dist` and `agd_link_mgr` among th
 ## Not yet built
 
 - Layout of seven entries of the unit list (`agd_deskew`, `agd_packer_queue` vc1, `agd_axi_mgr`,
-  `agd_axi_sub`, `agd_coh_port`, `agd_unpacker_rxbuf` vc1, `agd_replay`). The first six were
-  started at least twice and stopped for memory, for time or for a placement failure, and
-  `agd_replay` once (it reached CTS). The timing note gives how far each got. Thirteen older rows have not been laid out again with the I/O clocks.
+  `agd_axi_sub`, `agd_coh_port`, `agd_unpacker_rxbuf` vc1, `agd_replay`). Each was started at
+  least twice and stopped for memory, for time, for a placement failure or for a setting the
+  tool refused, and the timing note gives how far each got. Thirteen older rows have not been laid out again with the I/O clocks.
 - Placed and routed timing of the whole top. The units are laid out one by one, and the default
   top is timed before placement only (`make synth-hier`).
 - `make synth SYN_CFG=small`, `make gate-x` and `make gate-link` on the final RTL. The small top
-  was last synthesized at `3721238`, before the last fix of the spare check, and `make gate-link`
-  last passed on the netlist of `dc9ea48`.
+  was last synthesized at `3721238`, before the last fix of the spare check and the fix of CMD
+  retrain in ALIGN, and `make gate-link` last passed on the netlist of `dc9ea48`.
 
 ## Known issues
 
@@ -260,6 +260,22 @@ No test is listed at present.
 
 Weaknesses known without a failing test:
 
+- Inputs still launch for setup at a fixed 90 ps, while a unit's latest sink can be later
+  (152.9 ps at WC in `agd_packer_queue` vc0), so input setup checks are up to about 63 ps
+  optimistic. Outputs are captured for hold at 45 ps, so the 50 ps minimum that the new input
+  hold check assumes of a neighbour's output is met by margin only (54.6 ps at least in the
+  three units measured), not checked.
+- A real spare marker word that equals the PRBS prediction of its lane (below 1 in 2^23) is
+  checked as PRBS, and the first word after that marker run then counts one error.
+- `unpack:counts` at seeds 34 and 58, outside the suite, misses its own corner-case checks
+  (idle-flit count newer than the trailer count; a VC with every credit returned). Not traced.
+  The unpack bench never pops a full receive buffer in the cycle of a write, which only the
+  receive buffer's proof covers.
+- Before placement the `link_flush` net is one INVx1 driving 42 loads across ten units (345 ps
+  slew), which makes every path from it look slower in `make synth-hier`.
+- In the storm tests, repairs that another event (a reset, a sideband error, a second cut)
+  restarts are not held to the 5,000-cycle target; the longest such repair was 10,926 cycles.
+  The worst repair held to it was 4,753 cycles (`storm_reconfig` seed 3).
 - `agd_packer_alloc` in the small configuration keeps only 69.5 ps of setup at WC after
   routing (`make pnr PNR_TOP=agd_packer_alloc`, RTL of `dc9ea48`, before the 8-beat rules of the
   packer, which were not laid out), on a port-to-port path from `credit_avail`
