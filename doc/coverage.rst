@@ -169,8 +169,8 @@ Results
 -------
 
 The figures below come from ``make coverage`` in a run of ``.ci/run`` in a
-fresh clone at the final RTL, with ``COVERAGE_STRICT=1``: 622 passing tests of
-every bench and 632 data files, with no known failure.
+fresh clone at the final RTL, with ``COVERAGE_STRICT=1``: 680 passing tests of
+every bench and 690 data files, with no known failure.
 
 .. list-table::
    :header-rows: 1
@@ -180,13 +180,13 @@ every bench and 632 data files, with no known failure.
      - Total
      - Coverage
    * - lines, 51 files with points
-     - 1,934
-     - 1,940
+     - 1,942
+     - 1,948
      - 99.7%
    * - branches, 51 files with points
-     - 1,181
      - 1,192
-     - 99.1%
+     - 1,202
+     - 99.2%
    * - cover points
      - 72
      - 72

@@ -1914,8 +1914,10 @@ hold buffers would no longer be inserted.
   the earliest sink (see Constraints), CTS found no endpoint in hold
   violation and inserted no buffer, and global routing left 967.5 ps of
   setup at WC and no hold violation, on a die 22% filled by the 2,403 um² of
-  its cells. Detailed routing was at 20% of its first pass with no
-  violation when it was stopped to free the machine for the final checks.
+  its cells. Detailed routing was stopped at 20% of its first pass with no
+  violation to free the machine for the final checks, and when taken up
+  again it had 1,318 violations at 70% of the first pass when it was stopped
+  for time.
 - ``agd_unpacker_rxbuf`` (vc1) at 30% utilization inserted 7,343 hold buffers
   for 2,006 endpoints at CTS and was stopped there to free the machine. In
   its earlier run at 40% the 6,890 buffers met hold, and detailed placement

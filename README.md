@@ -87,11 +87,11 @@ started a make with a fixed job count per bench and concatenated the model into 
 units. Slow model files (constructors and coverage tables) are compiled at `-O0`, because the
 largest of them took more than 6 minutes at `-O1`. `make mutants` runs one mutant per core.
 
-A whole `.ci/run` in a fresh clone with an empty HOME took 2,079 s (34.7 minutes) on the
-8-core machine with nothing else running, within CI's 120 minutes but above the half hour that
-we aim at. The bench builds and `make test` (622 tests) took about 26 minutes, then coverage and the
-mutants, with the proofs beside the rest. An earlier run of the same script on an older commit,
-beside layout, synthesis and test runs that kept the load between 20 and 37, took 8,118 s.
+A whole `.ci/run` in a fresh clone with an empty HOME took 2,609 s (43.5 minutes) at commit
+`dd6f250` on the 8-core machine, with a layout on two threads beside it for its first 24 minutes,
+within CI's 120 minutes but above the half hour that we aim at. The bench builds and `make test`
+(680 tests) took about 34 minutes, then coverage and the mutants, with the proofs beside the
+rest. The run before, at 622 tests on a quiet machine, took 2,079 s.
 
 | path | contents |
 | --- | --- |
@@ -228,7 +228,7 @@ and `agd_replay`. The timing note gives how far each got and its best figure (fo
 row but those of `agd_str_port`, `agd_packer_alloc` and the four above predates the I/O clocks.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
-counts 99.7% of the line points and 99.1% of the branch points of the RTL over the passing
+counts 99.7% of the line points and 99.2% of the branch points of the RTL over the passing
 tests (Verilator puts line points on procedural blocks only), and every one of the 72 cover
 points of the test plan is hit, so CI runs it with `COVERAGE_STRICT=1`. The two arcs from RESET
 to LINK_DOWN and the arc from ACTIVE to ALIGN at the transmitter were dropped as unreachable,
