@@ -19,8 +19,10 @@ access, replay buffer and packer changes, findings 38 and 39 from the
 specification tests at the top, findings 40 and 41 from a review of the
 AXI bridge, the credit unit and the reconfiguration controller against the
 specification, findings 42 and 43 from the plan tests at the top, finding 44
-from a count of spare marker words in the PRBS patterns of the spares, and
-finding 45 from the storm tests at the top.
+from a count of spare marker words in the PRBS patterns of the spares,
+finding 45 from the storm tests at the top, and findings 46 to 55 from a
+review of the specification changes of findings 40 to 45. Findings 46 to 55
+are not fixed yet, and their fix column gives the proposed fix.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -685,3 +687,218 @@ The last column names the test or run that covers each finding.
        seeds 1 to 3 (default) and 1 to 2 (small), the retrain, repair,
        link-down, ``lane_cut`` and ``soak_mixed`` tests of both link
        benches, mutant rows m28, m30, m31, m78 and m79
+
+   * - 46
+     - CMD ``retrain`` at A and B in the same cycle with every direction
+       ACTIVE, and B's ``SbRetrain`` hit by a bit error at A. A's request is
+       acknowledged about 1,200 cycles after the command, A's receive
+       direction trains on B's PRBS, and its MAP reaches B about 2,330
+       cycles after the command. B sends its request again one sideband
+       timeout after the first copy, so B's transmitter has its ACK only
+       about 3,390 cycles after the command. Bring-up step 4 takes a
+       transmitter into ALIGN on MAP, and the CMD rule lets a retrained
+       direction train only after the ACK, but the text does not say which
+       holds for a transmitter that gets the MAP first. If it enters ALIGN
+       and then trains on the ACK, it leaves ALIGN for PRBS after A's
+       receiver has aligned. A's receiver in ACTIVE then frames no flit,
+       sees no marker row and counts no error, so nothing retrains it. B's
+       transmitter waits in TRAIN for a MAP, A's transmitter later waits in
+       ALIGN for a ready that B can only send in markers or trailers of the
+       direction stuck in TRAIN, and no flit moves while ``link_up`` stays
+       high. If the transmitter ignores the MAP instead, A's receiver
+       retrains again at its alignment timeout, and one command costs two
+       epoch steps and several thousand cycles.
+     - high (hang)
+     - A MAP that reaches a transmit direction still waiting for the ACK of
+       its own request ends the wait. The direction enters ALIGN on it,
+       because the map was computed from its own PRBS, and the later ACK
+       changes nothing. The specification also says what a retrained
+       transmitter sends before the ACK (PRBS at once, after the retrain
+       rows when it leaves ACTIVE).
+     - none yet
+
+   * - 47
+     - B lowers ``max_width`` and A's transmitter enters ALIGN on B's new
+       map. The first marker row reaches B with a bit error on one lane, B's
+       deskew overflows and waits for the next marker row, and CMD
+       ``retrain`` at A within those 32 rows retrains A's transmitter from
+       ALIGN. If it leaves the ALIGN rows at once, as the second reason given
+       for the rule requires, B never aligns. A's ``SbRetrain`` (``far_rx``,
+       ``tx_epoch`` the new epoch) follows A's ACK of the MAP and reaches B
+       about 1,200 cycles after the command, with B's receive direction
+       still in ALIGN. A request for a receive direction is taken only in
+       ACTIVE, so B drops it. The reason given for that rule, that any other
+       request was made under a map that a retrain has replaced or is
+       replacing, does not hold here, because the request was made under the
+       map B is aligning on. B leaves ALIGN only at its alignment timeout,
+       one sideband timeout after the ACK of its MAP, retrains with cause 2
+       where the software cause 4 is due, and traffic resumes about 2,000
+       cycles later than with the request taken.
+     - low (wrong status, delay)
+     - B takes a request for its receive direction also in ALIGN when
+       ``tx_epoch`` equals the epoch of the map it is aligning on, with the
+       request's cause. A stale request carries an older epoch and is still
+       dropped.
+     - none yet
+
+   * - 48
+     - Both receive directions are in LINK_DOWN with cause 2 after a cut,
+       and the lanes are mended. A writes CMD ``clear_failed`` and
+       ``retrain``, A's receive direction trains and sends MAP, and B's
+       transmitter enters ALIGN. It stays there, because A's ready can
+       travel only in markers of A's transmit direction, which is still in
+       TRAIN. B then writes the same command, as Leaving LINK_DOWN requires.
+       Map change, repair and retrain says that the command retrains every
+       direction in ALIGN or ACTIVE, so B's transmitter retrains, B sends
+       ``SbRetrain`` with ``far_rx``, and A's receive direction, aligned on
+       that epoch, retrains as well. Leaving LINK_DOWN says that no
+       ``SbRetrain`` is sent and the transmit direction is not retrained
+       (finding 38). RETRAINS at B reads 2 or 1, and the epoch from B to A
+       moves by 2 or 1, depending on the section read.
+     - low (wrong count, spec ambiguity)
+     - The CMD rule names its exception. A command that takes the receive
+       direction out of LINK_DOWN retrains no other direction and sends no
+       ``SbRetrain``, in whatever state the transmit direction is.
+     - none yet
+
+   * - 49
+     - B's CFG propose has just been taken by the sideband when B's receive
+       direction finishes TRAIN, so its MAP is owed for about 1,200 cycles,
+       with B's receiver in ALIGN and A's transmitter in TRAIN. Software at B
+       then disables a lane of the new map, or writes ``max_width``, which
+       retrains the receive direction. The order of an owed MAP and the new
+       ``SbRetrain`` is given only for CMD ``retrain``, and the text does not
+       say whether a software map change retrains a receive direction in
+       ALIGN at all. If the request goes first, A's transmitter ignores it in
+       TRAIN and then follows the MAP into ALIGN, B's receiver trains on
+       ALIGN rows, which pass the PRBS test, and A follows the next MAP from
+       ALIGN without a retrain. That is the failure of the first version of
+       the fix of finding 45 (RETRAINS 3 at A for 4 epoch steps).
+     - low (wrong count)
+     - State for every retrain of a receive direction in ALIGN that an owed
+       MAP goes out before the ``SbRetrain``, and say in which states a
+       software map change retrains the receive direction.
+     - none yet
+
+   * - 50
+     - B drains for a stack disable with ``DRAIN_CFG.timeout`` at 65,536.
+       After 5,000 clocks software writes 1,000, and the PREADY of the write
+       falls in the cycle in which the last credit of the stack returns, so
+       the drain completes in that cycle. The new paragraph raises
+       ``drain_timeout`` in the next cycle, because the compare is made in
+       every cycle, while the paragraph before raises it only without the
+       drain completing. The same holds when the timer reaches an unchanged
+       limit in the cycle of completion. That paragraph also says that after
+       the timeout only a link reset or a reset ends the wait, so a drain
+       that completes at or after the timeout would never send CFG accept
+       and the commit would stay pending at both ends. ``link:drain_timeout``
+       expects the disable to complete once the sink opens.
+     - low (spec ambiguity, a hang in one reading)
+     - Say that the drain completing ends the wait, also after
+       ``drain_timeout``, and that the timeout is not raised in the cycle in
+       which the drain completes. Only a link reset or a reset ends a wait
+       that has not completed.
+     - none yet
+
+   * - 51
+     - Both ends set up a REMOTE read in the same cycle with both sidebands
+       idle. Each request is taken at once and the frames cross, so each end
+       receives the far request while its own waits for its ACK, and each
+       response goes out after that ACK, about 1,200 cycles after its own
+       request. Who meets whom says that each end sends its response ahead
+       of its own request, and Remote register access says the same of every
+       response, but a message once taken is never pre-empted, so the
+       request goes first. The text does not say in port terms when the
+       sideband takes a message, nor in which cycle after the request frame
+       a response falls due, so a model cannot order the two frames on
+       ``sb_tx`` when they fall close together (finding 42).
+     - low (spec ambiguity)
+     - Say that a response goes ahead of an own request that the sideband
+       has not taken, and that a request already taken is sent and
+       acknowledged first. Give the take and the due cycle as port events
+       (for example, counted from the stop bit of the request frame on
+       ``sb_rx``), and correct the Who meets whom entry: the requests cross
+       and each response follows its end's request.
+     - none yet
+
+   * - 52
+     - A's REMOTE read ends with B's response arriving in cycle r. A's ACK
+       of the response takes a bit error, so B keeps the response in flight
+       and sends it again one sideband timeout later, about r + 1,600.
+       Software at A issues a REMOTE write at once, and its frame reaches B
+       about r + 1,200. B drops a far request that arrives while an earlier
+       one is still being answered, but the text does not say whether
+       answering ends when the response is handed to the sideband or when
+       it is acknowledged. In the second reading B acknowledges the write's
+       frame, never answers it, and A's write ends with PSLVERR and
+       ``remote_timeout`` 6,400 cycles after the take without having been
+       performed, after a single lost ACK that the retransmission should
+       absorb.
+     - medium (wrong status, write lost)
+     - Answering ends when the response is handed to the sideband. A far
+       request that arrives after that is served, and its response follows
+       the repeated copy of the older one, which the requester drops by its
+       access number.
+     - none yet
+
+   * - 53
+     - A spare goes stuck while it carries a spare marker word, so its
+       receiver sees that valid word with the lane's own number in every
+       cycle (the PHY model's stuck lane holds a constant word with valid
+       high). The checker skips every copy, because each differs from the
+       prediction, and keeps its history and its lock, so the lane counts
+       no error in any mode. Deskew and alignment says that a stuck lane
+       never passes the PRBS test and that a stuck lane outside the map adds
+       at most 8 errors, but this lane stays locked with a count of 0 and is
+       usable at the next TRAIN. If it is the first spare, the next repair
+       puts it in the map, it shows no map marker in ALIGN, two overflows
+       name it and mark it failed, and the direction retrains a second time,
+       about 2,400 cycles more than one repair and past the 5,000-cycle
+       target.
+     - medium (dead spare reported healthy, missed target)
+     - A checker that skips more spare marker words in a row than the
+       longest marker run counts the further ones as errors. The
+       specification must then bound that run, which it does not today,
+       because flit boundaries with no flit are also filled with marker
+       rows.
+     - none yet
+
+   * - 54
+     - The case of finding 23 (B's CFG propose taken just before B asks for
+       RETRAIN, 4,395 cycles) with a REMOTE read from A whose request frame
+       is on A's wire when B's RETRAIN arrives. A's ACK of the RETRAIN waits
+       for that frame to end, up to 592 clocks. B's response falls due
+       meanwhile and is taken as soon as the RETRAIN's ACK frees B's
+       sideband, because the link manager has nothing queued until the PRBS
+       test ends. The MAP is ready about 530 clocks later and waits for the
+       response's ACK, about 670 clocks more. The repair then takes about
+       4,395 + 592 + 670 = 5,660 cycles against the 5,000-cycle target. A
+       REMOTE request of B taken just before the RETRAIN delays it like the
+       propose, so two ends polling each other's registers during a cut are
+       enough. ``link:repair_remote_burst`` measured 3,935 cycles, so it did
+       not hit this phase.
+     - medium (missed target)
+     - Let link-manager messages go out while a client message waits for
+       its ACK, with a tag of their own, so that RETRAIN and MAP wait only
+       for a frame already on the wire. Finding 23 estimated about 1,200
+       cycles saved for each such wait.
+     - none yet
+
+   * - 55
+     - Every write tag is in use when the link goes down, the link comes
+       back after CMD ``retrain``, and the last old B is discarded in cycle
+       d. Or, after a link reset, the fabric takes the last SLVERR B in cycle
+       h, after the link is up, while every tag was freed at the reset. The
+       rule of finding 41 gives the third cycle after a handshake at the
+       port for a tag returned by its last R beat or its B. A discarded
+       response has no handshake and the tags freed at a link reset were not
+       returned by one, so the first cycle in which AWREADY may rise is not
+       given in either case. In LINK_DOWN the B handshake of an SLVERR
+       completion also meets two rules, one returning the tag at the
+       handshake and one keeping the tags of outstanding transactions.
+     - low (spec ambiguity)
+     - Give the first cycle for each way a tag comes back (after the
+       handshake, after the discard, after the last SLVERR completion that
+       follows a link reset), and say that an SLVERR completion in
+       LINK_DOWN returns no tag.
+     - none yet
