@@ -91,6 +91,7 @@ struct Message {
   int len;
   Slot slot[kMaxLen];
   int64_t verdict_cycle;
+  int64_t land_cycle;  // cycle of the write into the receive buffer
   int end_beat;
   bool timed;  // entered an empty buffer, so its latency is fixed
 };
@@ -130,6 +131,8 @@ class Bench {
   static constexpr int kFlitBeats = 16 / kBeatSlots;
   static constexpr int kRestartCycles = kFlitBeats + 8;
   static constexpr int kSettleCycles = kFlitBeats + 4;
+  static constexpr int kOpeningCycles = 5;
+  static constexpr int kOpeningTake = 4;
 
   Bench(uint64_t seed, const Options& options, VerilatedContext* ctx)
       : rng_(seed), salt_(mix64(seed)), options_(options), ctx_(ctx) {
@@ -160,10 +163,16 @@ class Bench {
   void accept_flit(const Flit& flit);
   void apply_flush();
   void reset_in_traffic();
+  int held(int vc) const { return static_cast<int>(expected_[vc].size()) - unlanded_[vc]; }
+  bool write_on_full(int vc) const;
+  void land_messages();
 
   // credit model
   int vector_value(int vc);
+  void drive_opening();
   void drive_credit();
+  void draw_credit();
+  int noise_count(int vc);
   void check_credit();
   void update_credit();
 
@@ -215,6 +224,7 @@ class Bench {
   int overrun_vc_ = -1;
   int overrun_target_ = 0;
   int overrun_phases_ = 0;
+  bool full_popped_ = false;
   enum class OverrunReset { None, Held, Taken };
   OverrunReset overrun_reset_ = OverrunReset::None;
   std::array<int, kVcs> weight_{};
@@ -238,6 +248,7 @@ class Bench {
   // receiver model
   std::array<std::vector<Slot>, kVcs> partial_{};
   std::array<std::deque<Message>, kVcs> expected_{};
+  std::array<int, kVcs> unlanded_{};  // messages at the back of expected_ not yet written
   std::array<int64_t, kVcs> popped_{};
   std::array<int64_t, kVcs> dropped_{};
   std::array<int64_t, kVcs> expect_overrun_{};
@@ -248,7 +259,6 @@ class Bench {
   std::deque<Message> expected_b_;  // B responses, which bypass the VC 2 buffer
   int64_t delivered_b_ = 0;
   int64_t axi_window_end_ = -1;  // last cycle in which the AXI VCs must still look empty
-  std::deque<std::pair<int, int64_t>> axi_overrun_land_;  // VC and landing cycle of AXI overruns
   uint8_t stack_enable_ = 0x7;
   int64_t last_activity_ = 0;
 
@@ -278,6 +288,7 @@ class Bench {
   bool far_counts_valid_ = false;
   std::array<int, kVcs> far_counts_{};
   bool expect_overgrant_ = false;
+  int opening_vc_ = 0;
 
   // statistics
   int64_t stat_accepted_ = 0;
@@ -305,6 +316,7 @@ class Bench {
   int64_t stat_timed_ = 0;
   int64_t stat_resets_ = 0;
   int64_t stat_full_resets_ = 0;  // resets with the buffer of an overrun phase full
+  int64_t stat_full_pops_ = 0;    // pops of a full buffer in the cycle of a write to it
   int64_t stat_streamed_ = 0;
   int stat_min_free_ = 1 << 16;
   int64_t stat_latency_max_ = 0;
@@ -474,7 +486,6 @@ template <typename Cfg>
 void Bench<Cfg>::accept_flit(const Flit& flit) {
   stat_accepted_++;
   accepted_gen_ = flit.after;
-  while (!axi_overrun_land_.empty() && axi_overrun_land_.front().second < t_) axi_overrun_land_.pop_front();
   for (int g = 0; g < flit.used; g++) {
     int vc = flit.vc[g];
     std::vector<Slot>& part = partial_[vc];
@@ -485,6 +496,7 @@ void Bench<Cfg>::accept_flit(const Flit& flit) {
     m.len = static_cast<int>(part.size());
     m.verdict_cycle = t_;
     m.end_beat = g / kBeatSlots;
+    m.land_cycle = t_ + 1 + m.end_beat;
     for (int j = 0; j < m.len; j++) m.slot[j] = part[j];
     part.clear();
     bool is_b = vc == 2 && (m.slot[0].w[0] & 1u);
@@ -496,15 +508,43 @@ void Bench<Cfg>::accept_flit(const Flit& flit) {
       m.timed = true;
       expected_b_.push_back(m);
       dropped_[vc]++;
-    } else if (static_cast<int>(expected_[vc].size()) >= kDepth) {
-      expect_overrun_[vc]++;
-      dropped_[vc]++;
-      if (stack_of(vc) == 0) axi_overrun_land_.emplace_back(vc, t_ + 1 + m.end_beat);
     } else {
+      // whether it overruns is decided when it is written
       m.timed = expected_[vc].empty();
       expected_[vc].push_back(m);
+      unlanded_[vc]++;
     }
   }
+}
+
+// A message written to a buffer with no free entry is an overrun, even if a message leaves in
+// the same cycle, so the pops of this cycle are not yet out of the model queue.
+template <typename Cfg>
+void Bench<Cfg>::land_messages() {
+  for (int v = 0; v < kVcs; v++) {
+    // an AXI message written in a flush cycle is dropped with the rest of the buffer
+    if (dut_->flush && stack_of(v) == 0) continue;
+    while (unlanded_[v] > 0) {
+      size_t index = expected_[v].size() - static_cast<size_t>(unlanded_[v]);
+      const Message& m = expected_[v][index];
+      if (m.land_cycle > t_) break;
+      if (m.land_cycle < t_) fail("VC %d message was not written in its cycle", v);
+      bool full = held(v) >= kDepth;
+      unlanded_[v]--;
+      if (!full) continue;
+      if ((dut_->msg_valid >> v & 1) && (dut_->msg_ready >> v & 1)) stat_full_pops_++;
+      expect_overrun_[v]++;
+      dropped_[v]++;
+      expected_[v].erase(expected_[v].begin() + static_cast<std::ptrdiff_t>(index));
+    }
+  }
+}
+
+template <typename Cfg>
+bool Bench<Cfg>::write_on_full(int vc) const {
+  if (unlanded_[vc] == 0 || held(vc) < kDepth) return false;
+  size_t index = expected_[vc].size() - static_cast<size_t>(unlanded_[vc]);
+  return expected_[vc][index].land_cycle == t_;
 }
 
 template <typename Cfg>
@@ -570,8 +610,8 @@ void Bench<Cfg>::reset_in_traffic() {
     gen_[v].slot = 0;
     partial_[v].clear();
     expected_[v].clear();
+    unlanded_[v] = 0;
     expected_b_.clear();
-    axi_overrun_land_.clear();
     popped_[v] = started(v);
     dropped_[v] = 0;
     expect_overrun_[v] = seen_overrun_[v];
@@ -597,18 +637,77 @@ void Bench<Cfg>::reset_in_traffic() {
 }
 
 // CREDIT MODEL
+// The first cycles return every credit, then bring a trailer and an idle flit count of one VC
+// that both load, once with the idle flit count newer and once with the trailer count newer.
+template <typename Cfg>
+void Bench<Cfg>::drive_opening() {
+  take_.fill(0);
+  far_valid_ = false;
+  far_counts_valid_ = false;
+  for (int v = 0; v < kVcs; v++) far_counts_[v] = limit_[v];
+  int vc = opening_vc_;
+  switch (t_) {
+    case 0:
+      far_counts_valid_ = true;
+      far_counts_ = far_count_;
+      break;
+    case 1:
+      take_.fill(kOpeningTake);
+      break;
+    case kOpeningCycles - 2:
+      far_valid_ = true;
+      far_vc_ = vc;
+      far_value_ = (limit_[vc] + 1) & kCountMask;
+      far_counts_valid_ = true;
+      far_counts_[vc] = (limit_[vc] + 2) & kCountMask;
+      break;
+    case kOpeningCycles - 1:
+      vc = (vc + 1) % kVcs;
+      far_valid_ = true;
+      far_vc_ = vc;
+      far_value_ = (limit_[vc] + 2) & kCountMask;
+      far_counts_valid_ = true;
+      far_counts_[vc] = (limit_[vc] + 1) & kCountMask;
+      break;
+    default:
+      break;
+  }
+}
+
 template <typename Cfg>
 void Bench<Cfg>::drive_credit() {
+  if (t_ < kOpeningCycles) {
+    drive_opening();
+  } else {
+    draw_credit();
+  }
+
   uint32_t take_word = 0;
+  for (int v = 0; v < kVcs; v++) take_word |= static_cast<uint32_t>(take_[v]) << (4 * v);
+  dut_->take = take_word;
+  adv_taken_ = chance(1.0 / kFlitBeats);
+  dut_->adv_taken = adv_taken_;
+  dut_->far_valid = far_valid_;
+  dut_->far_vc = static_cast<uint8_t>(far_vc_);
+  dut_->far_count = static_cast<uint16_t>(far_value_);
+  uint32_t words[3] = {0, 0, 0};
+  for (int v = 0; v < kVcs; v++) {
+    for (int i = 0; i < 12; i++) {
+      int bit = 12 * v + i;
+      words[bit / 32] |= static_cast<uint32_t>(far_counts_[v] >> i & 1) << (bit % 32);
+    }
+  }
+  dut_->far_counts_valid = far_counts_valid_;
+  for (int w = 0; w < 3; w++) dut_->far_counts[w] = words[w];
+}
+
+template <typename Cfg>
+void Bench<Cfg>::draw_credit() {
   for (int v = 0; v < kVcs; v++) {
     int avail = limit_valid_[v] ? std::min((limit_[v] - consumed_[v]) & kCountMask, kAvailMax) : 0;
     take_[v] = 0;
     if (avail > 0 && chance(0.3)) take_[v] = rint(1, std::min(avail, 15));
-    take_word |= static_cast<uint32_t>(take_[v]) << (4 * v);
   }
-  dut_->take = take_word;
-  adv_taken_ = chance(1.0 / kFlitBeats);
-  dut_->adv_taken = adv_taken_;
 
   far_valid_ = chance(0.25);
   far_vc_ = rint(0, kVcs - 1);
@@ -623,7 +722,7 @@ void Bench<Cfg>::drive_credit() {
   } else if (kind < 95) {
     far_value_ = (consumed_[v] + kDepth + 1 + rint(0, 200)) & kCountMask;
   } else {
-    far_value_ = rint(0, kCountMask);
+    far_value_ = noise_count(v);
   }
 
   // Counts of a far idle flit: the newest, recent or old ones, over-grants and noise per VC
@@ -642,19 +741,19 @@ void Bench<Cfg>::drive_credit() {
       far_counts_[v] = (limit_[v] + second) & kCountMask;
     }
   }
+}
 
-  dut_->far_valid = far_valid_;
-  dut_->far_vc = static_cast<uint8_t>(far_vc_);
-  dut_->far_count = static_cast<uint16_t>(far_value_);
-  uint32_t words[3] = {0, 0, 0};
-  for (int v = 0; v < kVcs; v++) {
-    for (int i = 0; i < 12; i++) {
-      int bit = 12 * v + i;
-      words[bit / 32] |= static_cast<uint32_t>(far_counts_[v] >> i & 1) << (bit % 32);
-    }
+// A random count that would grant entries the far end still holds is drawn again. Such a
+// grant is taken like a real one, and the far end's counts would then trail the limit for the
+// rest of the session, so that almost no real count loads again.
+template <typename Cfg>
+int Bench<Cfg>::noise_count(int vc) {
+  int value = rint(0, kCountMask);
+  while (far_held_[vc] > 0 && ((value - far_count_[vc]) & kCountMask) >= 1 &&
+         ((value - far_count_[vc]) & kCountMask) <= far_held_[vc]) {
+    value = rint(0, kCountMask);
   }
-  dut_->far_counts_valid = far_counts_valid_;
-  for (int w = 0; w < 3; w++) dut_->far_counts[w] = words[w];
+  return value;
 }
 
 template <typename Cfg>
@@ -665,7 +764,7 @@ int Bench<Cfg>::vector_value(int vc) {
   if (kind < 60) return history[std::min<size_t>(rint(0, 8), history.size() - 1)];
   if (kind < 75) return history[rnd() % history.size()];
   if (kind < 90) return (consumed_[vc] + kDepth + 1 + rint(0, 200)) & kCountMask;
-  return rint(0, kCountMask);
+  return noise_count(vc);
 }
 
 template <typename Cfg>
@@ -802,9 +901,10 @@ void Bench<Cfg>::update_credit() {
     }
   }
   if (kinds == 7) stat_vector_mixed_++;
+  // messages started in a flush cycle never reach the far end
   for (int v = 0; v < kVcs; v++) {
     consumed_[v] = (consumed_[v] + take_[v]) & kCountMask;
-    far_held_[v] += take_[v];
+    if (!flush) far_held_[v] += take_[v];
     stat_takes_ += take_[v];
   }
   if (flush) {
@@ -816,12 +916,16 @@ void Bench<Cfg>::update_credit() {
 
   // far receiver frees its entries and keeps a short history of its counts
   for (int v = 0; v < kVcs; v++) {
-    if (far_held_[v] > 0 && chance(0.2)) {
+    if (far_held_[v] > 0 && (t_ < kOpeningCycles || chance(0.2))) {
       far_held_[v]--;
       far_count_[v] = (far_count_[v] + 1) & kCountMask;
     }
     far_history_[v].push_front(far_count_[v]);
     if (far_history_[v].size() > 64) far_history_[v].pop_back();
+    if (((far_count_[v] - consumed_[v]) & kCountMask) != kDepth - far_held_[v]) {
+      fail("bench far end out of step on VC %d: count %d, consumed %d, held %d", v, far_count_[v], consumed_[v],
+           far_held_[v]);
+    }
   }
 }
 
@@ -960,6 +1064,7 @@ void Bench<Cfg>::new_phase() {
   flits_built_ = 0;
   overrun_vc_ = -1;
   overrun_reset_ = OverrunReset::None;
+  full_popped_ = false;
 
   // The last phase overfills a buffer if no earlier phase did.
   bool last_chance = phase_count_ == options_.phases && overrun_phases_ == 0;
@@ -1017,7 +1122,7 @@ bool Bench<Cfg>::reset_due() {
   if (overrun_vc_ < 0) return drawn;
   if (overrun_reset_ == OverrunReset::Taken) return false;
   if (drawn) overrun_reset_ = OverrunReset::Held;
-  bool full = static_cast<int>(expected_[overrun_vc_].size()) >= kDepth;
+  bool full = held(overrun_vc_) >= kDepth;
   if (overrun_reset_ != OverrunReset::Held || !full) return false;
   overrun_reset_ = OverrunReset::Taken;
   stat_full_resets_++;
@@ -1065,9 +1170,14 @@ void Bench<Cfg>::cycle() {
   if (active_) drive_beat();
   dut_->flush = flush_at_ == t_;
 
+  // A held port pops its full buffer in the cycle of a write, once per overrun phase and then at random
   uint8_t ready = 0;
   for (int v = 0; v < kVcs; v++) {
     bool r = phase_ == Phase::Final ? true : (!hold_ready_[v] && chance(p_ready_[v]));
+    if (hold_ready_[v] && write_on_full(v) && (!full_popped_ || chance(0.25))) {
+      r = true;
+      full_popped_ = true;
+    }
     ready |= static_cast<uint8_t>(r) << v;
   }
   dut_->msg_ready = ready;
@@ -1096,6 +1206,7 @@ void Bench<Cfg>::cycle() {
     apply_flush();
   }
 
+  land_messages();
   check_outputs();
   check_credit();
   update_credit();
@@ -1108,14 +1219,10 @@ void Bench<Cfg>::cycle() {
       stat_axi_emptied_ += static_cast<int64_t>(expected_[v].size());
       dropped_[v] += static_cast<int64_t>(expected_[v].size());
       expected_[v].clear();
+      unlanded_[v] = 0;
     }
     stat_axi_emptied_ += static_cast<int64_t>(expected_b_.size());
     expected_b_.clear();
-    // a message that lands at or after the flush is dropped silently, so it overruns nothing
-    for (const auto& [vc, land] : axi_overrun_land_) {
-      if (land >= t_) expect_overrun_[vc]--;
-    }
-    axi_overrun_land_.clear();
     axi_window_end_ = t_ + kRestartCycles;
   }
 
@@ -1199,6 +1306,8 @@ int Bench<Cfg>::run() {
   changed_.fill(true);
   shown_prev_ = 0;
   pop_prev_.fill(false);
+  far_count_.fill(kDepth);
+  opening_vc_ = rint(0, kVcs - 1);
 
   int64_t limit = 4000000;
   while (phase_ != Phase::Final && t_ < limit) cycle();
@@ -1250,8 +1359,8 @@ int Bench<Cfg>::run() {
               "\n",
               delivered_b_, stat_axi_emptied_, stat_axi_window_checks_);
   std::printf("  resets in traffic %" PRId64 " (%" PRId64 " with an overrun buffer full), fewest free entries %d,"
-              " back-to-back pops in the drain %" PRId64 "\n",
-              stat_resets_, stat_full_resets_, stat_min_free_, stat_streamed_);
+              " back-to-back pops in the drain %" PRId64 ", full buffers popped in a write cycle %" PRId64 "\n",
+              stat_resets_, stat_full_resets_, stat_min_free_, stat_streamed_, stat_full_pops_);
   std::printf("  latency from verdict to msg_valid into an empty buffer: %" PRId64 " messages, at most %" PRId64
               " cycles\n",
               stat_timed_, stat_latency_max_);
@@ -1263,6 +1372,7 @@ int Bench<Cfg>::run() {
     fail("idle flit count cases were not exercised");
   }
   if (options_.reset_rate > 0.0 && stat_resets_ == 0) fail("no reset was exercised");
+  if (stat_full_pops_ == 0) fail("no full buffer was popped in the cycle of a write");
   if (delivered_b_ == 0) fail("no B response was exercised");
   if (options_.flush_rate > 0.0 && stat_axi_emptied_ == 0) fail("no flush found an AXI message to empty");
 
