@@ -1821,6 +1821,88 @@ flit that the rules change (cycle 28 at seed 1, 70 at seed 2). With the hold
 but without the close at the hand-over, the assertion ``a_hand_over_close``
 fails at both seeds.
 
+Unpacker unit bench
+-------------------
+
+The bench in ``dv/unpack`` drives ``agd_unpacker`` and ``agd_credit`` side by
+side, at the default and at the small configuration (test names ending in
+``_small``). A transmitter model splits per-VC messages into flits under its
+own credit count and drives them beat by beat, with a verdict after the last
+beat. Flits are corrupted or rejected at random, and rejected flits come
+again go-back-N.
+The receiver model keeps the messages of every accepted flit in order per VC.
+Every message taken at a port is checked slot by slot against it, with zero
+past its length, and so are the B responses on their own path, ``freed``,
+``free_entries``, the overruns and the disabled drops. A message that enters
+an empty buffer must be valid 2 cycles after the verdict plus the beat of its
+last slot, and a B response 1 cycle after it plus that beat. The credit model
+checks ``adv_vc``, ``adv_count``, ``adv_counts``, the far limits, ``avail``,
+``returned`` and ``tx_overgrant`` every cycle, by the rules of the interface
+specification.
+
+A message is written into its buffer 1 cycle after the verdict plus the beat
+of its last slot, and the model decides in that cycle whether it overruns. It
+does when the buffer has no free entry, even if a message leaves in the same
+cycle. In every overrun phase the held port is made ready in the cycle of the
+first write to the full buffer, and at random at later ones, so the message
+that leaves is checked and the write must overrun.
+
+The far end of the credit model starts at the buffer depth and frees a held
+entry in a fifth of the cycles. The first five cycles of every test are
+directed. An idle flit brings the depth for every VC, so every VC has all its
+credits returned, and 4 credits of each VC are then taken and freed again.
+One VC then gets a trailer count and an idle flit count that both load with
+the idle flit count newer, and the next VC the same with the trailer count
+newer. A random far count that would grant entries the far end still holds is
+drawn again, because the far end's later counts would trail the limit for the
+rest of the session.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``random``
+     - 60 phases of random weights, ready rates, drops, corruption, gaps,
+       idle flits and flushes. From the third phase on, 15% of the phases
+       overfill one buffer with its port held, and the last phase does if
+       none did.
+   * - ``flush``
+     - A flush at 3% of the flit boundaries, one of which must find an AXI
+       message to empty.
+   * - ``reset``
+     - A reset of the bench's side at 0.3% of the flit boundaries. A reset
+       drawn while a buffer is being overfilled waits until it is full.
+   * - ``overrun``
+     - Half the phases overfill a buffer.
+   * - ``disable``
+     - A stack enable changed at every quiet point.
+   * - ``backpressure``
+     - Every port ready in 2% to 22% of the cycles.
+   * - ``counts``
+     - Far idle flits in half the cycles, 30 phases.
+
+Every test must reach an overrun, a disabled drop, a flush, a B response, an
+over-grant, a VC with all its credits returned, an idle flit with newer,
+stale and over-grant counts at once, a trailer and an idle flit count of one
+VC that both load with each of them newer, and a full buffer popped in the
+cycle of a write.
+
+The 20 runs of the suite pass, and so do ``counts`` and ``counts_small`` at
+seeds 1 to 100 and every other test of both builds at seeds 1 to 20
+(``make test ONLY=unpack`` and the binary at each seed). Run against a receive
+buffer that takes the write when a message leaves in the same cycle (applied
+to a copy of the design), ``random``, ``overrun``, ``counts`` and
+``random_small`` fail at seed 1. The bench without the write-cycle pop passed
+``random``, ``random_small``, ``overrun``, ``overrun_small``, ``flush`` and
+``reset`` at seed 1 with that buffer.
+
+Before the far end started at the depth, it advertised 0 until the first
+flush, and random counts within the depth were taken as grants of entries it
+still held. Its counts then trailed the limit, so ``counts`` missed the
+returned VC at seed 58 and an idle flit count newer than the trailer count at
+seed 34.
+
 AXI subordinate unit bench
 --------------------------
 

@@ -267,10 +267,6 @@ Weaknesses known without a failing test:
   three units measured), not checked.
 - A real spare marker word that equals the PRBS prediction of its lane (below 1 in 2^23) is
   checked as PRBS, and the first word after that marker run then counts one error.
-- `unpack:counts` at seeds 34 and 58, outside the suite, misses its own corner-case checks
-  (idle-flit count newer than the trailer count; a VC with every credit returned). Not traced.
-  The unpack bench never pops a full receive buffer in the cycle of a write, which only the
-  receive buffer's proof covers.
 - Before placement the `link_flush` net is one INVx1 driving 42 loads across ten units (345 ps
   slew), which makes every path from it look slower in `make synth-hier`.
 - In the storm tests, repairs that another event (a reset, a sideband error, a second cut)
