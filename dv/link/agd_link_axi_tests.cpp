@@ -304,7 +304,20 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
   }
   if (!up) return bench.finish("axi_linkdown_retrain");
   axi.link_down(false);
-  bench.run(15000);
+
+  // AW and AR stay closed until every tag from before LINK_DOWN has had its response discarded.
+  // At x8 the R beats of the cut reads can take longer than 15,000 cycles to come back, so new
+  // requests are looked for only once none of those responses is still due.
+  uint64_t link_up = bench.time();
+  if (!bench.run_until([&driver] { return driver.waiting_zombies() == 0; }, 115000)) {
+    bench.report().error(bench.time(), "%d transactions from before LINK_DOWN still await their response",
+                         driver.waiting_zombies());
+    return bench.finish("axi_linkdown_retrain");
+  }
+  uint64_t drained = bench.time() - link_up;
+  std::printf("last response from before LINK_DOWN went by %llu cycles after link up\n",
+              static_cast<unsigned long long>(drained));
+  if (drained < 15000) bench.run(15000 - drained);
   std::printf("AXI: %llu transactions from before LINK_DOWN had their response discarded, %llu WSTRB 0 closing beats, "
               "%llu cycles with a request held back\n",
               static_cast<unsigned long long>(stats.zombies_released), static_cast<unsigned long long>(stats.closing_w),
@@ -315,7 +328,9 @@ int test_axi_linkdown_retrain(BenchOptions& options) {
   uint64_t taken = stats.taken[kWrite] + stats.taken[kRead];
   bench.run(5000);
   if (stats.taken[kWrite] + stats.taken[kRead] == taken) {
-    bench.report().error(bench.time(), "no AXI request taken from 15,000 to 20,000 cycles after link up");
+    bench.report().error(bench.time(), "no AXI request taken from %llu to %llu cycles after link up",
+                         static_cast<unsigned long long>(bench.time() - link_up - 5000),
+                         static_cast<unsigned long long>(bench.time() - link_up));
   }
   return bench.finish("axi_linkdown_retrain");
 }

@@ -398,22 +398,28 @@ int test_lane_cut_both(BenchOptions& options) {
   return run_cut(bench, {{7}, {12}}, LaneFault::kCutGarbage, width, "lane_cut_both");
 }
 
-// Three lanes lost under traffic degrade to x16; the first marker of the new map takes a bit error
+// Three lanes lost under traffic degrade to x16; the first marker of the new map takes a bit error.
+// The small build has no width below x8, so one lane is cut there and the marker of the map that
+// moves it to the spare is hit instead.
 int test_degrade_marker_error(BenchOptions& options) {
-  if (!built_for(kDefaultConfig, "degrade_marker_error")) return 1;
   options.max_skew = 2;
   Bench bench(options);
   for (int end = 0; end < kEnds; end++) bench.backpressure(end, 0.9, 0.0);
+  const std::vector<int> cut = kSmall ? std::vector<int>{3} : std::vector<int>{3, 9, 27};
+  const int new_width = kSmall ? kNumLanes : 16;
   bool hit = false;
   bench.monitor(0).on_marker.push_back([&](const MarkerRow& row) {
-    if (row.consistent && row.map.width == 16 && !hit) {
+    bool new_map = kSmall ? !row.map.contains(cut[0]) : row.map.width == 16;
+    if (row.consistent && new_map && !hit) {
       bench.channel(0).flip[row.map.phys[5]] ^= 1u << 20;
       hit = true;
+      std::printf("first marker row of map epoch %d hit on lane %d at cycle %llu\n", row.map.epoch, row.map.phys[5],
+                  static_cast<unsigned long long>(row.time));
     }
   });
-  int width[2] = {16, 32};
-  int code = run_cut(bench, {{3, 9, 27}, {}}, LaneFault::kCutLow, width, "degrade_marker_error");
-  if (!hit) std::printf("no marker row of an x16 map was seen, so none was hit\n");
+  int width[2] = {new_width, kNumLanes};
+  int code = run_cut(bench, {cut, {}}, LaneFault::kCutLow, width, "degrade_marker_error");
+  if (!hit) std::printf("no marker row of an x%d map without lane %d was seen, so none was hit\n", new_width, cut[0]);
   return hit ? code : 1;
 }
 
@@ -708,7 +714,11 @@ int measure_payload(BenchOptions& options, double ber, uint64_t window, double t
     }
     bench.run(3000);
     std::array<uint64_t, kEnds> start{};
-    for (int end = 0; end < kEnds; end++) start[end] = bench.model().delivered_slots[end] + bench.axi().delivered_slots[end];
+    std::array<uint64_t, kEnds> axi_start{};
+    for (int end = 0; end < kEnds; end++) {
+      axi_start[end] = bench.axi().delivered_slots[end];
+      start[end] = bench.model().delivered_slots[end] + axi_start[end];
+    }
     bench.run(window);
     char label[64];
     for (int end = 0; end < kEnds; end++) {
@@ -716,6 +726,12 @@ int measure_payload(BenchOptions& options, double ber, uint64_t window, double t
         bench.report().error(bench.time(), "end %d left x%d during the measurement", 1 - end, kNumLanes);
       }
       uint64_t slots = bench.model().delivered_slots[end] + bench.axi().delivered_slots[end] - start[end];
+      uint64_t axi_slots = bench.axi().delivered_slots[end] - axi_start[end];
+      if (axi) {
+        std::printf("end %d: %llu slots delivered, %llu of them AXI4\n", end,
+                    static_cast<unsigned long long>(slots), static_cast<unsigned long long>(axi_slots));
+        if (axi_slots == 0) bench.report().error(bench.time(), "setup: end %d delivered no AXI4 message in the window", end);
+      }
       double fraction = bench.payload_fraction(slots, window);
       std::snprintf(label, sizeof label, "%s_%s", name, end ? "a_to_b" : "b_to_a");
       if (target < 0.0) {
@@ -1130,7 +1146,17 @@ int test_repair_min_timer(BenchOptions& options) {
 
   // Smallest timeout above the 200-cycle round trip and the pipelines, escalation 4, CRC retrain 8
   for (int end = 0; end < kEnds; end++) bench.apb_write(end, kRegReplayCfg, 0x00840000u | 320u);
-  int width[2] = {32, 32};
+
+  // With no lane cut and no error injected, a replay can only be a timer expiry, and then the
+  // timeout is below the round trip and the test does not test what it should
+  bool early_replay = false;
+  bench.checker().sequenced_listeners.push_back([&bench, &early_replay](const FlitSeen& seen, bool first) {
+    if (first || early_replay || bench.channel(0).lane(7).fault() != LaneFault::kNone) return;
+    early_replay = true;
+    bench.report().error(seen.time, "setup: end %d replayed seq %d before the cut, so 320 cycles is below its round trip",
+                         seen.end, seen.trailer.seq);
+  });
+  int width[2] = {kNumLanes, kNumLanes};
   return run_cut(bench, {{7}, {}}, LaneFault::kCutLow, width, "repair_min_timer", false);
 }
 
@@ -1194,6 +1220,11 @@ const std::map<std::string, Test>& tests() {
       {"payload_x8",
        [](BenchOptions& o) {
          return built_for(kSmallConfig, "payload_x8") ? measure_payload(o, 0.0, 50000, -1.0, false, "payload_x8") : 1;
+       }},
+      {"payload_axi_x8",
+       [](BenchOptions& o) {
+         return built_for(kSmallConfig, "payload_axi_x8") ? measure_payload(o, 0.0, 50000, -1.0, true, "payload_axi_x8")
+                                                          : 1;
        }},
       {"latency_x32",
        [](BenchOptions& o) {

@@ -56,6 +56,7 @@ LINK_SMALL_TESTS += plan_duplicates plan_lane_threshold plan_skew_bound plan_sid
   plan_poison_hold plan_sideband_order plan_response_first plan_stale_response \
   plan_link_reset_cancel
 LINK_SMALL_TESTS += cut_during_replay poison stack_toggle sideband_errors reset_repeat commit_back_to_back
+LINK_SMALL_TESTS += repair_min_timer degrade_marker_error axi_linkdown_retrain axi_stack_toggle payload_axi_x8
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 TESTS += $(foreach seed,2 3 4 5 6 7 8,link_small:latency_x8:$(seed))
