@@ -409,7 +409,7 @@ Default configuration
      - design review 16
      - passes
    * - ``payload_x32``
-     - all three stacks saturated both ways, AXI4 with 64 reads and 64 writes in flight and no response delay beyond 8 cycles, no errors, 200-cycle round trip, 50,000-cycle window; AXI4 slots delivered count as payload
+     - all three stacks saturated both ways, AXI4 with 64 reads and 64 writes in flight and no response delay beyond 8 cycles, no errors, 200-cycle round trip, 50,000-cycle window; AXI4 slots delivered count as payload, and each end must deliver some
      - payload target
      - passes
    * - ``payload_ber``
@@ -453,7 +453,7 @@ Default configuration
      - reset requirement, design review 6
      - passes
    * - ``axi_linkdown_retrain``
-     - every lane from 7 up cut each way while A has a write burst partly sent and reads outstanding, so both directions reach LINK_DOWN with fewer than 8 usable lanes; transactions complete with SLVERR meanwhile; lanes restored, CMD ``clear_failed`` and ``retrain`` at both ends; every transaction taken before LINK_DOWN keeps its tag until its real response has left the far manager, a cut write is closed on VC 1 with its own beats followed by WSTRB 0 beats up to its full length and WLAST on the last, and the subordinate takes no AW or AR while such a response is still due; new transactions complete normally afterwards. The sideband is left up, because a failed sideband holds until reset and no software retrain can follow it.
+     - every lane from 7 up cut each way while A has a write burst partly sent and reads outstanding, so both directions reach LINK_DOWN with fewer than 8 usable lanes; transactions complete with SLVERR meanwhile; lanes restored, CMD ``clear_failed`` and ``retrain`` at both ends; every transaction taken before LINK_DOWN keeps its tag until its real response has left the far manager, a cut write is closed on VC 1 with its own beats followed by WSTRB 0 beats up to its full length and WLAST on the last, and the subordinate takes no AW or AR while such a response is still due; a new request must be taken within 5,000 cycles of the later of 15,000 cycles after link up and the last such response, and new transactions complete normally. The sideband is left up, because a failed sideband holds until reset and no software retrain can follow it.
      - design review 11
      - passes
    * - ``axi_stack_toggle``
@@ -569,7 +569,8 @@ Default configuration
      - corner case stack disable with credits held, design review 4 and 13
      - passes
    * - ``repair_min_timer``
-     - ``lane_cut`` with the replay timeout at 320 cycles, set between reset and bring-up
+     - ``lane_cut`` with the replay timeout at 320 cycles, set between reset and bring-up; a flit replayed
+       before the cut means that the timeout is below the round trip and fails the test
      - design review 5
      - passes
    * - ``width_change_marker_error``
@@ -1002,6 +1003,15 @@ expected at x8.
      - lane 7 cut; the spare must take its place
      - repair target, design review 5
      - passes
+   * - ``repair_min_timer``
+     - as in the default bench, with lane 7 cut and the spare taking it
+     - design review 5
+     - passes at seeds 1, 2 and 3, repairs of 3,179 to 3,187 cycles
+   * - ``degrade_marker_error``
+     - no width below x8 exists, so lane 3 alone is cut and the spare takes it; the first marker row of
+       the new map takes the bit error, on lane 6
+     - corner case marker error during a map change, design review 3
+     - passes at seeds 1, 2 and 3, repairs of 3,219 cycles
    * - ``poison_far_retrain``, ``poison_lane_cut``, ``poison_near_retrain``, ``poison_both_retrain``
      - as in the default bench
      - poison, design reviews 22 and 36
@@ -1025,6 +1035,10 @@ expected at x8.
      - as ``payload_x32`` without AXI4 traffic, at x8
      - payload, no target
      - passes
+   * - ``payload_axi_x8``
+     - as ``payload_x32``, AXI4 included, at x8
+     - payload, no target
+     - passes at seeds 1, 2 and 3
    * - ``latency_x8``
      - single stream beats through a zero-delay, zero-skew channel at x8; every beat must meet the target, at seeds 1 to 8
      - latency target, design review 9 and 27
@@ -1070,6 +1084,15 @@ expected at x8.
      - as in the default bench, with a 64-entry VC 2 buffer
      - AXI4 bridge
      - passes
+   * - ``axi_linkdown_retrain``
+     - as in the default bench, with lanes 7 and 8 cut each way
+     - design review 11
+     - passes at seeds 1, 2 and 3; the last response from before LINK_DOWN goes by 23,610 to 27,108
+       cycles after link up
+   * - ``axi_stack_toggle``
+     - as in the default bench
+     - stack disable with drain, design review 19
+     - passes at seeds 1, 2 and 3
    * - ``reset_first_cycle_all``, ``reset_during_replay``, ``reset_during_drain``
      - as in the default bench
      - reset requirement
@@ -1121,12 +1144,18 @@ threshold, lanes 6 and 3 failed together, lane 5 for the skew bound and lane 8
 as the spare. At x8 the two failed lanes leave 7 usable lanes, so that test
 expects LINK_DOWN with cause 2 where the default bench expects x16. ``poison_retrain``,
 ``errlog_wrap``, ``drain_timeout``, ``reconfig_stall``,
-``remote_sideband_errors``, ``remote_far_reset``, ``reset_remote_pending`` and
-``axi_stack_toggle`` also passed once at seed 1 in the small bench, and are
-left out of it to keep the suite short. ``repair_min_timer`` expects x32 and
-``axi_linkdown_retrain`` expects new requests to be taken 15,000 cycles after
-link up, which at x8 is before the responses of the 128 transactions cut by
-LINK_DOWN have come back, so both stay in the default bench only.
+``remote_sideband_errors``, ``remote_far_reset`` and ``reset_remote_pending``
+also passed once at seed 1 in the small bench, and are left out of it to keep
+the suite short.
+
+``axi_linkdown_retrain`` looked for new requests from 15,000 to 20,000 cycles
+after link up and failed in the small bench at seed 1. The subordinate held AW
+and AR through that window, as the interface specification requires after a
+software retrain out of LINK_DOWN, because 43 of the 124 transactions from
+before LINK_DOWN still waited for their response. The
+last of them went by 27,108 cycles after link up, and 3,171 WSTRB 0 closing
+beats had gone out on VC 1 by then. The window now starts at the later of
+15,000 cycles and that response.
 
 Specification checks
 ~~~~~~~~~~~~~~~~~~~~
@@ -1559,6 +1588,10 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - none
      - 93.70% and 93.70%
      - ``link_small`` ``payload_x8``
+   * - small configuration: payload, no errors, A to B and B to A, AXI4 included
+     - none
+     - 93.703% and 93.705%
+     - ``link_small`` ``payload_axi_x8``
    * - small configuration: stream latency at x8, worst of about 200 beats
      - at most 40 cycles
      - 38
@@ -1589,9 +1622,10 @@ propose's ACK. That is within the target by about 600 cycles, and
 ``repair_commit_queued`` reproduces it.
 
 The payload target is stated for x32 at full size, so the small bench prints
-its payload figure with target ``none`` and fails only on the bench's own
+its payload figures with target ``none`` and fails only on the bench's own
 checks. At x8 the figure equals the marker bound of 93.7%, as it does at x32,
-at every seed run.
+at every seed run, with or without AXI4. In ``payload_axi_x8`` AXI4 messages
+take about 36% of the slots delivered at seeds 1 to 3.
 
 The payload run at 1e-7 sees 11 to 23 errored bits per direction in its
 window. Each costs a go-back-N replay of about 120 flits, and over seeds 1,
@@ -1613,10 +1647,11 @@ dropped by the distributor and sent again after the retrain.
 Known failures
 --------------
 
-The eight AXI4 tests of the default bench and the six of the small bench
-were run at seed 1 on the integrated design, and all of them pass.
-``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
-tests have not been run.
+The eight AXI4 tests of each bench were run at seed 1 on the integrated
+design, and all of them pass. ``axi_linkdown_retrain`` also passes at seeds 2
+and 3 in the default bench, and ``axi_linkdown_retrain`` and
+``axi_stack_toggle`` pass at seeds 2 and 3 in the small bench. Other seeds of
+the AXI4 tests have not been run.
 
 The retrain tests were also run on the RTL before retrain rows and the epoch
 in ``SbRetrain``. Only the CMD ``retrain`` cases showed the CRC errors there.
@@ -1748,14 +1783,13 @@ direction is not ACTIVE.
 Not covered yet
 ---------------
 
-- AXI4 with the payload target at the small configuration.
-- At the small configuration: ``repair_min_timer``,
-  ``axi_linkdown_retrain``, the long register tests (``errlog_wrap``,
+- At the small configuration: the long register tests (``errlog_wrap``,
   ``drain_timeout``, ``reconfig_stall``) and the remote error and reset
   tests, which run in the default bench only; and the width tests
-  (``degrade_*``, ``latency_x16``, ``latency_x32``,
+  (``degrade_x16``, ``degrade_x8``, ``latency_x16``, ``latency_x32``,
   ``width_change_marker_error``, ``width_cycle``), which have no counterpart
-  at x8 with one spare.
+  at x8 with one spare. ``degrade_marker_error`` runs there as a repair onto
+  the spare.
 - The 32-bit saturation of the flit counters through the link, which would
   take 2^32 events. The link checks saturation on a 16-bit LANE_ERR counter
   in ``counters_saturate``. The register unit bench saturates LANE_ERR and,

@@ -163,7 +163,8 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | AXI transactions outstanding at once | 64 reads and 64 writes | 64 and 64 | `axi_outstanding` |
 | 8 lanes: stream latency, x8 | at most 40 cycles | 38 (36 to 40 over seeds 1 to 8) | zero delay, zero skew |
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
-| 8 lanes: payload | none stated | 93.70% | |
+| 8 lanes: payload | none stated | 93.70% | `payload_x8`, no AXI traffic |
+| 8 lanes: payload, all stacks saturated (AXI included), no errors | none stated | 93.703% A to B, 93.705% B to A | `payload_axi_x8`, 200-cycle round trip |
 | 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
 | 8 lanes: worst repair in the soak test | at most 5,000 cycles | 4,373 | `soak_mixed` |
 
