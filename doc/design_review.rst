@@ -55,9 +55,10 @@ The last column names the test or run that covers each finding.
      - high
      - ``rx_ready`` travels with the receiver's map epoch in markers and
        trailers. The transmitter leaves ALIGN only on its own new epoch.
-     - ``link:degrade_marker_error`` (passes); ``link:width_change_marker_error``
-       (not runnable until the register file exists); the PHY monitor checks
-       map agreement on every flit of every link test
+     - ``link:degrade_marker_error``, ``link_small:degrade_marker_error``
+       (pass); ``link:width_change_marker_error`` (not runnable until the
+       register file exists); the PHY monitor checks map agreement on every
+       flit of every link test
    * - 4
      - A stack enable on an otherwise idle link never switches, because the
        switch needs a payload flit. Four commits can wrap the 2-bit epoch.
@@ -74,8 +75,8 @@ The last column names the test or run that covers each finding.
      - high
      - The timer is held and the escalation count cleared while either
        direction is not ACTIVE.
-     - ``replay:link_hold``, ``link:lane_cut`` (pass); ``link:repair_min_timer``
-       (not runnable until the register file exists)
+     - ``replay:link_hold``, ``link:lane_cut``, ``link:repair_min_timer``,
+       ``link_small:repair_min_timer`` (pass)
    * - 6
      - After a far-end reset the surviving AXI manager takes the next burst's
        data as the rest of a cut burst, and an old B response completes a new
@@ -125,8 +126,8 @@ The last column names the test or run that covers each finding.
      - high
      - After LINK_DOWN new AXI requests wait until every older response has
        returned and been discarded. Cut bursts are closed with WSTRB 0 beats.
-     - ``link:axi_linkdown_retrain``, ``axi_sub:linkdown``,
-       ``link_mgr:down_retrain`` (pass)
+     - ``link:axi_linkdown_retrain``, ``link_small:axi_linkdown_retrain``,
+       ``axi_sub:linkdown``, ``link_mgr:down_retrain`` (pass)
 
    * - 12
      - MAP carried the receiver's expected seq. It is about 300 flits stale on
@@ -204,7 +205,7 @@ The last column names the test or run that covers each finding.
      - high
      - The AXI subordinate opens only when the stack is enabled in both the
        transmit and the receive enables.
-     - ``link:axi_stack_toggle`` (passes)
+     - ``link:axi_stack_toggle``, ``link_small:axi_stack_toggle`` (pass)
 
    * - 20
      - Both ends disable the same lane in one cycle. Each receiver retrains
