@@ -57,8 +57,8 @@ as bench ``link_small``.
      - ``agd_link_regs.*``
      - APB requester per end, the register table of the specification, stack tracker, delivery gaps
    * - Tests
-     - ``agd_link_tests.cpp``, ``agd_link_reg_tests.cpp``, ``agd_link_axi_tests.cpp``, ``agd_link_format_test.cpp``
-     - one test per ``+test=`` name
+     - ``agd_link_*_tests.cpp``, ``agd_link_format_test.cpp``
+     - one test per ``+test=`` name, in files by kind (register, AXI4, reset, soak, link-down, fault, retrain, specification, plan and storm tests)
 
 ``make test ONLY=link`` builds the default bench and runs its tests, and
 ``ONLY=link_small`` does the same for the small one. One test runs as
@@ -302,12 +302,14 @@ error.
 Tests
 -----
 
-Every test runs from random initial state with fixed seed 1, ends with a
+Every test runs from random initial state on a fixed seed, ends with a
 drain in which every expected message must arrive, and fails on any error of
-the checks above. The measured figures are printed as ``MEASURE`` lines. The
-status columns and the figures below come from one run of both suites at
-seed 1 on the design as it stood when this plan was last updated, with every
-runnable test also run at seeds 2, 3 and 7.
+the checks above. ``make test`` runs every test at seed 1 and some at the
+further seeds that ``dv/link/bench.mk`` lists, and prints the measured figures
+as ``MEASURE`` lines. In the run of ``.ci/run`` at commit ``dd6f250`` that
+the Coverage note reports under Results, every test of both benches passed at
+the seeds of the suite. The status column adds the seeds run outside the
+suite and, where a row explains a fix, the result on the RTL before it.
 
 Default configuration
 ~~~~~~~~~~~~~~~~~~~~~
@@ -932,16 +934,15 @@ Default configuration
      - stale far retrain request, design review 25
      - passes at seeds 1 and 2; on the RTL before the epoch check B retrained twice and the epoch went up by 2
 
-The first four tests above read the ID register after bring-up and stop with
-``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The tests after them
-fail at their first register access when the register file does not answer.
-The status of these rows comes from one run at seed 1 with the register file,
-the reconfiguration controller and the remote access controller in the
-adapter, and the same holds for the register rows of the small bench. A
-stuck spare stops counting after 8 words, and a lane of the map counts only
-marker errors, so ``counters_saturate`` makes the valid of a spare fall every
-other cycle instead. Each fall is one valid-drop error, and LANE_ERR saturates
-in about 131,000 cycles.
+``poison``, ``poison_retrain``, ``stack_toggle``, ``repair_min_timer``,
+``width_change_marker_error``, ``axi_linkdown_retrain`` and
+``axi_stack_toggle`` read the ID register after bring-up and stop with
+``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The other register
+tests fail at their first register access when the register file does not
+answer. Both count as failures. A stuck spare stops counting after 8 words,
+and a lane of the map counts only marker errors, so ``counters_saturate``
+makes the valid of a spare fall every other cycle instead. Each fall is one
+valid-drop error, and LANE_ERR saturates in about 131,000 cycles.
 
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -1614,9 +1615,9 @@ Known failures
 --------------
 
 The eight AXI4 tests of the default bench and the six of the small bench
-were run at seed 1 on the integrated design, and all of them pass.
-``axi_linkdown_retrain`` also passes at seeds 2 and 3. Other seeds of the AXI4
-tests have not been run.
+pass at seed 1, and ``axi_random`` at seed 3 in both, in ``make test``.
+``axi_linkdown_retrain`` also passed at seeds 2 and 3. Other seeds of the AXI4
+tests were run only where their rows say so.
 
 The retrain tests were also run on the RTL before retrain rows and the epoch
 in ``SbRetrain``. Only the CMD ``retrain`` cases showed the CRC errors there.
@@ -1891,10 +1892,78 @@ beat taken against the closing rule of the quiesce request.
      - Reset in mid-traffic. No ready or valid in reset or in the first cycle
        after it, and AR, AW and W presented in that first cycle complete.
 
-Every test passes at seeds 1 to 60. ``rate`` measures 1.0 beats per cycle on
-W and on R. The bench does not run
-the subordinate inside the adapter, and the link bench has no AXI traffic
-yet.
+Every test passed at seeds 1 to 60, and ``make test`` runs ``random``,
+``linkdown`` and ``flush`` at seeds 1 and 2 and the others at seed 1.
+``rate`` measures 1.0 beats per cycle on W and on R. The subordinate inside
+the adapter is tested by the AXI4 tests of the link benches (see AXI4
+traffic).
+
+Other unit benches
+------------------
+
+The units below have benches of their own. The table gives where each bench
+takes its expected values, and the tests of ``make test`` with their seeds.
+A name ending in ``_small`` or in a width runs the same test at that
+configuration or width, and ``link_mgr_small`` and ``regs_small`` are the
+small builds of their benches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 30 36
+
+   * - Bench
+     - Units
+     - Expected values from
+     - Tests (seeds)
+   * - ``prim``
+     - ``agd_fifo``, ``agd_skid``, ``agd_ram_1p``, ``agd_ram_1r1w``, ``agd_sync``, ``agd_rst_sync``
+     - a queue or array model per instance, the stage count of the synchronizers
+     - ``fifo_random``, ``fifo_reset``, ``skid_random``, ``skid_throughput``, ``skid_flush``,
+       ``ram_1p_random``, ``ram_1r1w_random``, ``sync_delay``, ``rst_sync`` (1 to 3)
+   * - ``codec``
+     - ``agd_crc_gen``, ``agd_crc_chk``, ``agd_crc_core``, ``agd_scrambler``, ``agd_prbs_chk``
+     - zlib's ``crc32``, the examples in ``dv/tests/cases/crc_examples.txt``, PRBS31 from its
+       recurrence
+     - ``crc_examples``, ``scrambler_examples``, ``reset_valid`` (1); ``crc_gen_*``,
+       ``crc_gen_flush_*``, ``crc_chk_*`` at x32 and x8, ``scrambler_random``, ``prbs_lock``,
+       ``prbs_errors``, ``prbs_hold``, ``prbs_unlock`` (1 and 2)
+   * - ``align``
+     - ``agd_lane_dist``, ``agd_lane_map``, ``agd_deskew``
+     - a row source and a transmit monitor written from the lane format, flits with a serial
+       number and zlib's CRC, words driven per lane through a channel with skew and slips
+     - 40 tests of skew, overflow, slip, marker errors, majority, PRBS training, hot-redundant
+       spares, spare marker words, maps, epochs, latency and loops (1)
+   * - ``replay``
+     - ``agd_replay`` with its transmit, receive and buffer modules, two ends back to back
+     - transmit and receive models of the replay rules, a record of every sequenced flit
+     - 20 directed tests (1) and ``random_errors``, ``random_slow``, ``random_mix``,
+       ``random_cut`` (1 to 3), each at both configurations
+   * - ``sideband``
+     - ``agd_sideband``, two ends
+     - a per-side model of framing, tags, acknowledge and retransmit, with lost and corrupted
+       frames on the wire
+     - 19 tests (1 to 3)
+   * - ``link_mgr``
+     - ``agd_link_mgr`` with ``agd_sideband``, two ends
+     - a model of the distributor, lanes and deskew of each direction, the map rule of the
+       specification and invariants that join both ends
+     - 35 tests (1), and ``bringup``, ``spare``, ``reset_random``, ``retrain_both_ends`` (2,
+       default build only)
+   * - ``regs``
+     - ``agd_regs`` and its counter and log modules
+     - the register table of ``sw/agd_regs.h``, counter and interrupt rules
+     - ``reset``, ``access``, ``errors``, ``counters``, ``irq``, ``errlog``, ``remote`` (1),
+       ``counter_saturate`` (1, default build only)
+   * - ``reconfig``
+     - ``agd_reconfig``, ``agd_remote``, ``agd_sideband``
+     - models of the flit layer, the stacks, the far register file and the link client
+     - 17 tests (1), ``under_load``, ``contest``, ``remote_basic``, ``remote_response_first`` (2)
+   * - ``axi_mgr``
+     - ``agd_axi_mgr``
+     - a memory subordinate whose data and response codes follow from the request, and a VC 2
+       sink with credits
+     - ``random``, ``one_id``, ``rate``, ``b_under_r_stall``, ``flush_write``, ``flush_twice``,
+       ``flush_read``, ``reset`` (1); ``random`` and the ``flush_*`` tests (2 and 3)
 
 Coverage
 --------
