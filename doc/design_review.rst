@@ -55,8 +55,8 @@ The last column names the test or run that covers each finding.
      - high
      - ``rx_ready`` travels with the receiver's map epoch in markers and
        trailers. The transmitter leaves ALIGN only on its own new epoch.
-     - ``link:degrade_marker_error`` (passes); ``link:width_change_marker_error``
-       (not runnable until the register file exists); the PHY monitor checks
+     - ``link:degrade_marker_error``, ``link:width_change_marker_error``
+       (pass); the PHY monitor checks
        map agreement on every flit of every link test
    * - 4
      - A stack enable on an otherwise idle link never switches, because the
@@ -74,8 +74,8 @@ The last column names the test or run that covers each finding.
      - high
      - The timer is held and the escalation count cleared while either
        direction is not ACTIVE.
-     - ``replay:link_hold``, ``link:lane_cut`` (pass); ``link:repair_min_timer``
-       (not runnable until the register file exists)
+     - ``replay:link_hold``, ``link:lane_cut``, ``link:repair_min_timer``
+       (pass)
    * - 6
      - After a far-end reset the surviving AXI manager takes the next burst's
        data as the rest of a cut burst, and an old B response completes a new
@@ -108,16 +108,18 @@ The last column names the test or run that covers each finding.
        cycles, and latency reaches 44 cycles.
      - medium
      - Fixed stages are budgeted at 21 cycles, so x8 totals 36.
-     - ``link:latency_x32``, ``link:latency_x16``, ``link:latency_x8``;
-       ``link_small:latency_x8`` (see the known issues in the README)
+     - ``link:latency_x32``, ``link:latency_x16``, ``link:latency_x8``,
+       ``link_small:latency_x8`` (pass at seeds 1 to 8, see finding 27)
    * - 10
      - The packer's per-beat allocation is about 31 gate levels, 3.7 ns
        against 2.5 ns.
      - medium
      - The packer allocates a flit at a time with two cycles per flit and
        per-VC takes precomputed from registered state.
-     - ``make synth-unit UNIT=agd_packer``: +492 ps at the slow corner before
-       placement, see the timing note
+     - ``make synth-unit UNIT=agd_packer SYN_CORES=2
+       SYNTH_HIERARCHICAL=1``: 240.8 ps of setup slack at the slow corner
+       before placement, under the 250 ps kept for placement at three
+       endpoints (see the timing note)
    * - 11
      - After LINK_DOWN and a software retrain, an old AXI read response
        completes a new read that reused its tag, and a cut write burst takes
@@ -242,7 +244,7 @@ The last column names the test or run that covers each finding.
        A settles the request, because B checks the flit before it learns of
        the retrain.
      - ``link:poison_far_retrain``, ``link:poison_lane_cut`` (pass);
-       ``link:poison_near_retrain`` (fails, see the known issues);
+       ``link:poison_near_retrain`` (passes since finding 36);
        ``link:poison``, ``link:poison_retrain``, ``replay:random_errors`` (pass)
    * - 23
      - A lane cut in the cycle in which the end that receives on the cut
