@@ -169,7 +169,7 @@ Results
 -------
 
 The figures below come from ``make coverage`` in a run of ``.ci/run`` in a
-fresh clone at the final RTL, with ``COVERAGE_STRICT=1``: 680 passing tests of
+fresh clone at commit ``dd6f250``, with ``COVERAGE_STRICT=1``: 680 passing tests of
 every bench and 690 data files, with no known failure.
 
 .. list-table::
@@ -228,9 +228,11 @@ PARAM:
 Run time
 --------
 
-We ran the same tests on binaries built from the same revision with and
-without the counters, one after the other, and compared the logs and the CPU
-time. The logs of all paired tests were identical apart from the wall-clock
+We ran the same tests on binaries that ``make test ONLY=<bench>`` built from
+the same revision with the counters and with ``COVERAGE=0``, one after the
+other, and compared the logs and the CPU time. These runs were made on the
+unit benches before the link benches were run with coverage, so the test
+counts below are those of the suite at that time. The logs of all paired tests were identical apart from the wall-clock
 lines that Verilator prints, so every figure and cycle count that the tests
 print stays as it was.
 
@@ -269,12 +271,12 @@ print stays as it was.
      - 1.30
 
 The machine carried a load of 25 to 40 during these runs, so single figures
-scatter by some 20%. The logs of 116 paired runs, across the benches listed
-under Results except ``regs_small``, were identical. The link benches, which print the
+scatter by some 20%. The logs of 116 paired runs, across the unit benches
+except ``regs_small``, were identical. The link benches, which print the
 payload, latency, repair and stall figures and take most of the time of
 ``make test``, were not compared, so their overhead and the identity of
 their ``MEASURE`` lines are still to be shown. Merging and reporting 317 data
-files took 7 s. The build times were not compared, because the load made
+files in ``make coverage`` took 7 s. The build times were not compared, because the load made
 them meaningless.
 
 CI runs ``make lint elab test coverage``, so the suite runs once, and the

@@ -26,11 +26,11 @@ sideband, and software reconfigures it under traffic through an APB4 register fi
         configuration epochs and remote register access
 ```
 
-The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture
-[doc/architecture.rst](doc/architecture.rst), the design review
-[doc/design_review.rst](doc/design_review.rst), the test plan [doc/test_plan.rst](doc/test_plan.rst),
-the protocol models [doc/models.rst](doc/models.rst), the proofs [doc/formal.rst](doc/formal.rst),
-coverage [doc/coverage.rst](doc/coverage.rst) and timing [doc/timing.rst](doc/timing.rst).
+The documents in `doc/` are the [Agusan-D2D interface specification](doc/interface.rst), the
+[Agusan-D2D microarchitecture](doc/architecture.rst), the [Design review](doc/design_review.rst),
+the [Link test plan](doc/test_plan.rst), the [Protocol models](doc/models.rst), the
+[Formal proofs](doc/formal.rst), and the [Coverage](doc/coverage.rst) and
+[Timing](doc/timing.rst) notes.
 
 ## Features
 
@@ -237,9 +237,11 @@ them an unbounded proof that every beat leaving the replay buffer is the one wri
 seq, across the seq wrap. The Murphi models pass `make model` (run at `a7f762f`; the models read no RTL), the
 reconfiguration model in 148 s after it was cut down. The mutant table has 80 rows. 70 are run by `make mutants` and must be
 killed by their test, 8 are proved equivalent by `dv/mutants/prove.sh`, and two are waived with
-a reason. Every module of the RTL that holds logic has at least one row. `agd_skid` has one,
-because none of the fault operators reaches its data lines, and 16 other modules have one row
-each (`agd_coh_port`, `agd_crc_chk`, `agd_lane_dist` and `agd_link_mgr` among them).
+a reason. Every unit has rows, and every module with logic has at least one, except the two
+synchronizers (`agd_sync`, `agd_rst_sync`), the two RAM wrappers and the few assignments of
+`agd_replay` and `agd_adapter`. `agd_skid` has one row, because none of the fault operators
+reaches its data lines, and 16 other modules have one row each (`agd_coh_port`, `agd_crc_chk`,
+`agd_lane_dist` and `agd_link_mgr` among them). 38 of the 80 rows are in control logic.
 
 ## Not yet built
 
