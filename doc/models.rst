@@ -507,18 +507,20 @@ final model (one frame per wire, ACK first) does not reach this state without
 the fix at these sizes. We keep the rule because it makes a repeated link
 reset idempotent whatever the frame timing.
 
-Tests: sideband bench and link bench.
+Tests:
 
 - Reset one adapter while the far end has a CFG propose unacknowledged. The
   reset end must not stage it, and the link reset must complete with both
-  ends at epoch 0.
+  ends at epoch 0 (``sideband:pre_reset_frame`` drops the propose without an
+  ACK until the HELLO is acknowledged).
 - Reset one adapter while an ACK with tag 0 is on its receive wire, and drop
   its first HELLO frame. The HELLO must be sent again and the far end must
-  perform a link reset.
-- A retransmit timeout shorter than the ACK return, so that the far end sees
-  HELLO twice. The link must come up once, with one PARAM accepted each way.
+  perform a link reset (``sideband:stale_ack``).
+- The far end sees HELLO twice. The link must come up once, with one PARAM
+  accepted each way (``link_mgr:hello_twice``, which loses the ACK of the
+  HELLO).
 - Both ends committing in the same cycle, and die 1's proposal completing
-  after die 0's.
+  after die 0's (``reconfig:contest``, ``link:commit_both_ends``).
 
 Deliberate faults that the checks caught: without contest handling (``CFG
 propose while values are staged``), with both ends treating themselves as
