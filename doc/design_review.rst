@@ -146,7 +146,7 @@ The last column names the test or run that covers each finding.
        stack's VCs has been returned.
      - ``link:drain_far_buffer``, ``link:drain_timeout``,
        ``reconfig:far_holds_credits`` (pass); Murphi reconfiguration model
-       (``make model``); unpacker bench checks the ``returned`` flag
+       (``make model``); every ``unpack`` test checks the ``returned`` flag
 
    * - 14
      - The marker had one epoch field. With the two directions on different
