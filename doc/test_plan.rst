@@ -1476,8 +1476,9 @@ is counted from the cut to the arrival at the far pins of the first sequenced
 flit striped without the cut lane.
 
 The stall of a stack reconfiguration is measured per receiving end and per
-saturated stack other than the one reconfigured (the bench drives no AXI
-traffic, so these are the coherence and stream stacks). For each we take the
+saturated stack other than the one reconfigured (the coherence and stream
+stacks in ``reconfig_stall``, and the AXI4 stack as well in
+``reconfig_stall_axi``). For each we take the
 longest run of cycles in which none of the stack's VCs delivers a message at
 that end's ports, from the COMMIT write to 1,000 cycles after both ends have
 switched. The stall is the largest of these runs less the longest run of the
