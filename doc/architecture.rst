@@ -177,8 +177,8 @@ At x16 and x8 the replay engine takes a beat every 2 or 4 cycles. A flit that
 is started as soon as the crossbar has room closes after its first beat when
 only one message waits, so stream beats that arrive a few cycles apart each
 get a flit of their own, and the third waits behind two whole flits (43
-cycles at seed 5 of ``latency_x8``). With 2-beat flits the allocator
-therefore starts no flit in two cases:
+cycles at seed 5 of ``link:latency_x8`` before the second rule below). With
+2-beat flits the allocator therefore starts no flit in two cases:
 
 - while the crossbar offers the first beat of a flit and that beat was
   refused in the cycle before; the fill resumes when the last beat is
@@ -196,7 +196,7 @@ The small build has 8-beat flits, and the next flit is filled while the
 crossbar offers the current one. Without a hold, a lone stream message fills
 three beats as soon as it arrives, and its last beat, with one slot, closes
 the flit. A message that comes a few cycles later then waits behind two whole
-flits (41 cycles at seed 4 of the small ``latency_x8``). The small build
+flits (41 cycles at seed 4 of ``link_small:latency_x8`` before these rules). The small build
 therefore has its own two rules:
 
 - while the crossbar offers one of the first five beats of a flit and at most
@@ -211,7 +211,7 @@ therefore has its own two rules:
 The hold alone is not enough. When a second message ends it late, the two
 messages need five beats, the fill runs past the hand-over, and the replay
 engine sends an idle flit before the new one (42 and 45 cycles at seeds 5 and
-8). The forced close keeps the hand-over, and the second message finishes in
+8 of ``link_small:latency_x8`` with the hold alone). The forced close keeps the hand-over, and the second message finishes in
 the following flit.
 
 The crossbar reports the index of the beat it offers, and the packer turns
@@ -291,7 +291,9 @@ Latency budget
 
 The budget below is for a zero-delay, zero-skew channel, from a stream beat at
 ``str_tx_req`` of one adapter to ``str_rx_req`` of the other. The link
-testbench measures it at x32, x16 and x8 against the 40-cycle target.
+testbench measures it at x32, x16 and x8 against the 40-cycle target
+(``latency_x32``, ``latency_x16`` and ``latency_x8`` in ``make test``), and
+the Link test plan gives the figures under Measurements.
 
 .. list-table::
    :header-rows: 1
