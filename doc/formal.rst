@@ -556,8 +556,11 @@ it).
      - 3 s
      - PASS
 
-The figures come from one run of ``make formal``, 423 s in all for the 28
-tasks, on an 8-core machine at a load average of 29 to 44 from other builds.
+The latest run of ``make formal``, at commit ``d52988b``, passed all 31
+tasks with the induction depths and cover steps of the table, in 745 s of
+task time at a load average near 15 beside layouts and a bench build. The
+times in the table come from one run of ``make formal``, 423 s in all for the
+28 tasks, on an 8-core machine at a load average of 29 to 44 from other builds.
 The rows of ``replay_window`` and ``replay_data`` come from a later run of
 all 31 tasks, 366 s in all at a load average of 18 to 23, in which the other
 tasks took about the same time as before. The 7 replay transmit tasks took

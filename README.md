@@ -232,7 +232,7 @@ counts 99.7% of the line points and 99.2% of the branch points of the RTL over t
 tests (Verilator puts line points on procedural blocks only), and every one of the 72 cover
 points of the test plan is hit, so CI runs it with `COVERAGE_STRICT=1`. The two arcs from RESET
 to LINK_DOWN and the arc from ACTIVE to ALIGN at the transmitter were dropped as unreachable,
-and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks, among
+and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks (last run at commit `d52988b`), among
 them an unbounded proof that every beat leaving the replay buffer is the one written for its
 seq, across the seq wrap. The Murphi models pass `make model` (run at `a7f762f`; the models read no RTL), the
 reconfiguration model in 148 s after it was cut down. The mutant table has 80 rows. 70 are run by `make mutants` and must be
