@@ -46,7 +46,10 @@ passed all three models. Its checkers took 201 s (``agd_replay``), 143 s
 (``agd_reconfig``) and 40 s (``agd_replay_pipe``), and the whole run took
 409 s, of which the translation and compilation of the three checkers took
 about 200 s. The reconfiguration model has not been timed on an idle
-machine. The deliberate faults listed below for this model were run before
+machine. The latest run of ``make model``, at commit ``d52988b`` and a load
+average of 32 to 50, passed all three models with the state counts of the
+table, in 269 s (``agd_replay``), 233 s (``agd_reconfig``) and 66 s
+(``agd_replay_pipe``) of checking. The deliberate faults listed below for this model were run before
 the cut and not again.
 
 .. list-table::
