@@ -143,27 +143,27 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 
 | figure | target | measured | condition |
 | --- | --- | --- | --- |
-| payload, x32, all stacks saturated (AXI included), no errors | at least 93% | 93.71% each way | 200-cycle round trip |
-| payload, bit-error rate 1e-7 per lane, AXI included | at least 88% | 91.5% and 91.8% | 200-cycle round trip |
-| stream latency, x32 | at most 40 cycles | 22 (21 to 22 over seeds 1 to 8) | zero delay, zero skew |
-| stream latency, x16 | at most 40 cycles | 25 (24 to 26 over seeds 1 to 8) | zero delay, zero skew |
-| stream latency, x8 | at most 40 cycles | 38 (35 to 38 over seeds 1 to 8) | zero delay, zero skew |
+| payload, x32, all stacks saturated (AXI included), no errors | at least 93% | 93.71% each way | `payload_x32`, 200-cycle round trip |
+| payload, bit-error rate 1e-7 per lane, AXI included | at least 88% | 91.5% and 91.8% | `payload_ber`, 200-cycle round trip |
+| stream latency, x32 | at most 40 cycles | 22 (21 to 22 over seeds 1 to 8) | `latency_x32`, zero delay, zero skew |
+| stream latency, x16 | at most 40 cycles | 25 (24 to 26 over seeds 1 to 8) | `latency_x16`, zero delay, zero skew |
+| stream latency, x8 | at most 40 cycles | 38 (35 to 38 over seeds 1 to 8) | `latency_x8`, zero delay, zero skew |
 | stream rate sending alone, x32 | 1 message per cycle (port rate) | 1.000 | `lone_stream_x32` |
-| first stream beat after link up or a reset | at most 40 cycles | 20 | ports open once their credits are known |
-| repair, one lane cut | at most 5,000 cycles | 3,199 | cut to resumed traffic |
-| repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | |
-| repair, lane cut during a replay | at most 5,000 cycles | 3,218 | |
+| first stream beat after link up or a reset | at most 40 cycles | 20 | `credit_start`, ports open once their credits are known |
+| repair, one lane cut | at most 5,000 cycles | 3,199 | `lane_cut`, cut to resumed traffic |
+| repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | `lane_cut_both` |
+| repair, lane cut during a replay | at most 5,000 cycles | 3,218 | `cut_during_replay` |
 | repair, lane cut right after a COMMIT | at most 5,000 cycles | 3,335 | `repair_after_commit` |
 | repair, lane cut during remote register reads | at most 5,000 cycles | 3,935 | `repair_remote_burst` |
 | repair, lane cut as the receiving end's COMMIT is queued | at most 5,000 cycles | 4,395 | `repair_commit_queued` |
 | repair, lane cut under a poisoned flit | at most 5,000 cycles | 3,196 | `poison_lane_cut` |
-| stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | coherence and stream saturated, no AXI traffic |
+| stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | `reconfig_stall`, coherence and stream saturated, no AXI traffic |
 | stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
 | worst repair in the soak test | at most 5,000 cycles | 3,372 | `soak_mixed`, events under full load and 1e-7 |
 | AXI transactions outstanding at once | 64 reads and 64 writes | 64 and 64 | `axi_outstanding` |
-| 8 lanes: stream latency, x8 | at most 40 cycles | 38 (36 to 40 over seeds 1 to 8) | zero delay, zero skew |
-| 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
-| 8 lanes: payload | none stated | 93.70% | |
+| 8 lanes: stream latency, x8 | at most 40 cycles | 38 (36 to 40 over seeds 1 to 8) | `latency_x8`, zero delay, zero skew |
+| 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | `credit_start` |
+| 8 lanes: payload | none stated | 93.70% | `payload_x8` |
 | 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
 | 8 lanes: worst repair in the soak test | at most 5,000 cycles | 4,373 | `soak_mixed` |
 
@@ -234,8 +234,8 @@ points of the test plan is hit, so CI runs it with `COVERAGE_STRICT=1`. The two 
 to LINK_DOWN and the arc from ACTIVE to ALIGN at the transmitter were dropped as unreachable,
 and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks (last run at commit `d52988b`), among
 them an unbounded proof that every beat leaving the replay buffer is the one written for its
-seq, across the seq wrap. The Murphi models pass `make model` (run at `a7f762f`; the models read no RTL), the
-reconfiguration model in 148 s after it was cut down. The mutant table has 80 rows. 70 are run by `make mutants` and must be
+seq, across the seq wrap. The Murphi models pass `make model` (last run at `d52988b`; the models read no RTL), the
+reconfiguration model in 143 to 233 s after it was cut down, on a loaded machine. The mutant table has 80 rows. 70 are run by `make mutants` and must be
 killed by their test, 8 are proved equivalent by `dv/mutants/prove.sh`, and two are waived with
 a reason. Every unit has rows, and every module with logic has at least one, except the two
 synchronizers (`agd_sync`, `agd_rst_sync`), the two RAM wrappers and the few assignments of
