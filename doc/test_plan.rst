@@ -1485,6 +1485,12 @@ switched. The stall is the largest of these runs less the longest run of the
 same end and stack over 6,000 cycles of the same test without a
 reconfiguration. Sinks are always ready, so a gap comes from the link alone.
 
+Each figure below is a ``MEASURE`` line of ``make test`` at seed 1. The rows
+of the default bench were run again at commit ``d52988b``, each test at seed
+1 on the binary that ``make test ONLY=link COVERAGE=0`` builds, and gave the
+figures shown. The rows of the small bench and the storm rows were not run
+again.
+
 .. list-table::
    :header-rows: 1
 
@@ -1494,7 +1500,7 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - Test
    * - payload, no errors, A to B and B to A, AXI4 included
      - at least 93%
-     - 93.70% and 93.70%
+     - 93.706% and 93.705%
      - ``payload_x32``
    * - payload at 1e-7 per lane, A to B and B to A, AXI4 included
      - at least 88%
@@ -1546,11 +1552,11 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``reconfig_stall``
    * - the same with AXI4 saturated as well
      - at most 64 cycles
-     - 0 for every stack
+     - 1 or less for every stack (1 when the coherence stack is disabled)
      - ``reconfig_stall_axi``
    * - worst repair of the lane cuts in the soak
      - at most 5,000 cycles
-     - 3,279
+     - 3,372
      - ``soak_mixed``
    * - worst repair of a lane cut in the storms with no other retrain trigger, reset or lost sideband frame
        while it ran, seeds 1 to 10
@@ -1582,8 +1588,9 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - 4,355
      - ``link_small`` ``storm_reconfig``, ``storm_reset``
 
-A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1
-to 8. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
+In an earlier run over seeds 1 to 8, a lane cut alone was repaired in the
+soak in 3,220 to 3,279 cycles. At commit ``d52988b`` the worst of the three
+cuts at seed 1, one of them inside a stack drain, took 3,372 cycles. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
 seeds 2, 3 and 4. In those events the end that receives on the cut direction
 had committed, and its CFG propose was taken by the sideband a few cycles
 before its link manager asked for RETRAIN, so RETRAIN waited for the

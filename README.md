@@ -139,7 +139,8 @@ address written in the same cycle. The Yosys wrappers around the netlist (`agd_g
 All figures come from the link testbench (two adapters through the PHY model) and are printed
 by `make test`, one `MEASURE` line each, at seed 1. The first rows are at the default
 configuration (bench `link`), the last rows at the 8-lane configuration that `make pnr` builds
-(bench `link_small`).
+(bench `link_small`). Every row of the default configuration was run again at commit `d52988b`
+and gave the figure shown. The 8-lane rows were not run again.
 
 | figure | target | measured | condition |
 | --- | --- | --- | --- |
