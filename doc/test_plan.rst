@@ -1485,8 +1485,8 @@ switched. The stall is the largest of these runs less the longest run of the
 same end and stack over 6,000 cycles of the same test without a
 reconfiguration. Sinks are always ready, so a gap comes from the link alone.
 
-Each figure below is a ``MEASURE`` line of ``make test`` at seed 1. The rows
-of the default bench were run again at commit ``d52988b``, each test at seed
+Each figure below is a ``MEASURE`` line of the test named, printed by ``make
+test`` at seed 1 unless the row names seeds. The rows of the default bench were run again at commit ``d52988b``, each test at seed
 1 on the binary that ``make test ONLY=link COVERAGE=0`` builds, and gave the
 figures shown. The rows of the small bench and the storm rows were not run
 again.
@@ -1590,8 +1590,9 @@ again.
 
 In an earlier run over seeds 1 to 8, a lane cut alone was repaired in the
 soak in 3,220 to 3,279 cycles. At commit ``d52988b`` the worst of the three
-cuts at seed 1, one of them inside a stack drain, took 3,372 cycles. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
-seeds 2, 3 and 4. In those events the end that receives on the cut direction
+cuts at seed 1, one of them inside a stack drain, took 3,372 cycles. A cut
+started right after a COMMIT write took 4,397 to 4,409 cycles at seeds 2, 3
+and 4. In those events the end that receives on the cut direction
 had committed, and its CFG propose was taken by the sideband a few cycles
 before its link manager asked for RETRAIN, so RETRAIN waited for the
 propose's ACK. That is within the target by about 600 cycles, and
