@@ -57,10 +57,9 @@ The last column names the test or run that covers each finding.
      - high
      - ``rx_ready`` travels with the receiver's map epoch in markers and
        trailers. The transmitter leaves ALIGN only on its own new epoch.
-     - ``link:degrade_marker_error``, ``link_small:degrade_marker_error``
-       (pass); ``link:width_change_marker_error`` (not runnable until the
-       register file exists); the PHY monitor checks map agreement on every
-       flit of every link test
+     - ``link:degrade_marker_error``, ``link_small:degrade_marker_error``,
+       ``link:width_change_marker_error`` (pass); the PHY monitor checks
+       map agreement on every flit of every link test
    * - 4
      - A stack enable on an otherwise idle link never switches, because the
        switch needs a payload flit. Four commits can wrap the 2-bit epoch.
@@ -111,16 +110,18 @@ The last column names the test or run that covers each finding.
        cycles, and latency reaches 44 cycles.
      - medium
      - Fixed stages are budgeted at 21 cycles, so x8 totals 36.
-     - ``link:latency_x32``, ``link:latency_x16``, ``link:latency_x8``;
-       ``link_small:latency_x8`` (see the known issues in the README)
+     - ``link:latency_x32``, ``link:latency_x16``, ``link:latency_x8``,
+       ``link_small:latency_x8`` (pass at seeds 1 to 8, see finding 27)
    * - 10
      - The packer's per-beat allocation is about 31 gate levels, 3.7 ns
        against 2.5 ns.
      - medium
      - The packer allocates a flit at a time with two cycles per flit and
        per-VC takes precomputed from registered state.
-     - ``make synth-unit UNIT=agd_packer``: +492 ps at the slow corner before
-       placement, see the timing note
+     - ``make synth-unit UNIT=agd_packer SYN_CORES=2
+       SYNTH_HIERARCHICAL=1``: 240.8 ps of setup slack at the slow corner
+       before placement, under the 250 ps kept for placement at three
+       endpoints (see the timing note)
    * - 11
      - After LINK_DOWN and a software retrain, an old AXI read response
        completes a new read that reused its tag, and a cut write burst takes
@@ -147,7 +148,7 @@ The last column names the test or run that covers each finding.
        stack's VCs has been returned.
      - ``link:drain_far_buffer``, ``link:drain_timeout``,
        ``reconfig:far_holds_credits`` (pass); Murphi reconfiguration model
-       (``make model``); unpacker bench checks the ``returned`` flag
+       (``make model``); every ``unpack`` test checks the ``returned`` flag
 
    * - 14
      - The marker had one epoch field. With the two directions on different
@@ -245,7 +246,7 @@ The last column names the test or run that covers each finding.
        A settles the request, because B checks the flit before it learns of
        the retrain.
      - ``link:poison_far_retrain``, ``link:poison_lane_cut`` (pass);
-       ``link:poison_near_retrain`` (fails, see the known issues);
+       ``link:poison_near_retrain`` (passes since finding 36);
        ``link:poison``, ``link:poison_retrain``, ``replay:random_errors`` (pass)
    * - 23
      - A lane cut in the cycle in which the end that receives on the cut

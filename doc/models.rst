@@ -46,7 +46,10 @@ passed all three models. Its checkers took 201 s (``agd_replay``), 143 s
 (``agd_reconfig``) and 40 s (``agd_replay_pipe``), and the whole run took
 409 s, of which the translation and compilation of the three checkers took
 about 200 s. The reconfiguration model has not been timed on an idle
-machine. The deliberate faults listed below for this model were run before
+machine. The latest run of ``make model``, at commit ``d52988b`` and a load
+average of 32 to 50, passed all three models with the state counts of the
+table, in 269 s (``agd_replay``), 233 s (``agd_reconfig``) and 66 s
+(``agd_replay_pipe``) of checking. The deliberate faults listed below for this model were run before
 the cut and not again.
 
 .. list-table::
@@ -507,18 +510,20 @@ final model (one frame per wire, ACK first) does not reach this state without
 the fix at these sizes. We keep the rule because it makes a repeated link
 reset idempotent whatever the frame timing.
 
-Tests: sideband bench and link bench.
+Tests:
 
 - Reset one adapter while the far end has a CFG propose unacknowledged. The
   reset end must not stage it, and the link reset must complete with both
-  ends at epoch 0.
+  ends at epoch 0 (``sideband:pre_reset_frame`` drops the propose without an
+  ACK until the HELLO is acknowledged).
 - Reset one adapter while an ACK with tag 0 is on its receive wire, and drop
   its first HELLO frame. The HELLO must be sent again and the far end must
-  perform a link reset.
-- A retransmit timeout shorter than the ACK return, so that the far end sees
-  HELLO twice. The link must come up once, with one PARAM accepted each way.
+  perform a link reset (``sideband:stale_ack``).
+- The far end sees HELLO twice. The link must come up once, with one PARAM
+  accepted each way (``link_mgr:hello_twice``, which loses the ACK of the
+  HELLO).
 - Both ends committing in the same cycle, and die 1's proposal completing
-  after die 0's.
+  after die 0's (``reconfig:contest``, ``link:commit_both_ends``).
 
 Deliberate faults that the checks caught: without contest handling (``CFG
 propose while values are staged``), with both ends treating themselves as

@@ -57,8 +57,8 @@ as bench ``link_small``.
      - ``agd_link_regs.*``
      - APB requester per end, the register table of the specification, stack tracker, delivery gaps
    * - Tests
-     - ``agd_link_tests.cpp``, ``agd_link_reg_tests.cpp``, ``agd_link_axi_tests.cpp``, ``agd_link_format_test.cpp``
-     - one test per ``+test=`` name
+     - ``agd_link_*_tests.cpp``, ``agd_link_format_test.cpp``
+     - one test per ``+test=`` name, in files by kind (register, AXI4, reset, soak, link-down, fault, retrain, specification, plan and storm tests)
 
 ``make test ONLY=link`` builds the default bench and runs its tests, and
 ``ONLY=link_small`` does the same for the small one. One test runs as
@@ -302,12 +302,14 @@ error.
 Tests
 -----
 
-Every test runs from random initial state with fixed seed 1, ends with a
+Every test runs from random initial state on a fixed seed, ends with a
 drain in which every expected message must arrive, and fails on any error of
-the checks above. The measured figures are printed as ``MEASURE`` lines. The
-status columns and the figures below come from one run of both suites at
-seed 1 on the design as it stood when this plan was last updated, with every
-runnable test also run at seeds 2, 3 and 7.
+the checks above. ``make test`` runs every test at seed 1 and some at the
+further seeds that ``dv/link/bench.mk`` lists, and prints the measured figures
+as ``MEASURE`` lines. In the run of ``.ci/run`` at commit ``dd6f250`` that
+the Coverage note reports under Results, every test of both benches passed at
+the seeds of the suite. The status column adds the seeds run outside the
+suite and, where a row explains a fix, the result on the RTL before it.
 
 Default configuration
 ~~~~~~~~~~~~~~~~~~~~~
@@ -933,16 +935,15 @@ Default configuration
      - stale far retrain request, design review 25
      - passes at seeds 1 and 2; on the RTL before the epoch check B retrained twice and the epoch went up by 2
 
-The first four tests above read the ID register after bring-up and stop with
-``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The tests after them
-fail at their first register access when the register file does not answer.
-The status of these rows comes from one run at seed 1 with the register file,
-the reconfiguration controller and the remote access controller in the
-adapter, and the same holds for the register rows of the small bench. A
-stuck spare stops counting after 8 words, and a lane of the map counts only
-marker errors, so ``counters_saturate`` makes the valid of a spare fall every
-other cycle instead. Each fall is one valid-drop error, and LANE_ERR saturates
-in about 131,000 cycles.
+``poison``, ``poison_retrain``, ``stack_toggle``, ``repair_min_timer``,
+``width_change_marker_error``, ``axi_linkdown_retrain`` and
+``axi_stack_toggle`` read the ID register after bring-up and stop with
+``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The other register
+tests fail at their first register access when the register file does not
+answer. Both count as failures. A stuck spare stops counting after 8 words,
+and a lane of the map counts only marker errors, so ``counters_saturate``
+makes the valid of a spare fall every other cycle instead. Each fall is one
+valid-drop error, and LANE_ERR saturates in about 131,000 cycles.
 
 Small configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -1506,13 +1507,20 @@ is counted from the cut to the arrival at the far pins of the first sequenced
 flit striped without the cut lane.
 
 The stall of a stack reconfiguration is measured per receiving end and per
-saturated stack other than the one reconfigured (the bench drives no AXI
-traffic, so these are the coherence and stream stacks). For each we take the
+saturated stack other than the one reconfigured (the coherence and stream
+stacks in ``reconfig_stall``, and the AXI4 stack as well in
+``reconfig_stall_axi``). For each we take the
 longest run of cycles in which none of the stack's VCs delivers a message at
 that end's ports, from the COMMIT write to 1,000 cycles after both ends have
 switched. The stall is the largest of these runs less the longest run of the
 same end and stack over 6,000 cycles of the same test without a
 reconfiguration. Sinks are always ready, so a gap comes from the link alone.
+
+Each figure below is a ``MEASURE`` line of the test named, printed by ``make
+test`` at seed 1 unless the row names seeds. The rows of the default bench were run again at commit ``d52988b``, each test at seed
+1 on the binary that ``make test ONLY=link COVERAGE=0`` builds, and gave the
+figures shown. The rows of the small bench and the storm rows were not run
+again.
 
 .. list-table::
    :header-rows: 1
@@ -1523,7 +1531,7 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - Test
    * - payload, no errors, A to B and B to A, AXI4 included
      - at least 93%
-     - 93.70% and 93.70%
+     - 93.706% and 93.705%
      - ``payload_x32``
    * - payload at 1e-7 per lane, A to B and B to A, AXI4 included
      - at least 88%
@@ -1575,11 +1583,11 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - ``reconfig_stall``
    * - the same with AXI4 saturated as well
      - at most 64 cycles
-     - 0 for every stack
+     - 1 or less for every stack (1 when the coherence stack is disabled)
      - ``reconfig_stall_axi``
    * - worst repair of the lane cuts in the soak
      - at most 5,000 cycles
-     - 3,279
+     - 3,372
      - ``soak_mixed``
    * - worst repair of a lane cut in the storms with no other retrain trigger, reset or lost sideband frame
        while it ran, seeds 1 to 10
@@ -1615,9 +1623,11 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - 4,355
      - ``link_small`` ``storm_reconfig``, ``storm_reset``
 
-A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1
-to 8. A cut started right after a COMMIT write took 4,397 to 4,409 cycles at
-seeds 2, 3 and 4. In those events the end that receives on the cut direction
+In an earlier run over seeds 1 to 8, a lane cut alone was repaired in the
+soak in 3,220 to 3,279 cycles. At commit ``d52988b`` the worst of the three
+cuts at seed 1, one of them inside a stack drain, took 3,372 cycles. A cut
+started right after a COMMIT write took 4,397 to 4,409 cycles at seeds 2, 3
+and 4. In those events the end that receives on the cut direction
 had committed, and its CFG propose was taken by the sideband a few cycles
 before its link manager asked for RETRAIN, so RETRAIN waited for the
 propose's ACK. That is within the target by about 600 cycles, and
@@ -1649,11 +1659,11 @@ dropped by the distributor and sent again after the retrain.
 Known failures
 --------------
 
-The eight AXI4 tests of each bench were run at seed 1 on the integrated
-design, and all of them pass. ``axi_linkdown_retrain`` also passes at seeds 2
-and 3 in the default bench, and ``axi_linkdown_retrain`` and
-``axi_stack_toggle`` pass at seeds 2 and 3 in the small bench. Other seeds of
-the AXI4 tests have not been run.
+The eight AXI4 tests of each bench pass at seed 1 in ``make test``, and
+``axi_random`` at seed 3 in both. ``axi_linkdown_retrain`` also passed at
+seeds 2 and 3 in both benches, and ``axi_stack_toggle`` at seeds 2 and 3 in
+the small bench. Other seeds of the AXI4 tests were run only where their rows
+say so.
 
 The retrain tests were also run on the RTL before retrain rows and the epoch
 in ``SbRetrain``. Only the CMD ``retrain`` cases showed the CRC errors there.
@@ -2009,10 +2019,78 @@ beat taken against the closing rule of the quiesce request.
      - Reset in mid-traffic. No ready or valid in reset or in the first cycle
        after it, and AR, AW and W presented in that first cycle complete.
 
-Every test passes at seeds 1 to 60. ``rate`` measures 1.0 beats per cycle on
-W and on R. The bench does not run
-the subordinate inside the adapter, and the link bench has no AXI traffic
-yet.
+Every test passed at seeds 1 to 60, and ``make test`` runs ``random``,
+``linkdown`` and ``flush`` at seeds 1 and 2 and the others at seed 1.
+``rate`` measures 1.0 beats per cycle on W and on R. The subordinate inside
+the adapter is tested by the AXI4 tests of the link benches (see AXI4
+traffic).
+
+Other unit benches
+------------------
+
+The units below have benches of their own. The table gives where each bench
+takes its expected values, and the tests of ``make test`` with their seeds.
+A name ending in ``_small`` or in a width runs the same test at that
+configuration or width, and ``link_mgr_small`` and ``regs_small`` are the
+small builds of their benches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 30 36
+
+   * - Bench
+     - Units
+     - Expected values from
+     - Tests (seeds)
+   * - ``prim``
+     - ``agd_fifo``, ``agd_skid``, ``agd_ram_1p``, ``agd_ram_1r1w``, ``agd_sync``, ``agd_rst_sync``
+     - a queue or array model per instance, the stage count of the synchronizers
+     - ``fifo_random``, ``fifo_reset``, ``skid_random``, ``skid_throughput``, ``skid_flush``,
+       ``ram_1p_random``, ``ram_1r1w_random``, ``sync_delay``, ``rst_sync`` (1 to 3)
+   * - ``codec``
+     - ``agd_crc_gen``, ``agd_crc_chk``, ``agd_crc_core``, ``agd_scrambler``, ``agd_prbs_chk``
+     - zlib's ``crc32``, the examples in ``dv/tests/cases/crc_examples.txt``, PRBS31 from its
+       recurrence
+     - ``crc_examples``, ``scrambler_examples``, ``reset_valid`` (1); ``crc_gen_*``,
+       ``crc_gen_flush_*``, ``crc_chk_*`` at x32 and x8, ``scrambler_random``, ``prbs_lock``,
+       ``prbs_errors``, ``prbs_hold``, ``prbs_unlock`` (1 and 2)
+   * - ``align``
+     - ``agd_lane_dist``, ``agd_lane_map``, ``agd_deskew``
+     - a row source and a transmit monitor written from the lane format, flits with a serial
+       number and zlib's CRC, words driven per lane through a channel with skew and slips
+     - 40 tests of skew, overflow, slip, marker errors, majority, PRBS training, hot-redundant
+       spares, spare marker words, maps, epochs, latency and loops (1)
+   * - ``replay``
+     - ``agd_replay`` with its transmit, receive and buffer modules, two ends back to back
+     - transmit and receive models of the replay rules, a record of every sequenced flit
+     - 20 directed tests (1) and ``random_errors``, ``random_slow``, ``random_mix``,
+       ``random_cut`` (1 to 3), each at both configurations
+   * - ``sideband``
+     - ``agd_sideband``, two ends
+     - a per-side model of framing, tags, acknowledge and retransmit, with lost and corrupted
+       frames on the wire
+     - 19 tests (1 to 3)
+   * - ``link_mgr``
+     - ``agd_link_mgr`` with ``agd_sideband``, two ends
+     - a model of the distributor, lanes and deskew of each direction, the map rule of the
+       specification and invariants that join both ends
+     - 35 tests (1), and ``bringup``, ``spare``, ``reset_random``, ``retrain_both_ends`` (2,
+       default build only)
+   * - ``regs``
+     - ``agd_regs`` and its counter and log modules
+     - the register table of ``sw/agd_regs.h``, counter and interrupt rules
+     - ``reset``, ``access``, ``errors``, ``counters``, ``irq``, ``errlog``, ``remote`` (1),
+       ``counter_saturate`` (1, default build only)
+   * - ``reconfig``
+     - ``agd_reconfig``, ``agd_remote``, ``agd_sideband``
+     - models of the flit layer, the stacks, the far register file and the link client
+     - 17 tests (1), ``under_load``, ``contest``, ``remote_basic``, ``remote_response_first`` (2)
+   * - ``axi_mgr``
+     - ``agd_axi_mgr``
+     - a memory subordinate whose data and response codes follow from the request, and a VC 2
+       sink with credits
+     - ``random``, ``one_id``, ``rate``, ``b_under_r_stall``, ``flush_write``, ``flush_twice``,
+       ``flush_read``, ``reset`` (1); ``random`` and the ``flush_*`` tests (2 and 3)
 
 Coverage
 --------
