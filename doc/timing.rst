@@ -765,9 +765,10 @@ Results
 We ran ``make synth-units`` at both configurations and ``make synth
 SYN_CFG=small`` with every unit in place, including the register file, the
 reconfiguration and remote units and both AXI units, so ``ctrl`` came from
-the registers of ``agd_regs``. Every unit meets 2,500 ps before placement with
-more than 250 ps left. The least slack is in ``agd_packer`` at the default size
-and in ``agd_replay`` at the small size.
+the registers of ``agd_regs``. Every unit meets 2,500 ps before placement.
+Every unit but the default ``agd_packer`` keeps more than 250 ps, and that one
+keeps 240.8 ps in its latest run (``make synth-unit UNIT=agd_packer``, see the
+packer paragraphs). The least slack at the small size is in ``agd_replay``.
 
 These runs used the RTL as it stood before the last changes to the AXI
 subordinate (area), the skid buffer (flush input, used by the AXI manager),
