@@ -13,6 +13,7 @@ namespace agd {
 namespace {
 
 constexpr uint64_t kBringUpCycles = 60000;
+constexpr bool kSmall = kNumLanes == kSmallConfig.num_lanes;
 
 // Nine transmissions of one message, each followed by the 1,600-clock timeout, take about 19,800
 // clocks; the bound leaves room for a message that waits behind others and for a second end.
@@ -582,11 +583,13 @@ int test_down_reset_in_align(BenchOptions& options) {
 // B changes its receive map twice in a row under traffic. The lanes from B to A are slow, so the
 // ready for the first map can still be on its way to A when the request for the second arrives over
 // the sideband. A must follow both maps, and nothing may be lost, duplicated or reordered.
+// The small build has the x8 width only, so there B changes its maps through LANE_DISABLE instead:
+// lane 3 out, then lane 3 back and lane 5 out. Both lanes are in both of B's maps, so each change
+// retrains both of B's directions, and B's transmit map must end without lane 5 as well.
 int test_remap_before_ready(BenchOptions& options) {
-  if (kNumLanes != kDefaultConfig.num_lanes) {
-    std::printf("TEST NOT APPLICABLE: remap_before_ready needs x16, this bench is built at %s\n", kConfig.name);
-    return 1;
-  }
+  constexpr int kFirstOut = 3;
+  constexpr int kSecondOut = 5;
+  const uint64_t small_mask = ((1ull << kPhysLanes) - 1) & ~(1ull << kSecondOut);
   options.max_skew = 2;
   options.delay = {100, 1500};
   Bench bench(options);
@@ -601,7 +604,11 @@ int test_remap_before_ready(BenchOptions& options) {
     uint32_t first = AGD_WIDTH_X16;
     uint32_t second = AGD_WIDTH_X32;
     LinkStatus before = trace.poll(1);
-    bench.apb_write(1, AGD_CTRL, (ctrl & ~AGD_CTRL_MAX_WIDTH_MASK) | (first << AGD_CTRL_MAX_WIDTH_SHIFT));
+    if (kSmall) {
+      bench.apb_write(1, AGD_LANE_DISABLE_LO, 1u << kFirstOut);
+    } else {
+      bench.apb_write(1, AGD_CTRL, (ctrl & ~AGD_CTRL_MAX_WIDTH_MASK) | (first << AGD_CTRL_MAX_WIDTH_SHIFT));
+    }
 
     // B's receiver back in ACTIVE on the first new map, then at once the second change
     bool active = false;
@@ -617,8 +624,12 @@ int test_remap_before_ready(BenchOptions& options) {
       bench.report().error(bench.time(), "round %d: B's receiver not back in ACTIVE after the first change", round);
       break;
     }
-    bench.apb_write(1, AGD_CTRL, (ctrl & ~AGD_CTRL_MAX_WIDTH_MASK) | (second << AGD_CTRL_MAX_WIDTH_SHIFT));
-    int expected_width = 32;
+    if (kSmall) {
+      bench.apb_write(1, AGD_LANE_DISABLE_LO, 1u << kSecondOut);
+    } else {
+      bench.apb_write(1, AGD_CTRL, (ctrl & ~AGD_CTRL_MAX_WIDTH_MASK) | (second << AGD_CTRL_MAX_WIDTH_SHIFT));
+    }
+    int expected_width = kSmall ? 8 : 32;
     int expected_epoch = (before.rx_epoch + 2) & 0xf;
 
     // Watch A's transmitter through both changes
@@ -644,6 +655,29 @@ int test_remap_before_ready(BenchOptions& options) {
       bench.report().error(bench.time(), "round %d: A transmits at x%d after the second change, expected x%d", round,
                            bench.monitor(0).map().width, expected_width);
     }
+    if (!kSmall) continue;
+
+    // Lane 3 is enabled again before the retrains of the second change, so both maps take it back
+    if (bench.monitor(0).map().mask != small_mask) {
+      bench.report().error(bench.time(), "round %d: A transmits on %03llx after the second change, expected %03llx",
+                           round, static_cast<unsigned long long>(bench.monitor(0).map().mask),
+                           static_cast<unsigned long long>(small_mask));
+    }
+    bool settled = bench.run_until(
+        [&] { return bench.monitor(1).carrying_flits() && bench.monitor(1).map().mask == small_mask; }, 40000);
+    if (!settled) {
+      bench.report().error(bench.time(), "round %d: B transmits on %03llx 40000 cycles after the second change, "
+                           "expected %03llx", round, static_cast<unsigned long long>(bench.monitor(1).map().mask),
+                           static_cast<unsigned long long>(small_mask));
+      break;
+    }
+    std::printf("round %d: A transmits on %03llx, B on %03llx\n", round,
+                static_cast<unsigned long long>(bench.monitor(0).map().mask),
+                static_cast<unsigned long long>(bench.monitor(1).map().mask));
+  }
+  if (kSmall) {
+    bench.apb_write(1, AGD_LANE_DISABLE_LO, 0);
+    bench.run(3000);
   }
   return bench.finish("remap_before_ready");
 }
