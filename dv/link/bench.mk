@@ -48,6 +48,8 @@ LINK_SMALL_TESTS += down_sideband_reset down_sideband_active down_sideband_train
 LINK_SMALL_TESTS += poison_far_retrain poison_near_retrain poison_both_retrain poison_lane_cut repair_after_commit \
   repair_remote_burst repair_commit_queued counters_saturate poison_far_retrain_checked
 LINK_SMALL_TESTS += retrain_command_x8 retrain_lane_x8 retrain_command_ber
+LINK_SMALL_TESTS += errlog_wrap drain_timeout reconfig_stall remote_sideband_errors remote_far_reset \
+  reset_remote_pending remap_before_ready
 LINK_SMALL_TESTS += spec_credit_registers spec_pstrb_commands spec_lost_flits spec_quiesce_hold spec_sideband_frames \
   spec_axi_request_turns spec_axi_w_ahead spec_down_cause_two spec_spare_disable spec_loopback_pin spec_crc_streak \
   spec_remote_timeout spec_axi_manager_w spec_commit_before_link_up spec_reset_outputs spec_axi_quiesce
