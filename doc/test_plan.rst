@@ -1110,6 +1110,31 @@ expected at x8.
      - as in the default bench at x8, the width of this build; the spare takes lane 5
      - retrain started at the transmitting end, design review 24
      - pass at seed 1, RETRAINS 2 at each end
+   * - ``errlog_wrap``
+     - as in the default bench
+     - error log
+     - passes at seeds 1 to 4
+   * - ``drain_timeout``
+     - as in the default bench, with 64 beats in the 64-entry buffer
+     - drain timeout
+     - passes at seeds 1 to 4, ``irq`` 11,799 cycles after the COMMIT write at each seed
+   * - ``reconfig_stall``
+     - as in the default bench
+     - stack reconfiguration target
+     - passes at seeds 1 to 4 (see Measurements)
+   * - ``remote_sideband_errors``, ``remote_far_reset``, ``reset_remote_pending``
+     - as in the default bench
+     - remote access with sideband retransmission, remote timeout, reset with a remote access outstanding
+     - pass at seeds 1 to 4; PSLVERR 6,403 cycles after the setup phase with B in reset, and 1,551 and
+       2,251 cycles after it across a reset of B
+   * - ``remap_before_ready``
+     - lanes from B to A delayed by 1,500 cycles; three times, B disables lane 3 and, as soon as its
+       receiver is ACTIVE on the new map, enables lane 3 again and disables lane 5. Both lanes are in both
+       of B's maps, so each change retrains both directions. A and B must end ACTIVE on the receive epoch
+       raised by 2, both maps on lanes 0 to 4 and 6 to 8, and nothing may be lost, duplicated or reordered
+     - a second map change before the first completes
+     - passes at seeds 1 to 5; in every round A's transmitter was still in ALIGN on the first map when
+       B's second change began
 
 The small bench also runs ``cut_during_replay``, ``poison``,
 ``stack_toggle``, ``sideband_errors``, ``reset_repeat`` and
@@ -1119,14 +1144,24 @@ The small bench also runs ``cut_during_replay``, ``poison``,
 The fourteen ``plan_*`` tests run in both benches, with lane 3 for the
 threshold, lanes 6 and 3 failed together, lane 5 for the skew bound and lane 8
 as the spare. At x8 the two failed lanes leave 7 usable lanes, so that test
-expects LINK_DOWN with cause 2 where the default bench expects x16. ``poison_retrain``,
-``errlog_wrap``, ``drain_timeout``, ``reconfig_stall``,
-``remote_sideband_errors``, ``remote_far_reset``, ``reset_remote_pending`` and
-``axi_stack_toggle`` also passed once at seed 1 in the small bench, and are
+expects LINK_DOWN with cause 2 where the default bench expects x16. ``poison_retrain``
+and ``axi_stack_toggle`` also passed once at seed 1 in the small bench, and are
 left out of it to keep the suite short. ``repair_min_timer`` expects x32 and
 ``axi_linkdown_retrain`` expects new requests to be taken 15,000 cycles after
 link up, which at x8 is before the responses of the 128 transactions cut by
 LINK_DOWN have come back, so both stay in the default bench only.
+
+The register, drain, remote and ``remap_before_ready`` rows above each took
+14 to 51 seconds of run time per seed, with other builds loading the machine,
+and ``make test ONLY=link_small`` passed all 117 entries of the small bench
+with them in the list.
+``reconfig_stall`` gave the same figures at every seed, because its saturated
+sources and open sinks leave nothing to the seed. The timeouts that
+``drain_timeout`` and the remote tests measure do not depend on the traffic,
+and they too came out the same at every seed. ``remap_before_ready`` changes
+the maps through LANE_DISABLE, because this build has the x8 width only.
+``reset_during_width_change`` has no counterpart here, since its stimulus
+lowers ``max_width`` below the width in use.
 
 Specification checks
 ~~~~~~~~~~~~~~~~~~~~
@@ -1571,6 +1606,10 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 5,000 cycles
      - 2,689
      - ``link_small`` ``lane_cut``
+   * - small configuration: stall of the other stacks when each stack is disabled and enabled under full load
+     - at most 64 cycles
+     - 20 (stream, while the coherence stack is disabled)
+     - ``link_small`` ``reconfig_stall``
    * - small configuration: stall of the other stacks with AXI4 saturated
      - at most 64 cycles
      - 1 or less for every stack
@@ -1749,13 +1788,12 @@ Not covered yet
 ---------------
 
 - AXI4 with the payload target at the small configuration.
-- At the small configuration: ``repair_min_timer``,
-  ``axi_linkdown_retrain``, the long register tests (``errlog_wrap``,
-  ``drain_timeout``, ``reconfig_stall``) and the remote error and reset
-  tests, which run in the default bench only; and the width tests
-  (``degrade_*``, ``latency_x16``, ``latency_x32``,
-  ``width_change_marker_error``, ``width_cycle``), which have no counterpart
-  at x8 with one spare.
+- At the small configuration: ``repair_min_timer`` and
+  ``axi_linkdown_retrain``, which run in the default bench only; and the
+  width tests (``degrade_*``, ``latency_x16``, ``latency_x32``,
+  ``width_change_marker_error``, ``width_cycle``,
+  ``reset_during_width_change``), which have no counterpart at x8 with one
+  spare.
 - The 32-bit saturation of the flit counters through the link, which would
   take 2^32 events. The link checks saturation on a 16-bit LANE_ERR counter
   in ``counters_saturate``. The register unit bench saturates LANE_ERR and,

@@ -164,6 +164,7 @@ configuration (bench `link`), the last rows at the 8-lane configuration that `ma
 | 8 lanes: stream latency, x8 | at most 40 cycles | 38 (36 to 40 over seeds 1 to 8) | zero delay, zero skew |
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | |
 | 8 lanes: payload | none stated | 93.70% | |
+| 8 lanes: stack reconfiguration stall of the other stacks | at most 64 cycles | 20 | `reconfig_stall`, the stream while the coherence stack is disabled |
 | 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
 | 8 lanes: worst repair in the soak test | at most 5,000 cycles | 4,373 | `soak_mixed` |
 
