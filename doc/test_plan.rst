@@ -1133,7 +1133,7 @@ expected at x8.
        of B's maps, so each change retrains both directions. A and B must end ACTIVE on the receive epoch
        raised by 2, both maps on lanes 0 to 4 and 6 to 8, and nothing may be lost, duplicated or reordered
      - a second map change before the first completes
-     - passes at seeds 1 to 5; in every round A's transmitter was still in ALIGN on the first map when
+     - passes at seeds 1 to 12; in every round A's transmitter was still in ALIGN on the first map when
        B's second change began
 
 The small bench also runs ``cut_during_replay``, ``poison``,
