@@ -1154,14 +1154,13 @@ LINK_DOWN have come back, so both stay in the default bench only.
 The register, drain, remote and ``remap_before_ready`` rows above each took
 14 to 51 seconds of run time per seed, with other builds loading the machine,
 and ``make test ONLY=link_small`` passed all 117 entries of the small bench
-with them in the list.
-``reconfig_stall`` gave the same figures at every seed, because its saturated
-sources and open sinks leave nothing to the seed. The timeouts that
-``drain_timeout`` and the remote tests measure do not depend on the traffic,
-and they too came out the same at every seed. ``remap_before_ready`` changes
-the maps through LANE_DISABLE, because this build has the x8 width only.
-``reset_during_width_change`` has no counterpart here, since its stimulus
-lowers ``max_width`` below the width in use.
+with them in the list. ``reconfig_stall`` gave the same figures at every seed,
+because its saturated sources and open sinks leave nothing to the seed. The
+timeouts that ``drain_timeout`` and the remote tests measure do not depend on
+the traffic, and they too came out the same at every seed.
+``remap_before_ready`` changes the maps through LANE_DISABLE, because this
+build has the x8 width only. ``reset_during_width_change`` has no counterpart
+here, since its stimulus lowers ``max_width`` below the width in use.
 
 Specification checks
 ~~~~~~~~~~~~~~~~~~~~
