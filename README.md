@@ -166,6 +166,7 @@ and gave the figure shown. The 8-lane rows were not run again.
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | `credit_start` |
 | 8 lanes: payload | none stated | 93.70% | `payload_x8`, no AXI traffic |
 | 8 lanes: payload, all stacks saturated (AXI included), no errors | none stated | 93.703% A to B, 93.705% B to A | `payload_axi_x8`, 200-cycle round trip |
+| 8 lanes: stack reconfiguration stall of the other stacks | at most 64 cycles | 20 | `reconfig_stall`, the stream while the coherence stack is disabled |
 | 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
 | 8 lanes: worst repair in the soak test | at most 5,000 cycles | 4,373 | `soak_mixed` |
 
