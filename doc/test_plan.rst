@@ -931,6 +931,34 @@ Default configuration
        cause 3 at each end, no CRC error, the transmit map epoch up by exactly 1
      - stale far retrain request, design review 25
      - passes at seeds 1 and 2; on the RTL before the epoch check B retrained twice and the epoch went up by 2
+   * - ``review_retrain_cross``, ``review_retrain_cross_lost_a``, ``review_retrain_cross_clean``
+     - saturated both ways with skew up to 2 words; A and B write CMD ``retrain`` in the same cycle with every
+       direction ACTIVE, and the sideband model corrupts the first RETRAIN frame of B, of A or of neither;
+       within 40,000 cycles of the command both ends must read ACTIVE in both directions on renewed maps, and
+       messages must arrive at both ends in the 8,000 cycles after; each map epoch steps by exactly 1 at the
+       pins and in STATUS, RETRAINS reads 2 at each end and every retrain entry has cause 4; the scoreboard
+       checks delivery
+     - both ends retraining from software at once with a lost request, design review 46
+     - pass at seeds 1 and 2; with B's frame lost, B's transmitter follows A's MAP into ALIGN about 2,390
+       cycles after the command, before the ACK of its repeated request, and stays there, so both directions
+       are ACTIVE again after 4,872 cycles (2,712 with no frame lost)
+   * - ``review_remote_ack_lost``
+     - A reads B's FAST_CAP (9) through the window and A's first ACK frame is corrupted on the wire, so B
+       sends the response again one timeout later; A writes 6 to B's FAST_CAP through the window in the next
+       cycle; the write must end without PSLVERR and after B's response with the write's access number, which
+       follows the repeated read response; FAST_CAP then reads 6 at B, through the window and locally, and A
+       raises no ``remote_timeout``
+     - far request while the previous response waits for its ACK, design review 52
+     - passes at seeds 1 and 2: B acknowledges the write's frame while its response is still unacknowledged,
+       answers the write after the repeated read response, and the write ends 3,591 cycles after its setup
+   * - ``review_remote_cross``
+     - FAST_CAP at 5 in A and 9 in B, both sidebands idle for two slots, then both ends read the far FAST_CAP
+       through the window in the same cycle; both reads must return the far value without PSLVERR or
+       ``remote_timeout``; the frames of both wires are printed and their order is not checked
+     - both ends starting a remote access at once, design review 51
+     - passes at seeds 1 and 2: the requests cross, and each wire carries the own register read, the ACK of
+       the far read, the own register response about 1,200 cycles after the read, and the ACK of the far
+       response
 
 The first four tests above read the ID register after bring-up and stop with
 ``TEST NOT RUNNABLE`` when the adapter answers PSLVERR. The tests after them

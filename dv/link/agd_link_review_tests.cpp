@@ -287,8 +287,8 @@ int retrain_cross(BenchOptions& options, const char* name, int lost) {
                 receiver, map.epoch, static_cast<unsigned long long>(moved_by), status[transmitter].tx_epoch,
                 transmitter, status[receiver].rx_epoch, receiver);
     if (moved_by != 1 || map.epoch != expected) {
-      bench.report().error(bench.time(), "end %d to %d: map epoch %d, moved by %llu; expected %d, one step", transmitter,
-                           receiver, map.epoch, static_cast<unsigned long long>(moved_by), expected);
+      bench.report().error(bench.time(), "end %d to %d: map epoch %d, moved by %llu; expected %d, one step",
+                           transmitter, receiver, map.epoch, static_cast<unsigned long long>(moved_by), expected);
     }
     if (status[transmitter].tx_epoch != map.epoch || status[receiver].rx_epoch != map.epoch) {
       bench.report().error(bench.time(), "end %d to %d: STATUS epochs %d (tx) and %d (rx), lanes carry epoch %d",
@@ -311,7 +311,8 @@ int retrain_cross(BenchOptions& options, const char* name, int lost) {
     }
     std::string listed;
     for (int cause : causes) listed += " " + std::to_string(cause);
-    std::printf("end %d: RETRAINS %u, retrain log causes%s\n", end, retrains, listed.empty() ? " none" : listed.c_str());
+    std::printf("end %d: RETRAINS %u, retrain log causes%s\n", end, retrains,
+                listed.empty() ? " none" : listed.c_str());
     if (retrains != 2) {
       bench.report().error(bench.time(), "end %d RETRAINS %u, expected 2 (both directions once)", end, retrains);
     }
