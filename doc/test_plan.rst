@@ -1156,6 +1156,11 @@ left out of it to keep the suite short. ``repair_min_timer`` expects x32 and
 link up, which at x8 is before the responses of the 128 transactions cut by
 LINK_DOWN have come back, so both stay in the default bench only.
 
+The five ``review_*`` tests run in both benches as in the default bench. They
+pass in the small bench at seed 1 with the same sideband timing, and the two
+directions are ACTIVE again 4,872 cycles after the command with a RETRAIN frame
+lost and 2,604 cycles after it with none.
+
 Specification checks
 ~~~~~~~~~~~~~~~~~~~~
 
