@@ -28,6 +28,7 @@ LINK_TESTS += plan_duplicates plan_lane_threshold plan_skew_bound plan_sideband_
   plan_link_reset_cancel
 LINK_TESTS += retrain_command_x32 retrain_command_x16 retrain_command_x8 retrain_lane_x32 retrain_lane_x16 \
   retrain_lane_x8 retrain_width_x32 retrain_width_x16 retrain_width_x8 retrain_command_ber retrain_stale_request
+LINK_TESTS += review_spare_stuck_marker review_repair_remote_cross
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3
 TESTS += link:bringup:5
@@ -56,6 +57,7 @@ LINK_SMALL_TESTS += plan_duplicates plan_lane_threshold plan_skew_bound plan_sid
   plan_poison_hold plan_sideband_order plan_response_first plan_stale_response \
   plan_link_reset_cancel
 LINK_SMALL_TESTS += cut_during_replay poison stack_toggle sideband_errors reset_repeat commit_back_to_back
+LINK_SMALL_TESTS += review_spare_stuck_marker review_repair_remote_cross
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 TESTS += $(foreach seed,2 3 4 5 6 7 8,link_small:latency_x8:$(seed))
@@ -76,6 +78,7 @@ LINK_CPP += dv/link/agd_link_retrain_tests.cpp
 LINK_CPP += dv/link/agd_link_spec_tests.cpp
 LINK_CPP += dv/link/agd_link_plan_tests.cpp
 LINK_CPP += dv/link/agd_link_storm_tests.cpp
+LINK_CPP += dv/link/agd_link_budget_tests.cpp
 LINK_HEADERS := $(wildcard dv/link/*.h) sw/agd_regs.h
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
