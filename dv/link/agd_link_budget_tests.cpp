@@ -366,6 +366,7 @@ void print_round(const CrossRound& round) {
               static_cast<long long>(round.map_start), round.response_first ? "response first" : "MAP first",
               round.repair, round.offset < 0 ? "none" : round.read_ok ? "ok" : "failed",
               static_cast<unsigned long long>(round.errors));
+  std::fflush(stdout);
 }
 
 const char* frame_name(int type) {
@@ -400,8 +401,8 @@ int test_repair_remote_cross(BenchOptions& options) {
     return 1;
   }
 
-  // Reads from the cut to two slots after the RETRAIN reached A, 12 bit times apart, then single
-  // bit times around the worst
+  // Reads across the repair every 480 cycles, then every bit time around the read whose request
+  // frame would reach B as B's MAP falls due, one slot before the MAP of the round without a read
   std::vector<CrossRound> rounds;
   auto run_at = [&](int64_t offset) {
     if (offset < 0) return;
@@ -419,13 +420,13 @@ int test_repair_remote_cross(BenchOptions& options) {
     rounds.push_back(round);
   };
   int64_t last = base.retrain_arrival + 2 * kSlotClocks;
-  for (int64_t offset = 0; offset <= last; offset += 96) run_at(offset);
+  for (int64_t offset = 0; offset <= last; offset += 480) run_at(offset);
+  int64_t due = base.map_start - kSlotClocks;
+  for (int64_t offset = due - 120; offset <= due + 32; offset += 8) run_at(offset);
   auto worst = [&rounds] {
     return *std::max_element(rounds.begin(), rounds.end(),
                              [](const CrossRound& a, const CrossRound& b) { return a.repair < b.repair; });
   };
-  int64_t coarse = worst().offset;
-  for (int64_t offset = coarse - 40; offset <= coarse + 40; offset += 8) run_at(offset);
 
   // Worst case, and the rounds of the case looked for
   std::sort(rounds.begin(), rounds.end(), [](const CrossRound& a, const CrossRound& b) { return a.offset < b.offset; });
