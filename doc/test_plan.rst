@@ -557,6 +557,31 @@ Default configuration
        sideband frames up to it are printed, and the commit must complete at both ends
      - repair target, design review 23
      - passes at seed 1, 4,395 cycles (RETRAIN waits about 1,200 cycles for the propose's ACK)
+   * - ``review_spare_stuck_marker``
+     - light traffic both ways; at a marker row of ACTIVE the PHY model holds A's first spare to B (lane 32)
+       at the spare marker word A sent on it, from the cycle that word reaches B, so B sees a valid spare
+       marker word with the lane's own number in every cycle; 3,000 cycles later B's LANE_ERR of the lane
+       must read 1 to 8; logical lane 7 of A to B is then cut, no map of A to B at A's pins may hold lane
+       32, and the repair, to the first flit striped over neither lane reaching B, is measured against
+       5,000 cycles; the maps, B's RETRAIN and MAP frames and B's LANE_FAILED are printed
+     - stuck spare, repair target, design review 53
+     - fails at seed 1 (design review 53): LANE_ERR of lane 32 reads 0, B's MAP of epoch 2 holds lane 32, B
+       marks the lane failed once A aligns on that map and retrains, and traffic resumes on lane 33 6,653
+       cycles after the cut; every message arrives
+   * - ``review_repair_remote_cross``
+     - ``repair_commit_queued`` with one REMOTE read of B's ID register from A, in rounds on a fresh bench
+       at the same seed: a round without the read gives the cycle in which B's RETRAIN frame reaches A, then
+       the read is set up from the cut to two slots (1,200 cycles) after that cycle in steps of 96 cycles,
+       in steps of 8 within 88 cycles of the worst and in single cycles after the best of those; every
+       read must return the ID, every commit complete and every message arrive; the rounds with A's request
+       frame on A's wire when the RETRAIN arrives and with B's response ahead of its MAP are counted, at
+       least one round must have the latter, and the worst repair is measured against 5,000 cycles
+     - repair target, design review 54
+     - fails at seed 1 (design review 54): in no round is A's request frame on A's wire when B's RETRAIN
+       arrives, because A's CFG accept and the ACK that ends it hold A's sideband until 2,392 cycles after
+       the cut, but every read set up between 480 and 2,855 cycles after the cut sends B's register response
+       ahead of B's MAP, which then waits for the response's ACK; the worst repair is 6,183 cycles with the
+       read at 2,855 (4,395 without a read); every read returns the ID and every message arrives
    * - ``counters_saturate``
      - the valid of the last spare of A to B falls every other cycle; after 1,000 cycles B's LANE_ERR of
        that lane must read at least 400, after 1.25 times the cycles that its rate needs for 65,535 it must
@@ -1017,6 +1042,18 @@ expected at x8.
      - repair target, counters
      - pass at seed 1, repairs of 3,347, 3,941 and 4,379 cycles (``repair_remote_burst`` took 3,949
        before a REMOTE access was handed over in the cycle APB takes it)
+   * - ``review_spare_stuck_marker``
+     - as in the default bench on lane 8, the only spare; after the cut B's receive direction must reach
+       LINK_DOWN with cause 2 with no map holding lane 8, and once the cut lane is mended, CMD
+       ``clear_failed`` with ``retrain`` at B must bring A to B back without it
+     - stuck spare, design review 53
+     - fails at seed 1 (design review 53): LANE_ERR of lane 8 reads 0 and the map of epoch 2 holds lane 8;
+       B marks it failed, retrains and reaches LINK_DOWN with cause 2 13,696 cycles after the cut, and the
+       command brings A to B back at x8; every message arrives
+   * - ``review_repair_remote_cross``
+     - as in the default bench
+     - repair target, design review 54
+     - fails at seed 1 in the same way, worst 6,165 cycles with the read at 2,830 (4,379 without a read)
    * - ``marginal_lane``
      - lane 3 at 1e-3 in ACTIVE only, otherwise as in the default bench
      - design review 16
@@ -1534,6 +1571,15 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 5,000 cycles
      - 4,395
      - ``repair_commit_queued``
+   * - the same with one remote read from the other end, worst over the read's start
+     - at most 5,000 cycles
+     - 6,183
+     - ``review_repair_remote_cross``
+   * - repair of a cut lane with the first spare stuck at its spare marker word, to the first flit striped
+       over neither lane
+     - at most 5,000 cycles
+     - 6,653
+     - ``review_spare_stuck_marker``
    * - repair with a lane cut during a replay
      - at most 5,000 cycles
      - 3,218
@@ -1571,6 +1617,11 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 5,000 cycles
      - 2,689
      - ``link_small`` ``lane_cut``
+   * - small configuration: worst repair of a cut lane as the receiving end's COMMIT is queued, with one
+       remote read from the other end
+     - at most 5,000 cycles
+     - 6,165
+     - ``link_small`` ``review_repair_remote_cross``
    * - small configuration: stall of the other stacks with AXI4 saturated
      - at most 64 cycles
      - 1 or less for every stack

@@ -447,8 +447,8 @@ int test_repair_remote_cross(BenchOptions& options) {
   std::printf("worst round, read at %lld:\n", static_cast<long long>(top.offset));
   print_frames(top, static_cast<int64_t>(top.repair));
   std::printf("%zu rounds: %d with A's request frame on A's wire when B's RETRAIN arrived, %d with B's response "
-              "ahead of its MAP, %d over %.0f cycles (reads from %lld to %lld); worst repair %.0f cycles with the read "
-              "at %lld cycles after the cut, %.0f without a read\n",
+              "ahead of its MAP, %d over %.0f cycles (reads set up between %lld and %lld); worst repair %.0f cycles "
+              "with the read at %lld cycles after the cut, %.0f without a read\n",
               rounds.size(), crossed, response_first, missed, kRepairTarget, static_cast<long long>(first_missed),
               static_cast<long long>(last_missed), top.repair, static_cast<long long>(top.offset), base.repair);
   if (response_first == 0) report.error(0, "setup: no round sent B's register response ahead of its MAP");
