@@ -199,7 +199,8 @@ int test_spare_stuck_marker(BenchOptions& options) {
     }
     bench.report().measure(name, cycles, "cycles", "<= 5000", repair.resume_time && cycles <= kRepairTarget);
   }
-  uint64_t failed = apb[1].read_ok(AGD_LANE_FAILED_LO) | static_cast<uint64_t>(apb[1].read_ok(AGD_LANE_FAILED_HI)) << 32;
+  uint64_t failed = apb[1].read_ok(AGD_LANE_FAILED_LO);
+  failed |= static_cast<uint64_t>(apb[1].read_ok(AGD_LANE_FAILED_HI)) << 32;
   std::printf("B's RETRAINS %u since the cut, LANE_FAILED %010llx, LANE_ERR[%d] %u\n", apb[1].read_ok(AGD_RETRAINS),
               static_cast<unsigned long long>(failed), spare.lane, apb[1].read_ok(AGD_LANE_ERR(spare.lane)));
 
@@ -244,10 +245,9 @@ int test_spare_stuck_marker(BenchOptions& options) {
 // The case of repair_commit_queued (B commits and logical lane 7 of A to B is cut at once, so B's
 // CFG propose holds the sideband when B asks for RETRAIN) with a REMOTE read of B's ID register
 // from A. Each round is a fresh bench at the same seed, so everything up to the read repeats
-// exactly. The rounds move the APB access from the cut to two slots after B's RETRAIN reached A.
-// The case looked for has A's request frame on A's wire when the RETRAIN arrives, so that A's ACK
-// waits behind it, or B's register response ahead of B's MAP. Both are counted, and the worst
-// repair of all rounds is measured.
+// exactly, and the rounds move the APB access over the repair. The case looked for has A's request
+// frame on A's wire when the RETRAIN arrives, so that A's ACK waits behind it, or B's register
+// response ahead of B's MAP. Both are counted, and the worst repair of all rounds is measured.
 struct CrossRound {
   int64_t offset = -1;  // APB setup of the read, cycles after the cut, -1 for none
   double repair = 0;
