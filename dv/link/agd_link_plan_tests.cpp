@@ -7,6 +7,7 @@
 
 #include "agd_link_bench.h"
 #include "agd_link_regs.h"
+#include "agd_link_sideband_log.h"
 #include "agd_regs.h"
 
 namespace agd {
@@ -174,95 +175,6 @@ class QuietWatch {
   std::array<uint64_t, kEnds> valid_{};
   std::array<uint64_t, kEnds> first_ready_{};
   std::array<uint64_t, kEnds> first_valid_{};
-};
-
-// SIDEBAND FRAMES AT THE PINS
-constexpr int kSbHello = 1;
-constexpr int kSbParam = 2;
-constexpr int kSbRetrain = 3;
-constexpr int kSbMap = 4;
-constexpr int kSbCfgPropose = 5;
-constexpr int kSbCfgAccept = 6;
-constexpr int kSbRegRead = 7;
-constexpr int kSbAck = 10;
-constexpr uint64_t kSbBitClocks = 8;
-constexpr uint64_t kSbFrameClocks = 74 * kSbBitClocks;
-constexpr uint64_t kSbSlot = 600;
-
-struct SbFrame {
-  uint64_t start = 0;
-  uint64_t finish = 0;  // last clock of the stop bit
-  uint64_t message = 0;
-  uint32_t crc = 0;
-  bool stop = false;
-  bool good() const { return stop && crc == crc8(message, 64); }
-  int type() const { return static_cast<int>(message & 0xf); }
-  int tag() const { return static_cast<int>((message >> 4) & 0xf); }
-  uint64_t bits(int high, int low) const { return (message >> (8 + low)) & ((1ull << (high - low + 1)) - 1); }
-};
-
-class SidebandLog {
- public:
-  explicit SidebandLog(Bench& bench) : bench_(bench) {
-    bench.on_cycle.push_back([this] { cycle(); });
-  }
-  SidebandLog(const SidebandLog&) = delete;
-  SidebandLog& operator=(const SidebandLog&) = delete;
-
-  std::array<std::vector<SbFrame>, kEnds> frames;
-  std::array<uint64_t, kEnds> starts{};  // frames started, the one on the wire included
-
-  void clear() {
-    for (int end = 0; end < kEnds; end++) {
-      frames[end].clear();
-      starts[end] = 0;
-    }
-  }
-
-  std::vector<SbFrame> of(int end, int type) const {
-    std::vector<SbFrame> found;
-    for (const SbFrame& frame : frames[end]) {
-      if (frame.type() == type) found.push_back(frame);
-    }
-    return found;
-  }
-
- private:
-  struct Wire {
-    bool in_frame = false;
-    SbFrame frame;
-  };
-
-  void cycle() {
-    uint64_t now = bench_.time();
-    for (int end = 0; end < kEnds; end++) {
-      Wire& wire = wire_[end];
-      uint8_t bit = bench_.sideband_tx(end);
-      if (bench_.in_reset(end)) {
-        wire.in_frame = false;
-        continue;
-      }
-      if (!wire.in_frame) {
-        if (bit) continue;
-        wire.in_frame = true;
-        wire.frame = SbFrame();
-        wire.frame.start = now;
-        starts[end]++;
-      }
-      uint64_t clock = now - wire.frame.start;
-      uint64_t index = clock / kSbBitClocks;
-      if (clock % kSbBitClocks == 4 && index >= 1 && index <= 64) wire.frame.message |= static_cast<uint64_t>(bit) << (index - 1);
-      if (clock % kSbBitClocks == 4 && index >= 65 && index <= 72) wire.frame.crc |= static_cast<uint32_t>(bit) << (index - 65);
-      if (clock % kSbBitClocks == 4 && index == 73) wire.frame.stop = bit;
-      if (clock + 1 < kSbFrameClocks) continue;
-      wire.frame.finish = now;
-      frames[end].push_back(wire.frame);
-      wire.in_frame = false;
-    }
-  }
-
-  Bench& bench_;
-  std::array<Wire, kEnds> wire_{};
 };
 
 // DUPLICATES AND REPLAYS
@@ -542,12 +454,6 @@ int test_poison_hold(BenchOptions& options) {
 // propose and a register read queued. The register read must leave last in both rounds. MAP
 // messages of the retrain may come in between, as they belong to the link manager too.
 
-const char* sb_name(int type) {
-  static const char* const names[] = {"type 0", "HELLO", "PARAM", "RETRAIN", "MAP", "CFG propose", "CFG accept",
-                                      "register read", "register write", "register response", "ACK"};
-  return type >= 0 && type <= 10 ? names[type] : "reserved type";
-}
-
 int test_sideband_order(BenchOptions& options) {
   Bench bench(options);
   ApbPair apb(bench);
@@ -612,7 +518,6 @@ int test_sideband_order(BenchOptions& options) {
 // An end sends its own register responses ahead of its own register requests. A's CFG propose is
 // in flight when A queues a remote read and B's remote read of A arrives, so once the propose is
 // acknowledged A holds a response and a request of the same client: the response must leave first.
-constexpr int kSbRegResponse = 9;
 
 int test_response_first(BenchOptions& options) {
   Bench bench(options);
