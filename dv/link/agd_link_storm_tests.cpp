@@ -97,8 +97,16 @@ struct Repair {
   int direction = 0;
   int lane = 0;
   uint64_t cut = 0;
+  uint64_t start = 0;  // the cut, or the last event that started the direction's training again
   uint64_t resumed = 0;
-  bool exempt = false;  // a reset, a lost sideband frame or another retrain trigger meanwhile
+  std::string events;  // other events of the round while it ran
+};
+
+// What the pins and the sideband wires showed, for tracing a repair
+struct Sighting {
+  uint64_t time = 0;
+  int direction = 0;
+  std::string text;
 };
 
 // Channel entry steps of one lane that carried a corrupted word
@@ -140,9 +148,10 @@ class Storm {
   std::array<int, kKinds> count{};
   std::array<int, kTriggers> triggers{};
   uint64_t worst_repair = 0;
-  uint64_t worst_exempt_repair = 0;
+  uint64_t worst_restarted_from_cut = 0;
   int repairs = 0;
-  int exempt_repairs = 0;
+  int restarted_repairs = 0;
+  int missed_repairs = 0;
   int rounds = 0;
 
  private:
@@ -172,6 +181,14 @@ class Storm {
   bool plan_poison(Plan& plan);
   void execute(std::vector<Plan>& group);
   void wait_trigger(Trigger trigger);
+  void mark(const std::string& what, uint64_t restarted);
+  void mark(const std::string& what, const std::function<bool(const Repair&)>& restarts);
+  bool may_align(const Repair& repair, int end) const;
+
+  // TRACE
+  void sight(int direction, const std::string& text);
+  void sideband_frames();
+  void trace(const Repair& repair) const;
 
   // PHY
   void set_fault(int direction, int lane, LaneFault fault);
@@ -213,6 +230,8 @@ class Storm {
   // Round state
   bool reset_round_ = false;
   bool sideband_round_ = false;
+  uint64_t reset_time_ = 0;
+  uint64_t sideband_time_ = 0;
   bool disable_commit_ = false;
   std::vector<Kind> round_kinds_;
   std::vector<Repair> repairs_;
@@ -252,6 +271,14 @@ class Storm {
   std::array<std::array<uint64_t, 8>, kEnds> totals_{};
   uint64_t healthy_lane_errors_ = 0;  // LANE_ERR counts on unharmed lanes across retrains
 
+  // Pins and sideband frames since the last checkpoint
+  std::vector<Sighting> sightings_;
+  std::array<size_t, kEnds> frames_seen_{};
+  std::array<uint64_t, kEnds> drops_seen_{};
+  std::array<uint64_t, kEnds> flips_seen_{};
+  std::array<int, kEnds> ready_seen_{};
+  std::array<uint64_t, kEnds> new_map_time_{};  // last markers of a new map at the transmit pins
+
   // Watchdog
   uint64_t delivered_seen_ = 0;
   uint64_t delivered_time_ = 0;
@@ -269,6 +296,19 @@ Storm::Storm(Bench& bench, ApbPair& apb, StackTracker& tracker, bool resets)
       poisoned_[end] += seen.poisoned;
       repeats_[end] += seen.repeat;
       escalation_flit(seen);
+    });
+    bench.monitor(end).on_unmapped.push_back([this, end](uint64_t) { sight(end, "PRBS at the transmit pins"); });
+    bench.monitor(end).on_marker.push_back([this, end](const MarkerRow& row) {
+      if (row.new_map) {
+        new_map_time_[end] = bench_.time();
+        sight(end, "markers of map epoch " + std::to_string(row.map.epoch) + ", x" + std::to_string(row.map.width));
+      }
+      int ready = row.rx_ready ? row.rx_epoch : -1;
+      if (row.consistent && ready != ready_seen_[end]) {
+        ready_seen_[end] = ready;
+        sight(1 - end, ready < 0 ? std::string("receiver not ready")
+                                 : "receiver ready on epoch " + std::to_string(ready));
+      }
     });
   }
   // The victim of an escalation is a new flit, because the far receiver may already hold a resent one
@@ -335,6 +375,7 @@ void Storm::start_flips(int direction, const std::vector<int>& lanes, int rows) 
 
 // Runs after every clock edge, so anything set here reaches the next channel step
 void Storm::cycle() {
+  sideband_frames();
   for (int end = 0; end < kEnds; end++) {
     if (reset_left_[end] > 0 && --reset_left_[end] == 0) bench_.set_reset(end, false);
     if (ber_left_[end] > 0 && --ber_left_[end] == 0) bench_.channel(end).set_ber(kBer);
@@ -497,12 +538,18 @@ bool Storm::plan_cut(Plan& plan) {
   LaneFault fault = faults[pick(0, 2)];
   planned_[direction] |= 1ull << lane;
   plan.now = [this, direction, lane, fault] {
+    mark("cut of lane " + std::to_string(lane) + " of end " + std::to_string(direction), 1ull << direction);
     set_fault(direction, lane, fault);
     Repair repair;
     repair.direction = direction;
     repair.lane = lane;
     repair.cut = bench_.time();
-    repair.exempt = reset_round_ || sideband_round_;
+    repair.start = repair.cut;
+    if (reset_round_) repair.events = "after a reset in cycle " + std::to_string(reset_time_);
+    if (sideband_round_) {
+      repair.events += std::string(repair.events.empty() ? "" : ", ") + "after a sideband error in cycle " +
+                       std::to_string(sideband_time_);
+    }
     repairs_.push_back(repair);
     bench_.report().note(bench_.time(), "storm: lane %d of end %d cut (fault %d)", lane, direction,
                          static_cast<int>(fault));
@@ -529,6 +576,11 @@ bool Storm::plan_tx_disable(Plan& plan) {
     disable_[end] = mask;
     touched_[0] |= 1ull << lane;
     touched_[1] |= 1ull << lane;
+    uint64_t restarted = 0;
+    for (int direction = 0; direction < kEnds; direction++) {
+      if (bench_.monitor(direction).map().contains(lane)) restarted |= 1ull << direction;
+    }
+    mark("LANE_DISABLE of lane " + std::to_string(lane) + " at end " + std::to_string(end), restarted);
   };
   plan.waves.push_back({write});
   plan.now = [this, end, lane] { bench_.report().note(bench_.time(), "storm: end %d disables lane %d", end, lane); };
@@ -554,8 +606,11 @@ void Storm::plan_width(Plan& plan) {
     write.address = AGD_CTRL;
     write.data = AGD_FIELD_SET(width_code(width), AGD_CTRL_MAX_WIDTH);
     write.done = [this, end, width] {
+      bool changed = std::min(width, kNumLanes) != max_width_[end];
       width_written_[end] = width;
       max_width_[end] = std::min(width, kNumLanes);
+      mark("max_width x" + std::to_string(width) + " at end " + std::to_string(end) + (changed ? "" : ", no change"),
+           changed ? 1ull << (1 - end) : 0);
     };
     wave.push_back(write);
   }
@@ -569,7 +624,10 @@ void Storm::plan_retrain(Plan& plan) {
   std::vector<Write> wave;
   for (int end : {first, 1 - first}) {
     if (end != first && !both) continue;
-    wave.push_back({end, AGD_CMD, AGD_CMD_RETRAIN, nullptr});
+    wave.push_back({end, AGD_CMD, AGD_CMD_RETRAIN, [this, end] {
+                      mark("CMD.retrain at end " + std::to_string(end),
+                           [this, end](const Repair& repair) { return may_align(repair, end); });
+                    }});
   }
   plan.waves.push_back(wave);
 }
@@ -583,6 +641,7 @@ bool Storm::plan_streak(Plan& plan) {
   if (lane < 0) return false;
   int rows = 10 * (kFlitWords / bench_.monitor(direction).map().width) + pick(0, 8);
   plan.now = [this, direction, lane, rows] {
+    mark("CRC streak on lane " + std::to_string(lane) + " of end " + std::to_string(direction), 0);
     start_flips(direction, {lane}, rows);
     if (!flits_both_ways(bench_)) return;
     streak_armed_[direction] = true;
@@ -599,6 +658,7 @@ bool Storm::plan_escalate(Plan& plan) {
   int lane = random_map_lane(direction, bad(direction));
   if (lane < 0) return false;
   plan.now = [this, direction, lane] {
+    mark("escalation on lane " + std::to_string(lane) + " of end " + std::to_string(direction), 0);
     escalating_ = true;
     escalation_direction_ = direction;
     escalation_lane_ = lane;
@@ -667,7 +727,8 @@ bool Storm::plan_reset(Plan& plan) {
     uint64_t enabled = disable_[end];
     disable_[end] = 0;
     for (int direction = 0; direction < kEnds; direction++) maybe_[direction] |= enabled & ~bad(direction);
-    for (Repair& repair : repairs_) repair.exempt = true;
+    reset_time_ = bench_.time();
+    mark("reset of end " + std::to_string(end), 3);
     bench_.report().note(bench_.time(), "storm: end %d reset for %d cycles", end, cycles);
   };
   return true;
@@ -693,12 +754,15 @@ void Storm::plan_sideband(Plan& plan) {
   int type = pick(0, 1) ? kTypes[pick(0, 4)] : -1;
   plan.now = [this, wire, type] {
     sideband_round_ = true;
+    sideband_time_ = bench_.time();
     if (type < 0) {
       bench_.sideband(wire).flip_next();
     } else {
       bench_.sideband(wire).drop_type = type;
     }
-    for (Repair& repair : repairs_) repair.exempt = true;
+    mark(type < 0 ? "bit flip on the sideband of end " + std::to_string(wire)
+                  : "drop of the next type " + std::to_string(type) + " frame of end " + std::to_string(wire),
+         0);
   };
 }
 
@@ -720,15 +784,8 @@ void Storm::execute(std::vector<Plan>& group) {
   for (Plan& plan : group) {
     if (plan.reset_end >= 0) reset[plan.reset_end] = true;
   }
-  // A further retrain trigger while a repair runs restarts it, so that repair no longer measures
-  // the repair alone
   for (Plan& plan : group) {
-    bool retrains = plan.kind == kCut || plan.kind == kTxDisable || plan.kind == kWidth || plan.kind == kRetrain ||
-                    plan.kind == kStreak || plan.kind == kEscalate;
-    if (!retrains) continue;
-    for (Repair& repair : repairs_) {
-      if (!repair.resumed) repair.exempt = true;
-    }
+    if (plan.kind == kStacks || plan.kind == kBerRise || plan.kind == kPoison) mark(kKindNames[plan.kind], 0);
   }
   for (Plan& plan : group) {
     if (plan.now && plan.reset_end < 0) plan.now();
@@ -777,6 +834,54 @@ void Storm::execute(std::vector<Plan>& group) {
   planned_.fill(0);
 }
 
+// An event while repairs run. One that the specification says starts the training of a direction
+// again (a reset, another lane lost, a new width limit, CMD.retrain in ALIGN) restarts the clock of
+// that direction's repairs, and anything else leaves them held to the target from the cut. A width
+// change or a lane disable restarts the clock also while the direction already trains, because the
+// specification does not say whether training takes them in or starts again.
+void Storm::mark(const std::string& what, uint64_t restarted) {
+  mark(what, [restarted](const Repair& repair) { return ((restarted >> repair.direction) & 1u) != 0; });
+}
+
+void Storm::mark(const std::string& what, const std::function<bool(const Repair&)>& restarts) {
+  for (Repair& repair : repairs_) {
+    if (repair.resumed) continue;
+    bool restart = restarts(repair);
+    if (restart) repair.start = bench_.time();
+    if (!repair.events.empty()) repair.events += ", ";
+    repair.events += what + " in cycle " + std::to_string(bench_.time()) + (restart ? " (restarts)" : "");
+  }
+}
+
+// Whether one end of a repaired direction can be in ALIGN, where CMD.retrain starts the training
+// again. A transmitter is in ALIGN from the markers of the new map at its pins to the resumed
+// traffic. A receiver can be there no earlier than the PRBS test after the far end acknowledged its
+// RETRAIN (16 clocks of lock and 512 of counting), and it is taken to be there from then on, which
+// is generous while it still waits for lock.
+bool Storm::may_align(const Repair& repair, int end) const {
+  constexpr uint64_t kTrainMin = 16 + 512;
+  if (end == repair.direction) return new_map_time_[end] >= repair.cut;
+  SidebandWire& request_wire = bench_.sideband(end);
+  SidebandWire& ack_wire = bench_.sideband(repair.direction);
+  uint64_t request_offset = bench_.time() - request_wire.steps();
+  uint64_t ack_offset = bench_.time() - ack_wire.steps();
+  std::vector<uint64_t> tags;
+  for (size_t i = frames_seen_[end]; i < request_wire.frames.size(); i++) {
+    uint64_t message = request_wire.frames[i].first;
+    uint64_t time = request_wire.frames[i].second + request_offset;
+    if (time >= repair.cut && static_cast<int>(message & 0xfu) == kSbRetrain) tags.push_back((message >> 4) & 0xfu);
+  }
+  for (size_t i = frames_seen_[repair.direction]; i < ack_wire.frames.size(); i++) {
+    uint64_t message = ack_wire.frames[i].first;
+    uint64_t time = ack_wire.frames[i].second + ack_offset;
+    bool ack = time >= repair.cut && static_cast<int>(message & 0xfu) == kSbAck;
+    if (ack && std::find(tags.begin(), tags.end(), (message >> 8) & 0xfu) != tags.end()) {
+      return bench_.time() >= time + kTrainMin;
+    }
+  }
+  return false;
+}
+
 void Storm::wait_trigger(Trigger trigger) {
   triggers[trigger]++;
   switch (trigger) {
@@ -809,6 +914,60 @@ void Storm::wait_trigger(Trigger trigger) {
     }
     default:
       break;
+  }
+}
+
+// TRACE
+void Storm::sight(int direction, const std::string& text) { sightings_.push_back({bench_.time(), direction, text}); }
+
+void Storm::sideband_frames() {
+  for (int wire = 0; wire < kEnds; wire++) {
+    SidebandWire& sideband = bench_.sideband(wire);
+    if (sideband.frames_dropped != drops_seen_[wire]) {
+      drops_seen_[wire] = sideband.frames_dropped;
+      sight(wire, "sideband frame dropped on its CRC");
+    }
+    if (sideband.flips != flips_seen_[wire]) {
+      flips_seen_[wire] = sideband.flips;
+      sight(wire, "sideband bit flipped");
+    }
+  }
+}
+
+// The pins and both sideband wires from a little before the cut to the resumed traffic. Frames are
+// stamped with the cycle their last message bit entered the wire.
+void Storm::trace(const Repair& repair) const {
+  static const char* const kTypes[16] = {"type 0", "HELLO", "PARAM", "RETRAIN", "MAP", "CFG propose", "CFG accept",
+                                         "register read", "register write", "register response", "ACK", "type 11",
+                                         "type 12", "type 13", "type 14", "type 15"};
+  uint64_t from = repair.cut > 1200 ? repair.cut - 1200 : 0;
+  uint64_t to = repair.resumed ? repair.resumed : bench_.time();
+  std::vector<std::pair<uint64_t, std::string>> lines;
+  for (const Sighting& sighting : sightings_) {
+    if (sighting.time < from || sighting.time > to) continue;
+    lines.emplace_back(sighting.time, "direction of end " + std::to_string(sighting.direction) + ": " + sighting.text);
+  }
+  for (int wire = 0; wire < kEnds; wire++) {
+    SidebandWire& sideband = bench_.sideband(wire);
+    uint64_t offset = bench_.time() - sideband.steps();
+    for (size_t i = frames_seen_[wire]; i < sideband.frames.size(); i++) {
+      uint64_t message = sideband.frames[i].first;
+      uint64_t time = sideband.frames[i].second + offset;
+      if (time < from || time > to) continue;
+      int type = static_cast<int>(message & 0xfu);
+      std::string text = "sideband of end " + std::to_string(wire) + ": " + kTypes[type] + " tag " +
+                         std::to_string((message >> 4) & 0xfu);
+      if (type == kSbAck) text += ", acknowledges tag " + std::to_string((message >> 8) & 0xfu);
+      if (type == kSbRetrain) {
+        text += ", far_rx " + std::to_string((message >> 16) & 1u) + " far_tx " + std::to_string((message >> 17) & 1u);
+      }
+      lines.emplace_back(time, text);
+    }
+  }
+  std::stable_sort(lines.begin(), lines.end(),
+                   [](const auto& left, const auto& right) { return left.first < right.first; });
+  for (const auto& [time, text] : lines) {
+    std::printf("[%8llu]   %s\n", static_cast<unsigned long long>(time), text.c_str());
   }
 }
 
@@ -1208,29 +1367,36 @@ void Storm::baseline() {
     }
   }
   poisons_.clear();
+  sightings_.clear();
+  for (int wire = 0; wire < kEnds; wire++) frames_seen_[wire] = bench_.sideband(wire).frames.size();
 }
 
 void Storm::checkpoint(bool last) {
   bool settled = settle();
 
-  // Repair times, against the target unless a reset, a lost sideband frame or another retrain
-  // trigger came while the repair ran
+  // Repair times against the target, from the cut or from the last restart. A miss is printed with
+  // its trace and fails the test at the end, so the storm goes on.
   for (const Repair& repair : repairs_) {
-    uint64_t cycles = repair.resumed ? repair.resumed - repair.cut : kRepairGiveUp;
-    bench_.report().note(bench_.time(), "storm: lane %d of end %d repaired in %llu cycles%s", repair.lane,
-                         repair.direction, static_cast<unsigned long long>(cycles), repair.exempt ? " (exempt)" : "");
-    if (repair.exempt) {
-      exempt_repairs++;
-      worst_exempt_repair = std::max(worst_exempt_repair, cycles);
-      continue;
-    }
+    uint64_t from_cut = repair.resumed ? repair.resumed - repair.cut : kRepairGiveUp;
+    uint64_t cycles = repair.resumed ? repair.resumed - repair.start : kRepairGiveUp;
+    bool restarted = repair.start != repair.cut;
     repairs++;
     worst_repair = std::max(worst_repair, cycles);
-    if (cycles > kRepairTarget) {
-      bench_.report().error(bench_.time(), "storm round %d: lane %d of end %d cut in cycle %llu, traffic resumed on a "
-                            "spare after %llu cycles", rounds, repair.lane, repair.direction,
-                            static_cast<unsigned long long>(repair.cut), static_cast<unsigned long long>(cycles));
+    if (restarted) {
+      restarted_repairs++;
+      worst_restarted_from_cut = std::max(worst_restarted_from_cut, from_cut);
     }
+    std::printf("[%8llu] storm round %d: lane %d of end %d cut in cycle %llu, traffic resumed on a spare %llu cycles "
+                "later%s%s%s\n", static_cast<unsigned long long>(bench_.time()), rounds, repair.lane, repair.direction,
+                static_cast<unsigned long long>(repair.cut), static_cast<unsigned long long>(from_cut),
+                restarted ? (", " + std::to_string(cycles) + " after the restart").c_str() : "",
+                repair.events.empty() ? "" : "; ", repair.events.c_str());
+    if (cycles > kRepairTarget) {
+      missed_repairs++;
+      std::printf("[%8llu] storm round %d: repair over %llu cycles\n", static_cast<unsigned long long>(bench_.time()),
+                  rounds, static_cast<unsigned long long>(kRepairTarget));
+    }
+    if (cycles > kRepairTarget || !repair.events.empty()) trace(repair);
   }
   repairs_.clear();
 
@@ -1326,11 +1492,14 @@ int storm_test(BenchOptions& options, const char* name, bool resets, uint64_t bu
   }
 
   if (storm.repairs) {
+    std::printf("storm: %d repairs, %d restarted, %d over the target\n", storm.repairs, storm.restarted_repairs,
+                storm.missed_repairs);
     bench.report().measure("storm_repair_worst", static_cast<double>(storm.worst_repair), "cycles", "<= 5000",
                            storm.worst_repair <= kRepairTarget);
   }
-  if (storm.exempt_repairs) {
-    bench.report().figure("storm_repair_exempt_worst", static_cast<double>(storm.worst_exempt_repair), "cycles");
+  if (storm.restarted_repairs) {
+    bench.report().figure("storm_repair_restarted_from_cut", static_cast<double>(storm.worst_restarted_from_cut),
+                          "cycles");
   }
   if (tracker.epoch_errors()) bench.report().error(bench.time(), "epoch order broken at the pins");
   return bench.finish(name);
