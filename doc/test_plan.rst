@@ -766,12 +766,15 @@ Default configuration
        random events that follow each other in the same cycle, within 400 cycles, or inside a repair, a
        stack drain or a replay, each round closed by a checkpoint (see Storms); a drain at the end
      - invariants 1 to 3 under overlapping reconfigurations, repair target, counters against the PHY model
-     - passes at seeds 1 to 10 (1 to 3 in ``make test``), 15 to 18 rounds each; the worst checked repair is
-       4,753 cycles (seed 3)
+     - passes at seeds 1 to 7 (1 to 3 in ``make test``), 15 to 18 rounds each, with repairs timed as in
+       Storms; the worst repair is 4,829 cycles (seed 4); fails at seed 8 on a lost MAP (5,404 cycles, see
+       Storms); seeds 9 and 10 passed under the old exemptions and were not run again
    * - ``storm_reset``
      - ``storm_reconfig`` with a reset of one adapter for 20 to 60 cycles among the events
      - the same across link resets
-     - passes at seeds 1 to 10 (1 to 3 in ``make test``); the worst checked repair is 4,549 cycles (seed 2)
+     - passes at seeds 1 to 4 and 6 to 8 (1 to 3 in ``make test``) with repairs timed as in Storms; the worst
+       repair is 4,549 cycles (seed 2); fails at seed 5 on a reset during a repair (7,844 cycles from the reset,
+       see Storms); seeds 9 and 10 passed under the old exemptions and were not run again
    * - ``storm_align_retrain``
      - saturated both ways; the lane carrying logical lane 2 of A to B cut (valid low), and CMD.retrain at A
        20 cycles after A's pins show the repaired map in ALIGN, before B's ready reaches A (A's STATUS must
@@ -1446,11 +1449,203 @@ must read 0. At the end every lane is mended, every stack enabled and every mess
 delivery, credit, replay, map-agreement, stack and AXI4 checks of the bench run over the whole test,
 and so does the watchdog of ``soak_mixed``.
 
-A repair is checked against the 5,000-cycle target only when nothing else could restart it. A repair
-that a reset, a sideband error or another retrain trigger of the round (cut, lane disable, width,
-retrain, CRC streak, escalation) overlaps is printed as ``storm_repair_exempt_worst`` instead. Such a
-trigger retrains the direction again, as the specification allows, and the repair then takes a
-second retrain.
+Every lane cut starts a repair, which is timed from the cut to the arrival at the far pins of the
+first sequenced flit striped without the lane and held to the 5,000-cycle target. Another event of
+the round that meets a running repair is sorted by what the specification says it does to the
+repaired direction:
+
+- A reset of either end, a cut of a second lane of the direction, a LANE_DISABLE of a lane in the
+  direction's map at the pins, a new effective max_width at the receiving end and CMD.retrain at an
+  end whose side of the direction can be in ALIGN start the training of the direction again. The
+  repair is then timed from that event.
+- Every other event only delays the repair, which stays timed from the cut. These are a flipped or
+  dropped sideband frame, a commit, a poison, a burst of bit errors, a CRC streak, an escalation,
+  CMD.retrain while the direction trains or before its transmitter reaches ALIGN, and every event on
+  the other direction.
+
+The bench takes a transmitter to be in ALIGN once the markers of a new map appear at its pins, and
+a receiver from 528 cycles (the shortest PRBS test) after the far end acknowledged its RETRAIN. A
+width change or a lane disable restarts the clock even while the direction already trains, because
+the specification does not say whether the training in progress takes it in, so those repairs are
+timed generously. Each repair is printed with the events that met it, and a repair that another
+event met or that missed the target is also printed with a trace of the pins and both sideband
+wires. A miss fails the test through ``storm_repair_worst`` at the end of the run, so the storm goes
+on. ``storm_repair_restarted_from_cut`` prints the longest restarted repair from its first cut and
+has no target.
+
+The old rule left out of the target every repair that another retrain trigger, a reset or a
+sideband event met. We ran both storm tests at seeds 1 to 8 in the default bench with the new
+measure, with the binary of the ``link`` bench and the arguments that ``make test`` gives it. The
+runs had 63 repairs, and 28 of them met another event. The 20 that the old rule left out are below
+(A is end 0, B end 1). The other 8 met a commit, a poison, or a width change, lane disable or
+CMD.retrain written in the cycle of the cut, and they were held to the target before as they are
+now.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, seed, round
+     - Cut (lane, transmitting end, cycle)
+     - Events that met it
+     - Cycles from the cut
+     - Cycles from the restart
+     - Class
+   * - ``storm_reconfig`` 1, 10
+     - 31, B, 83,418
+     - poison, then CMD.retrain at B 151 cycles after the cut, before B's transmitter reached ALIGN
+     - 3,360
+     -
+     - delay only
+   * - ``storm_reconfig`` 4, 15
+     - 2, B, 132,029
+     - CMD.retrain at A about 160 cycles before the cut, max_width x8 at B (A to B) 797 cycles after it
+     - 4,829
+     -
+     - other direction
+   * - ``storm_reconfig`` 6, 7
+     - 16, A, 64,518
+     - max_width x8 at both ends 114 cycles later, LANE_DISABLE at B of a lane of the A to B map 1,966 cycles after the cut
+     - 3,313
+     - 1,347
+     - restart
+   * - ``storm_reconfig`` 6, 15
+     - 5, B, 145,512
+     - commit, then CMD.retrain at B 163 cycles after the cut, before B's transmitter reached ALIGN
+     - 4,062
+     -
+     - delay only
+   * - ``storm_reconfig`` 7, 13
+     - 0, A, 105,045
+     - LANE_DISABLE at B of a lane of B to A 3,154 cycles later
+     - 3,254
+     -
+     - other direction
+   * - ``storm_reconfig`` 7, 14
+     - 14, B, 115,645
+     - a bit of B's sideband flipped 316 cycles before the cut, on no frame, max_width x32 at B (A to B)
+     - 3,197
+     -
+     - delay only
+   * - ``storm_reconfig`` 8, 7
+     - 27, A, 66,025
+     - B's next MAP dropped, which was the MAP of the repair, sent again 2,202 cycles later
+     - 5,404
+     -
+     - delay only, misses the target
+   * - ``storm_reconfig`` 8, 11
+     - 4, A, 102,802
+     - LANE_DISABLE at A 177 cycles before the cut had started a retrain of A to B, B's MAP dropped and sent again 2,398 cycles later
+     - 4,359
+     -
+     - delay only
+   * - ``storm_reset`` 1, 1
+     - 29, B, 10,383
+     - A's next ACK to be dropped, none dropped before the traffic resumed
+     - 3,219
+     -
+     - delay only
+   * - ``storm_reset`` 1, 3
+     - 27, B, 29,614
+     - a reset of A 4,000 cycles before, with PARAM still running, max_width x8 at A and x16 at B
+     - 3,271
+     - 2,854
+     - restart
+   * - ``storm_reset`` 1, 16
+     - 1, A, 146,199
+     - CMD.retrain at A 890 cycles later, with A's transmitter in TRAIN
+     - 3,855
+     -
+     - delay only
+   * - ``storm_reset`` 2, 11
+     - 3, B, 123,301
+     - B's next MAP to be dropped, while the repair needed A's MAP
+     - 3,217
+     -
+     - delay only
+   * - ``storm_reset`` 3, 3
+     - 5, A, 28,466
+     - lane 1 of A to B cut 2,925 cycles later, as A's transmitter entered ALIGN
+     - 6,665
+     - 3,740
+     - restart
+   * - ``storm_reset`` 3, 14
+     - 15, A, 133,929
+     - a bit of A's sideband flipped 240 cycles before the cut, on no frame, poison
+     - 3,237
+     -
+     - delay only
+   * - ``storm_reset`` 4, 12
+     - 17, A, 117,379
+     - max_width x16 at B 105 cycles later
+     - 4,157
+     - 4,052
+     - restart
+   * - ``storm_reset`` 5, 13
+     - 4, A, 107,970
+     - escalation on B to A 148 cycles later
+     - 3,239
+     -
+     - other direction
+   * - ``storm_reset`` 5, 17
+     - 0, B, 147,828
+     - poison, and a reset of B 2,877 cycles later as A's MAP for the repair arrived
+     - 10,721
+     - 7,844
+     - restart, misses the target
+   * - ``storm_reset`` 6, 10
+     - 32, B, 79,293
+     - lane 21 of B to A cut 297 cycles later
+     - 3,218
+     - 2,921
+     - restart
+   * - ``storm_reset`` 8, 5
+     - 29, B, 49,463
+     - max_width x16 at A 4 cycles later, lane 16 of B to A cut 132 cycles after the first
+     - 3,201
+     - 3,069
+     - restart
+   * - ``storm_reset`` 8, 7
+     - 20, A, 68,644
+     - a commit at both ends just before the cut, whose CFG propose frames went out ahead of RETRAIN, A's next CFG accept to be dropped, none dropped before the traffic resumed
+     - 4,086
+     -
+     - delay only
+
+The worst repair by the new measure is 4,829 cycles (``storm_reconfig`` seed 4) in every run except
+two that miss the target, ``storm_reset`` at seed 5 with 7,844 cycles and ``storm_reconfig`` at
+seed 8 with 5,404. In the suite seeds the worst is 4,753 cycles (``storm_reconfig`` seed 3). Of the
+20 exemptions only the reset at seed 5 and the lost MAP at seed 8 covered a repair over the target.
+The others were not needed, because those repairs meet 5,000 cycles from the cut or from their
+restart.
+
+Three kinds of event can keep a repair from the target by the specification's own figures, so the
+target cannot be met there whatever the design does:
+
+- A reset of one end while a lane is cut. After the reset the wire idles for one slot (600 cycles),
+  and the reset end's HELLO and PARAM each take a 592-cycle frame and a 592-cycle ACK with one
+  message in flight, so PARAM completes no earlier than 2,968 cycles after the reset ends. In TRAIN
+  the receiver of the cut direction then waits the PRBS test time plus the sideband timeout for a
+  lock that a cut lane never reaches (512 + 1,600 cycles), counts for 512 cycles and sends MAP (592),
+  which is at least 6,184 cycles before ALIGN. In ``storm_reset`` seed 5 round 17, B was reset in
+  cycle 150,705, the last ACK of PARAM went out near cycle 154,854, A's MAP for B to A followed near
+  158,118 and the traffic resumed in cycle 158,549. A lane cut during the bring-up that follows a
+  reset is in the same position, and it is still timed from the cut.
+- A lost RETRAIN, ACK of the RETRAIN or MAP. The sender repeats it after the sideband timeout, which
+  adds at least 1,600 + 592 = 2,192 cycles. A repair of a cut lane takes at least 2,816 cycles of its
+  own at zero channel delay (8 failed flits at x32, the three frames of 592 cycles, 512 cycles of
+  waiting for lock and 512 of counting), and 3,116 with the bench's 100-cycle channel, so one such
+  loss gives at least 5,008 cycles (5,308 in the bench). In ``storm_reconfig`` seed 8 round 7, B's
+  MAP for the repair was dropped and sent again 2,202 cycles later, and the repair took 5,404
+  cycles.
+- A retrain of the other direction. A transmitter leaves ALIGN only on the receiver's ready, which
+  travels in the markers and trailers of the other direction, and that direction carries PRBS while
+  it trains. A cut of the other direction at the moment the repaired receiver aligns (about 2,950
+  cycles after the first cut by the figures above) holds the ready until the other direction's MAP
+  (its RETRAIN, ACK and MAP frames and 1,024 cycles of PRBS test, 2,800 cycles), so the repair
+  resumes after about 5,950 cycles in the bench and 5,650 at zero channel delay. In
+  ``storm_reconfig`` seed 4 round 15, a max_width write at B retrained A to B just as A aligned on
+  the repaired map of B to A, the ready reached B about 1,700 cycles late and the repair took 4,829
+  cycles.
 
 We do not check LANE_ERR of unharmed lanes in a window in which their direction retrained, and print
 their sum instead. Over seeds 1 to 10 it was 69 to 2,565 per run in the default bench and at most 61
@@ -1550,10 +1745,10 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 5,000 cycles
      - 3,279
      - ``soak_mixed``
-   * - worst repair of a lane cut in the storms with no other retrain trigger, reset or lost sideband frame
-       while it ran, seeds 1 to 10
+   * - worst repair of a lane cut in the storms, timed from the cut or from an event that restarts the
+       training (see Storms), seeds 1 to 8
      - at most 5,000 cycles
-     - 4,753
+     - 4,829, and 7,844 and 5,404 in the two runs that miss
      - ``storm_reconfig``, ``storm_reset``
    * - small configuration: payload, no errors, A to B and B to A
      - none

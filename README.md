@@ -273,9 +273,17 @@ Weaknesses known without a failing test:
   receive buffer's proof covers.
 - Before placement the `link_flush` net is one INVx1 driving 42 loads across ten units (345 ps
   slew), which makes every path from it look slower in `make synth-hier`.
-- In the storm tests, repairs that another event (a reset, a sideband error, a second cut)
-  restarts are not held to the 5,000-cycle target; the longest such repair was 10,926 cycles.
-  The worst repair held to it was 4,753 cycles (`storm_reconfig` seed 3).
+- In the storm tests, a repair that another event meets is timed from the last event that the
+  specification says starts the training of its direction again (a reset, a second lane of the
+  direction cut or disabled, a new max_width at the receiving end, CMD.retrain in ALIGN), and from
+  the cut otherwise. By the specification's own figures three kinds of event keep a repair above
+  5,000 cycles. A reset of one end while a lane is cut needs at least 6,184 cycles of bring-up after
+  the reset ends, a lost RETRAIN, ACK or MAP frame gives at least 5,008 cycles, and a retrain of the
+  other direction that starts as the repaired receiver aligns gives about 5,650. Outside the suite
+  seeds, `storm_reset` seed 5 fails on the first (7,844 cycles after the reset) and `storm_reconfig`
+  seed 8 on the second (5,404 cycles). The worst repair at the suite seeds is 4,753 cycles
+  (`storm_reconfig` seed 3). A width change or a lane disable restarts the clock even while the
+  direction already trains, which the specification leaves open.
 - `agd_packer_alloc` in the small configuration keeps only 69.5 ps of setup at WC after
   routing (`make pnr PNR_TOP=agd_packer_alloc`, RTL of `dc9ea48`, before the 8-beat rules of the
   packer, which were not laid out), on a port-to-port path from `credit_avail`
