@@ -1097,9 +1097,10 @@ expected at x8.
      - as in the default bench; at most one lane of a direction is cut or disabled at once, because the
        one spare is all the build has, and every width written caps at x8
      - invariants 1 to 3 under overlapping reconfigurations
-     - ``storm_reconfig`` passes at seeds 1 to 10 and ``storm_reset`` at seeds 2 to 10 (seeds 1 and 2 of both
-       in ``make test``); ``storm_reset`` at seed 1 and the two directed tests fail on the cases in Known
-       failures; the worst checked repair is 4,355 cycles (``storm_reset`` seed 4)
+     - with repairs timed as in Storms, at seeds 1 to 8 (1 and 2 in ``make test``): ``storm_reconfig`` passes
+       at seeds 1 to 7 and ``storm_reset`` at seeds 1, 5, 7 and 8, and the worst repair of those runs is 4,212
+       cycles (``storm_reconfig`` seed 4); ``storm_reset`` at seed 2 is in the known-issues file, and it and
+       the other failing runs miss the repair target on the cases of Storms
    * - ``down_sideband_reset``, ``down_sideband_train``, ``down_sideband_retrain``, ``down_reset_in_retrain``,
        ``down_reset_in_align``, ``lane_disable_in_align``
      - as in the default bench; the lane disabled in ALIGN is replaced by the one spare
@@ -1647,6 +1648,22 @@ target cannot be met there whatever the design does:
   the repaired map of B to A, the ready reached B about 1,700 cycles late and the repair took 4,829
   cycles.
 
+The small bench meets all three. We ran both storm tests of ``link_small`` at seeds 1 to 8 with the
+binary that ``make test`` builds, through ``dv/run_tests.sh``. The 69 repairs include 9 over the
+target in 5 runs, and each is one of the cases above:
+
+- a lane cut 145 to 391 cycles after a reset, during the bring-up, in ``storm_reset`` seeds 3, 4 (twice)
+  and 6 (6,943 to 8,012 cycles from the cut);
+- a reset of A 3,106 cycles after a cut, in ``storm_reset`` seed 6 (7,820 cycles from the reset and
+  10,926 from the cut, the longest repair that the old rule left out);
+- a lost RETRAIN or ACK of the RETRAIN, sent again about 2,200 cycles later, in ``storm_reset`` seed 4
+  (5,385 cycles) and ``storm_reconfig`` seed 8 (5,450);
+- a cut of the other direction while the repaired direction waits in ALIGN, in ``storm_reset`` seed 2
+  (6,175 cycles, with a commit's CFG propose ahead of the RETRAIN as well) and seed 6 (5,370).
+
+``link_small`` ``storm_reset`` seed 2 is in the suite and now fails, and the known-issues file gives
+its trace. The other four runs are outside the suite.
+
 We do not check LANE_ERR of unharmed lanes in a window in which their direction retrained, and print
 their sum instead. Over seeds 1 to 10 it was 69 to 2,565 per run in the default bench and at most 61
 in the small one. In the runs we traced, a spare of the small build counted 3 errors for each marker
@@ -1770,9 +1787,9 @@ reconfiguration. Sinks are always ready, so a gap comes from the link alone.
      - at most 64 cycles
      - 1 or less for every stack
      - ``link_small`` ``reconfig_stall_axi``
-   * - small configuration: worst repair of a lane cut in the storms, as above, seeds 1 to 10
+   * - small configuration: worst repair of a lane cut in the storms, as above, seeds 1 to 8
      - at most 5,000 cycles
-     - 4,355
+     - 4,212 in the 11 runs that pass, up to 8,012 in the 5 that miss (see Storms)
      - ``link_small`` ``storm_reconfig``, ``storm_reset``
 
 A lane cut alone is repaired in the soak in 3,220 to 3,279 cycles over seeds 1

@@ -256,7 +256,7 @@ each (`agd_coh_port`, `agd_crc_chk`, `agd_lane_dist` and `agd_link_mgr` among th
 ## Known issues
 
 Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI.
-No test is listed at present.
+`link_small:storm_reset:2` is listed at present (see the storm repairs below).
 
 Weaknesses known without a failing test:
 
@@ -279,11 +279,14 @@ Weaknesses known without a failing test:
   the cut otherwise. By the specification's own figures three kinds of event keep a repair above
   5,000 cycles. A reset of one end while a lane is cut needs at least 6,184 cycles of bring-up after
   the reset ends, a lost RETRAIN, ACK or MAP frame gives at least 5,008 cycles, and a retrain of the
-  other direction that starts as the repaired receiver aligns gives about 5,650. Outside the suite
-  seeds, `storm_reset` seed 5 fails on the first (7,844 cycles after the reset) and `storm_reconfig`
-  seed 8 on the second (5,404 cycles). The worst repair at the suite seeds is 4,753 cycles
-  (`storm_reconfig` seed 3). A width change or a lane disable restarts the clock even while the
-  direction already trains, which the specification leaves open.
+  other direction that starts as the repaired receiver aligns gives about 5,650. A lane cut during
+  the bring-up after a reset is in the same position as a reset. `link_small:storm_reset:2` fails in
+  the suite on the third case (6,175 cycles). Outside the suite seeds, `storm_reset` seed 5 fails on
+  a reset (7,844 cycles after it) and `storm_reconfig` seed 8 on a lost MAP (5,404 cycles), and in
+  the small bench five of the 16 runs at seeds 1 to 8 fail on these cases. The worst repair at the
+  suite seeds of the default bench is 4,753 cycles (`storm_reconfig` seed 3). A width change or a
+  lane disable restarts the clock even while the direction already trains, which the specification
+  leaves open.
 - `agd_packer_alloc` in the small configuration keeps only 69.5 ps of setup at WC after
   routing (`make pnr PNR_TOP=agd_packer_alloc`, RTL of `dc9ea48`, before the 8-beat rules of the
   packer, which were not laid out), on a port-to-port path from `credit_avail`
