@@ -1948,7 +1948,10 @@ directions in TRAIN and ALIGN (``sw_retrain_rx_align``,
 ``sw_retrain_tx_align``, ``sw_retrain_tx_train``), with expected values from
 Map change, repair and retrain. All three failed at seed 1 in both benches
 before the fix of finding 45 of the design review, and pass with it, as do
-the directed storm tests and the storm tests at every seed of the suite.
+the directed storm tests and the storm tests at every seed of the suite under
+the old repair exemptions. With repairs timed as in Storms, ``link_small``
+``storm_reset`` at seed 2 misses the repair target on a cut of the other
+direction and is in the known-issues file.
 
 The storms also showed two false reports of the bench, both fixed. The AXI4 scoreboard counted a
 write whose AW the surviving end took in the cycles between its link up and the monitor's lock on
