@@ -1648,8 +1648,8 @@ target cannot be met there whatever the design does:
   the repaired map of B to A, the ready reached B about 1,700 cycles late and the repair took 4,829
   cycles.
 
-The small bench meets all three. We ran both storm tests of ``link_small`` at seeds 1 to 8 with the
-binary that ``make test`` builds, through ``dv/run_tests.sh``. The 69 repairs include 9 over the
+The small bench runs into all three. We ran both storm tests of ``link_small`` at seeds 1 to 8
+through the test runner of ``make test``. The 69 repairs include 9 over the
 target in 5 runs, and each is one of the cases above:
 
 - a lane cut 145 to 391 cycles after a reset, during the bring-up, in ``storm_reset`` seeds 3, 4 (twice)
