@@ -261,7 +261,7 @@ reaches its data lines, and 16 other modules have one row each (`agd_coh_port`, 
 ## Known issues
 
 Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI.
-No test is listed at present.
+`link_small:storm_reset:2` is listed at present (see the storm repairs below).
 
 Weaknesses known without a failing test:
 
@@ -274,9 +274,20 @@ Weaknesses known without a failing test:
   checked as PRBS, and the first word after that marker run then counts one error.
 - Before placement the `link_flush` net is one INVx1 driving 42 loads across ten units (345 ps
   slew), which makes every path from it look slower in `make synth-hier`.
-- In the storm tests, repairs that another event (a reset, a sideband error, a second cut)
-  restarts are not held to the 5,000-cycle target; the longest such repair was 10,926 cycles.
-  The worst repair held to it was 4,753 cycles (`storm_reconfig` seed 3).
+- In the storm tests, a repair that another event meets is timed from the last event that the
+  specification says starts the training of its direction again (a reset, a second lane of the
+  direction cut or disabled, a new max_width at the receiving end, CMD.retrain in ALIGN), and from
+  the cut otherwise. By the specification's own figures three kinds of event keep a repair above
+  5,000 cycles. A reset of one end while a lane is cut needs at least 6,184 cycles of bring-up after
+  the reset ends, a lost RETRAIN, ACK or MAP frame gives at least 5,008 cycles, and a retrain of the
+  other direction that starts as the repaired receiver aligns gives about 5,650. A lane cut during
+  the bring-up after a reset is in the same position as a reset. `link_small:storm_reset:2` fails in
+  the suite on the third case (6,175 cycles). Outside the suite seeds, `storm_reset` seed 5 fails on
+  a reset (7,844 cycles after it) and `storm_reconfig` seed 8 on a lost MAP (5,404 cycles), and in
+  the small bench five of the 16 runs at seeds 1 to 8 fail on these cases. The worst repair at the
+  suite seeds of the default bench is 4,753 cycles (`storm_reconfig` seed 3). A width change or a
+  lane disable restarts the clock even while the direction already trains, which the specification
+  leaves open.
 - `agd_packer_alloc` in the small configuration keeps only 69.5 ps of setup at WC after
   routing (`make pnr PNR_TOP=agd_packer_alloc`, RTL of `dc9ea48`, before the 8-beat rules of the
   packer, which were not laid out), on a port-to-port path from `credit_avail`
