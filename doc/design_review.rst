@@ -709,13 +709,20 @@ The last column names the test or run that covers each finding.
        retrains again at its alignment timeout, and one command costs two
        epoch steps and several thousand cycles.
      - high (hang)
-     - A MAP that reaches a transmit direction still waiting for the ACK of
-       its own request ends the wait. The direction enters ALIGN on it,
-       because the map was computed from its own PRBS, and the later ACK
-       changes nothing. The specification also says what a retrained
-       transmitter sends before the ACK (PRBS at once, after the retrain
-       rows when it leaves ACTIVE).
-     - none yet
+     - The design already does this. A transmit direction in RETRAIN that
+       receives a MAP enters ALIGN on it whether or not the ACK of its own
+       request has come, and in ALIGN the later ACK changes nothing. Map
+       change, repair and retrain now states the rule, and says that a
+       retrained transmitter sends PRBS from the cycle it enters RETRAIN, after
+       its two retrain rows when it leaves ACTIVE.
+     - ``link_mgr:sw_retrain_cross_lost`` in both link manager benches (CMD
+       ``retrain`` at both ends in one cycle with every direction ACTIVE and
+       B's ``SbRetrain`` corrupted once on the wire: B's transmitter enters
+       ALIGN once, from RETRAIN on A's MAP, both ends count 2 retrains and each
+       epoch moves by 1) passes at seed 1. The link tests
+       ``review_retrain_cross``, ``review_retrain_cross_lost_a`` and
+       ``review_retrain_cross_clean`` cover the case at the top and were not
+       run with this change.
 
    * - 47
      - B lowers ``max_width`` and A's transmitter enters ALIGN on B's new

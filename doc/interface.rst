@@ -776,6 +776,14 @@ receiver enters RETRAIN on them, so it never frames a PRBS row as a flit. The
 ``SbRetrain`` that follows still goes out, and it is what starts the retrain
 when the retrain rows are lost.
 
+A transmit direction sends PRBS from the cycle it enters RETRAIN, after its
+two retrain rows when it leaves ACTIVE, also while it waits for the ACK of
+its own request. A MAP that reaches it in that wait ends the wait. The
+direction enters ALIGN on that map, which the far receiver computed from this
+PRBS, and the ACK that follows changes nothing. This happens when the far
+receive direction retrained at the same time, for example on CMD ``retrain``
+at both ends, and the own request needed a retransmission.
+
 Each ``SbRetrain`` names the directions it asks for, and ``tx_epoch`` gives
 the epoch of the sending end's transmit map when the retrain was triggered.
 The receiving end takes a request for its receive direction only while that

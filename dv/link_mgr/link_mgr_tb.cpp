@@ -1177,6 +1177,58 @@ void TestSwRetrainTxAlign(uint64_t seed) {
   EndTest();
 }
 
+// CMD retrain at both ends in the same cycle, every direction ACTIVE, and B's SbRetrain lost
+// once on the wire. A's MAP then reaches B's transmitter before the ACK of B's request, and the
+// transmitter must enter ALIGN on it and stay there when the ACK comes.
+void TestSwRetrainCrossLost(uint64_t seed) {
+  StartTest("sw_retrain_cross_lost", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  int epoch[2] = {g_out[0].rx_map.epoch, g_out[1].rx_map.epoch};
+  g_ch[1].corrupt_type = kSbRetrain;
+  g_ch[1].corrupt_mask = 1;
+  const uint64_t cycle = g_cycle;
+  Set(g_top->sw_retrain, 0, 2, 3);
+  Run(3);
+  for (int e = 0; e < 2; ++e)
+    CHECK(g_out[e].tx_state == kRetrain && g_out[e].rx_state == kRetrain, "end %d tx %s rx %s after CMD retrain",
+          e, StateName(g_out[e].tx_state), StateName(g_out[e].rx_state));
+  bool map_in_retrain = false;
+  int tx_align_entries = 0;
+  int prev = g_out[1].tx_state;
+  bool both = RunUntil(
+      [&] {
+        const int state = g_out[1].tx_state;
+        if (state != prev) {
+          if (state == kAlign) {
+            tx_align_entries++;
+            if (prev == kRetrain) map_in_retrain = true;
+          }
+          CHECK(prev != kAlign || state == kActive, "end 1 transmitter left ALIGN for %s", StateName(state));
+          prev = state;
+        }
+        return g_out[0].link_active && g_out[1].link_active;
+      },
+      kBringUpLimit);
+  CHECK(g_ch[1].corrupted == 1, "%d SbRetrain frames of end 1 corrupted", g_ch[1].corrupted);
+  CHECK(both, "link not active again: end 0 tx %s rx %s, end 1 tx %s rx %s", StateName(g_out[0].tx_state),
+        StateName(g_out[0].rx_state), StateName(g_out[1].tx_state), StateName(g_out[1].rx_state));
+  CHECK(map_in_retrain && tx_align_entries == 1,
+        "end 1 transmitter entered ALIGN %d times, from RETRAIN on the MAP: %d", tx_align_entries,
+        map_in_retrain);
+  std::printf("link active again %llu cycles after the command\n",
+              static_cast<unsigned long long>(g_cycle - cycle));
+  Run(3000);
+  CheckMaps("after CMD retrain at both ends");
+  for (int end = 0; end < 2; ++end) {
+    CHECK(g_out[end].rx_map.epoch == ((epoch[end] + 1) & 0xF), "end %d receive epoch %d after %d", end,
+          g_out[end].rx_map.epoch, epoch[end]);
+    CHECK(g_out[end].retrain_count == 2, "end %d retrain count %d, expected 2", end, g_out[end].retrain_count);
+  }
+  EndTest();
+}
+
 // CMD retrain at A while A's transmitter waits in TRAIN for the MAP of B's retrain. The
 // transmitter already trains, so it ignores the command, and the SbRetrain asks only for B's
 // transmitter.
@@ -1722,6 +1774,7 @@ int main(int argc, char** argv) {
       {"sw_retrain_rx_align", TestSwRetrainRxAlign},
       {"sw_retrain_tx_align", TestSwRetrainTxAlign},
       {"sw_retrain_tx_train", TestSwRetrainTxTrain},
+      {"sw_retrain_cross_lost", TestSwRetrainCrossLost},
       {"lane_fail", TestLaneFail},
       {"overflow_fail", TestOverflowFail},
       {"crc_marker_req", TestCrcMarkerReq},
