@@ -842,11 +842,20 @@ The last column names the test or run that covers each finding.
        performed, after a single lost ACK that the retransmission should
        absorb.
      - medium (wrong status, write lost)
-     - Answering ends when the response is handed to the sideband. A far
-       request that arrives after that is served, and its response follows
-       the repeated copy of the older one, which the requester drops by its
-       access number.
-     - none yet
+     - The design already ends answering when the response is offered to the
+       sideband. The remote controller clears its busy flag in the cycle it
+       raises the response, so a later far request is served, and its response
+       is raised once the older one has been acknowledged. Remote register
+       access now says so, and says that the requester acknowledges the
+       repeated copy as a sideband duplicate without acting on it.
+     - ``reconfig:remote_ack_lost`` (A's wire cut for the whole ACK frame of
+       B's read response, then a REMOTE write from A that reaches B before the
+       repeated copy: the write is performed, ends without PSLVERR more than
+       one sideband timeout after the read response, and each end acts on
+       exactly two register messages) passes at seed 1, as it does on the RTL
+       without the changes of findings 47, 50 and 53. The link test
+       ``review_remote_ack_lost`` covers the case at the top and was not run
+       with this change.
 
    * - 53
      - A spare goes stuck while it carries a spare marker word, so its

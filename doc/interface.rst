@@ -1462,6 +1462,12 @@ dropped.
 - At most one remote access is in flight in each direction. An end serves
   one far request at a time, and a far request that arrives while an earlier
   one is still being answered is dropped without a response.
+- Answering ends in the cycle the response is offered to the sideband, not
+  when its ACK arrives. A far request that arrives after that is served while
+  the earlier response waits for the sideband, is on the wire or is sent again
+  after a lost ACK. Its response follows once the earlier one has been
+  acknowledged. The requester acknowledges a repeated copy of the earlier
+  response as a sideband duplicate and does not act on it.
 - The far end answers with the error flag set and data 0 when the address is
   unmapped, and when it falls in its own REMOTE window (accesses are not
   chained).

@@ -923,6 +923,67 @@ void TestRemoteResponseFirst(uint64_t seed) {
   Finish();
 }
 
+// A's ACK of B's read response is lost, so B sends the response again one sideband timeout
+// later. A's next access, a write, reaches B before that copy. B's answering ended when it
+// offered the response, so it serves the write, and its response follows the repeated copy.
+void TestRemoteAckLost(uint64_t seed) {
+  Start("remote_ack_lost", seed);
+  SetLoad(0.0);
+  Run(2000);
+  g_reg_received = {};
+  const int read_addr = 0x24;
+  const int write_addr = 0x68;
+  const uint32_t write_data = 0xC0DE0000u | static_cast<uint32_t>(g_rng() & 0xFFFF);
+  Set(g_top->req_valid, 0, 1, 1);
+  Set(g_top->req_write, 0, 1, 0);
+  Set(g_top->req_addr, 0, 16, read_addr);
+  int accesses = 0;
+  uint64_t response_cycle = 0;
+  uint64_t uncut_cycle = 0;
+  std::array<bool, 2> failed{};
+  std::array<uint32_t, 2> data{};
+  std::array<uint64_t, 2> ended{};
+  for (int i = 0; i < 30000 && accesses < 2; ++i) {
+    const bool ready = Get(g_top->req_ready, 0, 1);
+    Step();
+    if (ready) Set(g_top->req_valid, 0, 1, 0);
+    if (response_cycle == 0 && !g_reg_received[0].empty()) {
+      response_cycle = g_cycle;
+      uncut_cycle = g_cycle + 596;
+      Set(g_top->wire_cut, 0, 1, 1);
+    }
+    if (uncut_cycle != 0 && g_cycle == uncut_cycle) Set(g_top->wire_cut, 0, 1, 0);
+    if (Get(g_top->rsp_valid, 0, 1)) {
+      failed[accesses] = Get(g_top->rsp_error, 0, 1) || Get(g_top->remote_timeout, 0, 1);
+      data[accesses] = static_cast<uint32_t>(Get(g_top->rsp_rdata, 0, 32));
+      ended[accesses] = g_cycle;
+      ++accesses;
+      if (accesses == 1) {
+        Set(g_top->req_valid, 0, 1, 1);
+        Set(g_top->req_write, 0, 1, 1);
+        Set(g_top->req_addr, 0, 16, write_addr);
+        Set(g_top->req_wdata, 0, 32, write_data);
+      }
+    }
+  }
+  Set(g_top->wire_cut, 0, 1, 0);
+  Run(4000);
+  Check(accesses == 2, "%d of 2 accesses ended", accesses);
+  Check(response_cycle != 0, "no read response reached end 0");
+  Check(!failed[0] && data[0] == RegValue(g_end[1], read_addr), "read ended with error %d, data %08x", failed[0],
+        data[0]);
+  Check(!failed[1], "write ended with PSLVERR");
+  Check(g_end[1].regs.count(write_addr) && g_end[1].regs[write_addr] == write_data,
+        "write not performed at end 1");
+  Check(ended[1] > response_cycle + kSbTimeout, "write ended %lld cycles after the read response, before the repeat",
+        static_cast<long long>(ended[1] - response_cycle));
+  const std::vector<int> at_far = {kTypeRegRead, kTypeRegWrite};
+  const std::vector<int> at_near = {kTypeRegResp, kTypeRegResp};
+  Check(g_reg_received[1] == at_far, "end 1 received %d register messages", static_cast<int>(g_reg_received[1].size()));
+  Check(g_reg_received[0] == at_near, "end 0 received %d register messages", static_cast<int>(g_reg_received[0].size()));
+  Finish();
+}
+
 // The far register file never answers: PSLVERR and the interrupt at 4 x timeout, and a late
 // answer is not taken by the next access.
 void TestRemoteTimeout(uint64_t seed) {
@@ -1016,6 +1077,7 @@ int main(int argc, char** argv) {
       {"remote_cancel", TestRemoteCancel},
       {"remote_sb_failed", TestRemoteSbFailed},
       {"remote_response_first", TestRemoteResponseFirst},
+      {"remote_ack_lost", TestRemoteAckLost},
   };
   int run = 0;
   for (const Entry& test : tests) {
