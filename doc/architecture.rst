@@ -271,7 +271,10 @@ A valid spare marker word with the lane's own physical number skips the
 checker in every receive mode but off, because the far generator holds while
 it sends that word. A word of that form that equals the checker's
 prediction is still checked, because a clean PRBS word has that form about
-once in 2^23 words. A lane outside the map reports checker errors in every
+once in 2^23 words. In the TRAIN receive mode each lane counts the spare
+marker words skipped in a row, and after eight it holds its checker
+unlocked, so a spare stuck on such a word fails the PRBS test. The count is
+a flop compared in the next cycle, which keeps it off the prediction path. A lane outside the map reports checker errors in every
 mode but off, and a lane of the map only in the TRAIN receive mode, which
 TRAIN and RETRAIN share. The status block drops the errors of map lanes while
 the direction is in RETRAIN.

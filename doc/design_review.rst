@@ -872,12 +872,28 @@ The last column names the test or run that covers each finding.
        about 2,400 cycles more than one repair and past the 5,000-cycle
        target.
      - medium (dead spare reported healthy, missed target)
-     - A checker that skips more spare marker words in a row than the
-       longest marker run counts the further ones as errors. The
-       specification must then bound that run, which it does not today,
-       because flit boundaries with no flit are also filled with marker
-       rows.
-     - none yet
+     - Fixed without a bound on marker runs, which the specification cannot
+       give for ACTIVE, where a flit boundary with no flit is filled with
+       marker rows. While the receive direction is in TRAIN or RETRAIN, each
+       lane counts the spare marker words skipped in a row, and after 8 it
+       holds its checker unlocked without counting errors. During the PRBS test
+       the far transmitter sends at most its two retrain rows in a row, so a
+       spare stuck on its own spare marker word is never locked at the end of
+       the test, is not usable and never enters a map, and the repair takes the
+       next spare. In ALIGN and ACTIVE the stuck spare still keeps its lock and
+       counts nothing, so LANE_ERR stays 0 and it is found only at the next
+       TRAIN of its direction. A clean spare that meets a longer marker run in
+       RETRAIN locks again on the next 8 PRBS words. Deskew and alignment
+       states the rule, and each lane asserts that the checker is unlocked
+       after such a run.
+     - ``align:spare_stuck`` and ``align:spare_stuck_small`` (a spare stuck on
+       its own spare marker word from a marker row in ACTIVE with flits, then
+       retrain rows and 300 rows of PRBS with the receiver in TRAIN: the stuck
+       spare is never locked from the 28th row on and no spare counts an error,
+       then a 40-row marker run in RETRAIN after which every spare is locked
+       again) pass at seed 1 and fail on the RTL before the fix. The other
+       align tests pass at seed 1. The link test ``review_spare_stuck_marker``
+       covers the case at the top and was not run with this change.
 
    * - 54
      - The case of finding 23 (B's CFG propose taken just before B asks for

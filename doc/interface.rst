@@ -652,6 +652,15 @@ lane's logical number.
   lane outside the map that goes stuck or dead therefore adds the errors of
   at most 8 words to its counter and then stops counting until it locks
   again.
+- While its receive direction is in TRAIN or RETRAIN, a checker also unlocks
+  after 8 skipped spare marker words in a row, and it counts no error for
+  them. During the PRBS test the far transmitter sends at most its two
+  retrain rows in a row, so a spare stuck on one of its own spare marker
+  words stays unlocked and fails the test. In ALIGN and ACTIVE such a spare
+  keeps its lock and counts nothing, so it is found at the next TRAIN of its
+  direction. A clean spare that meets a longer run of marker rows in RETRAIN,
+  from a far transmitter still in ACTIVE, locks again on the next 8 PRBS
+  words.
 - A lane of the receive map counts PRBS errors only while its direction is
   in TRAIN. In RETRAIN its checker already runs, but the far transmitter
   sends flits until the retrain request reaches it, and the checker errors on

@@ -90,6 +90,7 @@ module agd_deskew
   logic                               hunt;
   logic                               pop_all;
   logic                               spare_hold;
+  logic                               skip_bound;
   logic                               hunt_mode;
   logic         [PhysLanes-1:0]       holding;
   logic         [PhysLanes-1:0]       held_too_long;
@@ -102,6 +103,7 @@ module agd_deskew
 
   assign hunt_mode = (mode == RxAlign || mode == RxActive) && table_valid;
   assign spare_hold = mode != RxOff;
+  assign skip_bound = mode == RxTrain;
   assign fifo_enable = align_q != AlignIdle;
   assign discard = align_q == AlignSettle || align_q == AlignHunt;
   assign hunt = align_q == AlignHunt;
@@ -130,6 +132,7 @@ module agd_deskew
         .hunt         (hunt),
         .pop_all      (pop_all && in_map[p]),
         .spare_hold   (spare_hold),
+        .skip_bound   (skip_bound),
         .prbs_report  (prbs_report[p]),
         .holding      (holding[p]),
         .held_too_long(held_too_long[p]),

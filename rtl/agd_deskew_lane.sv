@@ -18,6 +18,7 @@ module agd_deskew_lane
     input  logic                    hunt,           // hold a marker of the epoch at the head
     input  logic                    pop_all,        // release or aligned
     input  logic                    spare_hold,     // skip spare marker words in the PRBS check
+    input  logic                    skip_bound,     // unlock after SkipLimit skipped words in a row
     input  logic                    prbs_report,
     output logic                    holding,
     output logic                    held_too_long,
@@ -35,6 +36,8 @@ module agd_deskew_lane
   localparam int unsigned PtrBits = $clog2(Depth);
   localparam int unsigned CountBits = $clog2(Depth + 1);
   localparam logic [PtrBits-1:0] LastEntry = PtrBits'(Depth - 1);
+  localparam int unsigned SkipLimit = 8;
+  localparam int unsigned SkipBits = $clog2(SkipLimit + 1);
 
   typedef struct packed {
     logic        retrain;
@@ -141,11 +144,30 @@ module agd_deskew_lane
 
   assign prbs_skip = spare_hold && spare_marker && !prbs_match;
 
+  // A spare stuck on one of its own spare marker words would be skipped forever and keep its
+  // lock. In the TRAIN mode a run of more skipped words than the far end sends during the PRBS
+  // test (two retrain rows) drops the lock, without counting errors. A clean spare after a longer
+  // marker run locks again on the next 8 PRBS words.
+  logic [SkipBits-1:0] skip_run_q;
+  logic                skip_overrun;
+
+  assign skip_overrun = skip_bound && skip_run_q == SkipBits'(SkipLimit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_run_q <= '0;
+    end else if (!valid_q || !prbs_skip) begin
+      skip_run_q <= '0;
+    end else if (skip_run_q != SkipBits'(SkipLimit)) begin
+      skip_run_q <= skip_run_q + 1'b1;
+    end
+  end
+
   agd_prbs_chk u_prbs_chk (
       .clk        (clk),
       .rst_n      (rst_n),
       .hold       (!valid_q || prbs_skip),
-      .unlock     (!valid_q),
+      .unlock     (!valid_q || skip_overrun),
       .data_in    (data_q),
       .match      (prbs_match),
       .error      (prbs_error),
@@ -182,6 +204,9 @@ module agd_deskew_lane
 
   // A skipped spare marker word never reports a PRBS error
   assert property (prbs_skip && valid_q |-> ##2 !prbs_err);
+
+  // A run of skipped words longer than any in TRAIN leaves the checker unlocked
+  assert property (skip_overrun |=> !prbs_locked);
 
   // A spare marker word that matches the prediction is checked as PRBS and passes
   assert property (spare_hold && spare_marker && prbs_match && valid_q |-> !prbs_skip ##1 !prbs_error);

@@ -1305,6 +1305,74 @@ void test_spare_skip(Bench<Top>& bench) {
   });
 }
 
+// A spare stuck on one of its own spare marker words, as a stuck PHY lane holds the word it
+// carried. It counts no error in ACTIVE, and in TRAIN it must lose its lock so that it fails the
+// PRBS test. A clean spare that meets a long run of marker rows in TRAIN locks again on PRBS.
+template <class Top>
+void test_spare_stuck(Bench<Top>& bench) {
+  const int phys = bench.cfg.phys;
+  const int width = bench.cfg.lanes;
+  const uint64_t mask = lowest_lanes(phys);
+  bench.source.active_marker_rows = 16;
+  deskew_traffic(bench, mask, width, 6, random_skew(phys, bench.rng, kSkewMax), 10, "stuck spare");
+  std::vector<int> outside;
+  for (int p = 0; p < phys; ++p)
+    if (bench.source.model.logical()[p] < 0) outside.push_back(p);
+  check(!outside.empty(), "no lane outside the map");
+  for (int p : outside) check(get_bit(bench.top->prbs_locked, p), "spare lane %d not locked", p);
+  const int stuck = outside[bench.rng() % outside.size()];
+
+  // Stuck from a marker row on, in ACTIVE
+  bool is_stuck = false;
+  uint32_t stuck_word = 0;
+  bench.hook = [&](Row& row, const RowInfo& info) {
+    if (!is_stuck && info.type == RowType::kMarker) {
+      is_stuck = true;
+      stuck_word = row.word[stuck];
+    }
+    if (is_stuck) row.word[stuck] = stuck_word;
+  };
+  const std::vector<int> base = bench.prbs_err;
+  const int ok_before = bench.flits_ok;
+  source_active(bench, 20);
+  check(is_stuck, "spare lane %d never stuck", stuck);
+  check(bench.flits_ok - ok_before == 20, "active: %d of 20 flits delivered", bench.flits_ok - ok_before);
+
+  // Retrain rows, then the PRBS test with the receiver in TRAIN
+  bench.source.send_retrain_rows();
+  bench.run_until([&] { return !bench.source.retrain_pending(); }, 40);
+  bench.source.set_mode(kTxPrbs);
+  bench.top->rx_mode = kRxTrain;
+  int locked_rows = 0;
+  for (int k = 0; k < 300; ++k) {
+    bench.cycle();
+    if (k >= 2 * kSkewMax + 12 && get_bit(bench.top->prbs_locked, stuck)) locked_rows++;
+  }
+  check(locked_rows == 0, "stuck spare lane %d locked in %d rows of the PRBS test", stuck, locked_rows);
+  check(!get_bit(bench.top->prbs_locked, stuck), "stuck spare lane %d locked at the end of the PRBS test",
+        stuck);
+  for (int p : outside) {
+    check(bench.prbs_err[p] == base[p], "spare lane %d: %d PRBS errors", p, bench.prbs_err[p] - base[p]);
+    if (p != stuck) check(get_bit(bench.top->prbs_locked, p), "clean spare lane %d not locked", p);
+  }
+  std::printf("stuck spare lane %d on %08x: locked in %d rows of the PRBS test\n", stuck, stuck_word,
+              locked_rows);
+
+  // A long marker run from a far end still in ACTIVE, then PRBS
+  bench.hook = nullptr;
+  bench.source.set_mode(kTxAlign);
+  bench.run(2 * kAlignMarkerRows);
+  bench.source.set_mode(kTxActive);
+  bench.run(40);
+  bench.source.set_mode(kTxPrbs);
+  bench.run(2 * kSkewMax + 20);
+  for (int p : outside) {
+    check(get_bit(bench.top->prbs_locked, p), "spare lane %d not locked after a marker run", p);
+    check(bench.prbs_err[p] == base[p], "spare lane %d: %d PRBS errors after a marker run", p,
+          bench.prbs_err[p] - base[p]);
+  }
+}
+
 // A clean PRBS word on a spare that is also a valid spare marker word of that lane. The spare
 // generators are placed so that such a word comes a few hundred words after the checkers lock,
 // once with the far end in PRBS and the receiver in TRAIN, and twice from ALIGN into ACTIVE,
@@ -1705,6 +1773,7 @@ bool run_test(const std::string& name, const Config& cfg, uint64_t seed, Verilat
   else if (name == "hot_redundant") test_hot_redundant(bench);
   else if (name == "spare_skip") test_spare_skip(bench);
   else if (name == "spare_lookalike") test_spare_lookalike(bench);
+  else if (name == "spare_stuck") test_spare_stuck(bench);
   else if (name == "map_spare") test_map_spare(bench, full);
   else if (name == "map_spare_x16") test_map_spare(bench, 16);
   else if (name == "map_spare_x8") test_map_spare(bench, 8);

@@ -6,7 +6,7 @@ ALIGN_TESTS := skew_sweep skew_sweep_x16 skew_sweep_x8 skew_sweep_small \
   slip_insert slip_delete slip_valid_drop slip_insert_small slip_delete_small \
   marker_error marker_error_small majority majority_x8 majority_small \
   prbs_train prbs_train_small hot_redundant hot_redundant_small spare_skip spare_skip_small \
-  spare_lookalike spare_lookalike_small \
+  spare_lookalike spare_lookalike_small spare_stuck spare_stuck_small \
   map_spare map_spare_x16 map_spare_x8 map_spare_small \
   epoch_change epoch_change_small latency latency_small \
   loop loop_x16 loop_x8 loop_small drop_outside_active drop_outside_active_small
