@@ -801,11 +801,20 @@ The last column names the test or run that covers each finding.
        and the commit would stay pending at both ends. ``link:drain_timeout``
        expects the disable to complete once the sink opens.
      - low (spec ambiguity, a hang in one reading)
-     - Say that the drain completing ends the wait, also after
-       ``drain_timeout``, and that the timeout is not raised in the cycle in
-       which the drain completes. Only a link reset or a reset ends a wait
-       that has not completed.
-     - none yet
+     - The design already ended the wait on a drain that completes after
+       ``drain_timeout`` (CFG accept or the switch follows as usual), but it
+       raised the timeout when the compare passed in the cycle in which the
+       drain completed or in the next, before the wait ended. The drain timer
+       now raises nothing in those two cycles, and the assertion of the compare
+       takes the same exception. Drain timeout states both rules and that only
+       a link reset or a reset ends a wait whose drain never completes.
+     - ``reconfig:drain_done_at_timeout`` (the stuck end's drain completes in
+       the cycle in which a limit of 1,000 arrives after 5,000 clocks of
+       waiting: no ``drain_timeout`` and the disable completes) fails on the
+       RTL before the fix with one timeout and passes at seed 1.
+       ``reconfig:drain_after_timeout`` (the drain completes 500 clocks after
+       the timeout and the disable completes, with one timeout) passes at seed
+       1, and so do the other reconfig tests.
 
    * - 51
      - Both ends set up a REMOTE read in the same cycle with both sidebands

@@ -1424,15 +1424,24 @@ Drain timeout
 
 Each end times its own local drain, the proposer from CFG accept and the far
 end from CFG propose. After ``DRAIN_CFG.timeout`` clocks (65,536 after
-reset) without the drain completing, the end raises ``drain_timeout`` in IRQ_STATUS once. The disable stays
-pending and the end keeps waiting with ``quiesce_req`` asserted. Only a link
-reset or a reset ends the wait.
+reset) without the drain completing, the end raises ``drain_timeout`` in
+IRQ_STATUS once. The disable stays pending and the end keeps waiting with
+``quiesce_req`` asserted. The drain completing ends the wait, also after
+``drain_timeout``, and the disable then goes on as usual (CFG accept at the
+far end, the switch at the proposer). Only a link reset or a reset ends a
+wait whose drain never completes.
 
-The clocks waited are compared with ``DRAIN_CFG.timeout`` in every cycle, with
-greater-or-equal. A timeout written during the wait at or below the clocks
-already waited therefore raises ``drain_timeout`` in the cycle after the new
-value reaches the controller, and a timeout of 0 raises it as soon as the
-wait starts.
+The clocks waited are compared with ``DRAIN_CFG.timeout`` in every cycle of
+the wait, with greater-or-equal, and a compare that passes raises
+``drain_timeout`` in the next cycle. The drain is complete in the first cycle
+in which every condition listed under Stack enable and disable holds, and the
+wait ends in the cycle after.
+A compare in either of these two cycles raises nothing, so a drain that
+completes in the cycle the limit is reached, or in the cycle a lower limit
+arrives, raises no ``drain_timeout``. Otherwise a timeout written during the
+wait at or below the clocks already waited raises ``drain_timeout`` in the
+cycle after the new value reaches the controller, and a timeout of 0 raises
+it as soon as the wait starts.
 
 Link reset
 ~~~~~~~~~~

@@ -330,6 +330,7 @@ module agd_reconfig
   // DRAIN TIMER
   // The drain is judged a cycle after the mask loads, so a mask just replaced never passes.
   // The limit is compared with greater-or-equal because software may lower it during the wait.
+  // A drain seen done ends the wait a cycle later, and neither cycle raises the timeout.
   logic drain_reached;
 
   assign drain_reached = {1'b0, drain_timer_q} + (DrainTimerBits + 1)'(1) >= {1'b0, drain_limit};
@@ -348,7 +349,7 @@ module agd_reconfig
         drain_expired_q <= 1'b0;
       end else if (!drain_expired_q) begin
         drain_timer_q <= drain_timer_q + DrainTimerBits'(1);
-        if (drain_reached) begin
+        if (drain_reached && !drained_now && !drained_q) begin
           drain_expired_q <= 1'b1;
           drain_timeout_q <= 1'b1;
         end
@@ -462,10 +463,13 @@ module agd_reconfig
   assert property (draining |-> drain_mask_q != '0);
   assert property (drain_timeout |-> draining);
 
-  // The timeout follows the limit in force, lowered or not
+  // The timeout follows the limit in force, lowered or not, unless the drain is done
   a_drain_timeout_reached :
-  assert property (draining && !drain_load && !link_flush && !drain_expired_q && drain_reached |=>
-                   drain_timeout);
+  assert property (draining && !drain_load && !link_flush && !drain_expired_q && drain_reached &&
+                   !drained_now && !drained_q |=> drain_timeout);
+
+  a_drain_done_no_timeout :
+  assert property (drained_now || drained_q |=> !drain_timeout);
 
   a_drain_timeout_not_early :
   assert property (drain_timeout |-> $past(drain_reached));

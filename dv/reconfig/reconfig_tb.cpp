@@ -724,6 +724,49 @@ void TestDrainTimeout(uint64_t seed, bool far_end) {
   Finish();
 }
 
+// The stuck end's drain completes in the cycle in which software lowers DRAIN_CFG.timeout below
+// the clocks already waited. The completion wins, so no timeout is raised and the disable ends.
+void TestDrainDoneAtTimeout(uint64_t seed) {
+  Start("drain_done_at_timeout", seed);
+  SetLoad(0.0);
+  const int stuck = 1;
+  g_end[stuck].stack_acks[kStackAxi] = false;
+  g_expected[1] = 6;
+  Commit(0, 6);
+  Check(RunUntil([&] { return g_propose_count[stuck] > 0; }, 5000), "CFG propose did not arrive");
+  Run(5000);
+  g_end[stuck].stack_acks[kStackAxi] = true;
+  Set(g_top->drain_limit, stuck, 24, 1000);
+  Step();
+  Check(Get(g_top->quiesced, stuck, 3) & 1, "stack not quiesced in the cycle of the lower limit");
+  ExpectSettled(1, 20000);
+  Check(g_drain_timeouts[0] == 0 && g_drain_timeouts[1] == 0,
+        "drain timeouts %d and %d for a drain that completed with the limit", g_drain_timeouts[0],
+        g_drain_timeouts[1]);
+  Finish();
+}
+
+// A drain that completes after drain_timeout still ends the wait, and the disable completes.
+void TestDrainAfterTimeout(uint64_t seed) {
+  Start("drain_after_timeout", seed);
+  SetLoad(0.0);
+  const int stuck = 0;
+  const int limit = 3000;
+  Set(g_top->drain_limit, stuck, 24, limit);
+  g_end[stuck].stack_acks[kStackAxi] = false;
+  g_expected[1] = 6;
+  Commit(0, 6);
+  Check(RunUntil([&] { return g_accept_seen[0] > 0; }, 5000), "CFG accept did not arrive");
+  Run(limit + 500);
+  Check(g_drain_timeouts[stuck] == 1, "end %d raised %d drain timeouts", stuck, g_drain_timeouts[stuck]);
+  Check(Pending(0) && Epoch(0) == 0, "disable did not stay pending after the timeout");
+  g_end[stuck].stack_acks[kStackAxi] = true;
+  ExpectSettled(1, 20000);
+  Check(g_drain_timeouts[stuck] == 1 && g_drain_timeouts[1 - stuck] == 0, "drain timeouts %d and %d",
+        g_drain_timeouts[0], g_drain_timeouts[1]);
+  Finish();
+}
+
 // Software lowers DRAIN_CFG.timeout below the clocks the stuck end has already waited. The
 // timeout comes in the cycle after the new value, once, and the disable stays pending.
 void TestDrainTimeoutLowered(uint64_t seed) {
@@ -1071,6 +1114,8 @@ int main(int argc, char** argv) {
       {"drain_timeout", [](uint64_t s) { TestDrainTimeout(s, false); }},
       {"drain_timeout_far", [](uint64_t s) { TestDrainTimeout(s, true); }},
       {"drain_timeout_lowered", TestDrainTimeoutLowered},
+      {"drain_done_at_timeout", TestDrainDoneAtTimeout},
+      {"drain_after_timeout", TestDrainAfterTimeout},
       {"link_reset", TestLinkReset},
       {"remote_basic", TestRemoteBasic},
       {"remote_timeout", TestRemoteTimeout},
