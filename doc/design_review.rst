@@ -742,11 +742,20 @@ The last column names the test or run that covers each finding.
        where the software cause 4 is due, and traffic resumes about 2,000
        cycles later than with the request taken.
      - low (wrong status, delay)
-     - B takes a request for its receive direction also in ALIGN when
-       ``tx_epoch`` equals the epoch of the map it is aligning on, with the
-       request's cause. A stale request carries an older epoch and is still
-       dropped.
-     - none yet
+     - Fixed as proposed. The receive direction now takes a request for itself
+       in ALIGN as well as in ACTIVE when ``tx_epoch`` equals the epoch of its
+       map, and retrains at once with the request's cause and without waiting
+       for an ACK. A stale request carries an older epoch and is still dropped.
+       Map change, repair and retrain states the rule, and the receive state
+       machine asserts it.
+     - ``link_mgr:sw_retrain_far_align`` in both link manager benches (B's
+       receiver retrains on CRC errors and is held in ALIGN with a 20,000-clock
+       sideband timeout at B, then CMD ``retrain`` at A: B's receiver must
+       leave ALIGN for RETRAIN within 4,000 cycles, on the new epoch, and each
+       end counts 3 retrains) passes at seed 1, leaving ALIGN after 1,123
+       cycles, and fails on the RTL before the fix, where the receiver stays in
+       ALIGN until its alignment timeout. The other link manager tests pass at
+       seed 1 and the listed seeds.
 
    * - 48
      - Both receive directions are in LINK_DOWN with cause 2 after a cut,

@@ -796,10 +796,14 @@ at both ends, and the own request needed a retransmission.
 Each ``SbRetrain`` names the directions it asks for, and ``tx_epoch`` gives
 the epoch of the sending end's transmit map when the retrain was triggered.
 The receiving end takes a request for its receive direction only while that
-direction is ACTIVE on the map of epoch ``tx_epoch``. Any other request was
-made under a map that a retrain has replaced since, or is replacing, so it is
-dropped. This holds for a request delayed by sideband retransmissions past
-the end of the retrain it asked for. A lane disabled at the transmitter that
+direction is ALIGN or ACTIVE on the map of epoch ``tx_epoch``, and the
+retrain then has the request's cause. A request taken in ALIGN comes from a
+far transmitter that had already taken the new map and has retrained since
+(on CMD ``retrain``, for example), so it no longer sends the ALIGN rows and
+the receiver would otherwise wait for its alignment timeout. Any other
+request was made under a map that a retrain has replaced since, or is
+replacing, so it is dropped. This holds for a request delayed by sideband
+retransmissions past the end of the retrain it asked for. A lane disabled at the transmitter that
 is still in the new map triggers a new request once the direction is ACTIVE
 again. A request for the transmit direction is taken in ALIGN and ACTIVE
 whatever its epoch, because the far receiver waits for its acknowledgment

@@ -139,8 +139,11 @@ module agd_link_mgr_rx
   assign overflow_limit = overflow && overflow_count == ($bits(overflow_count))'(OverflowLimit - 1);
   assign align_fail = overflow_limit || lane_fail || (map_sent && align_timer >= sb_timeout);
   // A far request that meets a retrain in progress was made under the map being replaced, so
-  // only ACTIVE takes it. A disabled lane still in the new map triggers again from ACTIVE.
-  assign far_request = far_retrain && rx_state == LinkActive;
+  // only ALIGN and ACTIVE take it, and only on the epoch of the request (checked by the caller).
+  // In ALIGN such a request comes from a far transmitter that has left the ALIGN rows, so waiting
+  // for the alignment timeout would only delay the retrain. A disabled lane still in the new map
+  // triggers again from ACTIVE.
+  assign far_request = far_retrain && rx_state inside {LinkAlign, LinkActive};
   // CMD retrain restarts a direction waiting in ALIGN as well, because the software request it
   // sends asks the far transmitter to retrain and that transmitter takes it in ALIGN.
   assign sw_trigger = sw_retrain && rx_state inside {LinkAlign, LinkActive};
@@ -162,7 +165,7 @@ module agd_link_mgr_rx
         end
       end
       LinkAlign: begin
-        if (align_fail || sw_retrain) state_next = LinkRetrain;
+        if (align_fail || sw_retrain || far_retrain) state_next = LinkRetrain;
         else if (aligned && seen_unaligned) state_next = LinkActive;
       end
       LinkActive: if (active_trigger) state_next = LinkRetrain;
@@ -379,6 +382,10 @@ module agd_link_mgr_rx
       rx_map.width
   ));
   assert property (!(retrain_req && retrain_sw_req));
+
+  // A far request on the map being aligned on ends ALIGN at once
+  assert property (rx_state == LinkAlign && far_retrain && !force_down && !link_reset |=>
+                   rx_state == LinkRetrain && !wait_done);
 
   // A map change from software retrains an ACTIVE direction at once
   assert property (rx_state == LinkActive && map_change && !force_down && !link_reset |=>

@@ -5,7 +5,7 @@ LINK_MGR_TESTS := bringup bringup_skewed spare degrade_cut degrade_max_width lan
   max_width_live lane_disable_live \
   too_few_lanes param_mismatch sideband_fail down_retrain far_reset_a far_reset_b reset_both reset_random \
   retrain_crc retrain_replay retrain_both_ends retrain_same_direction sw_retrain sw_retrain_rx_align sw_retrain_tx_align \
-  sw_retrain_tx_train sw_retrain_cross_lost lane_fail overflow_fail \
+  sw_retrain_tx_train sw_retrain_far_align sw_retrain_cross_lost lane_fail overflow_fail \
   crc_marker_req cut_active misaligned stale_status far_reset_map far_reset_retrain far_reset_map_queued \
   hello_twice reset_maps
 TESTS += $(foreach test,$(LINK_MGR_TESTS),link_mgr:$(test):1)

@@ -210,6 +210,7 @@ struct Inject {
   bool crc_error = false;
   bool hold_flits = false;  // no CRC-good flit arrives
   bool misaligned = false;
+  bool hold_align = false;  // the deskew never aligns
   bool retrain = false;
   int cause = 0;
   uint64_t marker_err = 0;
@@ -404,7 +405,7 @@ void StepChannel(int from) {
                    map_lanes_ok;
   if (!can_align || rx.deskew_flush) ch.align_count = 0;
   else if (ch.align_count < kAlignDelay) ++ch.align_count;
-  bool aligned = ch.align_count >= kAlignDelay;
+  bool aligned = ch.align_count >= kAlignDelay && !g_inject[to].hold_align;
 
   bool marker = aligned && g_cycle % kMarkerPeriod == 0;
   bool flit = aligned && seen.tx_active && rx.rx_mode == kRxActive && g_cycle % 2 == 0;
@@ -1177,6 +1178,55 @@ void TestSwRetrainTxAlign(uint64_t seed) {
   EndTest();
 }
 
+// B's receiver retrains on CRC errors and waits in ALIGN on its new map, which A's transmitter
+// has taken, when CMD retrain at A retrains that transmitter. A's SbRetrain names B's receive
+// direction with the epoch B aligns on, so B's receiver must retrain on it and not wait for its
+// alignment timeout, which a long sideband timeout at B puts far away.
+void TestSwRetrainFarAlign(uint64_t seed) {
+  StartTest("sw_retrain_far_align", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  Set(g_top->sb_timeout, 16, 16, 20000);
+  int epoch[2] = {g_out[0].rx_map.epoch, g_out[1].rx_map.epoch};
+  g_inject[1].hold_align = true;
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  bool align = RunUntil([] { return g_out[1].rx_state == kAlign && g_out[0].tx_state == kAlign; },
+                        kBringUpLimit);
+  CHECK(align, "setup: end 1 receiver %s, end 0 transmitter %s", StateName(g_out[1].rx_state),
+        StateName(g_out[0].tx_state));
+  const int new_epoch = g_out[1].rx_map.epoch;
+  CHECK(g_out[0].tx_map.epoch == new_epoch, "end 0 transmitter on epoch %d, end 1 receiver on %d",
+        g_out[0].tx_map.epoch, new_epoch);
+  Run(100);
+  const uint64_t cycle = g_cycle;
+  Set(g_top->sw_retrain, 0, 1, 1);
+  Run(3);
+  CHECK(g_out[0].tx_state == kRetrain && g_out[0].rx_state == kRetrain, "end 0 tx %s rx %s after CMD retrain",
+        StateName(g_out[0].tx_state), StateName(g_out[0].rx_state));
+  bool left = RunUntil([] { return g_out[1].rx_state != kAlign; }, 4000);
+  CHECK(left && g_out[1].rx_state == kRetrain, "end 1 receiver %s %llu cycles after the command",
+        StateName(g_out[1].rx_state), static_cast<unsigned long long>(g_cycle - cycle));
+  CHECK(g_out[1].rx_map.epoch == new_epoch, "end 1 receiver left epoch %d for %d before the request",
+        new_epoch, g_out[1].rx_map.epoch);
+  std::printf("end 1 receiver left ALIGN %llu cycles after the command\n",
+              static_cast<unsigned long long>(g_cycle - cycle));
+  g_inject[1].hold_align = false;
+  bool both = RunUntil([] { return g_out[0].link_active && g_out[1].link_active; }, kBringUpLimit);
+  CHECK(both, "link not active again: end 0 tx %s rx %s, end 1 tx %s rx %s", StateName(g_out[0].tx_state),
+        StateName(g_out[0].rx_state), StateName(g_out[1].tx_state), StateName(g_out[1].rx_state));
+  Run(3000);
+  CheckMaps("after CMD retrain");
+  CHECK(g_out[0].rx_map.epoch == ((epoch[0] + 1) & 0xF), "end 0 receive epoch %d after %d",
+        g_out[0].rx_map.epoch, epoch[0]);
+  CHECK(g_out[1].rx_map.epoch == ((epoch[1] + 2) & 0xF), "end 1 receive epoch %d after %d",
+        g_out[1].rx_map.epoch, epoch[1]);
+  for (int end = 0; end < 2; ++end)
+    CHECK(g_out[end].retrain_count == 3, "end %d retrain count %d, expected 3", end, g_out[end].retrain_count);
+  EndTest();
+}
+
 // CMD retrain at both ends in the same cycle, every direction ACTIVE, and B's SbRetrain lost
 // once on the wire. A's MAP then reaches B's transmitter before the ACK of B's request, and the
 // transmitter must enter ALIGN on it and stay there when the ACK comes.
@@ -1774,6 +1824,7 @@ int main(int argc, char** argv) {
       {"sw_retrain_rx_align", TestSwRetrainRxAlign},
       {"sw_retrain_tx_align", TestSwRetrainTxAlign},
       {"sw_retrain_tx_train", TestSwRetrainTxTrain},
+      {"sw_retrain_far_align", TestSwRetrainFarAlign},
       {"sw_retrain_cross_lost", TestSwRetrainCrossLost},
       {"lane_fail", TestLaneFail},
       {"overflow_fail", TestOverflowFail},
