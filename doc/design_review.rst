@@ -791,10 +791,16 @@ The last column names the test or run that covers each finding.
        ALIGN without a retrain. That is the failure of the first version of
        the fix of finding 45 (RETRAINS 3 at A for 4 epoch steps).
      - low (wrong count)
-     - State for every retrain of a receive direction in ALIGN that an owed
-       MAP goes out before the ``SbRetrain``, and say in which states a
-       software map change retrains the receive direction.
-     - none yet
+     - The design already sends an owed MAP first for every retrain, because
+       the link manager sends its messages in the order HELLO, PARAM, MAP, the
+       request of CMD ``retrain``, the request of a receive retrain, the
+       request of a transmit retrain. A software map change retrains a
+       direction only from ACTIVE, so a change made in TRAIN, RETRAIN or ALIGN
+       retrains it once it is ACTIVE, unless the map computed in TRAIN already
+       satisfies it. Map change, repair and retrain now gives the order for a
+       retrain of any cause and the states.
+     - Specification only. ``link_mgr:max_width_live``, ``lane_disable_live``
+       and ``sw_retrain_rx_align`` pass at seed 1 in both link manager benches.
 
    * - 50
      - B drains for a stack disable with ``DRAIN_CFG.timeout`` at 65,536.

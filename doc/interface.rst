@@ -813,8 +813,11 @@ Software changes a map through ``max_width`` and ``LANE_DISABLE``, under
 traffic and without a link reset. A change of ``max_width`` retrains the
 receive direction of this end, down or back up, and the new map is computed
 under the new limit. Nothing happens when the effective limit (``max_width``
-capped at the lane count) stays the same. Disabling a lane is a repair
-request, handled per direction:
+capped at the lane count) stays the same. A software map change retrains a
+direction only from ACTIVE. A change made while the direction is in TRAIN,
+RETRAIN or ALIGN retrains it once it reaches ACTIVE, unless the map computed
+in TRAIN already holds the new limit and leaves the disabled lanes out.
+Disabling a lane is a repair request, handled per direction:
 
 - A disabled lane in the receive map of this end retrains the receive
   direction, and the new map leaves the lane out.
@@ -839,10 +842,8 @@ ignores the command. The ``SbRetrain`` that follows names exactly the far
 directions that pair with the retrained ones: ``far_tx`` when the receive
 direction retrained and ``far_rx`` when the transmit direction did. No
 ``SbRetrain`` goes out when neither did, and each retrained direction trains
-only after a request naming it has been acknowledged. A MAP already owed goes
-out before that request, so that the far transmitter is in ALIGN on the map
-when the request reaches it. Directions in ALIGN are included for two
-reasons:
+only after a request naming it has been acknowledged. Directions in ALIGN are
+included for two reasons:
 
 - The far transmitter takes the request for its direction in ALIGN and then
   waits in TRAIN for a new MAP, so a receive direction that stayed in ALIGN
@@ -850,6 +851,13 @@ reasons:
 - A transmitter that stayed in ALIGN would send ALIGN rows to a far receiver
   that retrains on the request. Scrambled zeros pass the PRBS test, so that
   receiver would send a new MAP with no PRBS row sent at all.
+
+The link manager sends its messages one at a time in this order: HELLO,
+PARAM, MAP, the ``SbRetrain`` of CMD ``retrain``, the ``SbRetrain`` of a
+receive retrain, the ``SbRetrain`` of a transmit retrain. A MAP owed when a
+retrain of any cause starts therefore goes out before the ``SbRetrain``, so
+the far transmitter is in ALIGN on the map when the request reaches it, and
+it retrains from ALIGN instead of ignoring the request in TRAIN.
 
 A retrain of a direction has one cause at each end. The end that triggers it
 uses its own cause (0 CRC, 1 replay, 2 alignment, 3 lane errors, 4 software),
