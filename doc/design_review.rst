@@ -772,10 +772,15 @@ The last column names the test or run that covers each finding.
        (finding 38). RETRAINS at B reads 2 or 1, and the epoch from B to A
        moves by 2 or 1, depending on the section read.
      - low (wrong count, spec ambiguity)
-     - The CMD rule names its exception. A command that takes the receive
-       direction out of LINK_DOWN retrains no other direction and sends no
-       ``SbRetrain``, in whatever state the transmit direction is.
-     - none yet
+     - The design already has the exception. A CMD ``retrain`` that takes the
+       receive direction out of LINK_DOWN retrains that direction alone, and
+       the transmit direction keeps its state, ALIGN included, with no
+       ``SbRetrain``. The CMD rule under Map change, repair and retrain now
+       names the exception, so RETRAINS at B reads 1 and the epoch from B to A
+       moves by 1.
+     - ``link_mgr:down_retrain`` (B's transmitter in ALIGN when B writes the
+       command: one retrain and one epoch step at each end) passes at seed 1 in
+       both link manager benches.
 
    * - 49
      - B's CFG propose has just been taken by the sideband when B's receive

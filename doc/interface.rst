@@ -842,7 +842,10 @@ ignores the command. The ``SbRetrain`` that follows names exactly the far
 directions that pair with the retrained ones: ``far_tx`` when the receive
 direction retrained and ``far_rx`` when the transmit direction did. No
 ``SbRetrain`` goes out when neither did, and each retrained direction trains
-only after a request naming it has been acknowledged. Directions in ALIGN are
+only after a request naming it has been acknowledged. The one exception is a
+command that takes the receive direction out of LINK_DOWN (see Leaving
+LINK_DOWN). It retrains no other direction and sends no ``SbRetrain``,
+whatever the state of the transmit direction. Directions in ALIGN are
 included for two reasons:
 
 - The far transmitter takes the request for its direction in ALIGN and then
