@@ -849,13 +849,23 @@ The last column names the test or run that covers each finding.
        a response falls due, so a model cannot order the two frames on
        ``sb_tx`` when they fall close together (finding 42).
      - low (spec ambiguity)
-     - Say that a response goes ahead of an own request that the sideband
-       has not taken, and that a request already taken is sent and
-       acknowledged first. Give the take and the due cycle as port events
-       (for example, counted from the stop bit of the request frame on
-       ``sb_rx``), and correct the Who meets whom entry: the requests cross
-       and each response follows its end's request.
-     - none yet
+     - Specification only, the design matches the proposal. Reliability under
+       Sideband now gives the take as a port event: an own message ends in
+       cycle t + 592 after the ACK's start bit is first low at ``sb_rx`` in
+       cycle t, and the next message can be taken from t + 593. Remote register
+       access says that a response goes ahead of an own request only while the
+       sideband has not taken it, that a request already taken is sent and
+       acknowledged first, with the response offered from t + 595, and gives a
+       + 2 (offered) and a + 4 (start bit on ``sb_tx``) for a request handed
+       over in cycle a and s + 596 for the response to a request frame starting
+       in cycle s. Who meets whom says that the requests cross and each
+       response follows its end's request. The cycle figures are derived from
+       the RTL and no test measures them.
+     - ``reconfig:remote_cross`` (both ends read at once with idle sidebands,
+       three rounds: each end receives the far request before the far response
+       and both reads return the far register) passes at seed 1. The link test
+       ``review_remote_cross`` covers the case at the top and was not run with
+       this change.
 
    * - 52
      - A's REMOTE read ends with B's response arriving in cycle r. A's ACK

@@ -1504,7 +1504,19 @@ dropped.
 - The far end answers with the error flag set and data 0 when the address is
   unmapped, and when it falls in its own REMOTE window (accesses are not
   chained).
-- An end sends its own responses ahead of its own requests.
+- A response goes ahead of an own request that the sideband has not taken.
+  A response that falls due while the request is offered takes its place in
+  that cycle, and the request is offered again after the response's ACK. A
+  request that the sideband has already taken is sent and acknowledged first.
+  The response is then offered from cycle t + 595, with t as under
+  Reliability for the request's ACK, and is taken in that cycle unless a
+  link manager or configuration message was taken in the two cycles before.
+- A REMOTE access handed over in cycle a is offered to the sideband from
+  cycle a + 2 and, on an idle sideband, its start bit is low at ``sb_tx``
+  from cycle a + 4. A far request whose start bit is first low at ``sb_rx``
+  in cycle s falls due in cycle s + 596 when the register file takes it as
+  soon as it is offered, and later by the cycles the register file's far
+  port is not ready.
 
 A remote access ends with PSLVERR and no effect seen locally in these cases:
 
@@ -1646,6 +1658,10 @@ Reliability
   No request is accepted in the cycle of a link reset.
 - Queued messages go out link manager first, then configuration, then
   register access. A message once taken is never pre-empted.
+- The sideband takes an offered message in the cycle it is offered while it
+  holds no own message. The own message ends when its ACK arrives, in cycle
+  t + 592 where t is the first cycle in which the ACK's start bit is low at
+  ``sb_rx``, and the next message can be taken from cycle t + 593.
 
 Errors
 ------
@@ -2336,7 +2352,8 @@ Where two requests can meet on one resource, the outcome is:
 - The real response of a transaction outstanding at LINK_DOWN, arriving after
   it, and the SLVERR completion of that transaction: the port sees the
   completion, whichever comes first, and the response is discarded.
-- Both ends start a remote access at once: each direction proceeds on its
-  own, and each end sends its response ahead of its own request.
+- Both ends start a remote access at once with both sidebands idle: the
+  requests cross on the wires, and each end sends its response after its own
+  request has been acknowledged (see Remote register access).
 - A commit and a far CFG propose in the same cycle: the far CFG propose is
   handled first and the commit is held.

@@ -966,6 +966,51 @@ void TestRemoteResponseFirst(uint64_t seed) {
   Finish();
 }
 
+// Both ends set up a remote read in the same cycle with both sidebands idle. The requests are
+// taken at once and cross, so each end receives the far request first and sends its response
+// only after the ACK of its own request.
+void TestRemoteCross(uint64_t seed) {
+  Start("remote_cross", seed);
+  SetLoad(0.0);
+  for (int round = 0; round < 3; ++round) {
+    Run(2000 + static_cast<int>(g_rng() % 50));
+    g_reg_received = {};
+    const std::array<int, 2> addr = {0x20 + 4 * round, 0x60 + 4 * round};
+    for (int e = 0; e < 2; ++e) {
+      Set(g_top->req_valid, e, 1, 1);
+      Set(g_top->req_write, e, 1, 0);
+      Set(g_top->req_addr, e, 16, addr[e]);
+    }
+    std::array<bool, 2> ended{};
+    std::array<bool, 2> failed{};
+    std::array<uint32_t, 2> data{};
+    for (int i = 0; i < 20000 && !(ended[0] && ended[1]); ++i) {
+      const std::array<bool, 2> ready = {static_cast<bool>(Get(g_top->req_ready, 0, 1)),
+                                         static_cast<bool>(Get(g_top->req_ready, 1, 1))};
+      Step();
+      for (int e = 0; e < 2; ++e) {
+        if (ready[e]) Set(g_top->req_valid, e, 1, 0);
+        if (!ended[e] && Get(g_top->rsp_valid, e, 1)) {
+          ended[e] = true;
+          failed[e] = Get(g_top->rsp_error, e, 1) || Get(g_top->remote_timeout, e, 1);
+          data[e] = static_cast<uint32_t>(Get(g_top->rsp_rdata, e, 32));
+        }
+      }
+    }
+    const std::vector<int> expected = {kTypeRegRead, kTypeRegResp};
+    for (int e = 0; e < 2; ++e) {
+      Check(ended[e] && !failed[e], "round %d: end %d remote read did not end normally", round, e);
+      Check(data[e] == RegValue(g_end[1 - e], addr[e]), "round %d: end %d read %08x, expected %08x", round, e,
+            data[e], RegValue(g_end[1 - e], addr[e]));
+      std::string order;
+      for (int type : g_reg_received[e]) order += " " + std::to_string(type);
+      Check(g_reg_received[e] == expected, "round %d: end %d received types%s, expected 7 9", round, e,
+            order.c_str());
+    }
+  }
+  Finish();
+}
+
 // A's ACK of B's read response is lost, so B sends the response again one sideband timeout
 // later. A's next access, a write, reaches B before that copy. B's answering ended when it
 // offered the response, so it serves the write, and its response follows the repeated copy.
@@ -1122,6 +1167,7 @@ int main(int argc, char** argv) {
       {"remote_cancel", TestRemoteCancel},
       {"remote_sb_failed", TestRemoteSbFailed},
       {"remote_response_first", TestRemoteResponseFirst},
+      {"remote_cross", TestRemoteCross},
       {"remote_ack_lost", TestRemoteAckLost},
   };
   int run = 0;
