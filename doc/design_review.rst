@@ -968,8 +968,15 @@ The last column names the test or run that covers each finding.
        completion also meets two rules, one returning the tag at the
        handshake and one keeping the tags of outstanding transactions.
      - low (spec ambiguity)
-     - Give the first cycle for each way a tag comes back (after the
-       handshake, after the discard, after the last SLVERR completion that
-       follows a link reset), and say that an SLVERR completion in
-       LINK_DOWN returns no tag.
-     - none yet
+     - Specification only. Subordinate gives the rule the design implements: a
+       tag returns once its response has arrived, delivered or discarded, and
+       its last R beat or B, real or SLVERR, has been taken at the port, and it
+       can be taken from the third cycle after the later of the two. Link down,
+       link reset and stack disable says that an SLVERR completion in LINK_DOWN
+       returns no tag by itself, that AWREADY and ARREADY rise no earlier than
+       the third cycle after the last discard or completion after a retrain out
+       of LINK_DOWN, and no earlier than the second cycle after the last SLVERR
+       completion after a link reset, where the tags were freed at once. These
+       bounds are derived from the RTL.
+     - ``axi_sub:tag_return`` covers the handshake case (passes, not rerun
+       here). No test measures the cycle after a discard or after a link reset.

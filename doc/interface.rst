@@ -1177,11 +1177,14 @@ Subordinate
   and unaligned transfers are the far fabric's to interpret.
 - Each AW and AR takes a 6-bit tag from the write or read free list. AWREADY
   and ARREADY drop only while no tag of their kind is free, so 64 reads and 64
-  writes can be outstanding. A tag returns to its list when the last R beat or
-  the B of its transaction has been taken at the port, and an AW or AR can
-  take it from the third cycle after that handshake, because the list picks
-  its next tag a cycle ahead from registered state. With every tag of a kind
-  in use, AWREADY or ARREADY therefore rises no earlier than that third cycle.
+  writes can be outstanding. A tag returns to its list once two things have
+  happened: the response of its transaction has arrived from the far end,
+  delivered or discarded, and the last R beat or the B of the transaction,
+  real or SLVERR, has been taken at the port. An AW or AR can take the tag
+  from the third cycle after the later of the two, because the list picks its
+  next tag a cycle ahead from registered state. In normal operation the later
+  one is the handshake at the port. With every tag of a kind in use, AWREADY
+  or ARREADY therefore rises no earlier than that third cycle.
 - AW and AR share the VC 0 transmit queue, so together they take one request
   per cycle. When both are presented and both can go, they alternate.
 - Write data may come before its address. Up to 4 W beats are held ahead of
@@ -1236,7 +1239,9 @@ Link down, link reset and stack disable
   a write once all its W beats have been taken. A new transaction in
   LINK_DOWN takes no tag and sends no message. The tags of the outstanding
   ones stay allocated, and their real responses are discarded when they
-  arrive. A write burst cut by LINK_DOWN is completed on the link with W
+  arrive. The handshake of an SLVERR completion returns no tag by itself. The
+  tag returns from the third cycle after its real response is discarded, or
+  after the handshake when the response was discarded first. A write burst cut by LINK_DOWN is completed on the link with W
   messages carrying WSTRB 0 and zero data. These go out as the VC 1 queue
   takes them, and the fabric's remaining W beats of the burst are taken and
   dropped.
@@ -1253,7 +1258,8 @@ Link down, link reset and stack disable
 - After a software retrain out of LINK_DOWN, AWREADY and ARREADY stay low
   until every tag allocated before, of either kind, has had its response
   returned and discarded, and every SLVERR completion has been taken. An old
-  response therefore never completes a new transaction.
+  response therefore never completes a new transaction. They rise no earlier
+  than the third cycle after the last of these discards and handshakes.
 - At a link reset the transmit queues and receive buffers of VCs 0 to 2 and
   the B store are emptied at both ends, including messages that land in the
   credit reload window. A message handed to a transmit queue in the cycle of
@@ -1266,7 +1272,8 @@ Link down, link reset and stack disable
   and W messages not yet in the transmit queues are dropped, none is offered
   in the cycle of the link reset, and the rest of a cut write burst's W beats
   are taken at the port and dropped. AWREADY and ARREADY stay low until every
-  SLVERR completion has been taken.
+  SLVERR completion has been taken, and rise no earlier than the second cycle
+  after the last one. The freed tags play no part in this wait.
 - In the link reset cycle the manager takes nothing from VCs 0 and 1 and
   hands nothing to VC 2. It drops every request and W beat it holds that is
   not yet presented at the fabric. An AW or AR already presented stays until
