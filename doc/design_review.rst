@@ -21,8 +21,9 @@ AXI bridge, the credit unit and the reconfiguration controller against the
 specification, findings 42 and 43 from the plan tests at the top, finding 44
 from a count of spare marker words in the PRBS patterns of the spares,
 finding 45 from the storm tests at the top, and findings 46 to 55 from a
-review of the specification changes of findings 40 to 45. Findings 46 to 55
-are not fixed yet, and their fix column gives the proposed fix.
+review of the specification changes of findings 40 to 45. Of findings 46 to
+55, findings 47, 50 and 53 changed the RTL, the others the specification
+only, and finding 54 is left open.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -949,11 +950,19 @@ The last column names the test or run that covers each finding.
        enough. ``link:repair_remote_burst`` measured 3,935 cycles, so it did
        not hit this phase.
      - medium (missed target)
-     - Let link-manager messages go out while a client message waits for
-       its ACK, with a tag of their own, so that RETRAIN and MAP wait only
-       for a frame already on the wire. Finding 23 estimated about 1,200
-       cycles saved for each such wait.
-     - none yet
+     - Not made. A second message in flight needs its own tag space, retransmit
+       timer and retry count in the sideband, a second ACK state at the far
+       end, changes to the duplicate and done rules of Reliability and to every
+       client, and new proofs and tests, which is an architecture change. The
+       row's arithmetic stands: 4,395 + 592 + 670 = 5,657 cycles, 657 over the
+       5,000-cycle repair target. With the proposed slot the MAP would still
+       wait for the response frame already on the wire, about 600 - 530 = 70
+       clocks, and the RETRAIN for A's request frame (592), so the case would
+       take about 4,395 + 592 + 70 = 5,057 cycles unless the wait for the CFG
+       propose of finding 23 shrinks as well. The finding stays open with the
+       repair target at risk whenever REMOTE traffic meets a repair.
+     - The link test ``review_repair_remote_cross`` covers the case at the top
+       and was not run with this change.
 
    * - 55
      - Every write tag is in use when the link goes down, the link comes
