@@ -1738,6 +1738,17 @@ Map change, repair and retrain. All three failed at seed 1 in both benches
 before the fix of finding 45 of the design review, and pass with it, as do
 the directed storm tests and the storm tests at every seed of the suite.
 
+Findings 46 to 55 of the design review added unit tests:
+``sw_retrain_cross_lost`` and ``sw_retrain_far_align`` in both link manager
+benches, ``spare_stuck`` in both align configurations, and
+``drain_done_at_timeout``, ``drain_after_timeout``, ``remote_cross`` and
+``remote_ack_lost`` in the reconfig bench. ``sw_retrain_far_align``,
+``spare_stuck`` and ``drain_done_at_timeout`` fail at seed 1 on the RTL before
+the changes of findings 47, 53 and 50 and pass with them. The others check
+behaviour the design already had and the specification now states, and pass
+on both. The runs on the RTL before the changes used the default
+configuration, and both configurations for ``spare_stuck``.
+
 The storms also showed two false reports of the bench, both fixed. The AXI4 scoreboard counted a
 write whose AW the surviving end took in the cycles between its link up and the monitor's lock on
 the new session as cut, and matched its W messages to later writes. The replay timer check counted
