@@ -860,8 +860,10 @@ The last column names the test or run that covers each finding.
        + 2 (offered) and a + 4 (start bit on ``sb_tx``) for a request handed
        over in cycle a and s + 596 for the response to a request frame starting
        in cycle s. Who meets whom says that the requests cross and each
-       response follows its end's request. The cycle figures are derived from
-       the RTL and no test measures them.
+       response follows its end's request. Each cycle figure was seen in a
+       simulation of two sideband controllers with their remote controllers,
+       wired back to back, and a register file model that answers two cycles
+       after its handshake. That simulation is not part of the suite.
      - ``reconfig:remote_cross`` (both ends read at once with idle sidebands,
        three rounds: each end receives the far request before the far response
        and both reads return the far register) passes at seed 1. The link test
