@@ -796,15 +796,15 @@ at both ends, and the own request needed a retransmission.
 Each ``SbRetrain`` names the directions it asks for, and ``tx_epoch`` gives
 the epoch of the sending end's transmit map when the retrain was triggered.
 The receiving end takes a request for its receive direction only while that
-direction is ALIGN or ACTIVE on the map of epoch ``tx_epoch``, and the
-retrain then has the request's cause. A request taken in ALIGN comes from a
-far transmitter that had already taken the new map and has retrained since
-(on CMD ``retrain``, for example), so it no longer sends the ALIGN rows and
-the receiver would otherwise wait for its alignment timeout. Any other
-request was made under a map that a retrain has replaced since, or is
-replacing, so it is dropped. This holds for a request delayed by sideband
-retransmissions past the end of the retrain it asked for. A lane disabled at the transmitter that
-is still in the new map triggers a new request once the direction is ACTIVE
+direction is ALIGN or ACTIVE on the map of epoch ``tx_epoch``, and the retrain
+then has the request's cause. A request taken in ALIGN comes from a far
+transmitter that had already taken the new map and has retrained since (on CMD
+``retrain``, for example), so it no longer sends the ALIGN rows and the
+receiver would otherwise wait for its alignment timeout. Any other request was
+made under a map that a retrain has replaced since, or is replacing, so it is
+dropped. This holds for a request delayed by sideband retransmissions past the
+end of the retrain it asked for. A lane disabled at the transmitter that is
+still in the new map triggers a new request once the direction is ACTIVE
 again. A request for the transmit direction is taken in ALIGN and ACTIVE
 whatever its epoch, because the far receiver waits for its acknowledgment
 before it trains, so it cannot outlive its retrain.
@@ -1241,10 +1241,10 @@ Link down, link reset and stack disable
   ones stay allocated, and their real responses are discarded when they
   arrive. The handshake of an SLVERR completion returns no tag by itself. The
   tag returns from the third cycle after its real response is discarded, or
-  after the handshake when the response was discarded first. A write burst cut by LINK_DOWN is completed on the link with W
-  messages carrying WSTRB 0 and zero data. These go out as the VC 1 queue
-  takes them, and the fabric's remaining W beats of the burst are taken and
-  dropped.
+  after the handshake when the response was discarded first. A write burst cut
+  by LINK_DOWN is completed on the link with W messages carrying WSTRB 0 and
+  zero data. These go out as the VC 1 queue takes them, and the fabric's
+  remaining W beats of the burst are taken and dropped.
 - Responses that have already reached the port are delivered with their own
   codes: the B responses in the B store and up to nine R beats in the R
   output queue. A read cut in mid-burst therefore returns its first beats as
@@ -1457,13 +1457,12 @@ The clocks waited are compared with ``DRAIN_CFG.timeout`` in every cycle of
 the wait, with greater-or-equal, and a compare that passes raises
 ``drain_timeout`` in the next cycle. The drain is complete in the first cycle
 in which every condition listed under Stack enable and disable holds, and the
-wait ends in the cycle after.
-A compare in either of these two cycles raises nothing, so a drain that
-completes in the cycle the limit is reached, or in the cycle a lower limit
-arrives, raises no ``drain_timeout``. Otherwise a timeout written during the
-wait at or below the clocks already waited raises ``drain_timeout`` in the
-cycle after the new value reaches the controller, and a timeout of 0 raises
-it as soon as the wait starts.
+wait ends in the cycle after. A compare in either of these two cycles raises
+nothing, so a drain that completes in the cycle the limit is reached, or in
+the cycle a lower limit arrives, raises no ``drain_timeout``. Otherwise a
+timeout written during the wait at or below the clocks already waited raises
+``drain_timeout`` in the cycle after the new value reaches the controller, and
+a timeout of 0 raises it as soon as the wait starts.
 
 Link reset
 ~~~~~~~~~~
