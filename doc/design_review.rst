@@ -922,9 +922,11 @@ The last column names the test or run that covers each finding.
        the far transmitter sends at most its two retrain rows in a row, so a
        spare stuck on its own spare marker word is never locked at the end of
        the test, is not usable and never enters a map, and the repair takes the
-       next spare. In ALIGN and ACTIVE the stuck spare still keeps its lock and
-       counts nothing, so LANE_ERR stays 0 and it is found only at the next
-       TRAIN of its direction. A clean spare that meets a longer marker run in
+       next spare. The lock wait of each TRAIN then runs to its limit (512
+       clocks by default), as for any candidate lane that never locks, because
+       nothing marks the stuck spare failed. In ALIGN and ACTIVE the stuck
+       spare still keeps its lock and counts nothing, so LANE_ERR stays 0 and
+       it is found only at the next TRAIN of its direction. A clean spare that meets a longer marker run in
        RETRAIN locks again on the next 8 PRBS words. Deskew and alignment
        states the rule, and each lane asserts that the checker is unlocked
        after such a run.
