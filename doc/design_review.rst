@@ -989,7 +989,14 @@ The last column names the test or run that covers each finding.
        returns no tag by itself, that AWREADY and ARREADY rise no earlier than
        the third cycle after the last discard or completion after a retrain out
        of LINK_DOWN, and no earlier than the second cycle after the last SLVERR
-       completion after a link reset, where the tags were freed at once. These
-       bounds are derived from the RTL.
+       completion after a link reset, where the tags were freed at once. A
+       monitor added to the AXI subordinate bench outside the suite saw the
+       hold end exactly 3 cycles after the last discard in ``linkdown`` at seed
+       1 and 2 cycles after the last completion in the first link reset of
+       ``flush`` at seed 1. In the third link reset of that test the hold
+       lasted until 4 cycles after the write data side had no burst left owed
+       at the port, 334 cycles after the last completion. The specification
+       does not name that wait yet.
      - ``axi_sub:tag_return`` covers the handshake case (passes, not rerun
-       here). No test measures the cycle after a discard or after a link reset.
+       here). No test of the suite measures the cycle after a discard or after
+       a link reset.
