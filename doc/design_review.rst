@@ -756,7 +756,10 @@ The last column names the test or run that covers each finding.
        end counts 3 retrains) passes at seed 1, leaving ALIGN after 1,123
        cycles, and fails on the RTL before the fix, where the receiver stays in
        ALIGN until its alignment timeout. The other link manager tests pass at
-       seed 1 and the listed seeds.
+       seed 1 and the listed seeds. The default link bench passes every listed
+       run (157) on a model verilated from this RTL before the last change to
+       the assertions of the drain timer. The link_small bench was not run.
+       Mutant rows m28 and m30 are killed.
 
    * - 48
      - Both receive directions are in LINK_DOWN with cause 2 after a cut,
@@ -835,7 +838,10 @@ The last column names the test or run that covers each finding.
        RTL before the fix with one timeout and passes at seed 1.
        ``reconfig:drain_after_timeout`` (the drain completes 500 clocks after
        the timeout and the disable completes, with one timeout) passes at seed
-       1, and so do the other reconfig tests.
+       1, and so do the other reconfig tests. The default link bench passes
+       every listed run (157) on a model verilated from this RTL before the
+       last change to the assertions of the drain timer. The link_small bench
+       was not run. Mutant rows m35, m36 and m37 are killed.
 
    * - 51
      - Both ends set up a REMOTE read in the same cycle with both sidebands
@@ -936,8 +942,12 @@ The last column names the test or run that covers each finding.
        spare is never locked from the 28th row on and no spare counts an error,
        then a 40-row marker run in RETRAIN after which every spare is locked
        again) pass at seed 1 and fail on the RTL before the fix. The other
-       align tests pass at seed 1. The link test ``review_spare_stuck_marker``
-       covers the case at the top and was not run with this change.
+       align tests pass at seed 1. The default link bench passes every listed
+       run (157) on a model verilated from this RTL before the last change to
+       the assertions of the drain timer. The link_small bench was not run.
+       Mutant rows m14, m15, m18, m59 and m60 are killed. The link test
+       ``review_spare_stuck_marker`` covers the case at the top and was not run
+       with this change.
 
    * - 54
      - The case of finding 23 (B's CFG propose taken just before B asks for
