@@ -21,8 +21,9 @@ AXI bridge, the credit unit and the reconfiguration controller against the
 specification, findings 42 and 43 from the plan tests at the top, finding 44
 from a count of spare marker words in the PRBS patterns of the spares,
 finding 45 from the storm tests at the top, and findings 46 to 55 from a
-review of the specification changes of findings 40 to 45. Findings 46 to 55
-are not fixed yet, and their fix column gives the proposed fix.
+review of the specification changes of findings 40 to 45. Of findings 46 to
+55, findings 47, 50 and 53 changed the RTL, the others the specification
+only, and finding 54 is left open.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -711,13 +712,20 @@ The last column names the test or run that covers each finding.
        retrains again at its alignment timeout, and one command costs two
        epoch steps and several thousand cycles.
      - high (hang)
-     - A MAP that reaches a transmit direction still waiting for the ACK of
-       its own request ends the wait. The direction enters ALIGN on it,
-       because the map was computed from its own PRBS, and the later ACK
-       changes nothing. The specification also says what a retrained
-       transmitter sends before the ACK (PRBS at once, after the retrain
-       rows when it leaves ACTIVE).
-     - none yet
+     - The design already does this. A transmit direction in RETRAIN that
+       receives a MAP enters ALIGN on it whether or not the ACK of its own
+       request has come, and in ALIGN the later ACK changes nothing. Map
+       change, repair and retrain now states the rule, and says that a
+       retrained transmitter sends PRBS from the cycle it enters RETRAIN, after
+       its two retrain rows when it leaves ACTIVE.
+     - ``link_mgr:sw_retrain_cross_lost`` in both link manager benches (CMD
+       ``retrain`` at both ends in one cycle with every direction ACTIVE and
+       B's ``SbRetrain`` corrupted once on the wire: B's transmitter enters
+       ALIGN once, from RETRAIN on A's MAP, both ends count 2 retrains and each
+       epoch moves by 1) passes at seed 1. The link tests
+       ``review_retrain_cross``, ``review_retrain_cross_lost_a`` and
+       ``review_retrain_cross_clean`` cover the case at the top and were not
+       run with this change.
 
    * - 47
      - B lowers ``max_width`` and A's transmitter enters ALIGN on B's new
@@ -737,11 +745,23 @@ The last column names the test or run that covers each finding.
        where the software cause 4 is due, and traffic resumes about 2,000
        cycles later than with the request taken.
      - low (wrong status, delay)
-     - B takes a request for its receive direction also in ALIGN when
-       ``tx_epoch`` equals the epoch of the map it is aligning on, with the
-       request's cause. A stale request carries an older epoch and is still
-       dropped.
-     - none yet
+     - Fixed as proposed. The receive direction now takes a request for itself
+       in ALIGN as well as in ACTIVE when ``tx_epoch`` equals the epoch of its
+       map, and retrains at once with the request's cause and without waiting
+       for an ACK. A stale request carries an older epoch and is still dropped.
+       Map change, repair and retrain states the rule, and the receive state
+       machine asserts it.
+     - ``link_mgr:sw_retrain_far_align`` in both link manager benches (B's
+       receiver retrains on CRC errors and is held in ALIGN with a 20,000-clock
+       sideband timeout at B, then CMD ``retrain`` at A: B's receiver must
+       leave ALIGN for RETRAIN within 4,000 cycles, on the new epoch, and each
+       end counts 3 retrains) passes at seed 1, leaving ALIGN after 1,123
+       cycles, and fails on the RTL before the fix, where the receiver stays in
+       ALIGN until its alignment timeout. The other link manager tests pass at
+       seed 1 and the listed seeds. The default link bench passes every listed
+       run (157) on a model verilated from this RTL before the last change to
+       the assertions of the drain timer. The link_small bench was not run.
+       Mutant rows m28 and m30 are killed.
 
    * - 48
      - Both receive directions are in LINK_DOWN with cause 2 after a cut,
@@ -758,10 +778,15 @@ The last column names the test or run that covers each finding.
        (finding 38). RETRAINS at B reads 2 or 1, and the epoch from B to A
        moves by 2 or 1, depending on the section read.
      - low (wrong count, spec ambiguity)
-     - The CMD rule names its exception. A command that takes the receive
-       direction out of LINK_DOWN retrains no other direction and sends no
-       ``SbRetrain``, in whatever state the transmit direction is.
-     - none yet
+     - The design already has the exception. A CMD ``retrain`` that takes the
+       receive direction out of LINK_DOWN retrains that direction alone, and
+       the transmit direction keeps its state, ALIGN included, with no
+       ``SbRetrain``. The CMD rule under Map change, repair and retrain now
+       names the exception, so RETRAINS at B reads 1 and the epoch from B to A
+       moves by 1.
+     - ``link_mgr:down_retrain`` (B's transmitter in ALIGN when B writes the
+       command: one retrain and one epoch step at each end) passes at seed 1 in
+       both link manager benches.
 
    * - 49
      - B's CFG propose has just been taken by the sideband when B's receive
@@ -777,10 +802,16 @@ The last column names the test or run that covers each finding.
        ALIGN without a retrain. That is the failure of the first version of
        the fix of finding 45 (RETRAINS 3 at A for 4 epoch steps).
      - low (wrong count)
-     - State for every retrain of a receive direction in ALIGN that an owed
-       MAP goes out before the ``SbRetrain``, and say in which states a
-       software map change retrains the receive direction.
-     - none yet
+     - The design already sends an owed MAP first for every retrain, because
+       the link manager sends its messages in the order HELLO, PARAM, MAP, the
+       request of CMD ``retrain``, the request of a receive retrain, the
+       request of a transmit retrain. A software map change retrains a
+       direction only from ACTIVE, so a change made in TRAIN, RETRAIN or ALIGN
+       retrains it once it is ACTIVE, unless the map computed in TRAIN already
+       satisfies it. Map change, repair and retrain now gives the order for a
+       retrain of any cause and the states.
+     - Specification only. ``link_mgr:max_width_live``, ``lane_disable_live``
+       and ``sw_retrain_rx_align`` pass at seed 1 in both link manager benches.
 
    * - 50
      - B drains for a stack disable with ``DRAIN_CFG.timeout`` at 65,536.
@@ -796,11 +827,23 @@ The last column names the test or run that covers each finding.
        and the commit would stay pending at both ends. ``link:drain_timeout``
        expects the disable to complete once the sink opens.
      - low (spec ambiguity, a hang in one reading)
-     - Say that the drain completing ends the wait, also after
-       ``drain_timeout``, and that the timeout is not raised in the cycle in
-       which the drain completes. Only a link reset or a reset ends a wait
-       that has not completed.
-     - none yet
+     - The design already ended the wait on a drain that completes after
+       ``drain_timeout`` (CFG accept or the switch follows as usual), but it
+       raised the timeout when the compare passed in the cycle in which the
+       drain completed or in the next, before the wait ended. The drain timer
+       now raises nothing in those two cycles, and the assertion of the compare
+       takes the same exception. Drain timeout states both rules and that only
+       a link reset or a reset ends a wait whose drain never completes.
+     - ``reconfig:drain_done_at_timeout`` (the stuck end's drain completes in
+       the cycle in which a limit of 1,000 arrives after 5,000 clocks of
+       waiting: no ``drain_timeout`` and the disable completes) fails on the
+       RTL before the fix with one timeout and passes at seed 1.
+       ``reconfig:drain_after_timeout`` (the drain completes 500 clocks after
+       the timeout and the disable completes, with one timeout) passes at seed
+       1, and so do the other reconfig tests. The default link bench passes
+       every listed run (157) on a model verilated from this RTL before the
+       last change to the assertions of the drain timer. The link_small bench
+       was not run. Mutant rows m35, m36 and m37 are killed.
 
    * - 51
      - Both ends set up a REMOTE read in the same cycle with both sidebands
@@ -815,13 +858,25 @@ The last column names the test or run that covers each finding.
        a response falls due, so a model cannot order the two frames on
        ``sb_tx`` when they fall close together (finding 42).
      - low (spec ambiguity)
-     - Say that a response goes ahead of an own request that the sideband
-       has not taken, and that a request already taken is sent and
-       acknowledged first. Give the take and the due cycle as port events
-       (for example, counted from the stop bit of the request frame on
-       ``sb_rx``), and correct the Who meets whom entry: the requests cross
-       and each response follows its end's request.
-     - none yet
+     - Specification only, the design matches the proposal. Reliability under
+       Sideband now gives the take as a port event: an own message ends in
+       cycle t + 592 after the ACK's start bit is first low at ``sb_rx`` in
+       cycle t, and the next message can be taken from t + 593. Remote register
+       access says that a response goes ahead of an own request only while the
+       sideband has not taken it, that a request already taken is sent and
+       acknowledged first, with the response offered from t + 595, and gives a
+       + 2 (offered) and a + 4 (start bit on ``sb_tx``) for a request handed
+       over in cycle a and s + 596 for the response to a request frame starting
+       in cycle s. Who meets whom says that the requests cross and each
+       response follows its end's request. Each cycle figure was seen in a
+       simulation of two sideband controllers with their remote controllers,
+       wired back to back, and a register file model that answers two cycles
+       after its handshake. That simulation is not part of the suite.
+     - ``reconfig:remote_cross`` (both ends read at once with idle sidebands,
+       three rounds: each end receives the far request before the far response
+       and both reads return the far register) passes at seed 1. The link test
+       ``review_remote_cross`` covers the case at the top and was not run with
+       this change.
 
    * - 52
      - A's REMOTE read ends with B's response arriving in cycle r. A's ACK
@@ -837,11 +892,20 @@ The last column names the test or run that covers each finding.
        performed, after a single lost ACK that the retransmission should
        absorb.
      - medium (wrong status, write lost)
-     - Answering ends when the response is handed to the sideband. A far
-       request that arrives after that is served, and its response follows
-       the repeated copy of the older one, which the requester drops by its
-       access number.
-     - none yet
+     - The design already ends answering when the response is offered to the
+       sideband. The remote controller clears its busy flag in the cycle it
+       raises the response, so a later far request is served, and its response
+       is raised once the older one has been acknowledged. Remote register
+       access now says so, and says that the requester acknowledges the
+       repeated copy as a sideband duplicate without acting on it.
+     - ``reconfig:remote_ack_lost`` (A's wire cut for the whole ACK frame of
+       B's read response, then a REMOTE write from A that reaches B before the
+       repeated copy: the write is performed, ends without PSLVERR more than
+       one sideband timeout after the read response, and each end acts on
+       exactly two register messages) passes at seed 1, as it does on the RTL
+       without the changes of findings 47, 50 and 53. The link test
+       ``review_remote_ack_lost`` covers the case at the top and was not run
+       with this change.
 
    * - 53
      - A spare goes stuck while it carries a spare marker word, so its
@@ -858,12 +922,34 @@ The last column names the test or run that covers each finding.
        about 2,400 cycles more than one repair and past the 5,000-cycle
        target.
      - medium (dead spare reported healthy, missed target)
-     - A checker that skips more spare marker words in a row than the
-       longest marker run counts the further ones as errors. The
-       specification must then bound that run, which it does not today,
-       because flit boundaries with no flit are also filled with marker
-       rows.
-     - none yet
+     - Fixed without a bound on marker runs, which the specification cannot
+       give for ACTIVE, where a flit boundary with no flit is filled with
+       marker rows. While the receive direction is in TRAIN or RETRAIN, each
+       lane counts the spare marker words skipped in a row, and after 8 it
+       holds its checker unlocked without counting errors. During the PRBS test
+       the far transmitter sends at most its two retrain rows in a row, so a
+       spare stuck on its own spare marker word is never locked at the end of
+       the test, is not usable and never enters a map, and the repair takes the
+       next spare. The lock wait of each TRAIN then runs to its limit (512
+       clocks by default), as for any candidate lane that never locks, because
+       nothing marks the stuck spare failed. In ALIGN and ACTIVE the stuck
+       spare still keeps its lock and counts nothing, so LANE_ERR stays 0 and
+       it is found only at the next TRAIN of its direction. A clean spare that meets a longer marker run in
+       RETRAIN locks again on the next 8 PRBS words. Deskew and alignment
+       states the rule, and each lane asserts that the checker is unlocked
+       after such a run.
+     - ``align:spare_stuck`` and ``align:spare_stuck_small`` (a spare stuck on
+       its own spare marker word from a marker row in ACTIVE with flits, then
+       retrain rows and 300 rows of PRBS with the receiver in TRAIN: the stuck
+       spare is never locked from the 28th row on and no spare counts an error,
+       then a 40-row marker run in RETRAIN after which every spare is locked
+       again) pass at seed 1 and fail on the RTL before the fix. The other
+       align tests pass at seed 1. The default link bench passes every listed
+       run (157) on a model verilated from this RTL before the last change to
+       the assertions of the drain timer. The link_small bench was not run.
+       Mutant rows m14, m15, m18, m59 and m60 are killed. The link test
+       ``review_spare_stuck_marker`` covers the case at the top and was not run
+       with this change.
 
    * - 54
      - The case of finding 23 (B's CFG propose taken just before B asks for
@@ -880,11 +966,19 @@ The last column names the test or run that covers each finding.
        enough. ``link:repair_remote_burst`` measured 3,935 cycles, so it did
        not hit this phase.
      - medium (missed target)
-     - Let link-manager messages go out while a client message waits for
-       its ACK, with a tag of their own, so that RETRAIN and MAP wait only
-       for a frame already on the wire. Finding 23 estimated about 1,200
-       cycles saved for each such wait.
-     - none yet
+     - Not made. A second message in flight needs its own tag space, retransmit
+       timer and retry count in the sideband, a second ACK state at the far
+       end, changes to the duplicate and done rules of Reliability and to every
+       client, and new proofs and tests, which is an architecture change. The
+       row's arithmetic stands: 4,395 + 592 + 670 = 5,657 cycles, 657 over the
+       5,000-cycle repair target. With the proposed slot the MAP would still
+       wait for the response frame already on the wire, about 600 - 530 = 70
+       clocks, and the RETRAIN for A's request frame (592), so the case would
+       take about 4,395 + 592 + 70 = 5,057 cycles unless the wait for the CFG
+       propose of finding 23 shrinks as well. The finding stays open with the
+       repair target at risk whenever REMOTE traffic meets a repair.
+     - The link test ``review_repair_remote_cross`` covers the case at the top
+       and was not run with this change.
 
    * - 55
      - Every write tag is in use when the link goes down, the link comes
@@ -899,8 +993,22 @@ The last column names the test or run that covers each finding.
        completion also meets two rules, one returning the tag at the
        handshake and one keeping the tags of outstanding transactions.
      - low (spec ambiguity)
-     - Give the first cycle for each way a tag comes back (after the
-       handshake, after the discard, after the last SLVERR completion that
-       follows a link reset), and say that an SLVERR completion in
-       LINK_DOWN returns no tag.
-     - none yet
+     - Specification only. Subordinate gives the rule the design implements: a
+       tag returns once its response has arrived, delivered or discarded, and
+       its last R beat or B, real or SLVERR, has been taken at the port, and it
+       can be taken from the third cycle after the later of the two. Link down,
+       link reset and stack disable says that an SLVERR completion in LINK_DOWN
+       returns no tag by itself, that AWREADY and ARREADY rise no earlier than
+       the third cycle after the last discard or completion after a retrain out
+       of LINK_DOWN, and no earlier than the second cycle after the last SLVERR
+       completion after a link reset, where the tags were freed at once. A
+       monitor added to the AXI subordinate bench outside the suite saw the
+       hold end exactly 3 cycles after the last discard in ``linkdown`` at seed
+       1 and 2 cycles after the last completion in the first link reset of
+       ``flush`` at seed 1. In the third link reset of that test the hold
+       lasted until 4 cycles after the write data side had no burst left owed
+       at the port, 334 cycles after the last completion. The specification
+       does not name that wait yet.
+     - ``axi_sub:tag_return`` covers the handshake case (passes, not rerun
+       here). No test of the suite measures the cycle after a discard or after
+       a link reset.

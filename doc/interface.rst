@@ -652,6 +652,15 @@ lane's logical number.
   lane outside the map that goes stuck or dead therefore adds the errors of
   at most 8 words to its counter and then stops counting until it locks
   again.
+- While its receive direction is in TRAIN or RETRAIN, a checker also unlocks
+  after 8 skipped spare marker words in a row, and it counts no error for
+  them. During the PRBS test the far transmitter sends at most its two
+  retrain rows in a row, so a spare stuck on one of its own spare marker
+  words stays unlocked and fails the test. In ALIGN and ACTIVE such a spare
+  keeps its lock and counts nothing, so it is found at the next TRAIN of its
+  direction. A clean spare that meets a longer run of marker rows in RETRAIN,
+  from a far transmitter still in ACTIVE, locks again on the next 8 PRBS
+  words.
 - A lane of the receive map counts PRBS errors only while its direction is
   in TRAIN. In RETRAIN its checker already runs, but the far transmitter
   sends flits until the retrain request reaches it, and the checker errors on
@@ -776,14 +785,26 @@ receiver enters RETRAIN on them, so it never frames a PRBS row as a flit. The
 ``SbRetrain`` that follows still goes out, and it is what starts the retrain
 when the retrain rows are lost.
 
+A transmit direction sends PRBS from the cycle it enters RETRAIN, after its
+two retrain rows when it leaves ACTIVE, also while it waits for the ACK of
+its own request. A MAP that reaches it in that wait ends the wait. The
+direction enters ALIGN on that map, which the far receiver computed from this
+PRBS, and the ACK that follows changes nothing. This happens when the far
+receive direction retrained at the same time, for example on CMD ``retrain``
+at both ends, and the own request needed a retransmission.
+
 Each ``SbRetrain`` names the directions it asks for, and ``tx_epoch`` gives
 the epoch of the sending end's transmit map when the retrain was triggered.
 The receiving end takes a request for its receive direction only while that
-direction is ACTIVE on the map of epoch ``tx_epoch``. Any other request was
+direction is ALIGN or ACTIVE on the map of epoch ``tx_epoch``, and the retrain
+then has the request's cause. A request taken in ALIGN comes from a far
+transmitter that had already taken the new map and has retrained since (on CMD
+``retrain``, for example), so it no longer sends the ALIGN rows and the
+receiver would otherwise wait for its alignment timeout. Any other request was
 made under a map that a retrain has replaced since, or is replacing, so it is
-dropped. This holds for a request delayed by sideband retransmissions past
-the end of the retrain it asked for. A lane disabled at the transmitter that
-is still in the new map triggers a new request once the direction is ACTIVE
+dropped. This holds for a request delayed by sideband retransmissions past the
+end of the retrain it asked for. A lane disabled at the transmitter that is
+still in the new map triggers a new request once the direction is ACTIVE
 again. A request for the transmit direction is taken in ALIGN and ACTIVE
 whatever its epoch, because the far receiver waits for its acknowledgment
 before it trains, so it cannot outlive its retrain.
@@ -792,8 +813,11 @@ Software changes a map through ``max_width`` and ``LANE_DISABLE``, under
 traffic and without a link reset. A change of ``max_width`` retrains the
 receive direction of this end, down or back up, and the new map is computed
 under the new limit. Nothing happens when the effective limit (``max_width``
-capped at the lane count) stays the same. Disabling a lane is a repair
-request, handled per direction:
+capped at the lane count) stays the same. A software map change retrains a
+direction only from ACTIVE. A change made while the direction is in TRAIN,
+RETRAIN or ALIGN retrains it once it reaches ACTIVE, unless the map computed
+in TRAIN already holds the new limit and leaves the disabled lanes out.
+Disabling a lane is a repair request, handled per direction:
 
 - A disabled lane in the receive map of this end retrains the receive
   direction, and the new map leaves the lane out.
@@ -818,10 +842,11 @@ ignores the command. The ``SbRetrain`` that follows names exactly the far
 directions that pair with the retrained ones: ``far_tx`` when the receive
 direction retrained and ``far_rx`` when the transmit direction did. No
 ``SbRetrain`` goes out when neither did, and each retrained direction trains
-only after a request naming it has been acknowledged. A MAP already owed goes
-out before that request, so that the far transmitter is in ALIGN on the map
-when the request reaches it. Directions in ALIGN are included for two
-reasons:
+only after a request naming it has been acknowledged. The one exception is a
+command that takes the receive direction out of LINK_DOWN (see Leaving
+LINK_DOWN). It retrains no other direction and sends no ``SbRetrain``,
+whatever the state of the transmit direction. Directions in ALIGN are
+included for two reasons:
 
 - The far transmitter takes the request for its direction in ALIGN and then
   waits in TRAIN for a new MAP, so a receive direction that stayed in ALIGN
@@ -829,6 +854,13 @@ reasons:
 - A transmitter that stayed in ALIGN would send ALIGN rows to a far receiver
   that retrains on the request. Scrambled zeros pass the PRBS test, so that
   receiver would send a new MAP with no PRBS row sent at all.
+
+The link manager sends its messages one at a time in this order: HELLO,
+PARAM, MAP, the ``SbRetrain`` of CMD ``retrain``, the ``SbRetrain`` of a
+receive retrain, the ``SbRetrain`` of a transmit retrain. A MAP owed when a
+retrain of any cause starts therefore goes out before the ``SbRetrain``, so
+the far transmitter is in ALIGN on the map when the request reaches it, and
+it retrains from ALIGN instead of ignoring the request in TRAIN.
 
 A retrain of a direction has one cause at each end. The end that triggers it
 uses its own cause (0 CRC, 1 replay, 2 alignment, 3 lane errors, 4 software),
@@ -1145,11 +1177,14 @@ Subordinate
   and unaligned transfers are the far fabric's to interpret.
 - Each AW and AR takes a 6-bit tag from the write or read free list. AWREADY
   and ARREADY drop only while no tag of their kind is free, so 64 reads and 64
-  writes can be outstanding. A tag returns to its list when the last R beat or
-  the B of its transaction has been taken at the port, and an AW or AR can
-  take it from the third cycle after that handshake, because the list picks
-  its next tag a cycle ahead from registered state. With every tag of a kind
-  in use, AWREADY or ARREADY therefore rises no earlier than that third cycle.
+  writes can be outstanding. A tag returns to its list once two things have
+  happened: the response of its transaction has arrived from the far end,
+  delivered or discarded, and the last R beat or the B of the transaction,
+  real or SLVERR, has been taken at the port. An AW or AR can take the tag
+  from the third cycle after the later of the two, because the list picks its
+  next tag a cycle ahead from registered state. In normal operation the later
+  one is the handshake at the port. With every tag of a kind in use, AWREADY
+  or ARREADY therefore rises no earlier than that third cycle.
 - AW and AR share the VC 0 transmit queue, so together they take one request
   per cycle. When both are presented and both can go, they alternate.
 - Write data may come before its address. Up to 4 W beats are held ahead of
@@ -1204,10 +1239,12 @@ Link down, link reset and stack disable
   a write once all its W beats have been taken. A new transaction in
   LINK_DOWN takes no tag and sends no message. The tags of the outstanding
   ones stay allocated, and their real responses are discarded when they
-  arrive. A write burst cut by LINK_DOWN is completed on the link with W
-  messages carrying WSTRB 0 and zero data. These go out as the VC 1 queue
-  takes them, and the fabric's remaining W beats of the burst are taken and
-  dropped.
+  arrive. The handshake of an SLVERR completion returns no tag by itself. The
+  tag returns from the third cycle after its real response is discarded, or
+  after the handshake when the response was discarded first. A write burst cut
+  by LINK_DOWN is completed on the link with W messages carrying WSTRB 0 and
+  zero data. These go out as the VC 1 queue takes them, and the fabric's
+  remaining W beats of the burst are taken and dropped.
 - Responses that have already reached the port are delivered with their own
   codes: the B responses in the B store and up to nine R beats in the R
   output queue. A read cut in mid-burst therefore returns its first beats as
@@ -1221,7 +1258,8 @@ Link down, link reset and stack disable
 - After a software retrain out of LINK_DOWN, AWREADY and ARREADY stay low
   until every tag allocated before, of either kind, has had its response
   returned and discarded, and every SLVERR completion has been taken. An old
-  response therefore never completes a new transaction.
+  response therefore never completes a new transaction. They rise no earlier
+  than the third cycle after the last of these discards and handshakes.
 - At a link reset the transmit queues and receive buffers of VCs 0 to 2 and
   the B store are emptied at both ends, including messages that land in the
   credit reload window. A message handed to a transmit queue in the cycle of
@@ -1234,7 +1272,8 @@ Link down, link reset and stack disable
   and W messages not yet in the transmit queues are dropped, none is offered
   in the cycle of the link reset, and the rest of a cut write burst's W beats
   are taken at the port and dropped. AWREADY and ARREADY stay low until every
-  SLVERR completion has been taken.
+  SLVERR completion has been taken, and rise no earlier than the second cycle
+  after the last one. The freed tags play no part in this wait.
 - In the link reset cycle the manager takes nothing from VCs 0 and 1 and
   hands nothing to VC 2. It drops every request and W beat it holds that is
   not yet presented at the fabric. An AW or AR already presented stays until
@@ -1407,15 +1446,23 @@ Drain timeout
 
 Each end times its own local drain, the proposer from CFG accept and the far
 end from CFG propose. After ``DRAIN_CFG.timeout`` clocks (65,536 after
-reset) without the drain completing, the end raises ``drain_timeout`` in IRQ_STATUS once. The disable stays
-pending and the end keeps waiting with ``quiesce_req`` asserted. Only a link
-reset or a reset ends the wait.
+reset) without the drain completing, the end raises ``drain_timeout`` in
+IRQ_STATUS once. The disable stays pending and the end keeps waiting with
+``quiesce_req`` asserted. The drain completing ends the wait, also after
+``drain_timeout``, and the disable then goes on as usual (CFG accept at the
+far end, the switch at the proposer). Only a link reset or a reset ends a
+wait whose drain never completes.
 
-The clocks waited are compared with ``DRAIN_CFG.timeout`` in every cycle, with
-greater-or-equal. A timeout written during the wait at or below the clocks
-already waited therefore raises ``drain_timeout`` in the cycle after the new
-value reaches the controller, and a timeout of 0 raises it as soon as the
-wait starts.
+The clocks waited are compared with ``DRAIN_CFG.timeout`` in every cycle of
+the wait, with greater-or-equal, and a compare that passes raises
+``drain_timeout`` in the next cycle. The drain is complete in the first cycle
+in which every condition listed under Stack enable and disable holds, and the
+wait ends in the cycle after. A compare in either of these two cycles raises
+nothing, so a drain that completes in the cycle the limit is reached, or in
+the cycle a lower limit arrives, raises no ``drain_timeout``. Otherwise a
+timeout written during the wait at or below the clocks already waited raises
+``drain_timeout`` in the cycle after the new value reaches the controller, and
+a timeout of 0 raises it as soon as the wait starts.
 
 Link reset
 ~~~~~~~~~~
@@ -1454,10 +1501,28 @@ dropped.
 - At most one remote access is in flight in each direction. An end serves
   one far request at a time, and a far request that arrives while an earlier
   one is still being answered is dropped without a response.
+- Answering ends in the cycle the response is offered to the sideband, not
+  when its ACK arrives. A far request that arrives after that is served while
+  the earlier response waits for the sideband, is on the wire or is sent again
+  after a lost ACK. Its response follows once the earlier one has been
+  acknowledged. The requester acknowledges a repeated copy of the earlier
+  response as a sideband duplicate and does not act on it.
 - The far end answers with the error flag set and data 0 when the address is
   unmapped, and when it falls in its own REMOTE window (accesses are not
   chained).
-- An end sends its own responses ahead of its own requests.
+- A response goes ahead of an own request that the sideband has not taken.
+  A response that falls due while the request is offered takes its place in
+  that cycle, and the request is offered again after the response's ACK. A
+  request that the sideband has already taken is sent and acknowledged first.
+  The response is then offered from cycle t + 595, with t as under
+  Reliability for the request's ACK, and is taken in that cycle unless a
+  link manager or configuration message was taken in the two cycles before.
+- A REMOTE access handed over in cycle a is offered to the sideband from
+  cycle a + 2 and, on an idle sideband, its start bit is low at ``sb_tx``
+  from cycle a + 4. A far request whose start bit is first low at ``sb_rx``
+  in cycle s falls due in cycle s + 596 when the register file takes it as
+  soon as it is offered, and later by the cycles the register file's far
+  port is not ready.
 
 A remote access ends with PSLVERR and no effect seen locally in these cases:
 
@@ -1599,6 +1664,10 @@ Reliability
   No request is accepted in the cycle of a link reset.
 - Queued messages go out link manager first, then configuration, then
   register access. A message once taken is never pre-empted.
+- The sideband takes an offered message in the cycle it is offered while it
+  holds no own message. The own message ends when its ACK arrives, in cycle
+  t + 592 where t is the first cycle in which the ACK's start bit is low at
+  ``sb_rx``, and the next message can be taken from cycle t + 593.
 
 Errors
 ------
@@ -2289,7 +2358,8 @@ Where two requests can meet on one resource, the outcome is:
 - The real response of a transaction outstanding at LINK_DOWN, arriving after
   it, and the SLVERR completion of that transaction: the port sees the
   completion, whichever comes first, and the response is discarded.
-- Both ends start a remote access at once: each direction proceeds on its
-  own, and each end sends its response ahead of its own request.
+- Both ends start a remote access at once with both sidebands idle: the
+  requests cross on the wires, and each end sends its response after its own
+  request has been acknowledged (see Remote register access).
 - A commit and a far CFG propose in the same cycle: the far CFG propose is
   handled first and the commit is held.

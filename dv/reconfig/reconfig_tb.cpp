@@ -724,6 +724,49 @@ void TestDrainTimeout(uint64_t seed, bool far_end) {
   Finish();
 }
 
+// The stuck end's drain completes in the cycle in which software lowers DRAIN_CFG.timeout below
+// the clocks already waited. The completion wins, so no timeout is raised and the disable ends.
+void TestDrainDoneAtTimeout(uint64_t seed) {
+  Start("drain_done_at_timeout", seed);
+  SetLoad(0.0);
+  const int stuck = 1;
+  g_end[stuck].stack_acks[kStackAxi] = false;
+  g_expected[1] = 6;
+  Commit(0, 6);
+  Check(RunUntil([&] { return g_propose_count[stuck] > 0; }, 5000), "CFG propose did not arrive");
+  Run(5000);
+  g_end[stuck].stack_acks[kStackAxi] = true;
+  Set(g_top->drain_limit, stuck, 24, 1000);
+  Step();
+  Check(Get(g_top->quiesced, stuck, 3) & 1, "stack not quiesced in the cycle of the lower limit");
+  ExpectSettled(1, 20000);
+  Check(g_drain_timeouts[0] == 0 && g_drain_timeouts[1] == 0,
+        "drain timeouts %d and %d for a drain that completed with the limit", g_drain_timeouts[0],
+        g_drain_timeouts[1]);
+  Finish();
+}
+
+// A drain that completes after drain_timeout still ends the wait, and the disable completes.
+void TestDrainAfterTimeout(uint64_t seed) {
+  Start("drain_after_timeout", seed);
+  SetLoad(0.0);
+  const int stuck = 0;
+  const int limit = 3000;
+  Set(g_top->drain_limit, stuck, 24, limit);
+  g_end[stuck].stack_acks[kStackAxi] = false;
+  g_expected[1] = 6;
+  Commit(0, 6);
+  Check(RunUntil([&] { return g_accept_seen[0] > 0; }, 5000), "CFG accept did not arrive");
+  Run(limit + 500);
+  Check(g_drain_timeouts[stuck] == 1, "end %d raised %d drain timeouts", stuck, g_drain_timeouts[stuck]);
+  Check(Pending(0) && Epoch(0) == 0, "disable did not stay pending after the timeout");
+  g_end[stuck].stack_acks[kStackAxi] = true;
+  ExpectSettled(1, 20000);
+  Check(g_drain_timeouts[stuck] == 1 && g_drain_timeouts[1 - stuck] == 0, "drain timeouts %d and %d",
+        g_drain_timeouts[0], g_drain_timeouts[1]);
+  Finish();
+}
+
 // Software lowers DRAIN_CFG.timeout below the clocks the stuck end has already waited. The
 // timeout comes in the cycle after the new value, once, and the disable stays pending.
 void TestDrainTimeoutLowered(uint64_t seed) {
@@ -923,6 +966,112 @@ void TestRemoteResponseFirst(uint64_t seed) {
   Finish();
 }
 
+// Both ends set up a remote read in the same cycle with both sidebands idle. The requests are
+// taken at once and cross, so each end receives the far request first and sends its response
+// only after the ACK of its own request.
+void TestRemoteCross(uint64_t seed) {
+  Start("remote_cross", seed);
+  SetLoad(0.0);
+  for (int round = 0; round < 3; ++round) {
+    Run(2000 + static_cast<int>(g_rng() % 50));
+    g_reg_received = {};
+    const std::array<int, 2> addr = {0x20 + 4 * round, 0x60 + 4 * round};
+    for (int e = 0; e < 2; ++e) {
+      Set(g_top->req_valid, e, 1, 1);
+      Set(g_top->req_write, e, 1, 0);
+      Set(g_top->req_addr, e, 16, addr[e]);
+    }
+    std::array<bool, 2> ended{};
+    std::array<bool, 2> failed{};
+    std::array<uint32_t, 2> data{};
+    for (int i = 0; i < 20000 && !(ended[0] && ended[1]); ++i) {
+      const std::array<bool, 2> ready = {static_cast<bool>(Get(g_top->req_ready, 0, 1)),
+                                         static_cast<bool>(Get(g_top->req_ready, 1, 1))};
+      Step();
+      for (int e = 0; e < 2; ++e) {
+        if (ready[e]) Set(g_top->req_valid, e, 1, 0);
+        if (!ended[e] && Get(g_top->rsp_valid, e, 1)) {
+          ended[e] = true;
+          failed[e] = Get(g_top->rsp_error, e, 1) || Get(g_top->remote_timeout, e, 1);
+          data[e] = static_cast<uint32_t>(Get(g_top->rsp_rdata, e, 32));
+        }
+      }
+    }
+    const std::vector<int> expected = {kTypeRegRead, kTypeRegResp};
+    for (int e = 0; e < 2; ++e) {
+      Check(ended[e] && !failed[e], "round %d: end %d remote read did not end normally", round, e);
+      Check(data[e] == RegValue(g_end[1 - e], addr[e]), "round %d: end %d read %08x, expected %08x", round, e,
+            data[e], RegValue(g_end[1 - e], addr[e]));
+      std::string order;
+      for (int type : g_reg_received[e]) order += " " + std::to_string(type);
+      Check(g_reg_received[e] == expected, "round %d: end %d received types%s, expected 7 9", round, e,
+            order.c_str());
+    }
+  }
+  Finish();
+}
+
+// A's ACK of B's read response is lost, so B sends the response again one sideband timeout
+// later. A's next access, a write, reaches B before that copy. B's answering ended when it
+// offered the response, so it serves the write, and its response follows the repeated copy.
+void TestRemoteAckLost(uint64_t seed) {
+  Start("remote_ack_lost", seed);
+  SetLoad(0.0);
+  Run(2000);
+  g_reg_received = {};
+  const int read_addr = 0x24;
+  const int write_addr = 0x68;
+  const uint32_t write_data = 0xC0DE0000u | static_cast<uint32_t>(g_rng() & 0xFFFF);
+  Set(g_top->req_valid, 0, 1, 1);
+  Set(g_top->req_write, 0, 1, 0);
+  Set(g_top->req_addr, 0, 16, read_addr);
+  int accesses = 0;
+  uint64_t response_cycle = 0;
+  uint64_t uncut_cycle = 0;
+  std::array<bool, 2> failed{};
+  std::array<uint32_t, 2> data{};
+  std::array<uint64_t, 2> ended{};
+  for (int i = 0; i < 30000 && accesses < 2; ++i) {
+    const bool ready = Get(g_top->req_ready, 0, 1);
+    Step();
+    if (ready) Set(g_top->req_valid, 0, 1, 0);
+    if (response_cycle == 0 && !g_reg_received[0].empty()) {
+      response_cycle = g_cycle;
+      uncut_cycle = g_cycle + 596;
+      Set(g_top->wire_cut, 0, 1, 1);
+    }
+    if (uncut_cycle != 0 && g_cycle == uncut_cycle) Set(g_top->wire_cut, 0, 1, 0);
+    if (Get(g_top->rsp_valid, 0, 1)) {
+      failed[accesses] = Get(g_top->rsp_error, 0, 1) || Get(g_top->remote_timeout, 0, 1);
+      data[accesses] = static_cast<uint32_t>(Get(g_top->rsp_rdata, 0, 32));
+      ended[accesses] = g_cycle;
+      ++accesses;
+      if (accesses == 1) {
+        Set(g_top->req_valid, 0, 1, 1);
+        Set(g_top->req_write, 0, 1, 1);
+        Set(g_top->req_addr, 0, 16, write_addr);
+        Set(g_top->req_wdata, 0, 32, write_data);
+      }
+    }
+  }
+  Set(g_top->wire_cut, 0, 1, 0);
+  Run(4000);
+  Check(accesses == 2, "%d of 2 accesses ended", accesses);
+  Check(response_cycle != 0, "no read response reached end 0");
+  Check(!failed[0] && data[0] == RegValue(g_end[1], read_addr), "read ended with error %d, data %08x", failed[0],
+        data[0]);
+  Check(!failed[1], "write ended with PSLVERR");
+  Check(g_end[1].regs.count(write_addr) && g_end[1].regs[write_addr] == write_data,
+        "write not performed at end 1");
+  Check(ended[1] > response_cycle + kSbTimeout, "write ended %lld cycles after the read response, before the repeat",
+        static_cast<long long>(ended[1] - response_cycle));
+  const std::vector<int> at_far = {kTypeRegRead, kTypeRegWrite};
+  const std::vector<int> at_near = {kTypeRegResp, kTypeRegResp};
+  Check(g_reg_received[1] == at_far, "end 1 received %d register messages", static_cast<int>(g_reg_received[1].size()));
+  Check(g_reg_received[0] == at_near, "end 0 received %d register messages", static_cast<int>(g_reg_received[0].size()));
+  Finish();
+}
+
 // The far register file never answers: PSLVERR and the interrupt at 4 x timeout, and a late
 // answer is not taken by the next access.
 void TestRemoteTimeout(uint64_t seed) {
@@ -1010,12 +1159,16 @@ int main(int argc, char** argv) {
       {"drain_timeout", [](uint64_t s) { TestDrainTimeout(s, false); }},
       {"drain_timeout_far", [](uint64_t s) { TestDrainTimeout(s, true); }},
       {"drain_timeout_lowered", TestDrainTimeoutLowered},
+      {"drain_done_at_timeout", TestDrainDoneAtTimeout},
+      {"drain_after_timeout", TestDrainAfterTimeout},
       {"link_reset", TestLinkReset},
       {"remote_basic", TestRemoteBasic},
       {"remote_timeout", TestRemoteTimeout},
       {"remote_cancel", TestRemoteCancel},
       {"remote_sb_failed", TestRemoteSbFailed},
       {"remote_response_first", TestRemoteResponseFirst},
+      {"remote_cross", TestRemoteCross},
+      {"remote_ack_lost", TestRemoteAckLost},
   };
   int run = 0;
   for (const Entry& test : tests) {
