@@ -784,8 +784,16 @@ still in technology mapping after more than two hours, so the default top is
 synthesized unit by unit instead (``make synth-hier``, see Default top, unit
 by unit).
 
-``make synth SYN_CFG=small`` on commit ``3721238`` meets 2,500 ps with
-747.3 ps left and 340,624 cells, and no endpoint has less than 250 ps. Its
+``make synth SYN_CFG=small`` on commit ``d52988b`` meets 2,500 ps with
+507.1 ps left and 342,433 cells, and no endpoint has less than 250 ps. Its
+worst path runs inside the write-data unit of ``agd_axi_sub``, from
+``u_wdata.hold_write_q[0]`` into its ``balance_q`` counter (29 cells), as at
+``dc9ea48``. The run took 84 minutes beside three layouts. The fixes of design
+review 47, 50 and 53 (deskew lane, link manager receive side, reconfiguration
+controller) came after it, and the small top has not been synthesized with
+them.
+
+On commit ``3721238`` the run gave 747.3 ps and 340,624 cells. Its
 worst path runs from the replay transmitter's ``ack_seq_q`` into the bank
 tags of the replay buffer (34 cells, see Worst paths). The synthesis took
 19 minutes in Yosys and the whole run 39 minutes on the shared machine. At
@@ -822,8 +830,8 @@ answers each ID in order). The promises of the specification are unchanged.
      - Measured by
    * - ``agd_adapter``
      - small
-     - 747.3
-     - 340,624
+     - 507.1
+     - 342,433
      - ``make synth SYN_CFG=small``
    * - ``agd_crc_gen``
      - default
@@ -981,7 +989,8 @@ Worst paths
 
 The worst setup path of each design is listed below. The units come from
 ``make synth-hier`` on commit ``dc9ea48``, in the default configuration, and
-the small top from ``make synth SYN_CFG=small`` on commit ``3721238``. The link
+the small top from ``make synth SYN_CFG=small`` on commit ``3721238`` (at
+``d52988b`` its worst path is the one named above, in ``agd_axi_sub``). The link
 manager, the distributor, the replay engine, the register file, the remote and
 reconfiguration units and the linked default top come from the run of
 ``make synth-hier`` on commit ``c5d67ab`` (see Default top, unit by unit). Register names are given without the cell suffix that

@@ -116,7 +116,7 @@ rest. The run before, at 622 tests on a quiet machine, took 2,079 s.
 | target | test | last result |
 | --- | --- | --- |
 | `make gate-link` | two netlists back to back through a delay-line PHY: bring-up, then 40 stream beats and 40 messages on each coherence VC in each direction, each checked against the message sent and its order (`dv/gate/agd_gate_link_tb.sv`) | passed on the netlist of `make synth SYN_CFG=small` at commit `dc9ea48`: both ends up at cycle 4,235 and every message delivered by cycle 4,954; the Icarus compile of the two netlists took 49 minutes and 6.3 GB, the run 19 minutes and 2.8 GB. Not run on a later netlist: its compile on the netlist of `a7f762f` was stopped after 22 minutes, when the machine ran short of memory beside three layouts |
-| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | passes on the netlists of `make synth SYN_CFG=small` at commits `a7f762f` and `3721238`: the Icarus compile and the run took 15 to 16 minutes together |
+| `make gate-x` | every flop starts at X, and after reset every valid and ready, `pready`, `pslverr`, `irq`, `quiesce_req`, `phy_tx_valid`, `phy_tx_lane_en`, `phy_loopback` and `sb_tx` must be known for 400 cycles, and the valid and ready outputs low during reset (`dv/gate/agd_gate_xtb.sv`) | passes on the netlists of `make synth SYN_CFG=small` at commits `a7f762f`, `3721238` and `d52988b`: the Icarus compile and the run took 14 to 16 minutes together. The fixes of design review 47, 50 and 53 came after the last netlist |
 
 We use Icarus for both. The C++ link bench would run the netlist under Verilator, but the
 PDK's Verilog models use table primitives that Verilator does not accept, and with cell models
@@ -175,9 +175,9 @@ corner, at the default configuration and with `SYN_CFG=small`, and `make synth S
 times the whole 8-lane top with every unit in place. Every unit met it with more than 250 ps
 left, except the default `agd_packer` in its latest run (see the known issues). `agd_replay`, which had the least (281.5 ps default), now has 504.0 ps default and
 330.1 ps small after the change to its write queues (`make synth-unit UNIT=agd_replay
-SYN_CORES=2`). The small top has 747.3 ps and 340,624 cells, with no endpoint under 250 ps
-(`make synth SYN_CFG=small` on main at commit `3721238`, before the last fixes of the spare
-check and of CMD retrain in ALIGN). `make synth` of the default top did
+SYN_CORES=2`). The small top has 507.1 ps and 342,433 cells, with no endpoint under 250 ps
+(`make synth SYN_CFG=small` on main at commit `d52988b`, before the fixes of design review 47,
+50 and 53). `make synth` of the default top did
 not finish flat in two attempts, so `make synth-hier` synthesizes it unit by unit and times the
 linked netlists in OpenROAD (751,883 cells; the first full run took 1 hour 34 minutes and
 4.4 GB at most). At commit `c5d67ab`, with the lane distributor's mode and map compare made a
