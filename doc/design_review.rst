@@ -948,8 +948,11 @@ The last column names the test or run that covers each finding.
        run (157) on a model verilated from this RTL before the last change to
        the assertions of the drain timer. The link_small bench was not run.
        Mutant rows m14, m15, m18, m59 and m60 are killed. The link test
-       ``review_spare_stuck_marker`` covers the case at the top and was not run
-       with this change.
+       ``review_spare_stuck_marker`` covers the case at the top. With this
+       change its repair takes 3,195 cycles and the stuck spare stays out of
+       the map, and it still fails in both benches, listed as a known issue,
+       because the spare counts no error while ACTIVE (``make test`` at
+       ``051a2d1``).
 
    * - 54
      - The case of finding 23 (B's CFG propose taken just before B asks for
@@ -978,7 +981,8 @@ The last column names the test or run that covers each finding.
        propose of finding 23 shrinks as well. The finding stays open with the
        repair target at risk whenever REMOTE traffic meets a repair.
      - The link test ``review_repair_remote_cross`` covers the case at the top
-       and was not run with this change.
+       and fails in both benches, listed as a known issue (worst repair 6,183
+       cycles in the default bench and 6,165 in the small bench).
 
    * - 55
      - Every write tag is in use when the link goes down, the link comes

@@ -261,7 +261,18 @@ reaches its data lines, and 16 other modules have one row each (`agd_coh_port`, 
 ## Known issues
 
 Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI.
-`link_small:storm_reset:2` is listed at present (see the storm repairs below).
+Five are listed at present, none of them a lost, duplicated or reordered message or a hang:
+
+- `link:review_spare_stuck_marker` and `link_small:review_spare_stuck_marker`: a spare held at
+  one of its own spare marker words counts no error while ACTIVE, because the checker skips such
+  words without a bound outside TRAIN (design review 53, fixed in part). It no longer enters a
+  map, and the repair takes 3,195 cycles.
+- `link:review_repair_remote_cross` and `link_small:review_repair_remote_cross`: a REMOTE read
+  that meets a repair with a queued COMMIT delays the MAP behind the register response, and the
+  repair takes up to 6,183 cycles against the 5,000-cycle target (design review 54, not fixed,
+  because the sideband has one message in flight).
+- `link_small:storm_reset:2`: a retrain of the other direction as the repaired receiver aligns
+  gives 6,175 cycles (see the storm repairs below).
 
 Weaknesses known without a failing test:
 
