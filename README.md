@@ -331,6 +331,12 @@ Weaknesses known without a failing test:
   behind the CFG propose of a COMMIT at the receiving end of the cut direction, which
   `repair_commit_queued` reproduces (4,395 cycles against the 5,000-cycle target). Design review
   23 gives what was tried and what would help.
+- After a link reset the AXI subordinate can hold AWREADY low a few cycles past the last SLVERR
+  completion: in `axi_sub:flush` at seed 1 the third reset's last SLVERR completion was in cycle
+  4,904 and the hold ended in cycle 5,238, four cycles after the write-data side stopped owing a
+  burst at the port. The specification names only the SLVERR completions as the wait (design
+  review 55), so it does not give that cycle. Which burst kept the write-data side busy has not
+  been traced.
 - If both retrain rows of a retrain started at the transmitter are lost, the far receiver frames
   PRBS rows until the retrain request arrives, as before the retrain rows existed.
 - A receiver takes a poison repeat (CRC XOR 0xFFFF0000) as good for the one seq whose poison it
