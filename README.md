@@ -73,7 +73,8 @@ line, branch and cover points, and `make coverage` merges the counts of the pass
 prints them per RTL file against the 90% target (`COVERAGE=0` builds without counters).
 `make formal` runs the SymbiYosys proofs of `dv/formal`. `make mutants` applies each row of the
 mutant table to a copy of the design and runs the test that must catch it, and proves the rows
-marked equivalent with SymbiYosys (`dv/mutants/prove.sh`). `make model` runs the Murphi models
+marked equivalent (`dv/mutants/prove.sh`). A row with an eqy configuration in `dv/mutants/equiv`
+is proved by eqy, and the others still by their SymbiYosys miter or Yosys equivalence script. `make model` runs the Murphi models
 (it needs Debian's `rumur` package), `make synth`, `make synth-hier` and `make pnr` run the
 OpenROAD flow, and `make gate` runs the gate-level tests of the synthesized netlist. These run
 outside CI. CI runs `bash .ci/run`, which installs its packages, starts
