@@ -240,8 +240,7 @@ them an unbounded proof that every beat leaving the replay buffer is the one wri
 seq, across the seq wrap. The Murphi models pass `make model` (last run at `d52988b`; the models read no RTL), the
 reconfiguration model in 143 to 233 s after it was cut down, on a loaded machine. The mutant table has 80 rows. 70 are run by `make mutants` and must be
 killed by their test, 8 are proved equivalent by `dv/mutants/prove.sh`, and two are waived with
-a reason. Of the 8, eqy proves m43 (76 s in `make mutants`) and m40 (25 minutes in `dv/mutants/prove.sh m40`, 6 of them
-CPU time, on a loaded machine), and the other six still rest on their SymbiYosys miters (m57, m65,
+a reason. Of the 8, eqy proves m43 (76 s in `make mutants`) and m40 (290 s in `make mutants`), and the other six still rest on their SymbiYosys miters (m57, m65,
 m66, m74, m88) or Yosys equivalence script (m61). The row of m57 gives the eqy result, and the
 other five have not been tried with eqy to the end. Every unit has rows, and every module with logic has at least one, except the two
 synchronizers (`agd_sync`, `agd_rst_sync`), the two RAM wrappers and the few assignments of
