@@ -136,5 +136,9 @@ export MACRO_PLACE_HALO = 2 2
 # gets the most that repair_timing accepts.
 hold_buffer_percent.agd_coh_port = 100
 export AGD_HOLD_BUFFER_PERCENT = $(or $(hold_buffer_percent.$(unit_key)),60)
+# Hold is repaired for 10 ps more than it needs, because detailed routing still took up to
+# 4.8 ps from paths repaired to exactly zero after global routing (agd_replay at WC, the five-slot
+# receive buffer at BC).
+export HOLD_SLACK_MARGIN = 10
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold.tcl
