@@ -1948,8 +1948,8 @@ inserted.
   and every net routed, and meets setup at both corners (250.7 / 1091.5 ps)
   but misses hold at WC by 4.8 ps (-4.8 / 9.3 ps, 98,738 cells with filler),
   on the path from the ``pk_data`` port into the write queue of the replay
-  buffer. Its global routing alone took 75 minutes and its detailed routing
-  2 hours 40 minutes, at up to 10.8 GB, on the shared machine, so it was not
+  buffer. Its global routing took 51 minutes and its detailed routing
+  2 hours 4 minutes at up to 11.1 GB on the shared machine, so it was not
   run again with the hold margin.
 - The 15 rows laid out before the I/O clocks were not run again, and the rows
   of ``agd_lane_dist``, ``agd_remote``, ``agd_packer_alloc`` and
