@@ -1951,7 +1951,7 @@ inserted.
   buffer. Its global routing took 51 minutes and its detailed routing
   2 hours 4 minutes at up to 11.1 GB on the shared machine, so it was not
   run again with the hold margin.
-- The 15 rows laid out before the I/O clocks were not run again, and the rows
+- The 12 rows laid out before the I/O clocks were not run again, and the rows
   of ``agd_lane_dist``, ``agd_remote``, ``agd_packer_alloc`` and
   ``agd_packer_xbar`` predate the last RTL changes of those units.
 

@@ -224,12 +224,17 @@ the small build's requests from registers, on a path from the `credit_avail` por
 `plan_ends` port. `agd_reconfig`, `agd_packer_queue` vc0 and `agd_link_mgr` were laid out with
 the inputs launched for hold at the earliest sink of the unit's own tree, at each corner (see
 the timing note), and need no hold buffer there. `agd_regs` took 1,968 hold buffers with the
-earlier launch at 45 ps. Seven entries of the unit list have no routed layout: `agd_deskew`,
-`agd_packer_queue` vc1, `agd_axi_mgr`, `agd_axi_sub`, `agd_coh_port`, `agd_unpacker_rxbuf` vc1
-and `agd_replay`. The timing note gives how far each got and its best figure (for example 728.2 ps of setup at WC after global routing for
-`agd_axi_mgr`). The rows of `agd_reconfig`, `agd_link_mgr`, `agd_lane_dist`, `agd_remote`,
-`agd_packer_alloc` and `agd_packer_xbar` predate the last RTL changes of those units, and every
-row but those of `agd_str_port`, `agd_packer_alloc` and the four above predates the I/O clocks.
+earlier launch at 45 ps. Seven entries of the unit list have no clean layout. Three were routed
+to the end and miss narrowly: `agd_coh_port` meets setup and hold at both corners with every net
+routed but keeps 2 DRC violations next to its clock pin, `agd_unpacker_rxbuf` vc1 misses hold at
+BC by 1.9 ps and `agd_replay` misses hold at WC by 4.8 ps, both with no DRC violation. The clock
+pin and a 10 ps hold margin were changed in `syn/config.mk` for them, and those runs did not
+finish in the time left. `agd_deskew`, `agd_packer_queue` vc1, `agd_axi_mgr` and `agd_axi_sub`
+stopped earlier, with the old hold launch. The timing note gives how far each got and its best
+figure. The rows of `agd_reconfig`, `agd_link_mgr`, `agd_lane_dist`, `agd_remote`,
+`agd_packer_alloc` and `agd_packer_xbar` predate the last RTL changes of those units, and the
+twelve rows other than those of `agd_str_port`, `agd_packer_alloc` and the four above predate the
+I/O clocks.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.7% of the line points and 99.2% of the branch points of the RTL over the passing
@@ -251,15 +256,19 @@ reaches its data lines, and 16 other modules have one row each (`agd_coh_port`, 
 
 ## Not yet built
 
-- Layout of seven entries of the unit list (`agd_deskew`, `agd_packer_queue` vc1, `agd_axi_mgr`,
-  `agd_axi_sub`, `agd_coh_port`, `agd_unpacker_rxbuf` vc1, `agd_replay`). Each was started at
-  least twice and stopped for memory, for time, for a placement failure or for a setting the
-  tool refused, and the timing note gives how far each got. Thirteen older rows have not been laid out again with the I/O clocks.
+- A clean layout of seven entries of the unit list. `agd_coh_port` (2 DRC violations),
+  `agd_unpacker_rxbuf` vc1 (hold -1.9 ps at BC) and `agd_replay` (hold -4.8 ps at WC) were
+  routed to the end. `agd_deskew`, `agd_packer_queue` vc1, `agd_axi_mgr` and `agd_axi_sub` were
+  each started at least twice and stopped for memory, for time or for a placement failure. The
+  timing note gives how far each got. Twelve older rows have not been laid out again with the
+  I/O clocks.
 - Placed and routed timing of the whole top. The units are laid out one by one, and the default
   top is timed before placement only (`make synth-hier`).
 - `make synth SYN_CFG=small`, `make gate-x` and `make gate-link` on the final RTL. The small top
-  was last synthesized at `3721238`, before the last fix of the spare check and the fix of CMD
-  retrain in ALIGN, and `make gate-link` last passed on the netlist of `dc9ea48`.
+  was last synthesized, and passed `make gate-x`, at `d52988b`, before the fixes of design review
+  47, 50 and 53, and `make gate-link` last passed on the netlist of `dc9ea48`.
+- `make synth-hier` on the final RTL. Its last full run is at `c5d67ab`, and a run at `d52988b`
+  was stopped after two of its fifteen units, when memory ran short beside three layouts.
 
 ## Known issues
 
