@@ -169,8 +169,9 @@ Results
 -------
 
 The figures below come from ``make coverage`` in a run of ``.ci/run`` in a
-fresh clone at commit ``dd6f250``, with ``COVERAGE_STRICT=1``: 680 passing tests of
-every bench and 690 data files, with no known failure.
+fresh clone at commit ``5c660cc``, with ``COVERAGE_STRICT=1``: 711 passing tests of
+every bench and 721 data files. The five tests listed as known issues failed
+and are not counted.
 
 .. list-table::
    :header-rows: 1
@@ -180,12 +181,12 @@ every bench and 690 data files, with no known failure.
      - Total
      - Coverage
    * - lines, 51 files with points
-     - 1,942
-     - 1,948
+     - 1,947
+     - 1,953
      - 99.7%
    * - branches, 51 files with points
-     - 1,192
-     - 1,202
+     - 1,194
+     - 1,204
      - 99.2%
    * - cover points
      - 72

@@ -1865,6 +1865,22 @@ map-compare change of those units.
      - 29,491
      - 1,820.8
      - ``a7f762f``
+   * - ``agd_unpacker_rxbuf`` (vc1)
+     - 1202.2 / 1397.4
+     - 32.9 / 3.0
+     - 0
+     - 0
+     - 45,788
+     - 4,045.1
+     - ``4b9b434``
+   * - ``agd_coh_port``
+     - 1218.0 / 1324.3
+     - 27.7 / 31.0
+     - 0
+     - 0
+     - 61,582
+     - 2,403.3
+     - ``7809db8``
 
 ``agd_packer_alloc`` missed setup at WC by 15.3 ps after routing on the RTL of
 ``e6a0725``. With the small build's requests selected from registers (see the
@@ -1885,18 +1901,36 @@ inputs fell short at WC by about the difference. The inputs now launch at the
 earliest sink (see Constraints), but the stream port has not been laid out
 again, and the allowance of 60% stays until it is.
 
-Seven entries of ``PNR_UNITS`` have no clean layout. Each has been started at
-least twice, and the best figure of each is given below. Three of them
-(``agd_coh_port``, ``agd_unpacker_rxbuf`` vc1 and ``agd_replay``) were routed
-to the end and miss by 2 DRC violations or by a few picoseconds of hold.
-Figures after global routing come from the flow's own report of that stage
-(``5_global_route.rpt`` of ``make pnr``, setup at WC), except where a script
-outside the flow is named, and figures after routing from
-``agd_pnr_check.rpt``. Cell counts are before filler unless said. The runs of
-``agd_deskew``, ``agd_packer_queue`` vc1, ``agd_axi_mgr`` and ``agd_axi_sub``
-used the hold launch at 45 ps that the constraints had before the change
-described in Constraints, so most of their hold buffers would no longer be
-inserted.
+The coherence port and the five-slot receive buffer were routed clean in
+their last runs, after a first run of each that missed narrowly.
+
+- ``agd_coh_port``, with the inputs launched for hold at the earliest sink,
+  took no hold buffer at CTS. Its first run to the end (RTL ``d52988b``)
+  met setup and hold at both corners with every net routed (953.9 / 1348.1
+  ps of setup, 11.2 / 18.7 ps of hold) but kept 2 DRC violations, both M5
+  spacing between the clock net and the message pins on the tracks beside
+  the clock pin, at the bottom edge of a die with pins on every track. The
+  clock pin is now placed first in the middle of the bottom edge and the
+  other pins keep 1 um away from it (``syn/clock_pin.tcl``), and the run
+  from pin placement on gave the row above.
+- ``agd_unpacker_rxbuf`` (vc1) at 30% utilization, with the new hold launch,
+  inserted 572 hold buffers at CTS (7,343 with the old one) and routed with
+  no DRC violation, but missed hold at BC by 1.9 ps on the path from the
+  ``wr_data`` port into the write data of a fake RAM macro, which asks for
+  50 ps of hold. Hold repair runs before detailed routing, which took the
+  last picoseconds. The flow now repairs hold with a 10 ps margin
+  (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and the run from CTS on
+  inserted 998 buffers and gave the row above.
+
+Five entries of ``PNR_UNITS`` have no clean layout. Each has been started at
+least twice, and the best figure of each is given below. Figures after global
+routing come from the flow's own report of that stage (``5_global_route.rpt``
+of ``make pnr``, setup at WC), except where a script outside the flow is
+named, and figures after routing from ``agd_pnr_check.rpt``. Cell counts are
+before filler unless said. The runs of ``agd_deskew``, ``agd_packer_queue``
+vc1, ``agd_axi_mgr`` and ``agd_axi_sub`` used the hold launch at 45 ps that
+the constraints had before the change described in Constraints, so most of
+their hold buffers would no longer be inserted.
 
 - ``agd_deskew`` was started three times on the same deskew RTL (``b8eba3c``
   and ``a7f762f`` differ only elsewhere). At 40% utilization detailed routing
@@ -1922,28 +1956,6 @@ inserted.
   within the 60% limit, and detailed placement in CTS then found no legal
   site for them (DPL-0036). It is set to 30% in ``syn/config.mk`` for its
   next run. No figure after CTS.
-- ``agd_coh_port`` stopped at the start of CTS in one run, because
-  ``repair_timing`` refuses a buffer allowance above 100%, and in another in
-  detailed routing for time. Run to the end with the inputs launched for hold
-  at the earliest sink (RTL ``d52988b``, the same for this unit as the final
-  RTL), CTS inserted no hold buffer, and the layout met setup and hold at
-  both corners with every net routed (953.9 / 1348.1 ps of setup, 11.2 /
-  18.7 ps of hold, 61,750 cells with filler) but kept 2 DRC violations. Both
-  are M5 spacing between the clock net and the message pins on the tracks
-  beside the clock pin, at the bottom edge of a die with pins on every
-  track. The clock pin is now placed first in the middle of the bottom edge
-  with the other pins kept 1 um away (``syn/clock_pin.tcl``), and the run
-  from pin placement on with that change did not finish in the time left.
-- ``agd_unpacker_rxbuf`` (vc1) at 30% utilization, with the new hold launch,
-  inserted 572 hold buffers at CTS (7,343 with the old one), left 1177.5 ps
-  of setup at WC after global routing and routed with no DRC violation and
-  every net routed. It misses hold at BC by 1.9 ps (1203.1 / 1398.3 ps of
-  setup, 20.5 / -1.9 ps of hold, 45,569 cells with filler), on the path from
-  the ``wr_data`` port into the write data of a fake RAM macro, which asks
-  for 50 ps of hold. Hold repair ran before detailed routing, which took the
-  last picoseconds. The flow now repairs hold with a 10 ps margin
-  (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and the run from CTS on with
-  it did not finish in the time left.
 - ``agd_replay``, with the new hold launch, routed with no DRC violation
   and every net routed, and meets setup at both corners (250.7 / 1091.5 ps)
   but misses hold at WC by 4.8 ps (-4.8 / 9.3 ps, 98,738 cells with filler),

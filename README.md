@@ -88,11 +88,12 @@ started a make with a fixed job count per bench and concatenated the model into 
 units. Slow model files (constructors and coverage tables) are compiled at `-O0`, because the
 largest of them took more than 6 minutes at `-O1`. `make mutants` runs one mutant per core.
 
-A whole `.ci/run` in a fresh clone with an empty HOME took 2,609 s (43.5 minutes) at commit
-`dd6f250` on the 8-core machine, with a layout on two threads beside it for its first 24 minutes,
-within CI's 120 minutes but above the half hour that we aim at. The bench builds and `make test`
-(680 tests) took about 34 minutes, then coverage and the mutants, with the proofs beside the
-rest. The run before, at 622 tests on a quiet machine, took 2,079 s.
+A whole `.ci/run` in a fresh clone with an empty HOME took 3,739 s (62 minutes) at commit
+`5c660cc` on the 8-core machine, with two layouts on five threads beside it the whole time,
+within CI's 120 minutes but above the half hour that we aim at. `make test` ran 716 tests (711
+passed, and the 5 failures are the listed known issues), then coverage and the mutants, with the
+proofs beside the rest. The run before, at 680 tests with one layout beside it for 24 minutes,
+took 2,609 s.
 
 | path | contents |
 | --- | --- |
@@ -218,23 +219,25 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | `agd_lane_dist` | 879.7 / 1217.3 | 13.5 / 15.5 | 0 | 0 | 24,741 | 1,435.1 | `e6a0725` |
 | `agd_str_port` | 1131.5 / 1333.5 | 32.1 / 45.1 | 0 | 0 | 35,015 | 1,641.8 | `d68130b` |
 | `agd_regs` | 964.3 / 1225.8 | 25.3 / 31.4 | 0 | 0 | 29,491 | 1,820.8 | `a7f762f` |
+| `agd_unpacker_rxbuf` vc1 | 1202.2 / 1397.4 | 32.9 / 3.0 | 0 | 0 | 45,788 | 4,045.1 | `4b9b434` |
+| `agd_coh_port` | 1218.0 / 1324.3 | 27.7 / 31.0 | 0 | 0 | 61,582 | 2,403.3 | `7809db8` |
 
 `agd_packer_alloc` meets setup at WC with 69.5 ps left on the RTL of `dc9ea48`, which selects
 the small build's requests from registers, on a path from the `credit_avail` port to the
 `plan_ends` port. `agd_reconfig`, `agd_packer_queue` vc0 and `agd_link_mgr` were laid out with
 the inputs launched for hold at the earliest sink of the unit's own tree, at each corner (see
 the timing note), and need no hold buffer there. `agd_regs` took 1,968 hold buffers with the
-earlier launch at 45 ps. Seven entries of the unit list have no clean layout. Three were routed
-to the end and miss narrowly: `agd_coh_port` meets setup and hold at both corners with every net
-routed but keeps 2 DRC violations next to its clock pin, `agd_unpacker_rxbuf` vc1 misses hold at
-BC by 1.9 ps and `agd_replay` misses hold at WC by 4.8 ps, both with no DRC violation. The clock
-pin and a 10 ps hold margin were changed in `syn/config.mk` for them, and those runs did not
-finish in the time left. `agd_deskew`, `agd_packer_queue` vc1, `agd_axi_mgr` and `agd_axi_sub`
-stopped earlier, with the old hold launch. The timing note gives how far each got and its best
-figure. The rows of `agd_reconfig`, `agd_link_mgr`, `agd_lane_dist`, `agd_remote`,
-`agd_packer_alloc` and `agd_packer_xbar` predate the last RTL changes of those units, and the
-twelve rows other than those of `agd_str_port`, `agd_packer_alloc` and the four above predate the
-I/O clocks.
+earlier launch at 45 ps. `agd_coh_port` was laid out again with its clock pin placed alone (its
+first run kept 2 DRC violations next to the clock pin), and `agd_unpacker_rxbuf` vc1 with hold
+repaired to a 10 ps margin (its first run missed hold at BC by 1.9 ps). Five entries of the unit
+list have no clean layout. `agd_replay` was routed to the end with no DRC violation and misses
+hold at WC by 4.8 ps, and it was not run again with the margin. `agd_deskew`,
+`agd_packer_queue` vc1, `agd_axi_mgr` and `agd_axi_sub` stopped earlier, with the old hold
+launch. The timing note gives how far each got and its best figure. The rows of `agd_reconfig`,
+`agd_link_mgr`, `agd_lane_dist`, `agd_remote`, `agd_packer_alloc` and `agd_packer_xbar` predate
+the last RTL changes of those units. Twelve rows predate the I/O clocks, all but those of
+`agd_str_port`, `agd_packer_alloc`, `agd_reconfig`, `agd_packer_queue` vc0, `agd_link_mgr`,
+`agd_regs`, `agd_unpacker_rxbuf` vc1 and `agd_coh_port`.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.7% of the line points and 99.2% of the branch points of the RTL over the passing
@@ -256,12 +259,11 @@ reaches its data lines, and 16 other modules have one row each (`agd_coh_port`, 
 
 ## Not yet built
 
-- A clean layout of seven entries of the unit list. `agd_coh_port` (2 DRC violations),
-  `agd_unpacker_rxbuf` vc1 (hold -1.9 ps at BC) and `agd_replay` (hold -4.8 ps at WC) were
-  routed to the end. `agd_deskew`, `agd_packer_queue` vc1, `agd_axi_mgr` and `agd_axi_sub` were
-  each started at least twice and stopped for memory, for time or for a placement failure. The
-  timing note gives how far each got. Twelve older rows have not been laid out again with the
-  I/O clocks.
+- A clean layout of five entries of the unit list. `agd_replay` was routed to the end and misses
+  hold at WC by 4.8 ps. `agd_deskew`, `agd_packer_queue` vc1, `agd_axi_mgr` and `agd_axi_sub`
+  were each started at least twice and stopped for memory, for time or for a placement failure.
+  The timing note gives how far each got. Twelve older rows have not been laid out again with
+  the I/O clocks.
 - Placed and routed timing of the whole top. The units are laid out one by one, and the default
   top is timed before placement only (`make synth-hier`).
 - `make synth SYN_CFG=small`, `make gate-x` and `make gate-link` on the final RTL. The small top
@@ -376,11 +378,12 @@ Weaknesses known without a failing test:
   a balanced top, the setup check of an input is optimistic by up to its unit's latest sink less
   90 ps (62.9 ps in `agd_packer_queue` vc0 at WC), and the hold check of an output enforces
   the 50 ps minimum delay only for a flop clocked at 45 ps. The timing note has the figures.
-- Only `agd_reconfig`, `agd_packer_queue` vc0 and `agd_link_mgr` have been laid out with the
-  new hold launch of the inputs (the queue and the link manager took no hold buffer, against 133
-  and 107 with the fixed 45 ps). The units whose
-  hold buffers were counted in the thousands (`agd_str_port`, `agd_coh_port`, `agd_axi_mgr`,
-  `agd_deskew`) have not been laid out again.
+- Only `agd_reconfig`, `agd_packer_queue` vc0, `agd_link_mgr`, `agd_coh_port`,
+  `agd_unpacker_rxbuf` vc1 and `agd_replay` have been laid out with the new hold launch of the
+  inputs (the queue, the link manager and the coherence port took no hold buffer, the five-slot
+  receive buffer 998 with the 10 ps margin against 7,343 with the fixed 45 ps). `agd_str_port`,
+  `agd_axi_mgr` and `agd_deskew`, whose hold buffers were counted in the thousands, have not been
+  laid out again.
 - The fake memory macros are simulated only in the gate-level tests, because the RTL benches
   use the flop arrays of the RAM wrappers.
 - The reconfiguration Murphi model was cut down to fit five minutes on a loaded machine. It no
