@@ -417,7 +417,8 @@ the first slot of the beat.
   together with the message after it.
 - VCs 4 and 5 (snoop and response) are served first, one slot each per beat,
   while the flit's fast-path count is below the fast-path cap (4 by default,
-  counted over both). The one served alone in a beat goes first in the next.
+  counted over both). When only one of them is served in a beat, the other
+  goes first in the next.
   A cap written below the count of the flit being filled stops the fast path
   for the rest of that flit, and the slots already taken stay in it.
 - VCs 0, 1, 2, 3, 6 and 7 follow by weighted round-robin in ring order from
@@ -1644,10 +1645,10 @@ Reliability
   waits behind the sender's own unacknowledged message and both ends sending
   in the same cycle cannot deadlock. One ACK is held at a time, the newest
   wins.
-- The retransmit timer starts at the end of each own frame. When it reaches
-  the sideband timeout (1,600 clocks by default) the message is sent again at
-  the next free slot boundary, after any owed ACK. The timeout must be at
-  least 1,200 clocks plus twice the wire delay.
+- The retransmit timer starts when the idle bit time after each own frame
+  ends. When it reaches the sideband timeout (1,600 clocks by default) the
+  message is sent again at the next free slot boundary, after any owed ACK.
+  The timeout must be at least 1,200 clocks plus twice the wire delay.
 - The expiry that follows the last allowed retransmission (8 by default, so 9
   transmissions in all) marks the sideband failed. The limit is read at each
   expiry, so an expiry that finds at least ``retry_max`` retransmissions
@@ -2198,11 +2199,12 @@ none is lost.
 Interrupts
 ~~~~~~~~~~
 
-An event sets its IRQ_STATUS bit two cycles after it is signalled, whether or
-not the bit is enabled. A written 1 clears the bit for the events signalled
+A read of IRQ_STATUS returns the bits of the events signalled before the
+cycle in which it is taken, whether or not they are enabled. A written 1
+clears the bit for the events signalled
 before the cycle in which the write is taken, and an event signalled in that
 cycle or later leaves the bit set. ``irq`` is high while any bit is set in
-both IRQ_STATUS and IRQ_ENABLE, from the cycle the bit reads 1.
+both IRQ_STATUS and IRQ_ENABLE, from the second cycle after the event.
 
 .. list-table::
    :header-rows: 1
@@ -2282,8 +2284,8 @@ other code. An event whose flag is still set is merged into the waiting entry
 (code 5 adds its flits, and code 4 keeps the cause of the first retrain).
 When both directions start a retrain in the same cycle, the cause of the
 receive direction is logged. Waiting events are written lowest code first, and
-within a code lowest VC or lane first. A read of an entry in the cycle it is
-written returns the old contents.
+within a code lowest VC or lane first. A read of an entry taken in the cycle it
+is written returns the new contents.
 
 Stack enable and commit
 ~~~~~~~~~~~~~~~~~~~~~~~
