@@ -574,7 +574,8 @@ always sit between flits.
   entering ACTIVE, after a link reset, at the first flit boundary after 4,096
   rows since the last run, and at the next flit boundary after a flit from the
   far end arrives with ``marker_req`` set. A flit boundary at which the
-  distributor is offered no flit is also filled with marker rows.
+  distributor is offered no flit is also filled with marker rows. A retrain
+  due on entering ACTIVE may follow the first marker row of the entry run.
 - A receiver sets ``marker_req`` in the next trailer after a marker error on a
   lane of its map while its direction is ACTIVE, and once per streak of CRC
   failures, after the second consecutive failure. A CRC-good flit ends the
@@ -734,9 +735,9 @@ Bring-up
 3. The receiving end computes its map and sends MAP. The width is the largest
    of x32, x16 and x8 that fits the usable lanes, the maximum width and the
    lane count, and the mask holds exactly the lowest W usable lanes. The epoch
-   is the previous one plus 1. It is 0 after reset and is kept across a link
-   reset. The receiver keeps ``rx_ready`` low and enters ALIGN on the new
-   map.
+   is the previous one plus 1, and it is kept across a link reset. The first
+   MAP after reset carries epoch 1. The receiver keeps ``rx_ready`` low and
+   enters ALIGN on the new map.
 4. The transmitting end, on MAP, finishes the flit in progress and enters
    ALIGN under the new map. Flits that have not started on the lanes when the
    distributor leaves ACTIVE are dropped. The sequenced ones among them are
@@ -767,7 +768,8 @@ TRAIN, so a cut or stuck lane fails the PRBS test and a spare replaces it, or
 the width degrades. A lane whose error counter has passed its threshold (count above
 threshold, counted since the direction entered ACTIVE) is marked failed before the map is computed and stays out of every map, whatever
 its PRBS result, until software clears the mark or the adapter is reset.
-Steps 3 to 6 of bring-up then follow.
+Steps 3 to 6 of bring-up then follow. A lane outside the map that passes its
+threshold is marked failed, and no direction retrains.
 
 Flit-layer state survives a retrain: seqs, the replay buffer, the expected
 seq and the credit counts. MAP carries no seq. On resuming, the transmitter
@@ -898,6 +900,9 @@ direction is down:
   are kept as in any retrain, and the map epoch goes up by 1.
 - Failed-lane marks are kept, so software normally writes ``clear_failed``
   together with ``retrain``.
+
+A link reset leaves a receive direction in LINK_DOWN of cause 2. CMD
+``retrain`` at that end still brings it up.
 
 A transmitter leaves ALIGN only on the far receiver's status, which travels in
 the markers and trailers of the other direction. When both receive directions
@@ -1188,10 +1193,12 @@ Subordinate
   or ARREADY therefore rises no earlier than that third cycle.
 - AW and AR share the VC 0 transmit queue, so together they take one request
   per cycle. When both are presented and both can go, they alternate.
-- Write data may come before its address. Up to 4 W beats are held ahead of
-  their AW while the link is up. W beats are sent in AW order, each as one
-  VC 1 message with the tag of its burst. WREADY stays high while an AW that
-  was taken still owes W beats, whatever the link state.
+  In LINK_DOWN an AW and an AR may be taken in the same cycle.
+- Write data may come before its address. While the link is up, WREADY stays
+  high until 4 W beats are held ahead of their AW. W beats are sent in AW
+  order, each as one VC 1 message with the tag of its burst. WREADY stays
+  high while an AW that was taken still owes W beats, whatever the link
+  state.
 - Every W beat and every R beat travels as its own message, so a burst is
   split at flit boundaries like any other message stream.
 - R beats are returned in the order they arrive. The far manager keeps the
@@ -1211,7 +1218,7 @@ Manager
   message. AWs leave in arrival order and ARs leave in arrival order. Both
   kinds share VC 0, and the manager holds up to two of each kind, so a
   request waits behind one of the other kind only while that kind's two
-  places are taken.
+  places are taken. The request presented at the fabric is one of the two.
 - It keeps one list of tags per ID for reads and one for writes, with 64
   entries in all of each kind. An R beat or a B of ID ``i`` belongs to the
   oldest transaction of ID ``i`` of its kind, and RLAST or the B removes it.
@@ -1272,7 +1279,8 @@ Link down, link reset and stack disable
   channel and the R beats in the R output queue are still delivered. Request
   and W messages not yet in the transmit queues are dropped, none is offered
   in the cycle of the link reset, and the rest of a cut write burst's W beats
-  are taken at the port and dropped. AWREADY and ARREADY stay low until every
+  are taken at the port and dropped. W beats held ahead of their AW are kept
+  for that AW. AWREADY and ARREADY stay low until every
   SLVERR completion has been taken, and rise no earlier than the second cycle
   after the last one. The freed tags play no part in this wait.
 - In the link reset cycle the manager takes nothing from VCs 0 and 1 and
@@ -1521,9 +1529,8 @@ dropped.
 - A REMOTE access handed over in cycle a is offered to the sideband from
   cycle a + 2 and, on an idle sideband, its start bit is low at ``sb_tx``
   from cycle a + 4. A far request whose start bit is first low at ``sb_rx``
-  in cycle s falls due in cycle s + 596 when the register file takes it as
-  soon as it is offered, and later by the cycles the register file's far
-  port is not ready.
+  in cycle s is taken by the register file in cycle s + 593 at the earliest,
+  and its response falls due three cycles after it is taken.
 
 A remote access ends with PSLVERR and no effect seen locally in these cases:
 
@@ -1532,6 +1539,8 @@ A remote access ends with PSLVERR and no effect seen locally in these cases:
   IRQ_STATUS. The event is signalled in the cycle the access ends, one cycle
   before PREADY. At the default sideband settings the sideband marks itself
   failed after about 19,800 clocks, so the access ends well before that.
+  A response that arrives in the cycle the timeout falls due ends the access
+  with its data.
 - The sideband has failed. An access waiting then ends in the next cycle,
   and every later one ends in the cycle after it is taken, without a
   message. PREADY of such a later access is therefore asserted in the third
@@ -1616,6 +1625,8 @@ Framing and timing
 - The receiver samples 4 clocks after it sees the falling edge through its
   two-flop synchronizer, then every 8 clocks. A start bit sampled as 1 is a
   false start and is ignored.
+- A frame arrives in cycle s + 592, where s is the first cycle in which its
+  start bit is low at ``sb_rx``.
 - After reset the wire stays idle for one slot before the first frame.
   Requests are accepted from the first cycle after reset.
 
@@ -1999,7 +2010,8 @@ otherwise. Bits not listed read 0.
      - 15:0
      - ``timeout``
      - 1,024
-     - replay timer, clocks without ACK progress
+     - replay timer, clocks without ACK progress (must exceed the time from a
+       flit's transmission to the arrival of the trailer that acknowledges it)
    * - REPLAY_CFG
      - 19:16
      - ``escalate``
@@ -2282,6 +2294,8 @@ cycle, normally two cycles after the event. Each event source has one waiting
 flag: every VC for codes 1 and 2, every lane for code 7, and one for each
 other code. An event whose flag is still set is merged into the waiting entry
 (code 5 adds its flits, and code 4 keeps the cause of the first retrain).
+An event that reaches the log in the cycle its source's waiting entry is
+written is merged into that entry.
 When both directions start a retrain in the same cycle, the cause of the
 receive direction is logged. Waiting events are written lowest code first, and
 within a code lowest VC or lane first. A read of an entry taken in the cycle it
