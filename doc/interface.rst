@@ -2367,8 +2367,8 @@ Where two requests can meet on one resource, the outcome is:
   the receive buffer until the manager is drained.
 - An AR taken and an RLAST of the same ID in one cycle at the AXI manager:
   both take effect, and the RLAST belongs to the older read.
-- An AW and an AR at the subordinate in the same cycle: they take turns on
-  the VC 0 queue, one request per cycle.
+- An AW and an AR at the subordinate in the same cycle while the link is up:
+  they take turns on the VC 0 queue, one request per cycle.
 - A B waiting in the B store and the SLVERR completion of a later write of the
   same ID after LINK_DOWN: the stored B goes first.
 - The real response of a transaction outstanding at LINK_DOWN, arriving after

@@ -153,14 +153,14 @@ and gave the figure shown. The 8-lane rows were not run again.
 | stream latency, x8 | at most 40 cycles | 38 (35 to 38 over seeds 1 to 8) | `latency_x8`, zero delay, zero skew |
 | stream rate sending alone, x32 | 1 message per cycle (port rate) | 1.000 | `lone_stream_x32` |
 | first stream beat after link up or a reset | at most 40 cycles | 20 | `credit_start`, ports open once their credits are known |
-| repair, one lane cut | at most 5,000 cycles | 3,199 | `lane_cut`, from the cut to the arrival at the far pins of the first sequenced flit striped without the cut lane |
+| repair, one lane cut | at most 5,000 cycles | 3,199 | `lane_cut`, from the cut to the first flit without the cut lane at the far pins |
 | repair, one lane cut each way at once | at most 5,000 cycles | 3,235 | `lane_cut_both` |
 | repair, lane cut during a replay | at most 5,000 cycles | 3,218 | `cut_during_replay` |
 | repair, lane cut right after a COMMIT | at most 5,000 cycles | 3,335 | `repair_after_commit` |
 | repair, lane cut during remote register reads | at most 5,000 cycles | 3,935 | `repair_remote_burst` |
 | repair, lane cut as the receiving end's COMMIT is queued | at most 5,000 cycles | 4,395 | `repair_commit_queued` |
 | repair, lane cut under a poisoned flit | at most 5,000 cycles | 3,196 | `poison_lane_cut` |
-| stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | `reconfig_stall`, coherence and stream saturated, no AXI traffic. The longest run of cycles in which a saturated stack other than the one reconfigured delivers no message at the ports of one end, from the COMMIT write to 1,000 cycles after both ends have switched, less the longest such run of that end and stack in 6,000 cycles without a reconfiguration |
+| stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | `reconfig_stall`, coherence and stream saturated, no AXI traffic |
 | stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
 | worst repair in the soak test | at most 5,000 cycles | 3,372 | `soak_mixed`, events under full load and 1e-7 |
 | AXI transactions outstanding at once | 64 reads and 64 writes | 64 and 64 | `axi_outstanding` |
@@ -171,6 +171,13 @@ and gave the figure shown. The 8-lane rows were not run again.
 | 8 lanes: stack reconfiguration stall of the other stacks | at most 64 cycles | 20 | `reconfig_stall`, the stream while the coherence stack is disabled |
 | 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
 | 8 lanes: worst repair in the soak test | at most 5,000 cycles | 4,373 | `soak_mixed` |
+
+A repair figure is counted from the cycle the lane is cut to the arrival at the far adapter's PHY
+receive pins of the first sequenced flit striped without the cut lane. A stall figure is the
+longest run of cycles in which a saturated stack other than the one reconfigured delivers no
+message at the ports of one end, from the COMMIT write to 1,000 cycles after both ends have
+switched, less the longest such run of that end and stack in 6,000 cycles of the same test
+without a reconfiguration. Sinks are always ready, so a gap comes from the link alone.
 
 `make synth-units` times every unit before placement against the 2,500 ps clock at the slow
 corner, at the default configuration and with `SYN_CFG=small`, and `make synth SYN_CFG=small`
