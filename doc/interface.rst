@@ -417,7 +417,8 @@ the first slot of the beat.
   together with the message after it.
 - VCs 4 and 5 (snoop and response) are served first, one slot each per beat,
   while the flit's fast-path count is below the fast-path cap (4 by default,
-  counted over both). The one served alone in a beat goes first in the next.
+  counted over both, a cap of 0 counts as 1). The one served alone in a beat
+  goes first in the next.
   A cap written below the count of the flit being filled stops the fast path
   for the rest of that flit, and the slots already taken stay in it.
 - VCs 0, 1, 2, 3, 6 and 7 follow by weighted round-robin in ring order from
@@ -2028,7 +2029,7 @@ otherwise. Bits not listed read 0.
      - 3:0
      - ``fast_cap``
      - 4
-     - fast-path slots per flit
+     - fast-path slots per flit, 0 counts as 1
    * - SB_CFG
      - 15:0
      - ``timeout``

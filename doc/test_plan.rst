@@ -2185,6 +2185,9 @@ emptied.
    * - ``saturate``, ``saturate_mixed``, ``wrr``
      - every VC saturated and 15 slots in every flit; the fast-path cap
        reached and the WRR shares within 5% except in ``saturate_mixed``
+   * - ``fast_cap_zero``
+     - as ``saturate`` with the cap at 0, one snoop or response in every
+       flit and both VC 4 and VC 5 served
    * - ``lone_stream``, ``lone_data``
      - VC 7 or VC 6 alone and saturated, a beat taken every cycle; at least
        98% of one message per cycle (default build only)

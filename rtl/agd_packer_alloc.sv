@@ -206,17 +206,20 @@ module agd_packer_alloc
 
   // CONTROLS
   // Weights and the fast-path cap are registered so that the register file's output timing
-  // does not add to the fill path. A weight of 0 is held as 1.
+  // does not add to the fill path. A weight of 0 is held as 1, and so is a cap of 0, because
+  // VCs 4 and 5 have no place in the ring and would never be served.
   localparam agd_ctrl_t CtrlReset = agd_ctrl_default(Cfg);
 
   take_t [NumVcs-1:0] weight_next;
   take_t [NumVcs-1:0] weight_q;
+  take_t fast_cap_next;
   take_t fast_cap_q;
 
   always_comb begin
     for (int vc = 0; vc < int'(NumVcs); vc++) begin
       weight_next[vc] = (wrr_weight[vc] == '0) ? take_t'(1) : wrr_weight[vc];
     end
+    fast_cap_next = (fast_cap == '0) ? take_t'(1) : fast_cap;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,7 +228,7 @@ module agd_packer_alloc
       fast_cap_q <= CtrlReset.fast_cap;
     end else begin
       weight_q   <= weight_next;
-      fast_cap_q <= fast_cap;
+      fast_cap_q <= fast_cap_next;
     end
   end
 

@@ -86,6 +86,7 @@ module agd_packer_bench
   int unsigned flush_period;  // 0: no flush
   bit check_saturation;
   bit check_shares;
+  bit check_fast_served;
   bit check_latency;
   bit check_rate;  // messages per cycle of the one enabled VC
   bit check_end_beats;  // a lone VC must end a message in nearly every beat
@@ -96,6 +97,11 @@ module agd_packer_bench
   int unsigned cap_period;  // 0: fixed fast-path cap
   bit [NumVcs-1:0] vc_enabled;
   bit check_hand_over;  // flits of a lone stream against the 8-beat start and close rules
+
+  // Fast-path slots a flit may hold at a cap setting, where a cap of 0 counts as 1
+  function automatic int unsigned cap_slots(logic [3:0] cap);
+    return (cap == '0) ? 1 : int'(cap);
+  endfunction
 
   // Message length by the format rules
   function automatic int unsigned ref_len(int unsigned vc, agd_msg_t message);
@@ -269,6 +275,7 @@ module agd_packer_bench
     flush_period = 0;
     check_saturation = 0;
     check_shares = 0;
+    check_fast_served = 0;
     check_latency = 0;
     check_rate = 0;
     check_end_beats = 0;
@@ -369,7 +376,7 @@ module agd_packer_bench
         b_percent = 50;
         check_latency = 1;
       end
-      "saturate", "saturate_mixed", "wrr": begin
+      "saturate", "saturate_mixed", "wrr", "fast_cap_zero": begin
         msgs_per_vc = 0;
         run_cycles = 20000;
         warmup_cycles = 200;
@@ -388,6 +395,11 @@ module agd_packer_bench
           ctrl.wrr_weight[VcCohData] = 4'd4;
           ctrl.wrr_weight[VcStream] = 4'd5;
           ctrl.fast_cap = 4'd3;
+        end
+        if (base_name == "fast_cap_zero") begin
+          // A cap of 0 counts as 1, so every saturated flit carries one snoop or response
+          ctrl.fast_cap = '0;
+          check_fast_served = 1;
         end
         if (base_name == "saturate_mixed") begin
           check_shares  = 0;
@@ -461,7 +473,7 @@ module agd_packer_bench
       rng = 64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) * 64'hBF58_476D_1CE4_E5B9);
       void'(rand32());
       configure();
-      cap_peak = '{3{int'(ctrl.fast_cap)}};
+      cap_peak = '{3{cap_slots(ctrl.fast_cap)}};
       run();
     end
   end
@@ -605,6 +617,9 @@ module agd_packer_bench
     if (check_shares) begin
       check_wrr_shares();
     end
+    if (check_fast_served) begin
+      check_fast_vcs();
+    end
     if (check_rate) begin
       check_lone_rate();
     end
@@ -663,6 +678,15 @@ module agd_packer_bench
     end
   endtask
 
+  // Neither fast-path VC may starve at the lowest cap
+  task automatic check_fast_vcs();
+    $display("fast-path slots: %0d snoop, %0d response", share_slots[VcCohSnp],
+             share_slots[VcCohRsp]);
+    if (share_slots[VcCohSnp] == 0 || share_slots[VcCohRsp] == 0) begin
+      error("a fast-path VC got no slot in the saturated run");
+    end
+  endtask
+
   // CYCLE MODEL
   always @(posedge clk) begin
     if (active) begin
@@ -677,8 +701,8 @@ module agd_packer_bench
           ctrl.fast_cap = (ctrl.fast_cap > 4'd3) ? 4'(pick(1, 3)) : 4'(pick(6, 8));
         end
         for (int window = 0; window < 3; window++) begin
-          if (int'(ctrl.fast_cap) > cap_peak[window]) begin
-            cap_peak[window] = int'(ctrl.fast_cap);
+          if (cap_slots(ctrl.fast_cap) > cap_peak[window]) begin
+            cap_peak[window] = cap_slots(ctrl.fast_cap);
           end
         end
         check_outputs();
@@ -891,12 +915,12 @@ module agd_packer_bench
     if (flit_fast > cap_peak[0]) begin
       error($sformatf("%0d fast-path slots in a flit, cap at most %0d", flit_fast, cap_peak[0]));
     end
-    if (flit_fast > int'(ctrl.fast_cap)) begin
+    if (flit_fast > cap_slots(ctrl.fast_cap)) begin
       cap_cut_flits++;
     end
     cap_peak[0] = cap_peak[1];
     cap_peak[1] = cap_peak[2];
-    cap_peak[2] = int'(ctrl.fast_cap);
+    cap_peak[2] = cap_slots(ctrl.fast_cap);
     for (int vc = 0; vc < NumVcs; vc++) begin
       delivered[vc] = flit_next[vc];
       slot_pos[vc]  = flit_pos[vc];
@@ -913,7 +937,7 @@ module agd_packer_bench
       if (flit_hdr.used_slots != 4'(SaturatedSlots)) begin
         error($sformatf("saturated flit with %0d slots", flit_hdr.used_slots));
       end
-      if (base_name != "saturate_mixed" && flit_fast != int'(ctrl.fast_cap)) begin
+      if (base_name != "saturate_mixed" && flit_fast != cap_slots(ctrl.fast_cap)) begin
         error($sformatf("saturated flit with %0d fast-path slots, cap %0d", flit_fast, ctrl.fast_cap
               ));
       end

@@ -1,7 +1,7 @@
 BENCHES += packer
 BIN_packer := build/packer/Vagd_packer_tb
 
-PACKER_TESTS := random credit flush reset lone latency saturate saturate_mixed wrr b_free fast_cap
+PACKER_TESTS := random credit flush reset lone latency saturate saturate_mixed wrr b_free fast_cap fast_cap_zero
 TESTS += $(foreach test,$(PACKER_TESTS),packer:$(test):1 packer:$(test)_small:1)
 TESTS += $(foreach test,random credit flush reset,packer:$(test):2 packer:$(test)_small:2)
 TESTS += packer:ports:1 packer:ports:2
