@@ -16,8 +16,12 @@ RTL_LIST := rtl/agd.f
 RTL_FILES := $(shell sed -e 's://.*::' -e '/^[[:space:]]*$$/d' $(RTL_LIST))
 LINT_WAIVERS := rtl/lint_waivers.vlt
 TOP := $(if $(filter rtl/agd_adapter.sv,$(RTL_FILES)),agd_adapter)
+# The 8-lane build of the layouts and the gate-level tests has a top of its own.
+TOP_FILES := $(if $(TOP),syn/agd_adapter_small.sv)
+SHIPPED_TOPS := $(if $(TOP),$(TOP) agd_adapter_small)
 MODULES := $(patsubst rtl/%.sv,%,$(filter-out %_pkg.sv,$(RTL_FILES)))
-DESIGN_TOPS := $(or $(TOP),$(MODULES))
+DESIGN_TOPS := $(or $(SHIPPED_TOPS),$(MODULES))
+SLANG_TOPS := $(foreach top,$(SHIPPED_TOPS),--top $(top))
 
 # A width cast that does nothing at one parameter set is needed at another.
 SLANG_FLAGS := -Werror -q -Wextra -Wno-useless-cast
@@ -77,16 +81,17 @@ lint:
 	@mkdir -p $(BUILD)/lint
 	@for top in $(DESIGN_TOPS); do \
 	  echo "verilator lint $$top"; \
-	  $(VERILATOR) --lint-only --quiet -Wall $(LINT_WAIVERS) -f $(RTL_LIST) --top-module $$top -Mdir $(BUILD)/lint; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(LINT_WAIVERS) -f $(RTL_LIST) $(TOP_FILES) \
+	    --top-module $$top -Mdir $(BUILD)/lint; \
 	done
 	@echo "slang lint"
-	@$(SLANG) $(SLANG_FLAGS) -f $(RTL_LIST) $(if $(TOP),--top $(TOP))
+	@$(SLANG) $(SLANG_FLAGS) -f $(RTL_LIST) $(TOP_FILES) $(SLANG_TOPS)
 	@echo "slang lint with SYNTHESIS"
-	@$(SLANG) $(SLANG_FLAGS) -DSYNTHESIS -f $(RTL_LIST) $(MACRO_CHECK_FILES) \
-	  $(if $(TOP),--top $(TOP)) --top $(MACRO_CHECK_TOP)
+	@$(SLANG) $(SLANG_FLAGS) -DSYNTHESIS -f $(RTL_LIST) $(TOP_FILES) $(MACRO_CHECK_FILES) \
+	  $(SLANG_TOPS) --top $(MACRO_CHECK_TOP)
 	@echo "verible format"
 	@unformatted=""; \
-	for file in $(RTL_FILES); do \
+	for file in $(RTL_FILES) $(TOP_FILES); do \
 	  $(VERIBLE_FORMAT) --verify $$file >/dev/null 2>&1 || unformatted="$$unformatted $$file"; \
 	done; \
 	if [[ -n $$unformatted ]]; then echo "not formatted by Verible:$$unformatted"; exit 1; fi
@@ -96,7 +101,7 @@ elab:
 	@for top in $(DESIGN_TOPS); do \
 	  echo "yosys elab $$top"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log \
-	    -p "read_slang -f $(RTL_LIST) syn/fakeram_stubs.sv --top $$top --ignore-assertions --ignore-timing; script syn/elab.ys" \
+	    -p "read_slang -f $(RTL_LIST) $(TOP_FILES) syn/fakeram_stubs.sv --top $$top --ignore-assertions --ignore-timing; script syn/elab.ys" \
 	    > /dev/null; \
 	done
 	@echo "yosys elab $(MACRO_CHECK_TOP) with SYNTHESIS"

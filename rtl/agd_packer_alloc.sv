@@ -1076,10 +1076,12 @@ module agd_packer_alloc
     assert property (arrived[vc] |-> PtrBits'(wr_ptr[vc] - alloc_ptr_q[vc]) == PtrBits'(1));
   end
 
-  // No flit starts while held
-  a_start_held :
-  assert property (StartWait && (start_hold || (xbar_busy && lone_single)) && used_q == '0 |->
-      !closing && used_next == '0);
+  // 2-beat flits: no flit starts while held
+  if (StartWait) begin : g_start_assert
+    a_start_held :
+    assert property ((start_hold || (xbar_busy && lone_single)) && used_q == '0 |-> !closing &&
+        used_next == '0);
+  end
 
   // 8-beat flits: a lone message is held early in the offered flit, and a started flit leaves
   // in the cycle the offered flit's last beat is taken

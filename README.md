@@ -65,8 +65,10 @@ the [Link test plan](doc/test_plan.rst), the [Protocol models](doc/models.rst), 
 make lint elab test coverage formal
 ```
 
-`make lint` runs Verilator (`-Wall`) and slang over `rtl/agd.f`, `make elab` elaborates the
-design in Yosys and rejects latches, combinational loops and conflicting or missing drivers, and
+`make lint` runs Verilator (`-Wall`), slang (also with `SYNTHESIS` defined) and the Verible
+format check, and `make elab` elaborates the design in Yosys and rejects latches, combinational
+loops and conflicting or missing drivers. Both read `rtl/agd.f` and `syn/agd_adapter_small.sv`
+and check each shipped top, the full `agd_adapter` and the 8-lane `agd_adapter_small`.
 `make test` builds every testbench, runs every test and prints the measured figures and a
 closing `N passed, N failed` line. `make test ONLY=link` runs one bench. The test binaries count
 line, branch and cover points, and `make coverage` merges the counts of the passing tests and
