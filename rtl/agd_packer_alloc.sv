@@ -206,17 +206,20 @@ module agd_packer_alloc
 
   // CONTROLS
   // Weights and the fast-path cap are registered so that the register file's output timing
-  // does not add to the fill path. A weight of 0 is held as 1.
+  // does not add to the fill path. A weight of 0 is held as 1, and so is a cap of 0, because
+  // VCs 4 and 5 have no place in the ring and would never be served.
   localparam agd_ctrl_t CtrlReset = agd_ctrl_default(Cfg);
 
   take_t [NumVcs-1:0] weight_next;
   take_t [NumVcs-1:0] weight_q;
+  take_t fast_cap_next;
   take_t fast_cap_q;
 
   always_comb begin
     for (int vc = 0; vc < int'(NumVcs); vc++) begin
       weight_next[vc] = (wrr_weight[vc] == '0) ? take_t'(1) : wrr_weight[vc];
     end
+    fast_cap_next = (fast_cap == '0) ? take_t'(1) : fast_cap;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,7 +228,7 @@ module agd_packer_alloc
       fast_cap_q <= CtrlReset.fast_cap;
     end else begin
       weight_q   <= weight_next;
-      fast_cap_q <= fast_cap;
+      fast_cap_q <= fast_cap_next;
     end
   end
 
@@ -1073,10 +1076,12 @@ module agd_packer_alloc
     assert property (arrived[vc] |-> PtrBits'(wr_ptr[vc] - alloc_ptr_q[vc]) == PtrBits'(1));
   end
 
-  // No flit starts while held
-  a_start_held :
-  assert property (StartWait && (start_hold || (xbar_busy && lone_single)) && used_q == '0 |->
-      !closing && used_next == '0);
+  // 2-beat flits: no flit starts while held
+  if (StartWait) begin : g_start_assert
+    a_start_held :
+    assert property ((start_hold || (xbar_busy && lone_single)) && used_q == '0 |-> !closing &&
+        used_next == '0);
+  end
 
   // 8-beat flits: a lone message is held early in the offered flit, and a started flit leaves
   // in the cycle the offered flit's last beat is taken
