@@ -418,8 +418,9 @@ the first slot of the beat.
 - VCs 4 and 5 (snoop and response) are served first, one slot each per beat,
   while the flit's fast-path count is below the fast-path cap (4 by default,
   counted over both, a cap of 0 counts as 1). When only one of them is served
-  in a beat, the other goes first in the next. A cap written below the count of the flit being filled stops the fast path
-  for the rest of that flit, and the slots already taken stay in it.
+  in a beat, the other goes first in the next. A cap written below the count
+  of the flit being filled stops the fast path for the rest of that flit, and
+  the slots already taken stay in it.
 - VCs 0, 1, 2, 3, 6 and 7 follow by weighted round-robin in ring order from
   the turn holder. The holder asks for the rest of its quota and every other
   VC for its weight in slots (5 by default, a weight of 0 counts as 1), never
