@@ -1406,6 +1406,45 @@ pins and ports.
        with nothing outstanding at either end
      - AXI4 bridge, stack disable
      - passes in both benches
+   * - ``hazard_fast_cap_zero``
+     - FAST_CAP written 0 at both ends (reads back 0); A offers a snoop and a response every cycle with every
+       other source off and every sink open for 4,000 cycles, then every source of both ends saturated for
+       4,000 more; B (both ends in the second phase) must receive at least 62 snoops and 62 responses with no
+       wait over 1,000 cycles for either, and no new flit may carry more than one snoop or response slot
+     - Arbitration, a fast-path cap of 0
+     - fails in both benches on the RTL before the mend: A's snoop and response ports take 6 and 7 messages
+       (2 and 5 at x8) after the write, then stay low, and VCs 4 and 5 deliver nothing in either phase
+   * - ``hazard_axi_disable_read``, ``hazard_axi_disable_write``
+     - A writes DRAIN_CFG 20,000 and SHADOW_CTRL 6; lane 5 of A to B is cut, A's subordinate takes one INCR
+       read (or write) of four 64-byte beats, and COMMIT follows 20, 50 and 80 cycles after the handshake,
+       one round each after a reset of both ends; A's CFG propose must start after A to B resumes on the
+       spare, the transaction must complete with B's memory data and OKAY (its B OKAY), both ends must end
+       with ``pending`` clear and stack_enable 6, with no ``drain_timeout``, ``disabled_drop`` or code 2 or
+       6 entry, and ``link_up`` high
+     - Stack enable and disable, a request waiting for replay
+     - fail in both benches on the RTL before the mend: A's CFG propose starts 3 cycles after COMMIT, B
+       switches at once, and the four R beats (or the B) are dropped at A with code 2 entries; A logs code
+       6 and both ends stay pending with stack_enable 7 at A and 6 at B
+   * - ``hazard_prbs_burst``
+     - B's TRAIN_CFG written right after reset with ``lane_threshold`` 4 and ``prbs_clocks`` 512; in the first
+       PRBS test one bit of every 25th word of lane 5 (lane 2 at x8) is flipped 13 times from 20 cycles after
+       the later of B's TRAIN entry and the arrival of A's PRBS, and lane 9 (lane 6) is hit once; the first
+       map of A to B must leave out the first lane and keep the second, at the pins and in TX_MAP and RX_MAP;
+       at link up B must show no LANE_FAILED bit, no ``lane_failed`` and no code 7 entry; after a clean CMD
+       ``retrain`` at B the map is the lowest lanes again, still with no failed mark
+     - Bring-up step 2, failed marks counted from ACTIVE
+     - fails in both benches on the RTL before the mend: B counts 26 and 2 errors, marks lane 5 (lane 2)
+       failed with ``lane_failed`` and a code 7 entry at link up, and the lane stays out after the retrain
+   * - ``hazard_second_down``
+     - A to B cut to 7 lanes, so B's receive direction enters LINK_DOWN with cause 2; IRQ_STATUS cleared at B,
+       SB_CFG ``retry_max`` 0 and ``timeout`` 1,300 at both ends, the A to B sideband wire cut and a REMOTE
+       read started at B; the read must end with PSLVERR, B must read both directions in LINK_DOWN with
+       ``down_cause`` 2, ``link_down`` set again and one new code 3 entry with ``detail`` 3
+     - Interrupts, Error log, a second direction entering LINK_DOWN
+     - fails in both benches on the RTL before the mend: B's transmit direction enters LINK_DOWN, but
+       IRQ_STATUS reads 0 and no entry is written
+
+The ``hazard_*`` tests are in ``agd_link_hazard_tests.cpp``.
 
 Marginal lane
 ~~~~~~~~~~~~~

@@ -223,6 +223,7 @@ int test_fast_cap_zero(BenchOptions& options) {
   bench.run(2000);
 
   // Cap 0 at both ends, snoops and responses from A alone
+  std::array<uint64_t, 2> before{bench.model().accepted[0][kVcCohSnp], bench.model().accepted[0][kVcCohRsp]};
   for (int end = 0; end < kEnds; end++) {
     apb[end].write_ok(AGD_FAST_CAP, 0);
     uint32_t cap = apb[end].read_ok(AGD_FAST_CAP);
@@ -248,9 +249,12 @@ int test_fast_cap_zero(BenchOptions& options) {
       ready[i] += bench.tx_ready(0, port);
     }
   }
-  std::printf("A's snoop and response ports ready in %llu and %llu of %llu cycles from cycle %llu\n",
-              static_cast<unsigned long long>(ready[0]), static_cast<unsigned long long>(ready[1]),
-              static_cast<unsigned long long>(kFastCycles), static_cast<unsigned long long>(start));
+  std::printf("A's snoop and response ports ready in %llu and %llu of %llu cycles from cycle %llu, %llu and %llu "
+              "taken since the cap was written\n", static_cast<unsigned long long>(ready[0]),
+              static_cast<unsigned long long>(ready[1]), static_cast<unsigned long long>(kFastCycles),
+              static_cast<unsigned long long>(start),
+              static_cast<unsigned long long>(bench.model().accepted[0][kVcCohSnp] - before[0]),
+              static_cast<unsigned long long>(bench.model().accepted[0][kVcCohRsp] - before[1]));
   if (offered[0] == 0 || offered[1] == 0) bench.report().error(bench.time(), "setup: A offered no snoop or response");
   check_fast_flow(bench, watch, {1}, "A alone");
 
