@@ -1427,11 +1427,12 @@ pins and ports.
        6 and both ends stay pending with stack_enable 7 at A and 6 at B
    * - ``hazard_prbs_burst``
      - B's TRAIN_CFG written right after reset with ``lane_threshold`` 4 and ``prbs_clocks`` 512; in the first
-       PRBS test one bit of every 25th word of lane 5 (lane 2 at x8) is flipped 13 times from 20 cycles after
-       the later of B's TRAIN entry and the arrival of A's PRBS, and lane 9 (lane 6) is hit once; the first
-       map of A to B must leave out the first lane and keep the second, at the pins and in TX_MAP and RX_MAP;
-       at link up B must show no LANE_FAILED bit, no ``lane_failed`` and no code 7 entry; after a clean CMD
-       ``retrain`` at B the map is the lowest lanes again, still with no failed mark
+       PRBS test one bit of every 25th word of lane 5 (lane 2 at x8) is flipped 13 times, reaching B from 120
+       cycles after the later of B's TRAIN entry and the arrival of A's PRBS, and lane 9 (lane 6) is hit once
+       in the middle of that burst; B's LANE_ERR must read at least 13 and 1 to 4; the first map of A to B
+       must leave out the first lane and keep the second, at the pins and in TX_MAP and RX_MAP; at link up B
+       must show no LANE_FAILED bit, no ``lane_failed`` and no code 7 entry; after a clean CMD ``retrain`` at
+       B the map is the lowest lanes again, still with no failed mark
      - Bring-up step 2, failed marks counted from ACTIVE
      - fails in both benches on the RTL before the mend: B counts 26 and 2 errors, marks lane 5 (lane 2)
        failed with ``lane_failed`` and a code 7 entry at link up, and the lane stays out after the retrain

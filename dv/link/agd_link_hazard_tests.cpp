@@ -496,7 +496,7 @@ constexpr uint32_t kPrbsThreshold = 4;
 constexpr uint32_t kPrbsClocks = 512;
 constexpr int kBurstFlips = 13;
 constexpr uint64_t kFlipSpacing = 25;
-constexpr uint64_t kFlipLead = 20;  // after lock at B, counted at A's pins, past the channel delay
+constexpr uint64_t kFlipLead = 20;  // plus the channel delay, so the first error reaches B well after lock
 constexpr uint32_t kFlipBit = 1u << 10;
 
 class PrbsBurst {
