@@ -1550,10 +1550,12 @@ start bit and samples each bit in its middle, so the two ends need not share a
 clock phase.
 
 A frame is a start bit (0), the 64-bit message with bit 0 first, the CRC-8 of
-the message with bit 0 first, and a stop bit (1): 74 bit times, 592 clocks. At
+the message with bit 0 first, and a stop bit (0): 74 bit times, 592 clocks. At
 least one idle bit time separates frames. The CRC-8 is the marker's
 (polynomial 0x07, initial 0), taken over message bits 63 down to 0. A frame
-with a bad CRC or a bad stop bit is dropped.
+with a bad CRC or a bad stop bit is dropped. A sender reset in mid-frame
+leaves the wire high, and because the stop bit is 0 such a tail of ones never
+forms a good frame.
 
 .. list-table:: Message, bit 0 first
    :header-rows: 1
@@ -1611,12 +1613,21 @@ Framing and timing
 ~~~~~~~~~~~~~~~~~~
 
 - One idle bit time follows every frame, so frame starts are at least 600
-  clocks apart. We call these 600 clocks a slot.
+  clocks apart. We call these 600 clocks a slot. The idle bit also gives the
+  receiver the falling edge of the next start bit.
 - The receiver samples 4 clocks after it sees the falling edge through its
   two-flop synchronizer, then every 8 clocks. A start bit sampled as 1 is a
   false start and is ignored.
-- After reset the wire stays idle for one slot before the first frame.
-  Requests are accepted from the first cycle after reset.
+- After reset the receiver is out of step, since the reset may have fallen
+  inside a far frame. It takes no start bit until ``sb_rx`` has been high in
+  592 consecutive cycles, and then takes the next falling edge. No run of ones
+  inside a frame is that long. A frame that starts earlier is lost, as is a
+  frame sent to an end in reset, and the usual retransmission recovers it.
+- The first frame after reset has its start bit on ``sb_tx`` in cycle
+  max(601, c + 594). Cycle 1 is the first cycle after reset, and cycles c to
+  c + 591 are the first run of 592 cycles with ``sb_rx`` high. On an idle wire
+  c is 1, so the wire stays idle for one slot and the first frame starts in
+  cycle 601. Requests are accepted from the first cycle after reset.
 
 Reliability
 ~~~~~~~~~~~
@@ -1658,7 +1669,7 @@ Reliability
   acknowledged, frames other than HELLO are still dropped without ACK.
 - A link reset cancels the end's own message in flight unless it is HELLO or
   PARAM. The message is not sent again and counts as done for its client. A
-  frame of it whose stop bit has not started is ended with a 0 stop bit, so
+  frame of it whose stop bit has not started is ended with a stop bit of 1, so
   the far end drops it. A frame that still completes arrives ahead of the ACK
   of the HELLO that caused the link reset, so the far end's gate drops it.
   No request is accepted in the cycle of a link reset.

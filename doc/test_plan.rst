@@ -867,10 +867,10 @@ Default configuration
    * - ``plan_link_reset_cancel``
      - A's remote read of B's ID on the sideband when B is reset, so A sends it again every timeout; B is
        released so that its HELLO reaches A while the third copy is on the wire; the first two copies must
-       be good frames, the third must not be (it ends with a 0 stop bit), no copy may follow, and the access
+       be good frames, the third must not be (it ends with a stop bit of 1), no copy may follow, and the access
        must end with PSLVERR before the remote timeout and without ``remote_timeout``
      - own message cancelled by a link reset
-     - passes in both benches: the third copy carries a 0 stop bit and the access ends one cycle after
+     - passes in both benches: the third copy carries a stop bit of 1 and the access ends one cycle after
        B's HELLO is due at A, 4,710 cycles after its setup
    * - ``plan_param_mismatch``
      - both sideband wires rewrite bit 0 of one PARAM field in every frame (lane count, spare count, seq

@@ -30,6 +30,7 @@ module agd_sideband
   localparam int unsigned BitClocks = Cfg.SbBitClocks;
   localparam int unsigned HalfBit = BitClocks / 2;
   localparam int unsigned QuietClocks = FrameSlotBits * BitClocks;
+  localparam int unsigned InStepClocks = FrameBits * BitClocks;
   localparam int unsigned BitCountBits = $clog2(BitClocks);
   localparam int unsigned SlotCountBits = $clog2(FrameSlotBits);
   localparam int unsigned QuietBits = $clog2(QuietClocks + 1);
@@ -83,13 +84,14 @@ module agd_sideband
   logic ack_hello;
   logic quiet_done;
   logic [QuietBits-1:0] quiet_count;
+  logic rx_in_step;  // wire seen idle for a whole frame since reset
 
   logic tx_busy;
   logic [BitCountBits-1:0] tx_clock_count;
   logic [SlotCountBits-1:0] tx_bits_left;
   logic [FrameSlotBits-2:0] tx_shift;
   logic tx_own_frame;
-  logic tx_kill;  // cancelled own frame, its stop bit goes out as 0
+  logic tx_kill;  // cancelled own frame, its stop bit goes out as 1
   logic tx_cut;
   logic tx_bit_end;
   logic tx_slot_end;
@@ -105,7 +107,7 @@ module agd_sideband
 
   assign tx_bit_end = tx_clock_count == BitCountBits'(BitClocks - 1);
   assign tx_slot_end = tx_busy && tx_bit_end && tx_bits_left == '0;
-  assign tx_free = (!tx_busy || tx_slot_end) && quiet_done;
+  assign tx_free = (!tx_busy || tx_slot_end) && quiet_done && rx_in_step;
 
   // An owed ACK takes the next slot ahead of any message. Two ends sending at once then
   // cannot deadlock, each waiting for an ACK that sits behind its own frame.
@@ -126,7 +128,7 @@ module agd_sideband
   assign frame_msg = send_ack ? ack_msg : own_msg;
   assign frame_crc = agd_crc8(frame_msg, FrameMsgBits);
 
-  // A cancelled frame already on the line is finished with a 0 stop bit, so the far receiver drops
+  // A cancelled frame already on the line is finished with a 1 stop bit, so the far receiver drops
   // it. Once the stop bit has started, the frame is left as it is.
   assign tx_cut = tx_busy && tx_own_frame && tx_bits_left > SlotCountBits'(1) &&
                   (tx_kill || own_cancel);
@@ -150,7 +152,7 @@ module agd_sideband
         tx_busy <= 1'b1;
         tx_clock_count <= '0;
         tx_bits_left <= SlotCountBits'(FrameSlotBits - 1);
-        tx_shift <= {2'b11, frame_crc, frame_msg};
+        tx_shift <= {2'b10, frame_crc, frame_msg};
         tx_own_frame <= send_own;
         tx_kill <= 1'b0;
       end else if (tx_busy) begin
@@ -161,7 +163,7 @@ module agd_sideband
             tx_busy <= 1'b0;
             tx_kill <= 1'b0;
           end else begin
-            sb_tx <= tx_shift[0] && !(tx_cut && tx_bits_left == SlotCountBits'(2));
+            sb_tx <= tx_shift[0] || (tx_cut && tx_bits_left == SlotCountBits'(2));
             tx_shift <= {1'b1, tx_shift[FrameSlotBits-2:1]};
             tx_bits_left <= tx_bits_left - 1'b1;
           end
@@ -248,6 +250,7 @@ module agd_sideband
   // RECEIVE SAMPLER
   logic rx_line;
   logic rx_prev;
+  logic [QuietBits-1:0] rx_idle_count;
   logic rx_busy;
   logic [BitCountBits-1:0] rx_count;
   logic [SlotCountBits-1:0] rx_index;
@@ -258,10 +261,11 @@ module agd_sideband
   logic frame_good;
   agd_sb_msg_t frame_rx_msg;
 
+  // The synchronizer resets low, so its reset value never counts toward the idle run below.
   agd_sync #(
       .Width     (1),
       .Stages    (2),
-      .ResetValue(1'b1)
+      .ResetValue(1'b0)
   ) u_rx_sync (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -283,7 +287,7 @@ module agd_sideband
       frame_good <= 1'b0;
 
       if (!rx_busy) begin
-        if (rx_prev && !rx_line) begin
+        if (rx_in_step && rx_prev && !rx_line) begin
           rx_busy  <= 1'b1;
           rx_count <= BitCountBits'(HalfBit - 1);
           rx_index <= '0;
@@ -298,8 +302,25 @@ module agd_sideband
         end
         if (rx_index == SlotCountBits'(RxStopBit)) begin
           rx_busy <= 1'b0;
-          frame_good <= rx_line && rx_crc == rx_crc_calc;
+          frame_good <= !rx_line && rx_crc == rx_crc_calc;
         end
+      end
+    end
+  end
+
+  // A reset can land inside a far frame, and a falling edge in its tail would misframe every frame
+  // sent after it at the minimum spacing. No run of ones inside a frame is as long as a frame, so
+  // the hunt for a start bit waits until the wire has been high that long.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_idle_count <= '0;
+      rx_in_step <= 1'b0;
+    end else if (!rx_in_step) begin
+      if (rx_line) begin
+        rx_idle_count <= rx_idle_count + 1'b1;
+        rx_in_step <= rx_idle_count == QuietBits'(InStepClocks - 1);
+      end else begin
+        rx_idle_count <= '0;
       end
     end
   end
@@ -438,8 +459,10 @@ module agd_sideband
   assert property (start_frame |=> !sb_tx && tx_busy);
   assert property (!tx_busy |-> sb_tx);
   assert property (tx_busy && tx_bits_left == '0 |-> sb_tx);
-  assert property (tx_busy && tx_bits_left == SlotCountBits'(1) |-> sb_tx == !tx_kill);
-  assert property (start_frame |-> quiet_done);
+  assert property (tx_busy && tx_bits_left == SlotCountBits'(1) |-> sb_tx == tx_kill);
+  assert property (start_frame |-> quiet_done && rx_in_step);
+  assert property (rx_busy |-> rx_in_step);
+  assert property (rx_in_step |=> rx_in_step);
   assert property (rx_busy && rx_count != '0 |=> rx_busy);
 
   // ACK never blocked: an owed ACK starts within one slot once the line may be used

@@ -26,6 +26,8 @@ constexpr int kFrameClocks = kFrameBits * kBitClocks;
 constexpr int kSlotClocks = (kFrameBits + 1) * kBitClocks;
 constexpr int kClients = 3;
 constexpr int kStopSample = (kFrameBits - 1) * kBitClocks;
+constexpr int kStopBit = 0;                  // a cancelled frame ends with the other value
+constexpr int kInStepClocks = kFrameClocks;  // idle run a receiver needs after reset
 constexpr int kLookahead = 10 * kBitClocks;  // the channel holds back type and tag before the start bit leaves
 
 enum MsgType {
@@ -121,7 +123,7 @@ struct Stats {
   uint64_t hellos = 0;
   uint64_t gated_drops = 0;
   uint64_t stale_acks = 0;  // tag matched the message in flight, HELLO flag did not
-  uint64_t killed = 0;      // frames ended with a 0 stop bit after a cancel
+  uint64_t killed = 0;      // frames ended with a wrong stop bit after a cancel
   std::map<uint64_t, int> frames_of;  // complete data frames per message id
   std::map<uint64_t, int> killed_of;
 };
@@ -210,7 +212,7 @@ struct Direction {
   bool cur_was_ack = false;
   uint64_t cur_start_cycle = 0;
   Side::Inflight frame_owner;
-  enum StopBit { kStopOne, kStopZero, kStopEither } stop_expect = kStopOne;
+  enum StopBit { kStopNormal, kStopCut, kStopEither } stop_expect = kStopNormal;
 
   // frames written by the test in place of the sender's wire
   bool inject = false;
@@ -238,6 +240,8 @@ struct Direction {
   bool rx_enabled = false;
   uint64_t rx_enable_step = 0;
   int rx_prev = 1;
+  bool rx_in_step = false;  // a start bit is taken only after a whole frame of idle wire
+  int rx_idle_run = 0;
   bool rx_busy = false;
   int rx_count = 0;
   std::vector<int> rx_bits;
@@ -305,7 +309,7 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
   }
   int level = sample.level;
   if (!d.rx_busy) {
-    if (d.rx_prev == 1 && level == 0) {
+    if (d.rx_in_step && d.rx_prev == 1 && level == 0) {
       d.rx_busy = true;
       d.rx_count = 0;
       d.rx_bits.clear();
@@ -322,7 +326,7 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
         for (int i = 0; i < 64; ++i) msg |= static_cast<uint64_t>(d.rx_bits[1 + i]) << i;
         int crc = 0;
         for (int i = 0; i < 8; ++i) crc |= d.rx_bits[65 + i] << i;
-        if (level == 1 && crc == Crc8(msg)) DeliverToReceiver(d, msg, sample.step);
+        if (level == kStopBit && crc == Crc8(msg)) DeliverToReceiver(d, msg, sample.step);
       }
     }
   }
@@ -332,6 +336,15 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
 void ReceiverReset(Direction& d) {
   d.rx_enabled = false;
   d.rx_busy = false;
+  d.rx_in_step = false;
+  d.rx_idle_run = 0;
+}
+
+// The receiver's idle run, counted in the wire levels it samples at its own clock edges
+void ReceiverEdge(Direction& d) {
+  if (!d.rx_enabled || d.rx_in_step) return;
+  d.rx_idle_run = d.level_out ? d.rx_idle_run + 1 : 0;
+  if (d.rx_idle_run >= kInStepClocks) d.rx_in_step = true;
 }
 
 void ReceiverRelease(Direction& d, uint64_t step) {
@@ -339,6 +352,8 @@ void ReceiverRelease(Direction& d, uint64_t step) {
   d.rx_enable_step = step + CycleSteps(2);
   d.rx_prev = 1;
   d.rx_busy = false;
+  d.rx_in_step = false;
+  d.rx_idle_run = 0;
 }
 
 int LineAt(Direction& d, uint64_t step) {
@@ -387,17 +402,18 @@ void CheckFrame(Direction& d) {
   CHECK(crc == Crc8(msg), "side %d frame CRC %02x, expected %02x", s.index, crc, Crc8(msg));
   int type = TypeOf(msg);
 
-  // A frame cut by a cancel before its stop bit ends with a 0 stop bit, every other frame with 1
+  // A frame cut by a cancel before its stop bit ends with the wrong stop bit
   int stop = bit_at(kFrameBits - 1);
-  Direction::StopBit expect = type == kTypeAck ? Direction::kStopOne : d.stop_expect;
-  if (expect == Direction::kStopOne)
-    CHECK(stop == 1, "side %d stop bit is 0 in %016llx", s.index, static_cast<unsigned long long>(msg));
-  if (expect == Direction::kStopZero)
-    CHECK(stop == 0, "side %d frame %016llx cancelled before its stop bit was not cut", s.index,
+  Direction::StopBit expect = type == kTypeAck ? Direction::kStopNormal : d.stop_expect;
+  if (expect == Direction::kStopNormal)
+    CHECK(stop == kStopBit, "side %d stop bit is %d in %016llx", s.index, stop,
+          static_cast<unsigned long long>(msg));
+  if (expect == Direction::kStopCut)
+    CHECK(stop != kStopBit, "side %d frame %016llx cancelled before its stop bit was not cut", s.index,
           static_cast<unsigned long long>(msg));
   if (type != kTypeAck) {
     ++g_stats.frames_of[IdOf(msg)];
-    if (stop == 0) {
+    if (stop != kStopBit) {
       ++g_stats.killed;
       ++g_stats.killed_of[IdOf(msg)];
     }
@@ -455,7 +471,7 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
       d.last_start_cycle = s.cycle;
       d.have_last_start = true;
       d.frame_id = d.next_frame_id++;
-      d.stop_expect = Direction::kStopOne;
+      d.stop_expect = Direction::kStopNormal;
       if (s.inflight.valid) {
         d.frame_owner = s.inflight;
       } else if (s.recent.valid && step <= s.recent.cleared_step + CycleSteps(10)) {
@@ -571,7 +587,7 @@ int InjectLevel(Direction& d, uint64_t cycle) {
     for (int i = 0; i < 64; ++i) bits.push_back(static_cast<int>((msg >> i) & 1));
     uint8_t crc = Crc8(msg);
     for (int i = 0; i < 8; ++i) bits.push_back((crc >> i) & 1);
-    bits.push_back(1);
+    bits.push_back(kStopBit);
     for (int bit : bits)
       for (int k = 0; k < kBitClocks; ++k) d.inject_bits.push_back(bit);
   }
@@ -598,7 +614,7 @@ void ModelCancel(Side& s) {
   if (d.in_frame && !d.inject) {
     int sample = static_cast<int>(d.samples.size());
     if (maybe) d.stop_expect = Direction::kStopEither;
-    else if (effective && sample <= kStopSample) d.stop_expect = Direction::kStopZero;
+    else if (effective && sample <= kStopSample) d.stop_expect = Direction::kStopCut;
   }
   for (int c = 0; c < kClients; ++c) {
     if ((s.withdraw_on_cancel & (1 << c)) && s.valid[c]) {
@@ -805,6 +821,8 @@ void Step() {
   if (fall[1]) g_top->clk_b = 0;
   g_top->b_sb_rx = LineAt(g_dir[0], g_step);
   g_top->a_sb_rx = LineAt(g_dir[1], g_step);
+  for (int i = 0; i < 2; ++i)
+    if (rise[i]) ReceiverEdge(g_dir[1 - i]);
   g_top->eval();
   for (int i = 0; i < 2; ++i) {
     if (!rise[i]) continue;
@@ -1320,9 +1338,8 @@ bool WaitFarFrameStart(uint64_t max_cycles) {
   return false;
 }
 
-// Reset A for a few clocks while B's frame has only just left, so the whole frame reaches A after
-// its release. The wire delay and the channel lookahead keep the start bit away until then.
-void ResetAUnderFarFrame() {
+// Reset A for a few clocks
+void ResetA() {
   RunCycles(Rand(8));
   AssertReset(g_side[0]);
   for (int c = 0; c < kClients; ++c) g_side[0].queue[c].clear();
@@ -1342,25 +1359,29 @@ Policy DropFirst(int type) {
   };
 }
 
-// A CFG propose of B that reaches A after A's reset is dropped without an ACK until A's HELLO is
-// acknowledged.
+// A CFG propose that B sends after A's reset, before A's HELLO has reached it, is dropped without
+// an ACK until A's HELLO is acknowledged. B starts it once A's receiver is in step, so that it is
+// not lost with the frames that arrive earlier.
 void TestPreResetFrame(uint64_t seed) {
   StartTest("pre_reset_frame", seed, 1600, 8);
   for (auto& d : g_dir) d.delay_steps = CycleSteps(100 + static_cast<int>(Rand(50)));
   ReleaseBoth();
   RunUntilQuiet(100000);
   for (int round = 0; round < 4; ++round) {
-    uint64_t propose = MakeMessage(kTypeCfgPropose);
-    Queue(g_side[1], 1, propose);
-    CHECK(WaitFarFrameStart(5000), "B sent no frame");
-    CHECK(g_dir[1].frame_owner.valid && IdOf(g_dir[1].frame_owner.msg) == IdOf(propose),
-          "B's frame is not its CFG propose");
-    ResetAUnderFarFrame();
+    ResetA();
     uint64_t hello = QueueHello(g_side[0]);
     size_t dropped_before = g_side[0].gated_dropped.size();
     ReleaseReset(g_side[0]);
 
-    uint64_t guard = g_step + CycleSteps(20000);
+    uint64_t propose = MakeMessage(kTypeCfgPropose);
+    uint64_t guard = g_step + CycleSteps(2000);
+    while (!g_dir[1].rx_in_step && g_step < guard) Step();
+    Queue(g_side[1], 1, propose);
+    CHECK(WaitFarFrameStart(5000), "B sent no frame");
+    CHECK(g_dir[1].frame_owner.valid && IdOf(g_dir[1].frame_owner.msg) == IdOf(propose),
+          "B's frame is not its CFG propose");
+
+    guard = g_step + CycleSteps(20000);
     while (g_side[0].gated && g_step < guard) Step();
     CHECK(!g_side[0].gated, "A's HELLO was not acknowledged in round %d", round);
     bool dropped = false;
@@ -1368,8 +1389,8 @@ void TestPreResetFrame(uint64_t seed) {
       if (IdOf(g_side[0].gated_dropped[k]) == IdOf(propose)) dropped = true;
     CHECK(dropped, "B's CFG propose did not reach A before A's HELLO was acknowledged, round %d",
           round);
-    CHECK(!Received(g_side[0], propose), "A acted on the CFG propose sent before its reset, round %d",
-          round);
+    CHECK(!Received(g_side[0], propose),
+          "A acted on the CFG propose before its HELLO was acknowledged, round %d", round);
 
     // B still holds its propose and sends it again once its timer runs out. That copy arrives
     // after A's HELLO and is taken, since nothing at the sideband tells it from a new message.
@@ -1381,12 +1402,14 @@ void TestPreResetFrame(uint64_t seed) {
   EndTest(false);
 }
 
-// A's message with tag 0 is acknowledged, and A resets while that ACK is on the wire. The ACK
-// reaches A after its new HELLO (also tag 0) has left, and must not complete it. The first HELLO
-// frame is lost, so only the resend can reach B, and A completes on B's ACK of it.
+// A's message with tag 0 is acknowledged, and A resets once its frame has left and before that
+// ACK arrives. The ACK reaches A after its new HELLO (also tag 0) has left, and must not complete
+// it. The first HELLO frame is lost, so only the resend can reach B, and A completes on B's ACK of
+// it. The wires are long, so that the ACK arrives once A's receiver is in step again, and the
+// timeout covers the round trip.
 void TestStaleAck(uint64_t seed) {
-  StartTest("stale_ack", seed, 1600, 8);
-  for (auto& d : g_dir) d.delay_steps = CycleSteps(120 + static_cast<int>(Rand(30)));
+  StartTest("stale_ack", seed, 2200, 8);
+  for (auto& d : g_dir) d.delay_steps = CycleSteps(300 + static_cast<int>(Rand(30)));
   ReleaseBoth();
   RunUntilQuiet(100000);
   for (int round = 0; round < 4; ++round) {
@@ -1400,9 +1423,10 @@ void TestStaleAck(uint64_t seed) {
     Queue(g_side[0], 2, message);
     uint64_t guard = g_step + CycleSteps(5000);
     while (!g_dir[0].in_frame && g_step < guard) Step();
-    CHECK(WaitFarFrameStart(3000), "B sent no ACK");
+    while (g_dir[0].in_frame && g_step < guard) Step();
+    CHECK(!g_dir[0].in_frame, "A's frame did not end");
 
-    ResetAUnderFarFrame();
+    ResetA();
     uint64_t hello = QueueHello(g_side[0]);
     g_dir[0].policy = DropFirst(kTypeHello);
     uint64_t stale_before = g_stats.stale_acks;
