@@ -684,7 +684,7 @@ int test_stale_response(BenchOptions& options) {
 // MESSAGE CANCELLED BY A LINK RESET
 // A's remote read is on the sideband when B is reset, so A sends it again every timeout. B is let go
 // so that its HELLO reaches A while the third copy is on the wire. The link reset at A cancels the
-// message: the copy on the wire ends with a 0 stop bit, so it is no good frame, no copy follows,
+// message: the copy on the wire ends with a stop bit of 1, so it is no good frame, no copy follows,
 // and the access ends with PSLVERR before the remote timeout, without remote_timeout.
 int test_link_reset_cancel(BenchOptions& options) {
   Bench bench(options);

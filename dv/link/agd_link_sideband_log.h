@@ -36,8 +36,8 @@ struct SbFrame {
   uint64_t finish = 0;  // last clock of the stop bit
   uint64_t message = 0;
   uint32_t crc = 0;
-  bool stop = false;
-  bool good() const { return stop && crc == crc8(message, 64); }
+  bool stop = true;  // stop bit, 0 in a good frame
+  bool good() const { return !stop && crc == crc8(message, 64); }
   int type() const { return static_cast<int>(message & 0xf); }
   int tag() const { return static_cast<int>((message >> 4) & 0xf); }
   uint64_t bits(int high, int low) const { return (message >> (8 + low)) & ((1ull << (high - low + 1)) - 1); }

@@ -448,7 +448,7 @@ int test_quiesce_hold(BenchOptions& options) {
 
 // SIDEBAND FRAMES
 // Both wires decoded at the pins, eight clocks a bit: start bit, 64 message bits, CRC-8 of the
-// message and a stop bit, frame starts at least 600 clocks apart, and each message laid out as the
+// message and a 0 stop bit, frame starts at least 600 clocks apart, and each message laid out as the
 // message table gives it.
 enum SbType {
   kSbHello = 1,
@@ -548,7 +548,7 @@ class SidebandDecoder {
       for (int i = 0; i < 64; i++) frame.message |= static_cast<uint64_t>(wire.bit[1 + i]) << i;
       uint32_t crc = 0;
       for (int i = 0; i < 8; i++) crc |= static_cast<uint32_t>(wire.bit[65 + i]) << i;
-      if (crc != crc8(frame.message, 64) || wire.bit[73] != 1) {
+      if (crc != crc8(frame.message, 64) || wire.bit[73] != 0) {
         bench_.report().error(now, "end %d sideband frame from cycle %llu: message %016llx, CRC-8 %02x (expected %02x), "
                               "stop bit %d", end, static_cast<unsigned long long>(wire.start),
                               static_cast<unsigned long long>(frame.message), crc, crc8(frame.message, 64),

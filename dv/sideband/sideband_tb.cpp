@@ -1,5 +1,6 @@
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -216,7 +217,12 @@ struct Direction {
 
   // frames written by the test in place of the sender's wire
   bool inject = false;
-  std::deque<std::pair<uint64_t, uint64_t>> inject_frames;  // start cycle, message
+  struct InjectFrame {
+    uint64_t start;  // sender cycle
+    uint64_t msg;
+    int cut = kFrameBits;  // the sender's reset holds the wire high from this bit on
+  };
+  std::deque<InjectFrame> inject_frames;
   std::vector<int> inject_bits;
   size_t inject_pos = 0;
   std::map<int, Fate> fates;
@@ -242,6 +248,7 @@ struct Direction {
   int rx_prev = 1;
   bool rx_in_step = false;  // a start bit is taken only after a whole frame of idle wire
   int rx_idle_run = 0;
+  std::function<void(int)> on_edge;  // wire level at each clock edge of the receiver
   bool rx_busy = false;
   int rx_count = 0;
   std::vector<int> rx_bits;
@@ -342,6 +349,7 @@ void ReceiverReset(Direction& d) {
 
 // The receiver's idle run, counted in the wire levels it samples at its own clock edges
 void ReceiverEdge(Direction& d) {
+  if (d.on_edge) d.on_edge(d.level_out);
   if (!d.rx_enabled || d.rx_in_step) return;
   d.rx_idle_run = d.level_out ? d.rx_idle_run + 1 : 0;
   if (d.rx_idle_run >= kInStepClocks) d.rx_in_step = true;
@@ -579,8 +587,9 @@ int InjectLevel(Direction& d, uint64_t cycle) {
   if (d.inject_pos >= d.inject_bits.size()) {
     d.inject_bits.clear();
     d.inject_pos = 0;
-    if (d.inject_frames.empty() || d.inject_frames.front().first > cycle) return 1;
-    uint64_t msg = d.inject_frames.front().second;
+    if (d.inject_frames.empty() || d.inject_frames.front().start > cycle) return 1;
+    uint64_t msg = d.inject_frames.front().msg;
+    int cut = d.inject_frames.front().cut;
     d.inject_frames.pop_front();
     std::vector<int> bits;
     bits.push_back(0);
@@ -588,6 +597,7 @@ int InjectLevel(Direction& d, uint64_t cycle) {
     uint8_t crc = Crc8(msg);
     for (int i = 0; i < 8; ++i) bits.push_back((crc >> i) & 1);
     bits.push_back(kStopBit);
+    for (size_t i = static_cast<size_t>(cut); i < bits.size(); ++i) bits[i] = 1;
     for (int bit : bits)
       for (int k = 0; k < kBitClocks; ++k) d.inject_bits.push_back(bit);
   }
@@ -1498,6 +1508,195 @@ void TestBothReset(uint64_t seed) {
 }
 
 
+// RESETS AROUND A FRAME
+// A brought up against the bench, which writes B's wire and sends the ACK of A's HELLO one slot
+// after it. Both clocks run in phase and the wires add only the channel lookahead.
+void BringUpAAlone() {
+  g_side[1].phase = 0;
+  g_dir[0].delay_steps = 0;
+  g_dir[1].delay_steps = 0;
+  g_dir[1].inject = true;
+  QueueHello(g_side[0]);
+  ReleaseReset(g_side[0]);
+  ReleaseReset(g_side[1]);
+  uint64_t guard = g_step + CycleSteps(5000);
+  while (!g_dir[0].in_frame && g_step < guard) Step();
+  g_dir[1].inject_frames.push_back({g_dir[0].frame_start_cycle + kSlotClocks, HelloAck(0)});
+  guard = g_step + CycleSteps(5000);
+  while (g_side[0].gated && g_step < guard) Step();
+  CHECK(!g_side[0].gated, "A's HELLO was not acknowledged");
+  RunCycles(kSlotClocks);
+}
+
+// Clocks from the start cycle of a frame written onto B's wire to the first edge at which A
+// samples it low. A frame of message 0 is low throughout (type 0, CRC-8 0, stop bit 0) and is
+// never acted on.
+constexpr uint64_t kZeroFrame = 0;
+
+uint64_t InjectLag() {
+  uint64_t low_edge = 0;
+  g_dir[1].on_edge = [&](int level) {
+    if (level == 0 && !low_edge) low_edge = g_side[0].cycle + 1;
+  };
+  uint64_t start = g_side[1].cycle + 5;
+  g_dir[1].inject_frames.push_back({start, kZeroFrame});
+  RunCycles(2 * kSlotClocks);
+  g_dir[1].on_edge = nullptr;
+  CHECK(low_edge > start, "no frame seen at A");
+  return low_edge > start ? low_edge - start : 0;
+}
+
+// The bench plays a sender that is reset at each bit of its frame, so the wire stays high from
+// that bit on, and its next frame follows a slot later. A must act on no cut frame and on every
+// good frame between them. Cut at message bit 43, the write of 0x853B657D to WRR ends in ones whose
+// CRC-8 is 0xFF, and so does the MAP with an all-ones payload cut anywhere after its tag.
+void TestCutFrame(uint64_t seed) {
+  StartTest("cut_frame", seed, 1600, 8);
+  BringUpAAlone();
+  const uint64_t write = kTypeRegWrite | (1ULL << 4) | (0x020ULL << 8) | (0x853B657DULL << 24);
+  const uint64_t map = kTypeMap | (4ULL << 4) | (~0ULL << 8);
+  CHECK(Crc8(write | ~0ULL << 43) == 0xFF && Crc8(map) == 0xFF, "cut frames do not end in a CRC-8 of 0xFF");
+
+  std::vector<uint64_t> good;
+  int tag = 8;
+  for (uint64_t msg : {write, map}) {
+    for (int cut = 1; cut < kFrameBits; ++cut) {
+      uint64_t start = g_side[1].cycle + 10;
+      g_dir[1].inject_frames.push_back({start, msg, cut});
+      uint64_t next = WithTag(MakeMessage(kTypeRetrain + static_cast<int>(Rand(7))), tag);
+      tag = tag == 15 ? 8 : tag + 1;
+      good.push_back(next);
+      g_dir[1].inject_frames.push_back({start + 2 * kSlotClocks, next});
+      RunCycles(4 * kSlotClocks);
+    }
+  }
+  RunCycles(kSlotClocks);
+
+  int cut_taken = 0;
+  for (uint64_t m : g_side[0].received) {
+    bool expected = false;
+    for (uint64_t g : good) expected = expected || m == g;
+    if (!expected && ++cut_taken <= 4)
+      Fail("A acted on %016llx, which no good frame carried", static_cast<unsigned long long>(m));
+  }
+  int missed = 0;
+  for (uint64_t g : good) missed += Received(g_side[0], g) ? 0 : 1;
+  CHECK(cut_taken == 0 && missed == 0, "A acted on %d cut frames and missed %d of %zu good frames", cut_taken,
+        missed, good.size());
+  CHECK(g_stats.ack_frames == good.size(), "A sent %llu ACKs for %zu good frames",
+        static_cast<unsigned long long>(g_stats.ack_frames), good.size());
+  EndTest(false);
+}
+
+// A is reset for 3 to 12 clocks while a frame of B is on its wire, at offsets across that frame,
+// and a second frame of B follows at the minimum spacing, as an ACK and a register response do.
+// B answers A's HELLO as the far link manager does over a wire without delay: the ACK as soon as
+// the HELLO has arrived, its own HELLO one slot later. A must take both, so its HELLO goes out once and B's HELLO is acted on
+// and acknowledged. Neither frame around the reset is acted on.
+void TestResetInFrame(uint64_t seed) {
+  StartTest("reset_in_frame", seed, 1600, 8);
+  BringUpAAlone();
+  uint64_t lag = InjectLag();
+  const int offsets[] = {24, 150, 280, 330, 350, 370, 390, 405, 420, 500, 570};
+  int round = 0;
+  for (int offset : offsets) {
+    uint64_t first = MakeMessage(kTypeRegResp);
+    uint64_t second = MakeMessage(kTypeRegResp);
+    uint64_t start = g_side[1].cycle + 10;
+    g_dir[1].inject_frames.push_back({start, first});
+    g_dir[1].inject_frames.push_back({start + kSlotClocks, second});
+    uint64_t guard = g_step + CycleSteps(1000);
+    while (g_dir[1].level_out != 0 && g_step < guard) Step();
+    RunCycles(static_cast<uint64_t>(offset));
+
+    AssertReset(g_side[0]);
+    for (int c = 0; c < kClients; ++c) g_side[0].queue[c].clear();
+    RunCycles(3 + Rand(10));
+    uint64_t hello = QueueHello(g_side[0]);
+    int done_before = g_side[0].done_count[0];
+    uint64_t acks_before = g_stats.ack_frames;
+    ReleaseReset(g_side[0]);
+
+    guard = g_step + CycleSteps(5000);
+    while (!(g_dir[0].in_frame && g_dir[0].samples.size() == 1) && g_step < guard) Step();
+    // B samples the start bit one edge later, takes the frame 590 edges after that and starts its
+    // ACK two edges on, so A sees it low 594 edges after its own start bit
+    uint64_t answer = g_dir[0].frame_start_cycle + kFrameClocks + 2 - lag;
+    uint64_t far_hello = WithTag(MakeMessage(kTypeHello), static_cast<int>(Rand(16)));
+    g_dir[1].inject_frames.push_back({answer, HelloAck(0)});
+    g_dir[1].inject_frames.push_back({answer + kSlotClocks, far_hello});
+    RunCycles(static_cast<uint64_t>(answer + 3 * kSlotClocks - g_side[1].cycle));
+
+    CHECK(g_side[0].done_count[0] == done_before + 1 && g_stats.frames_of[IdOf(hello)] == 1,
+          "offset %d: A's HELLO sent %d times, %d dones", offset, g_stats.frames_of[IdOf(hello)],
+          g_side[0].done_count[0] - done_before);
+    CHECK(Received(g_side[0], far_hello) && g_stats.ack_frames > acks_before,
+          "offset %d: B's HELLO %s, %llu ACKs from A", offset,
+          Received(g_side[0], far_hello) ? "taken" : "not taken",
+          static_cast<unsigned long long>(g_stats.ack_frames - acks_before));
+    CHECK(!Received(g_side[0], first) && !Received(g_side[0], second),
+          "offset %d: A acted on a frame sent around its reset", offset);
+    RunCycles(static_cast<uint64_t>(g_timeout));
+    ++round;
+  }
+  CHECK(round == static_cast<int>(sizeof(offsets) / sizeof(offsets[0])), "only %d rounds", round);
+  EndTest(false);
+}
+
+// After reset A takes a start bit only once it has sampled the wire high at 592 edges in a row,
+// on a quiet wire and behind a frame that was on the wire at its release. A far HELLO after a run
+// of 591 is ignored, one after 592 is taken. A's own first frame starts in cycle max(601, c + 594),
+// where the run starts at edge c.
+void TestInStep(uint64_t seed) {
+  StartTest("in_step", seed, 1600, 8);
+  g_side[1].phase = 0;
+  g_dir[0].delay_steps = 0;
+  g_dir[1].delay_steps = 0;
+  g_dir[1].inject = true;
+  uint64_t lag = InjectLag();
+
+  for (int variant = 0; variant < 4; ++variant) {
+    bool busy = variant >= 2;
+    int run = variant % 2 ? kInStepClocks : kInStepClocks - 1;
+    AssertReset(g_side[0]);
+    for (int c = 0; c < kClients; ++c) g_side[0].queue[c].clear();
+    RunCycles(4);
+
+    // Cycle numbers from here on count A's edges after its release, the first being 1
+    int64_t c = 1;
+    if (busy) {
+      uint64_t low = g_side[0].cycle + 100;
+      g_dir[1].inject_frames.push_back({low - lag, kZeroFrame});
+      RunCycles(300);
+      ReleaseReset(g_side[0]);
+      c = static_cast<int64_t>(low + kFrameClocks) - static_cast<int64_t>(g_side[0].release_cycle);
+    } else {
+      ReleaseReset(g_side[0]);
+    }
+    uint64_t release = g_side[0].release_cycle;
+    QueueHello(g_side[0]);
+    uint64_t far_hello = WithTag(MakeMessage(kTypeHello), static_cast<int>(Rand(16)));
+    int64_t hello_low = c + run;
+    g_dir[1].inject_frames.push_back({release + static_cast<uint64_t>(hello_low) - lag, far_hello});
+
+    bool taken = run >= kInStepClocks;
+    int64_t c_first = taken ? c : hello_low + kFrameClocks;
+    int64_t expected = std::max<int64_t>(601, c_first + 594);
+    uint64_t guard = g_step + CycleSteps(4000);
+    while (!(g_dir[0].in_frame && g_dir[0].samples.size() == 1) && g_step < guard) Step();
+    int64_t first = static_cast<int64_t>(g_dir[0].frame_start_cycle - release);
+    std::printf("in_step %s wire, run %d: first frame of A in cycle %lld, expected %lld\n",
+                busy ? "busy" : "quiet", run, static_cast<long long>(first), static_cast<long long>(expected));
+    CHECK(first == expected, "%s wire, run %d: A's first frame in cycle %lld, expected %lld",
+          busy ? "busy" : "quiet", run, static_cast<long long>(first), static_cast<long long>(expected));
+    RunCycles(2 * kSlotClocks);
+    CHECK(Received(g_side[0], far_hello) == taken, "%s wire, run %d: far HELLO %s", busy ? "busy" : "quiet",
+          run, taken ? "not taken" : "taken");
+  }
+  EndTest(false);
+}
+
+
 // CANCEL
 int ReceivedCount(const Side& s, uint64_t msg) {
   int count = 0;
@@ -1684,6 +1883,9 @@ int main(int argc, char** argv) {
       {"stale_ack", TestStaleAck},
       {"both_reset", TestBothReset},
       {"cancel", TestCancel},
+      {"cut_frame", TestCutFrame},
+      {"reset_in_frame", TestResetInFrame},
+      {"in_step", TestInStep},
   };
   int run = 0;
   for (const Entry& test : tests) {
