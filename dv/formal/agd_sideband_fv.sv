@@ -245,6 +245,14 @@ module agd_sideband_fv
       if (last_valid_q) assert (u_dut.rx_last_tag == last_tag_q);
       if (u_dut.tx_kill) assert (u_dut.tx_busy && u_dut.tx_own_frame);
       if (u_dut.tx_busy) assert (32'(u_dut.tx_bits_left) <= 75 && 32'(u_dut.tx_clock_count) < 4);
+
+      // The stop bit is 0 unless a cancel cut the frame, and nothing moves before the receiver is
+      // in step
+      if (u_dut.tx_busy && u_dut.tx_bits_left >= 2) begin
+        assert (u_dut.tx_shift[u_dut.tx_bits_left-2] == 1'b0);
+      end
+      if (u_dut.tx_busy && u_dut.tx_bits_left == 1) assert (sb_tx == u_dut.tx_kill);
+      if (u_dut.tx_busy || u_dut.rx_busy) assert (u_dut.rx_in_step);
     end
 
     cover (rst_n && rx_valid && last_valid_q);
