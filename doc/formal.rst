@@ -357,7 +357,9 @@ Properties
        in that cycle, raises ``failed`` in the next cycle, and an earlier
        expiry sends the message again. No message is sent more than 16
        times. A received message of a known type is delivered once, and a
-       repeat of the last tag is acknowledged but not delivered.
+       repeat of the last tag is acknowledged but not delivered. The stop
+       bit sent is 0 unless a cancel cut the frame, and no frame is sent or
+       received before the receiver is in step after reset.
      - ``a_fail_at_limit``, ``a_resend_below_limit``, ``a_new_frame_delivered``,
        ``a_duplicate_dropped`` and the client handshake assertions
        (``agd_sideband``)

@@ -514,11 +514,13 @@ Tests:
 
 - Reset one adapter while the far end has a CFG propose unacknowledged. The
   reset end must not stage it, and the link reset must complete with both
-  ends at epoch 0 (``sideband:pre_reset_frame`` drops the propose without an
-  ACK until the HELLO is acknowledged).
-- Reset one adapter while an ACK with tag 0 is on its receive wire, and drop
-  its first HELLO frame. The HELLO must be sent again and the far end must
-  perform a link reset (``sideband:stale_ack``).
+  ends at epoch 0 (``sideband:pre_reset_frame`` drops a propose that reaches
+  the reset end once its receiver is in step, without an ACK until the HELLO
+  is acknowledged).
+- Reset one adapter after its tag 0 message has left and before the ACK of
+  it arrives over long wires, and drop its first HELLO frame. The HELLO must
+  be sent again and the far end must perform a link reset
+  (``sideband:stale_ack``).
 - The far end sees HELLO twice. The link must come up once, with one PARAM
   accepted each way (``link_mgr:hello_twice``, which loses the ACK of the
   HELLO).

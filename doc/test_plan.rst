@@ -2414,8 +2414,8 @@ small builds of their benches.
    * - ``sideband``
      - ``agd_sideband``, two ends
      - a per-side model of framing, tags, acknowledge and retransmit, with lost and corrupted
-       frames on the wire
-     - 19 tests (1 to 3)
+       frames on the wire, and frames written onto a wire by the test, whole or cut by a reset
+     - 22 tests (1 to 3)
    * - ``link_mgr``
      - ``agd_link_mgr`` with ``agd_sideband``, two ends
      - a model of the distributor, lanes and deskew of each direction, the map rule of the
