@@ -1624,10 +1624,11 @@ Framing and timing
   inside a frame is that long. A frame that starts earlier is lost, as is a
   frame sent to an end in reset, and the usual retransmission recovers it.
 - The first frame after reset has its start bit on ``sb_tx`` in cycle
-  max(601, c + 594). Cycle 1 is the first cycle after reset, and cycles c to
-  c + 591 are the first run of 592 cycles with ``sb_rx`` high. On an idle wire
-  c is 1, so the wire stays idle for one slot and the first frame starts in
-  cycle 601. Requests are accepted from the first cycle after reset.
+  max(601, c + 594). Cycle 1 is the first cycle in which the logic is out of
+  reset (see ``rst_n``), and cycles c to c + 591 are the first run of 592
+  cycles with ``sb_rx`` high. On an idle wire c is 1, so the wire stays idle
+  for one slot and the first frame starts in cycle 601. Requests are accepted
+  from the first cycle after reset.
 
 Reliability
 ~~~~~~~~~~~
