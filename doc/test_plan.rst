@@ -1335,7 +1335,8 @@ pins and ports.
        start in the same cycle are acknowledged at the next frame boundary, 600 clocks later; the same
        checks across a reset of B on a quiet link
      - Sideband, bring-up, remote register access
-     - passes in both benches; the first frame starts 603 cycles after ``rst_n`` rises
+     - passes in both benches; the first frame starts 603 cycles after ``rst_n`` rises, and 1,260 cycles
+       after B's later reset, because A's RETRAIN is then on B's wire and B's receiver waits for the idle run
    * - ``spec_axi_request_turns``
      - A's subordinate offered AW and AR every cycle, at most 48 of each outstanding, 10-cycle channel;
        AW and AR never taken in one cycle, and neither kind taken twice while the other waits

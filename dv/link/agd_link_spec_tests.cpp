@@ -847,7 +847,8 @@ int test_sideband_frames(BenchOptions& options) {
   apb[0].set_limit(ApbPort::kLocalLimit);
   apb[1].write_ok(AGD_FAST_CAP, AGD_FAST_CAP_RESET);
 
-  // B reset on a quiet sideband: its first frame is a new HELLO one slot after it leaves reset
+  // B reset on a quiet link: its first frame is a new HELLO, at least one slot after it leaves reset
+  // and later if A's RETRAIN is still on B's wire
   bench.run(3000);
   bench.set_reset(1, true);
   bench.run(40);
