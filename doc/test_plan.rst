@@ -867,10 +867,10 @@ Default configuration
    * - ``plan_link_reset_cancel``
      - A's remote read of B's ID on the sideband when B is reset, so A sends it again every timeout; B is
        released so that its HELLO reaches A while the third copy is on the wire; the first two copies must
-       be good frames, the third must not be (it ends with a 0 stop bit), no copy may follow, and the access
+       be good frames, the third must not be (it ends with a stop bit of 1), no copy may follow, and the access
        must end with PSLVERR before the remote timeout and without ``remote_timeout``
      - own message cancelled by a link reset
-     - passes in both benches: the third copy carries a 0 stop bit and the access ends one cycle after
+     - passes in both benches: the third copy carries a stop bit of 1 and the access ends one cycle after
        B's HELLO is due at A, 4,710 cycles after its setup
    * - ``plan_param_mismatch``
      - both sideband wires rewrite bit 0 of one PARAM field in every frame (lane count, spare count, seq
@@ -1335,7 +1335,8 @@ pins and ports.
        start in the same cycle are acknowledged at the next frame boundary, 600 clocks later; the same
        checks across a reset of B on a quiet link
      - Sideband, bring-up, remote register access
-     - passes in both benches; the first frame starts 603 cycles after ``rst_n`` rises
+     - passes in both benches; the first frame starts 603 cycles after ``rst_n`` rises, and 1,260 cycles
+       after B's later reset, because A's RETRAIN is then on B's wire and B's receiver waits for the idle run
    * - ``spec_axi_request_turns``
      - A's subordinate offered AW and AR every cycle, at most 48 of each outstanding, 10-cycle channel;
        AW and AR never taken in one cycle, and neither kind taken twice while the other waits
@@ -2457,8 +2458,8 @@ small builds of their benches.
    * - ``sideband``
      - ``agd_sideband``, two ends
      - a per-side model of framing, tags, acknowledge and retransmit, with lost and corrupted
-       frames on the wire
-     - 19 tests (1 to 3)
+       frames on the wire, and frames written onto a wire by the test, whole or cut by a reset
+     - 22 tests (1 to 3)
    * - ``link_mgr``
      - ``agd_link_mgr`` with ``agd_sideband``, two ends
      - a model of the distributor, lanes and deskew of each direction, the map rule of the

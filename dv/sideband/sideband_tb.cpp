@@ -1,5 +1,6 @@
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -26,6 +27,8 @@ constexpr int kFrameClocks = kFrameBits * kBitClocks;
 constexpr int kSlotClocks = (kFrameBits + 1) * kBitClocks;
 constexpr int kClients = 3;
 constexpr int kStopSample = (kFrameBits - 1) * kBitClocks;
+constexpr int kStopBit = 0;                  // a cancelled frame ends with the other value
+constexpr int kInStepClocks = kFrameClocks;  // idle run a receiver needs after reset
 constexpr int kLookahead = 10 * kBitClocks;  // the channel holds back type and tag before the start bit leaves
 
 enum MsgType {
@@ -121,7 +124,7 @@ struct Stats {
   uint64_t hellos = 0;
   uint64_t gated_drops = 0;
   uint64_t stale_acks = 0;  // tag matched the message in flight, HELLO flag did not
-  uint64_t killed = 0;      // frames ended with a 0 stop bit after a cancel
+  uint64_t killed = 0;      // frames ended with a wrong stop bit after a cancel
   std::map<uint64_t, int> frames_of;  // complete data frames per message id
   std::map<uint64_t, int> killed_of;
 };
@@ -210,11 +213,16 @@ struct Direction {
   bool cur_was_ack = false;
   uint64_t cur_start_cycle = 0;
   Side::Inflight frame_owner;
-  enum StopBit { kStopOne, kStopZero, kStopEither } stop_expect = kStopOne;
+  enum StopBit { kStopNormal, kStopCut, kStopEither } stop_expect = kStopNormal;
 
   // frames written by the test in place of the sender's wire
   bool inject = false;
-  std::deque<std::pair<uint64_t, uint64_t>> inject_frames;  // start cycle, message
+  struct InjectFrame {
+    uint64_t start;  // sender cycle
+    uint64_t msg;
+    int cut = kFrameBits;  // the sender's reset holds the wire high from this bit on
+  };
+  std::deque<InjectFrame> inject_frames;
   std::vector<int> inject_bits;
   size_t inject_pos = 0;
   std::map<int, Fate> fates;
@@ -238,6 +246,9 @@ struct Direction {
   bool rx_enabled = false;
   uint64_t rx_enable_step = 0;
   int rx_prev = 1;
+  bool rx_in_step = false;  // a start bit is taken only after a whole frame of idle wire
+  int rx_idle_run = 0;
+  std::function<void(int)> on_edge;  // wire level at each clock edge of the receiver
   bool rx_busy = false;
   int rx_count = 0;
   std::vector<int> rx_bits;
@@ -305,7 +316,7 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
   }
   int level = sample.level;
   if (!d.rx_busy) {
-    if (d.rx_prev == 1 && level == 0) {
+    if (d.rx_in_step && d.rx_prev == 1 && level == 0) {
       d.rx_busy = true;
       d.rx_count = 0;
       d.rx_bits.clear();
@@ -322,7 +333,7 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
         for (int i = 0; i < 64; ++i) msg |= static_cast<uint64_t>(d.rx_bits[1 + i]) << i;
         int crc = 0;
         for (int i = 0; i < 8; ++i) crc |= d.rx_bits[65 + i] << i;
-        if (level == 1 && crc == Crc8(msg)) DeliverToReceiver(d, msg, sample.step);
+        if (level == kStopBit && crc == Crc8(msg)) DeliverToReceiver(d, msg, sample.step);
       }
     }
   }
@@ -332,6 +343,16 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
 void ReceiverReset(Direction& d) {
   d.rx_enabled = false;
   d.rx_busy = false;
+  d.rx_in_step = false;
+  d.rx_idle_run = 0;
+}
+
+// The receiver's idle run, counted in the wire levels it samples at its own clock edges
+void ReceiverEdge(Direction& d) {
+  if (d.on_edge) d.on_edge(d.level_out);
+  if (!d.rx_enabled || d.rx_in_step) return;
+  d.rx_idle_run = d.level_out ? d.rx_idle_run + 1 : 0;
+  if (d.rx_idle_run >= kInStepClocks) d.rx_in_step = true;
 }
 
 void ReceiverRelease(Direction& d, uint64_t step) {
@@ -339,6 +360,8 @@ void ReceiverRelease(Direction& d, uint64_t step) {
   d.rx_enable_step = step + CycleSteps(2);
   d.rx_prev = 1;
   d.rx_busy = false;
+  d.rx_in_step = false;
+  d.rx_idle_run = 0;
 }
 
 int LineAt(Direction& d, uint64_t step) {
@@ -387,17 +410,18 @@ void CheckFrame(Direction& d) {
   CHECK(crc == Crc8(msg), "side %d frame CRC %02x, expected %02x", s.index, crc, Crc8(msg));
   int type = TypeOf(msg);
 
-  // A frame cut by a cancel before its stop bit ends with a 0 stop bit, every other frame with 1
+  // A frame cut by a cancel before its stop bit ends with the wrong stop bit
   int stop = bit_at(kFrameBits - 1);
-  Direction::StopBit expect = type == kTypeAck ? Direction::kStopOne : d.stop_expect;
-  if (expect == Direction::kStopOne)
-    CHECK(stop == 1, "side %d stop bit is 0 in %016llx", s.index, static_cast<unsigned long long>(msg));
-  if (expect == Direction::kStopZero)
-    CHECK(stop == 0, "side %d frame %016llx cancelled before its stop bit was not cut", s.index,
+  Direction::StopBit expect = type == kTypeAck ? Direction::kStopNormal : d.stop_expect;
+  if (expect == Direction::kStopNormal)
+    CHECK(stop == kStopBit, "side %d stop bit is %d in %016llx", s.index, stop,
+          static_cast<unsigned long long>(msg));
+  if (expect == Direction::kStopCut)
+    CHECK(stop != kStopBit, "side %d frame %016llx cancelled before its stop bit was not cut", s.index,
           static_cast<unsigned long long>(msg));
   if (type != kTypeAck) {
     ++g_stats.frames_of[IdOf(msg)];
-    if (stop == 0) {
+    if (stop != kStopBit) {
       ++g_stats.killed;
       ++g_stats.killed_of[IdOf(msg)];
     }
@@ -455,7 +479,7 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
       d.last_start_cycle = s.cycle;
       d.have_last_start = true;
       d.frame_id = d.next_frame_id++;
-      d.stop_expect = Direction::kStopOne;
+      d.stop_expect = Direction::kStopNormal;
       if (s.inflight.valid) {
         d.frame_owner = s.inflight;
       } else if (s.recent.valid && step <= s.recent.cleared_step + CycleSteps(10)) {
@@ -563,15 +587,17 @@ int InjectLevel(Direction& d, uint64_t cycle) {
   if (d.inject_pos >= d.inject_bits.size()) {
     d.inject_bits.clear();
     d.inject_pos = 0;
-    if (d.inject_frames.empty() || d.inject_frames.front().first > cycle) return 1;
-    uint64_t msg = d.inject_frames.front().second;
+    if (d.inject_frames.empty() || d.inject_frames.front().start > cycle) return 1;
+    uint64_t msg = d.inject_frames.front().msg;
+    int cut = d.inject_frames.front().cut;
     d.inject_frames.pop_front();
     std::vector<int> bits;
     bits.push_back(0);
     for (int i = 0; i < 64; ++i) bits.push_back(static_cast<int>((msg >> i) & 1));
     uint8_t crc = Crc8(msg);
     for (int i = 0; i < 8; ++i) bits.push_back((crc >> i) & 1);
-    bits.push_back(1);
+    bits.push_back(kStopBit);
+    for (size_t i = static_cast<size_t>(cut); i < bits.size(); ++i) bits[i] = 1;
     for (int bit : bits)
       for (int k = 0; k < kBitClocks; ++k) d.inject_bits.push_back(bit);
   }
@@ -598,7 +624,7 @@ void ModelCancel(Side& s) {
   if (d.in_frame && !d.inject) {
     int sample = static_cast<int>(d.samples.size());
     if (maybe) d.stop_expect = Direction::kStopEither;
-    else if (effective && sample <= kStopSample) d.stop_expect = Direction::kStopZero;
+    else if (effective && sample <= kStopSample) d.stop_expect = Direction::kStopCut;
   }
   for (int c = 0; c < kClients; ++c) {
     if ((s.withdraw_on_cancel & (1 << c)) && s.valid[c]) {
@@ -805,6 +831,8 @@ void Step() {
   if (fall[1]) g_top->clk_b = 0;
   g_top->b_sb_rx = LineAt(g_dir[0], g_step);
   g_top->a_sb_rx = LineAt(g_dir[1], g_step);
+  for (int i = 0; i < 2; ++i)
+    if (rise[i]) ReceiverEdge(g_dir[1 - i]);
   g_top->eval();
   for (int i = 0; i < 2; ++i) {
     if (!rise[i]) continue;
@@ -1320,9 +1348,8 @@ bool WaitFarFrameStart(uint64_t max_cycles) {
   return false;
 }
 
-// Reset A for a few clocks while B's frame has only just left, so the whole frame reaches A after
-// its release. The wire delay and the channel lookahead keep the start bit away until then.
-void ResetAUnderFarFrame() {
+// Reset A for a few clocks
+void ResetA() {
   RunCycles(Rand(8));
   AssertReset(g_side[0]);
   for (int c = 0; c < kClients; ++c) g_side[0].queue[c].clear();
@@ -1342,25 +1369,29 @@ Policy DropFirst(int type) {
   };
 }
 
-// A CFG propose of B that reaches A after A's reset is dropped without an ACK until A's HELLO is
-// acknowledged.
+// A CFG propose that B sends after A's reset, before A's HELLO has reached it, is dropped without
+// an ACK until A's HELLO is acknowledged. B starts it once A's receiver is in step, so that it is
+// not lost with the frames that arrive earlier.
 void TestPreResetFrame(uint64_t seed) {
   StartTest("pre_reset_frame", seed, 1600, 8);
   for (auto& d : g_dir) d.delay_steps = CycleSteps(100 + static_cast<int>(Rand(50)));
   ReleaseBoth();
   RunUntilQuiet(100000);
   for (int round = 0; round < 4; ++round) {
-    uint64_t propose = MakeMessage(kTypeCfgPropose);
-    Queue(g_side[1], 1, propose);
-    CHECK(WaitFarFrameStart(5000), "B sent no frame");
-    CHECK(g_dir[1].frame_owner.valid && IdOf(g_dir[1].frame_owner.msg) == IdOf(propose),
-          "B's frame is not its CFG propose");
-    ResetAUnderFarFrame();
+    ResetA();
     uint64_t hello = QueueHello(g_side[0]);
     size_t dropped_before = g_side[0].gated_dropped.size();
     ReleaseReset(g_side[0]);
 
-    uint64_t guard = g_step + CycleSteps(20000);
+    uint64_t propose = MakeMessage(kTypeCfgPropose);
+    uint64_t guard = g_step + CycleSteps(2000);
+    while (!g_dir[1].rx_in_step && g_step < guard) Step();
+    Queue(g_side[1], 1, propose);
+    CHECK(WaitFarFrameStart(5000), "B sent no frame");
+    CHECK(g_dir[1].frame_owner.valid && IdOf(g_dir[1].frame_owner.msg) == IdOf(propose),
+          "B's frame is not its CFG propose");
+
+    guard = g_step + CycleSteps(20000);
     while (g_side[0].gated && g_step < guard) Step();
     CHECK(!g_side[0].gated, "A's HELLO was not acknowledged in round %d", round);
     bool dropped = false;
@@ -1368,8 +1399,8 @@ void TestPreResetFrame(uint64_t seed) {
       if (IdOf(g_side[0].gated_dropped[k]) == IdOf(propose)) dropped = true;
     CHECK(dropped, "B's CFG propose did not reach A before A's HELLO was acknowledged, round %d",
           round);
-    CHECK(!Received(g_side[0], propose), "A acted on the CFG propose sent before its reset, round %d",
-          round);
+    CHECK(!Received(g_side[0], propose),
+          "A acted on the CFG propose before its HELLO was acknowledged, round %d", round);
 
     // B still holds its propose and sends it again once its timer runs out. That copy arrives
     // after A's HELLO and is taken, since nothing at the sideband tells it from a new message.
@@ -1381,12 +1412,14 @@ void TestPreResetFrame(uint64_t seed) {
   EndTest(false);
 }
 
-// A's message with tag 0 is acknowledged, and A resets while that ACK is on the wire. The ACK
-// reaches A after its new HELLO (also tag 0) has left, and must not complete it. The first HELLO
-// frame is lost, so only the resend can reach B, and A completes on B's ACK of it.
+// A's message with tag 0 is acknowledged, and A resets once its frame has left and before that
+// ACK arrives. The ACK reaches A after its new HELLO (also tag 0) has left, and must not complete
+// it. The first HELLO frame is lost, so only the resend can reach B, and A completes on B's ACK of
+// it. The wires are long, so that the ACK arrives once A's receiver is in step again, and the
+// timeout covers the round trip.
 void TestStaleAck(uint64_t seed) {
-  StartTest("stale_ack", seed, 1600, 8);
-  for (auto& d : g_dir) d.delay_steps = CycleSteps(120 + static_cast<int>(Rand(30)));
+  StartTest("stale_ack", seed, 2200, 8);
+  for (auto& d : g_dir) d.delay_steps = CycleSteps(300 + static_cast<int>(Rand(30)));
   ReleaseBoth();
   RunUntilQuiet(100000);
   for (int round = 0; round < 4; ++round) {
@@ -1400,9 +1433,10 @@ void TestStaleAck(uint64_t seed) {
     Queue(g_side[0], 2, message);
     uint64_t guard = g_step + CycleSteps(5000);
     while (!g_dir[0].in_frame && g_step < guard) Step();
-    CHECK(WaitFarFrameStart(3000), "B sent no ACK");
+    while (g_dir[0].in_frame && g_step < guard) Step();
+    CHECK(!g_dir[0].in_frame, "A's frame did not end");
 
-    ResetAUnderFarFrame();
+    ResetA();
     uint64_t hello = QueueHello(g_side[0]);
     g_dir[0].policy = DropFirst(kTypeHello);
     uint64_t stale_before = g_stats.stale_acks;
@@ -1471,6 +1505,195 @@ void TestBothReset(uint64_t seed) {
     for (auto& d : g_dir) d.policy = nullptr;
   }
   EndTest(true);
+}
+
+
+// RESETS AROUND A FRAME
+// A brought up against the bench, which writes B's wire and sends the ACK of A's HELLO one slot
+// after it. Both clocks run in phase and the wires add only the channel lookahead.
+void BringUpAAlone() {
+  g_side[1].phase = 0;
+  g_dir[0].delay_steps = 0;
+  g_dir[1].delay_steps = 0;
+  g_dir[1].inject = true;
+  QueueHello(g_side[0]);
+  ReleaseReset(g_side[0]);
+  ReleaseReset(g_side[1]);
+  uint64_t guard = g_step + CycleSteps(5000);
+  while (!g_dir[0].in_frame && g_step < guard) Step();
+  g_dir[1].inject_frames.push_back({g_dir[0].frame_start_cycle + kSlotClocks, HelloAck(0)});
+  guard = g_step + CycleSteps(5000);
+  while (g_side[0].gated && g_step < guard) Step();
+  CHECK(!g_side[0].gated, "A's HELLO was not acknowledged");
+  RunCycles(kSlotClocks);
+}
+
+// Clocks from the start cycle of a frame written onto B's wire to the first edge at which A
+// samples it low. A frame of message 0 is low throughout (type 0, CRC-8 0, stop bit 0) and is
+// never acted on.
+constexpr uint64_t kZeroFrame = 0;
+
+uint64_t InjectLag() {
+  uint64_t low_edge = 0;
+  g_dir[1].on_edge = [&](int level) {
+    if (level == 0 && !low_edge) low_edge = g_side[0].cycle + 1;
+  };
+  uint64_t start = g_side[1].cycle + 5;
+  g_dir[1].inject_frames.push_back({start, kZeroFrame});
+  RunCycles(2 * kSlotClocks);
+  g_dir[1].on_edge = nullptr;
+  CHECK(low_edge > start, "no frame seen at A");
+  return low_edge > start ? low_edge - start : 0;
+}
+
+// The bench plays a sender that is reset at each bit of its frame, so the wire stays high from
+// that bit on, and its next frame follows a slot later. A must act on no cut frame and on every
+// good frame between them. Cut at message bit 43, the write of 0x853B657D to WRR ends in ones whose
+// CRC-8 is 0xFF, and so does the MAP with an all-ones payload cut anywhere after its tag.
+void TestCutFrame(uint64_t seed) {
+  StartTest("cut_frame", seed, 1600, 8);
+  BringUpAAlone();
+  const uint64_t write = kTypeRegWrite | (1ULL << 4) | (0x020ULL << 8) | (0x853B657DULL << 24);
+  const uint64_t map = kTypeMap | (4ULL << 4) | (~0ULL << 8);
+  CHECK(Crc8(write | ~0ULL << 43) == 0xFF && Crc8(map) == 0xFF, "cut frames do not end in a CRC-8 of 0xFF");
+
+  std::vector<uint64_t> good;
+  int tag = 8;
+  for (uint64_t msg : {write, map}) {
+    for (int cut = 1; cut < kFrameBits; ++cut) {
+      uint64_t start = g_side[1].cycle + 10;
+      g_dir[1].inject_frames.push_back({start, msg, cut});
+      uint64_t next = WithTag(MakeMessage(kTypeRetrain + static_cast<int>(Rand(7))), tag);
+      tag = tag == 15 ? 8 : tag + 1;
+      good.push_back(next);
+      g_dir[1].inject_frames.push_back({start + 2 * kSlotClocks, next});
+      RunCycles(4 * kSlotClocks);
+    }
+  }
+  RunCycles(kSlotClocks);
+
+  int cut_taken = 0;
+  for (uint64_t m : g_side[0].received) {
+    bool expected = false;
+    for (uint64_t g : good) expected = expected || m == g;
+    if (!expected && ++cut_taken <= 4)
+      Fail("A acted on %016llx, which no good frame carried", static_cast<unsigned long long>(m));
+  }
+  int missed = 0;
+  for (uint64_t g : good) missed += Received(g_side[0], g) ? 0 : 1;
+  CHECK(cut_taken == 0 && missed == 0, "A acted on %d cut frames and missed %d of %zu good frames", cut_taken,
+        missed, good.size());
+  CHECK(g_stats.ack_frames == good.size(), "A sent %llu ACKs for %zu good frames",
+        static_cast<unsigned long long>(g_stats.ack_frames), good.size());
+  EndTest(false);
+}
+
+// A is reset for 3 to 12 clocks while a frame of B is on its wire, at offsets across that frame,
+// and a second frame of B follows at the minimum spacing, as an ACK and a register response do.
+// B answers A's HELLO as the far link manager does over a wire without delay: the ACK as soon as
+// the HELLO has arrived, its own HELLO one slot later. A must take both, so its HELLO goes out once and B's HELLO is acted on
+// and acknowledged. Neither frame around the reset is acted on.
+void TestResetInFrame(uint64_t seed) {
+  StartTest("reset_in_frame", seed, 1600, 8);
+  BringUpAAlone();
+  uint64_t lag = InjectLag();
+  const int offsets[] = {24, 150, 280, 330, 350, 370, 390, 405, 420, 500, 570};
+  int round = 0;
+  for (int offset : offsets) {
+    uint64_t first = MakeMessage(kTypeRegResp);
+    uint64_t second = MakeMessage(kTypeRegResp);
+    uint64_t start = g_side[1].cycle + 10;
+    g_dir[1].inject_frames.push_back({start, first});
+    g_dir[1].inject_frames.push_back({start + kSlotClocks, second});
+    uint64_t guard = g_step + CycleSteps(1000);
+    while (g_dir[1].level_out != 0 && g_step < guard) Step();
+    RunCycles(static_cast<uint64_t>(offset));
+
+    AssertReset(g_side[0]);
+    for (int c = 0; c < kClients; ++c) g_side[0].queue[c].clear();
+    RunCycles(3 + Rand(10));
+    uint64_t hello = QueueHello(g_side[0]);
+    int done_before = g_side[0].done_count[0];
+    uint64_t acks_before = g_stats.ack_frames;
+    ReleaseReset(g_side[0]);
+
+    guard = g_step + CycleSteps(5000);
+    while (!(g_dir[0].in_frame && g_dir[0].samples.size() == 1) && g_step < guard) Step();
+    // B samples the start bit one edge later, takes the frame 590 edges after that and starts its
+    // ACK two edges on, so A sees it low 594 edges after its own start bit
+    uint64_t answer = g_dir[0].frame_start_cycle + kFrameClocks + 2 - lag;
+    uint64_t far_hello = WithTag(MakeMessage(kTypeHello), static_cast<int>(Rand(16)));
+    g_dir[1].inject_frames.push_back({answer, HelloAck(0)});
+    g_dir[1].inject_frames.push_back({answer + kSlotClocks, far_hello});
+    RunCycles(static_cast<uint64_t>(answer + 3 * kSlotClocks - g_side[1].cycle));
+
+    CHECK(g_side[0].done_count[0] == done_before + 1 && g_stats.frames_of[IdOf(hello)] == 1,
+          "offset %d: A's HELLO sent %d times, %d dones", offset, g_stats.frames_of[IdOf(hello)],
+          g_side[0].done_count[0] - done_before);
+    CHECK(Received(g_side[0], far_hello) && g_stats.ack_frames > acks_before,
+          "offset %d: B's HELLO %s, %llu ACKs from A", offset,
+          Received(g_side[0], far_hello) ? "taken" : "not taken",
+          static_cast<unsigned long long>(g_stats.ack_frames - acks_before));
+    CHECK(!Received(g_side[0], first) && !Received(g_side[0], second),
+          "offset %d: A acted on a frame sent around its reset", offset);
+    RunCycles(static_cast<uint64_t>(g_timeout));
+    ++round;
+  }
+  CHECK(round == static_cast<int>(sizeof(offsets) / sizeof(offsets[0])), "only %d rounds", round);
+  EndTest(false);
+}
+
+// After reset A takes a start bit only once it has sampled the wire high at 592 edges in a row,
+// on a quiet wire and behind a frame that was on the wire at its release. A far HELLO after a run
+// of 591 is ignored, one after 592 is taken. A's own first frame starts in cycle max(601, c + 594),
+// where the run starts at edge c.
+void TestInStep(uint64_t seed) {
+  StartTest("in_step", seed, 1600, 8);
+  g_side[1].phase = 0;
+  g_dir[0].delay_steps = 0;
+  g_dir[1].delay_steps = 0;
+  g_dir[1].inject = true;
+  uint64_t lag = InjectLag();
+
+  for (int variant = 0; variant < 4; ++variant) {
+    bool busy = variant >= 2;
+    int run = variant % 2 ? kInStepClocks : kInStepClocks - 1;
+    AssertReset(g_side[0]);
+    for (int c = 0; c < kClients; ++c) g_side[0].queue[c].clear();
+    RunCycles(4);
+
+    // Cycle numbers from here on count A's edges after its release, the first being 1
+    int64_t c = 1;
+    if (busy) {
+      uint64_t low = g_side[0].cycle + 100;
+      g_dir[1].inject_frames.push_back({low - lag, kZeroFrame});
+      RunCycles(300);
+      ReleaseReset(g_side[0]);
+      c = static_cast<int64_t>(low + kFrameClocks) - static_cast<int64_t>(g_side[0].release_cycle);
+    } else {
+      ReleaseReset(g_side[0]);
+    }
+    uint64_t release = g_side[0].release_cycle;
+    QueueHello(g_side[0]);
+    uint64_t far_hello = WithTag(MakeMessage(kTypeHello), static_cast<int>(Rand(16)));
+    int64_t hello_low = c + run;
+    g_dir[1].inject_frames.push_back({release + static_cast<uint64_t>(hello_low) - lag, far_hello});
+
+    bool taken = run >= kInStepClocks;
+    int64_t c_first = taken ? c : hello_low + kFrameClocks;
+    int64_t expected = std::max<int64_t>(601, c_first + 594);
+    uint64_t guard = g_step + CycleSteps(4000);
+    while (!(g_dir[0].in_frame && g_dir[0].samples.size() == 1) && g_step < guard) Step();
+    int64_t first = static_cast<int64_t>(g_dir[0].frame_start_cycle - release);
+    std::printf("in_step %s wire, run %d: first frame of A in cycle %lld, expected %lld\n",
+                busy ? "busy" : "quiet", run, static_cast<long long>(first), static_cast<long long>(expected));
+    CHECK(first == expected, "%s wire, run %d: A's first frame in cycle %lld, expected %lld",
+          busy ? "busy" : "quiet", run, static_cast<long long>(first), static_cast<long long>(expected));
+    RunCycles(2 * kSlotClocks);
+    CHECK(Received(g_side[0], far_hello) == taken, "%s wire, run %d: far HELLO %s", busy ? "busy" : "quiet",
+          run, taken ? "not taken" : "taken");
+  }
+  EndTest(false);
 }
 
 
@@ -1660,6 +1883,9 @@ int main(int argc, char** argv) {
       {"stale_ack", TestStaleAck},
       {"both_reset", TestBothReset},
       {"cancel", TestCancel},
+      {"cut_frame", TestCutFrame},
+      {"reset_in_frame", TestResetInFrame},
+      {"in_step", TestInStep},
   };
   int run = 0;
   for (const Entry& test : tests) {
