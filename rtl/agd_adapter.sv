@@ -585,6 +585,8 @@ module agd_adapter
   agd_link_state_e tx_state;
   agd_link_state_e rx_state;
   logic [3:0] down_cause;
+  logic [1:0] down_start;
+  logic [3:0] down_start_cause;
   // verilator lint_off UNUSEDSIGNAL
   // The register file counts retrains from the retrain_start events.
   logic [15:0] retrain_count;
@@ -652,6 +654,8 @@ module agd_adapter
       .marker_req           (marker_req),
       .link_down            (link_down),
       .down_cause           (down_cause),
+      .down_start           (down_start),
+      .down_start_cause     (down_start_cause),
       .retrain_count        (retrain_count),
       .retrain_start        (retrain_start),
       .retrain_both         (retrain_both),
@@ -757,8 +761,9 @@ module agd_adapter
       .tx_state           (tx_state),
       .rx_state           (rx_state),
       .link_up            (link_up),
-      .link_down          (link_down),
       .down_cause         (down_cause),
+      .down_start         (down_start),
+      .down_start_cause   (down_start_cause),
       .tx_map             (tx_map),
       .rx_map             (rx_map),
       .lane_failed        (lane_failed),

@@ -78,10 +78,12 @@ module agd_link_mgr
     // Status
     output logic                 link_down,
     output logic [          3:0] down_cause,
+    output logic [          1:0] down_start,        // pulses, bit 0 receive, bit 1 transmit
+    output logic [          3:0] down_start_cause,  // with down_start
     output logic [         15:0] retrain_count,
-    output logic                 retrain_start,  // pulse, a direction entered RETRAIN
-    output logic                 retrain_both,   // with retrain_start, both directions did
-    output logic [          3:0] retrain_cause,  // with retrain_start
+    output logic                 retrain_start,     // pulse, a direction entered RETRAIN
+    output logic                 retrain_both,      // with retrain_start, both directions did
+    output logic [          3:0] retrain_cause,     // with retrain_start
     output logic [PhysLanes-1:0] lane_failed
 );
 
@@ -417,7 +419,6 @@ module agd_link_mgr
   // DIRECTION STATE MACHINES
   logic [PhysLanes-1:0] lane_over;
   logic lane_fail_in_map;
-  logic count_clear;
   logic count_train;
   logic rx_align_flush;
   logic rx_lanes_down;
@@ -513,7 +514,6 @@ module agd_link_mgr
       .retrain_sw_req  (rx_retrain_sw_req),
       .retrain_cause   (rx_retrain_cause),
       .retrain_start   (rx_retrain_start),
-      .count_clear     (count_clear),
       .count_train     (count_train),
       .lanes_down      (rx_lanes_down)
   );
@@ -526,7 +526,6 @@ module agd_link_mgr
       .threshold      (ctrl.lane_err_threshold),
       .lane_en        (lane_allowed),
       .map_mask       (rx_map.mask[PhysLanes-1:0]),
-      .clear          (count_clear),
       .count_train    (count_train),
       .count_active   (rx_state == LinkActive),
       .lane_marker_err(lane_marker_err),
@@ -557,6 +556,31 @@ module agd_link_mgr
       crc_run_q <= crc_run_q + 1'b1;
     end
   end
+
+  // LINK_DOWN ENTRIES
+  // The cause is taken in the cycle before the entry. The transmit direction enters only when
+  // forced, and the receive direction when forced or out of lanes, so directions entering in the
+  // same cycle share one cause.
+  logic tx_down_q;
+  logic rx_down_q;
+  logic [3:0] entry_cause_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_down_q <= 1'b0;
+      rx_down_q <= 1'b0;
+      entry_cause_q <= DownNone;
+    end else begin
+      tx_down_q <= tx_state == LinkDown;
+      rx_down_q <= rx_state == LinkDown;
+      if (sb_failed) entry_cause_q <= DownSideband;
+      else if (param_bad) entry_cause_q <= DownParam;
+      else entry_cause_q <= DownLanes;
+    end
+  end
+
+  assign down_start = {tx_state == LinkDown && !tx_down_q, rx_state == LinkDown && !rx_down_q};
+  assign down_start_cause = entry_cause_q;
 
   // OUTPUTS
   logic [16:0] retrain_sum;
@@ -628,6 +652,8 @@ module agd_link_mgr
                    rx_state inside {LinkParam, LinkDown});
   assert property (link_up |-> !link_down);
   assert property (link_down && !down_exit |=> down_cause != DownNone);
+  assert property (|down_start |-> down_start_cause != DownNone);
+  assert property (down_start[1] |-> down_start_cause != DownLanes);
   assert property (down_exit |=> rx_state == LinkTrain && down_cause == DownNone);
 
   // CMD retrain restarts every direction in ALIGN or ACTIVE, and its request names exactly those

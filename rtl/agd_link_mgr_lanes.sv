@@ -10,7 +10,6 @@ module agd_link_mgr_lanes
     input logic [15:0] threshold,
     input logic [PhysLanes-1:0] lane_en,
     input logic [PhysLanes-1:0] map_mask,
-    input logic clear,  // pulse, start of a PRBS test or of ACTIVE
     input logic count_train,  // PRBS test window
     input logic count_active,  // receive direction ACTIVE
     input logic [PhysLanes-1:0] lane_marker_err,
@@ -30,6 +29,7 @@ module agd_link_mgr_lanes
 
   logic [PhysLanes-1:0][CountBits-1:0] count;
   logic [PhysLanes-1:0][OverflowBits-1:0] overflow_count;
+  logic counting;
   logic [PhysLanes-1:0] hit;
   logic [PhysLanes-1:0] overflow_over;
   logic [PhysLanes-1:0] newly_failed;
@@ -46,11 +46,15 @@ module agd_link_mgr_lanes
   end
 
   // COUNTERS
+  // Counts stay at zero outside the PRBS test window and ACTIVE, so the errors of a PRBS test
+  // never reach the failed marks of the ACTIVE period that follows it.
+  assign counting = count_train || count_active;
+
   for (genvar lane = 0; lane < PhysLanes; lane++) begin : g_lane
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count[lane] <= '0;
-      end else if (clear || (clear_failed && failed[lane])) begin
+      end else if (!counting || (clear_failed && failed[lane])) begin
         count[lane] <= '0;
       end else if (hit[lane] && count[lane] != '1) begin
         count[lane] <= count[lane] + 1'b1;
@@ -97,6 +101,7 @@ module agd_link_mgr_lanes
   default disable iff (!rst_n);
 
   assert property (!(count_train && count_active));
+  assert property (!counting |=> count == '0);
   for (genvar lane = 0; lane < PhysLanes; lane++) begin : g_lane_assert
     assert property (failed[lane] && !clear_failed |=> failed[lane]);
   end

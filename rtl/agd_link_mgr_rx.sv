@@ -39,7 +39,6 @@ module agd_link_mgr_rx
     output logic retrain_sw_req,  // pulse, send SbRetrain for software
     output agd_retrain_cause_e retrain_cause,
     output logic retrain_start,  // pulse, entered RETRAIN or left LINK_DOWN
-    output logic count_clear,
     output logic count_train,
     output logic lanes_down  // pulse, too few usable lanes
 );
@@ -211,7 +210,6 @@ module agd_link_mgr_rx
       retrain_req <= 1'b0;
       retrain_sw_req <= 1'b0;
       retrain_start <= 1'b0;
-      count_clear <= 1'b0;
       lanes_down <= 1'b0;
     end else begin
       rx_state <= state_next;
@@ -220,7 +218,6 @@ module agd_link_mgr_rx
       retrain_req <= 1'b0;
       retrain_sw_req <= 1'b0;
       retrain_start <= 1'b0;
-      count_clear <= 1'b0;
       lanes_down <= 1'b0;
 
       // PRBS test, then one lane per clock into the map masks
@@ -231,7 +228,6 @@ module agd_link_mgr_rx
             if (lock_end) begin
               phase <= TrainTest;
               timer <= '0;
-              count_clear <= 1'b1;
             end
           end
           TrainTest: begin
@@ -305,8 +301,7 @@ module agd_link_mgr_rx
 
       // Entering ACTIVE
       if (rx_state != LinkActive && state_next == LinkActive) begin
-        rx_map_epoch <= rx_map.epoch;
-        count_clear <= 1'b1;
+        rx_map_epoch   <= rx_map.epoch;
         overflow_count <= '0;
       end
 

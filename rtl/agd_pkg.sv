@@ -488,7 +488,8 @@ package agd_pkg;
     logic                    ack_out_of_window;
     logic [NumVcs-1:0]       overrun;
     logic [NumVcs-1:0]       disabled_drop;
-    logic                    link_down;
+    logic [1:0]              link_down;          // entered LINK_DOWN, bit 0 receive, bit 1 transmit
+    logic [3:0]              down_cause;         // with link_down, the cause it was entered with
     logic                    drain_timeout;
     logic [MaxPhysLanes-1:0] lane_failed;        // newly marked failed
     logic                    remote_timeout;

@@ -328,7 +328,7 @@ module agd_regs
     |events_q.disabled_drop,
     |events_q.overrun,
     events_q.retrain,
-    events_q.link_down
+    |events_q.link_down
   };
 
   // An event in the cycle of a clearing write wins to avoid losing the interrupt.
@@ -386,13 +386,12 @@ module agd_regs
       .Cfg       (Cfg),
       .LogEntries(LogEntries)
   ) u_log (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .events    (events_q),
-      .down_cause(status_q.down_cause),
-      .words     (log_words),
-      .next      (log_next),
-      .wrapped   (log_wrapped)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .events (events_q),
+      .words  (log_words),
+      .next   (log_next),
+      .wrapped(log_wrapped)
   );
 
   // READ VALUES

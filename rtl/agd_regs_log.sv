@@ -11,7 +11,6 @@ module agd_regs_log
     // Counted events and lanes above the physical ones are not logged.
     input  agd_event_t                                        events,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic       [                   3:0]               down_cause,
     output logic       [      2*LogEntries-1:0][WordBits-1:0] words,
     output logic       [$clog2(LogEntries)-1:0]               next,
     output logic                                              wrapped
@@ -24,8 +23,8 @@ module agd_regs_log
   // Waiting flags, lowest index logged first
   localparam int unsigned WaitOverrun = 0;
   localparam int unsigned WaitDrop = WaitOverrun + NumVcs;
-  localparam int unsigned WaitLinkDown = WaitDrop + NumVcs;
-  localparam int unsigned WaitRetrain = WaitLinkDown + 1;
+  localparam int unsigned WaitLinkDown = WaitDrop + NumVcs;  // receive, then transmit
+  localparam int unsigned WaitRetrain = WaitLinkDown + 2;
   localparam int unsigned WaitLost = WaitRetrain + 1;
   localparam int unsigned WaitDrain = WaitLost + 1;
   localparam int unsigned WaitLane = WaitDrain + 1;
@@ -65,7 +64,7 @@ module agd_regs_log
     end else if (index < WaitLinkDown) begin
       fixed.code = CodeDrop;
       fixed.vc   = VcBits'(index - WaitDrop);
-    end else if (index == WaitLinkDown) begin
+    end else if (index < WaitRetrain) begin
       fixed.code = CodeLinkDown;
     end else if (index == WaitRetrain) begin
       fixed.code = CodeRetrain;
@@ -94,18 +93,19 @@ module agd_regs_log
   end
 
   // WAITING EVENTS
-  logic [  WaitBits-1:0] arrived;
-  logic [  WaitBits-1:0] waiting_q;
-  logic [  WaitBits-1:0] grant;
-  logic [DetailBits-1:0] lost_q;
-  logic [           3:0] retrain_cause_q;
-  logic [  DetailBits:0] lost_sum;
+  logic [  WaitBits-1:0]      arrived;
+  logic [  WaitBits-1:0]      waiting_q;
+  logic [  WaitBits-1:0]      grant;
+  logic [DetailBits-1:0]      lost_q;
+  logic [           3:0]      retrain_cause_q;
+  logic [           1:0][3:0] down_cause_q;  // per direction
+  logic [  DetailBits:0]      lost_sum;
 
   always_comb begin
     arrived = '0;
     arrived[WaitOverrun+:NumVcs] = events.overrun;
     arrived[WaitDrop+:NumVcs] = events.disabled_drop;
-    arrived[WaitLinkDown] = events.link_down;
+    arrived[WaitLinkDown+:2] = events.link_down;
     arrived[WaitRetrain] = events.retrain;
     arrived[WaitLost] = events.lost_flits;
     arrived[WaitDrain] = events.drain_timeout;
@@ -121,8 +121,15 @@ module agd_regs_log
       waiting_q <= '0;
       lost_q    <= '0;
       retrain_cause_q <= '0;
+      down_cause_q <= '0;
     end else begin
       waiting_q <= (waiting_q & ~grant) | arrived;
+      for (int direction = 0; direction < 2; direction++) begin
+        if (events.link_down[direction] &&
+            !(waiting_q[WaitLinkDown+direction] && !grant[WaitLinkDown+direction])) begin
+          down_cause_q[direction] <= events.down_cause;
+        end
+      end
       if (events.retrain && !(waiting_q[WaitRetrain] && !grant[WaitRetrain])) begin
         retrain_cause_q <= events.retrain_cause;
       end
@@ -146,8 +153,10 @@ module agd_regs_log
         entry = entry | entry_of(index);
       end
     end
-    if (grant[WaitLinkDown]) begin
-      entry.detail = DetailBits'(down_cause);
+    for (int direction = 0; direction < 2; direction++) begin
+      if (grant[WaitLinkDown+direction]) begin
+        entry.detail = DetailBits'(down_cause_q[direction]);
+      end
     end
     if (grant[WaitLost]) begin
       entry.detail = lost_q;

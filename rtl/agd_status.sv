@@ -40,8 +40,9 @@ module agd_status
     input agd_link_state_e                 tx_state,
     input agd_link_state_e                 rx_state,
     input logic                            link_up,
-    input logic                            link_down,
     input logic            [          3:0] down_cause,
+    input logic            [          1:0] down_start,
+    input logic            [          3:0] down_start_cause,
     input agd_lane_map_t                   tx_map,
     input agd_lane_map_t                   rx_map,
     input logic            [PhysLanes-1:0] lane_failed,
@@ -130,8 +131,7 @@ module agd_status
   );
 
   // STATUS AND EVENTS
-  // Level changes become one-cycle events: LINK_DOWN entered and lanes newly marked failed.
-  logic link_down_q;
+  // Lanes newly marked failed become one-cycle events.
   logic [PhysLanes-1:0] lane_failed_q;
   logic [PhysLanes-1:0] lane_failed_new;
   logic [PhysLanes-1:0] lane_error;
@@ -147,10 +147,8 @@ module agd_status
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_down_q   <= 1'b0;
       lane_failed_q <= '0;
     end else begin
-      link_down_q   <= link_down;
       lane_failed_q <= lane_failed;
     end
   end
@@ -184,7 +182,8 @@ module agd_status
     events.ack_out_of_window = ack_out_of_window;
     events.overrun = overrun;
     events.disabled_drop = disabled_drop;
-    events.link_down = link_down && !link_down_q;
+    events.link_down = down_start;
+    events.down_cause = down_start_cause;
     events.drain_timeout = drain_timeout;
     events.lane_failed = MaxPhysLanes'(lane_failed_new);
     events.remote_timeout = remote_timeout;
@@ -236,10 +235,18 @@ module agd_status
   endclocking
   default disable iff (!rst_n);
 
-  assert property (events.link_down |=> !events.link_down);
   assert property (retrain_both |-> retrain_start);
   assert property (!$isunknown(
-      {crc_error, nak_sent, replay_started, duplicate, lost_flits, retrain_start, drain_timeout}
+      {
+        crc_error,
+        nak_sent,
+        replay_started,
+        duplicate,
+        lost_flits,
+        retrain_start,
+        drain_timeout,
+        down_start
+      }
   ));
 `endif
 

@@ -79,6 +79,8 @@ module agd_link_mgr_tb
     output logic [1:0]                            marker_req,
     output logic [1:0]                            link_down,
     output logic [1:0][                      3:0] down_cause,
+    output logic [1:0][                      1:0] down_start,
+    output logic [1:0][                      3:0] down_start_cause,
     output logic [1:0][                     15:0] retrain_count,
     output logic [1:0][         MaxPhysLanes-1:0] lane_failed,
     output logic [1:0][                      7:0] hello_count     // HELLOs acted on
@@ -214,6 +216,8 @@ module agd_link_mgr_tb
         .marker_req          (marker_req[e]),
         .link_down           (link_down[e]),
         .down_cause          (down_cause[e]),
+        .down_start          (down_start[e]),
+        .down_start_cause    (down_start_cause[e]),
         .retrain_count       (retrain_count[e]),
         .retrain_start       (),
         .retrain_both        (),

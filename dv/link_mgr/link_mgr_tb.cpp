@@ -144,6 +144,8 @@ struct EndOut {
   bool marker_req = false;
   bool link_down = false;
   int down_cause = 0;
+  int down_start = 0;  // bit 0 receive, bit 1 transmit
+  int down_start_cause = 0;
   int retrain_count = 0;
   uint64_t lane_failed = 0;
   bool sb_failed = false;
@@ -214,6 +216,7 @@ struct Inject {
   bool retrain = false;
   int cause = 0;
   uint64_t marker_err = 0;
+  uint64_t prbs_err = 0;
   bool stale_status = false;
   int stale_epoch = 0;
 };
@@ -226,6 +229,12 @@ struct Counters {
   int rx_left_active = 0;
   int sb_cancel = 0;
   int reg_done = 0;
+};
+
+struct DownEvent {
+  uint64_t cycle;
+  int directions;
+  int cause;
 };
 
 Vagd_link_mgr_tb* g_top = nullptr;
@@ -244,6 +253,7 @@ int g_max_width[2] = {kWidth32, kWidth32};
 std::vector<SbEvent> g_handed[2];    // messages the link manager handed to its sideband
 std::vector<SbEvent> g_received[2];  // messages the sideband passed up, kept across resets
 uint64_t g_failed_expected[2] = {};  // receive lanes the test expects marked failed
+std::vector<DownEvent> g_down_events[2];
 
 uint64_t Rand(uint64_t n) { return n ? g_rng() % n : 0; }
 double RandUnit() { return static_cast<double>(g_rng() >> 11) / static_cast<double>(1ULL << 53); }
@@ -269,6 +279,8 @@ void ReadOutputs() {
     o.marker_req = Get(g_top->marker_req, e, 1);
     o.link_down = Get(g_top->link_down, e, 1);
     o.down_cause = static_cast<int>(Get(g_top->down_cause, 4 * e, 4));
+    o.down_start = static_cast<int>(Get(g_top->down_start, 2 * e, 2));
+    o.down_start_cause = static_cast<int>(Get(g_top->down_start_cause, 4 * e, 4));
     o.retrain_count = static_cast<int>(Get(g_top->retrain_count, 16 * e, 16));
     o.lane_failed = Get(g_top->lane_failed, kMaxLanes * e, kMaxLanes);
     o.sb_failed = Get(g_top->sb_failed, e, 1);
@@ -312,6 +324,13 @@ void CheckEnds() {
       std::printf("    %llu end %d takes %016llx\n", static_cast<unsigned long long>(g_cycle), e,
                   static_cast<unsigned long long>(o.sb_rx_msg));
     CHECK(!(o.link_up && o.link_down), "end %d link up and down at once", e);
+
+    // One LINK_DOWN event per direction, in the cycle the direction shows LINK_DOWN first
+    int entered = (o.rx_state == kDown && p.rx_state != kDown ? 1 : 0) |
+                  (o.tx_state == kDown && p.tx_state != kDown ? 2 : 0);
+    CHECK(o.down_start == entered, "end %d LINK_DOWN events %d for directions entering %d", e, o.down_start,
+          entered);
+    if (o.down_start) g_down_events[e].push_back({g_cycle, o.down_start, o.down_start_cause});
     if (o.rx_map != p.rx_map)
       CHECK(!(o.rx_map.mask & o.lane_failed), "end %d new receive map %llx holds failed lanes %llx", e,
             static_cast<unsigned long long>(o.rx_map.mask), static_cast<unsigned long long>(o.lane_failed));
@@ -413,6 +432,7 @@ void StepChannel(int from) {
 
   Inject& inj = g_inject[to];
   Set(g_top->prbs_locked, kMaxLanes * to, kMaxLanes, locked);
+  if (rx_live) prbs_err |= inj.prbs_err;
   Set(g_top->lane_prbs_err, kMaxLanes * to, kMaxLanes, prbs_err);
   Set(g_top->lane_valid_drop, kMaxLanes * to, kMaxLanes, valid_drop);
   Set(g_top->lane_marker_err, kMaxLanes * to, kMaxLanes, inj.marker_err);
@@ -442,6 +462,7 @@ void StepChannel(int from) {
   inj.misaligned = false;
   inj.retrain = false;
   inj.marker_err = 0;
+  inj.prbs_err = 0;
 
   // Distributor status back to the transmitting end
   Set(g_top->tx_mode_applied, 2 * from, 2, static_cast<uint64_t>(ch.applied_mode));
@@ -606,6 +627,7 @@ void StartTest(const std::string& name, uint64_t seed) {
     g_train_run[e] = 0;
     g_max_width[e] = kNumLanes >= 32 ? kWidth32 : kWidth8;
     g_failed_expected[e] = 0;
+    g_down_events[e].clear();
     Set(g_top->lane_err_threshold, 16 * e, 16, 64);
     Set(g_top->prbs_test_clocks, 16 * e, 16, 512);
     Set(g_top->sb_timeout, 16 * e, 16, 1600);
@@ -1785,6 +1807,157 @@ void TestResetMaps(uint64_t seed) {
 
 }  // namespace
 
+// Errors of a PRBS test decide the map only. The lane error counts that mark lanes failed start
+// when the direction enters ACTIVE, for a spare as for a lane of the map.
+void TestPrbsCountActive(uint64_t seed) {
+  StartTest("prbs_count_active", seed);
+  constexpr int kThreshold = 4;
+  const int lane_a = 3;
+  const int lane_b = 6;
+  const uint64_t bit_a = 1ULL << lane_a;
+  const uint64_t bit_b = 1ULL << lane_b;
+  Set(g_top->lane_err_threshold, 16, 16, kThreshold);
+
+  // Errors on the lanes of end 1's receiver for as long as it trains: one every 25 cycles on
+  // `steady`, one in all on `single`, 300 cycles into the train
+  auto train_with_errors = [&](uint64_t steady, uint64_t single) {
+    bool training = RunUntil([] { return g_out[1].rx_state == kTrain; }, kBringUpLimit);
+    CHECK(training, "end 1 receiver never trained");
+    int clocks = 0;
+    while (training && g_out[1].rx_state == kTrain && clocks < kBringUpLimit) {
+      g_inject[1].prbs_err = (clocks % 25 == 24 ? steady : 0) | (clocks == 300 ? single : 0);
+      Cycle();
+      ++clocks;
+    }
+    CHECK(clocks > 512, "end 1 receiver trained for %d cycles only", clocks);
+  };
+  auto marks_none = [&](const char* when) {
+    CHECK(g_out[1].lane_failed == 0, "%s: end 1 failed lanes %llx", when,
+          static_cast<unsigned long long>(g_out[1].lane_failed));
+  };
+
+  // Bring-up: lane a fails the test, lane b passes with one error
+  Release(0);
+  Release(1);
+  train_with_errors(bit_a, bit_b);
+  CHECK(RunUntil(BothUp, kBringUpLimit), "link not up after bring-up");
+  Run(2000);
+  CHECK(!(g_out[1].rx_map.mask & bit_a) && (g_out[1].rx_map.mask & bit_b), "bring-up map %llx",
+        static_cast<unsigned long long>(g_out[1].rx_map.mask));
+  marks_none("after bring-up");
+  CHECK(g_out[0].retrain_count == 0 && g_out[1].retrain_count == 0, "retrains %d and %d after bring-up",
+        g_out[0].retrain_count, g_out[1].retrain_count);
+
+  // A software retrain in which lane a passes takes it back, and lane b fails its test
+  Set(g_top->sw_retrain, 1, 1, 1);
+  Run(5);
+  train_with_errors(bit_b, 0);
+  CHECK(RunUntil(Settled, kBringUpLimit), "link not settled after the software retrain");
+  Run(2000);
+  CHECK((g_out[1].rx_map.mask & bit_a) && !(g_out[1].rx_map.mask & bit_b), "map %llx after the retrain",
+        static_cast<unsigned long long>(g_out[1].rx_map.mask));
+  marks_none("after the retrain");
+
+  // Lane b, now outside the map, is marked on the fifth PRBS error counted in ACTIVE, with no
+  // retrain
+  int retrains = g_out[1].retrain_count;
+  for (int k = 0; k < kThreshold; ++k) {
+    g_inject[1].prbs_err = bit_b;
+    Run(20);
+  }
+  Run(200);
+  marks_none("four PRBS errors on the spare in ACTIVE");
+  g_inject[1].prbs_err = bit_b;
+  Run(200);
+  CHECK(g_out[1].lane_failed == bit_b, "end 1 failed lanes %llx after five PRBS errors on lane %d",
+        static_cast<unsigned long long>(g_out[1].lane_failed), lane_b);
+  CHECK(g_out[1].retrain_count == retrains && g_out[1].rx_state == kActive,
+        "end 1 retrained for a spare, receiver %s", StateName(g_out[1].rx_state));
+  Set(g_top->clear_failed, 1, 1, 1);
+  Run(10);
+  marks_none("after the clear");
+
+  // Lane a, in the map, is marked on its fifth marker error and leaves the map
+  for (int k = 0; k < kThreshold; ++k) {
+    g_inject[1].marker_err = bit_a;
+    Run(20);
+  }
+  Run(200);
+  marks_none("four marker errors in ACTIVE");
+  CHECK(g_out[1].retrain_count == retrains && g_out[1].rx_state == kActive, "end 1 receiver %s",
+        StateName(g_out[1].rx_state));
+  g_inject[1].marker_err = bit_a;
+  Run(10);
+  CHECK(g_out[1].lane_failed == bit_a, "end 1 failed lanes %llx after five marker errors on lane %d",
+        static_cast<unsigned long long>(g_out[1].lane_failed), lane_a);
+  CHECK(RunUntil([] { return g_out[1].rx_state != kActive; }, 100), "end 1 did not retrain for lane %d",
+        lane_a);
+  CHECK(RunUntil(Settled, kBringUpLimit), "link not settled after the repair");
+  Run(500);
+  CHECK(!(g_out[1].rx_map.mask & bit_a) && (g_out[1].rx_map.mask & bit_b), "map %llx after the repair",
+        static_cast<unsigned long long>(g_out[1].rx_map.mask));
+  CHECK(g_out[1].lane_failed == bit_a, "end 1 failed lanes %llx after the repair",
+        static_cast<unsigned long long>(g_out[1].lane_failed));
+  EndTest();
+}
+
+// LINK_DOWN EVENTS
+std::string DownEvents(int e) {
+  std::string text;
+  for (const DownEvent& event : g_down_events[e]) {
+    char item[64];
+    std::snprintf(item, sizeof item, " [cycle %llu directions %d cause %d]",
+                  static_cast<unsigned long long>(event.cycle), event.directions, event.cause);
+    text += item;
+  }
+  return text.empty() ? " none" : text;
+}
+
+// End 1's receive direction goes down for lack of lanes, then its transmit direction for a failed
+// sideband. Each entry is its own event with its own cause, while down_cause keeps the first.
+void TestDownEach(uint64_t seed) {
+  StartTest("down_each", seed);
+  for (int p = 0; p < kPhysLanes - 7; ++p) g_ch[0].cut |= 1ULL << p;
+  Release(0);
+  Release(1);
+  bool down = RunUntil([] { return g_out[1].rx_state == kDown; }, 4 * kBringUpLimit);
+  Run(100);
+  CHECK(down && g_out[1].down_cause == 2, "end 1 receiver %s, cause %d", StateName(g_out[1].rx_state),
+        g_out[1].down_cause);
+  CHECK(g_down_events[1].size() == 1 && g_down_events[1][0].directions == 1 && g_down_events[1][0].cause == 2,
+        "end 1 LINK_DOWN events after the receive direction:%s", DownEvents(1).c_str());
+
+  // Acknowledgments to end 1 are lost, so its register read fails the sideband
+  Set(g_top->sb_timeout, 16, 16, 1300);
+  g_ch[0].sb_cut = true;
+  Run(kSbDelay + 10);
+  CHECK(SendRegister(1, kSbRegRead | (0x0C0ULL << 8)), "end 1 took no register read");
+  bool failed = RunUntil([] { return g_out[1].tx_state == kDown; }, 4 * kBringUpLimit);
+  Run(100);
+  CHECK(failed && g_out[1].sb_failed && g_out[1].down_cause == 2, "end 1 transmitter %s, sideband failed %d, cause %d",
+        StateName(g_out[1].tx_state), g_out[1].sb_failed, g_out[1].down_cause);
+  CHECK(g_down_events[1].size() == 2 && g_down_events[1][1].directions == 2 && g_down_events[1][1].cause == 3,
+        "end 1 LINK_DOWN events after the transmit direction:%s", DownEvents(1).c_str());
+  EndTest();
+}
+
+// A parameter mismatch puts both directions of each end down in the same cycle, one event each
+void TestDownBoth(uint64_t seed) {
+  StartTest("down_both", seed);
+  g_top->corrupt_param = 3;
+  Release(0);
+  Release(1);
+  RunUntil([] { return g_out[0].link_down && g_out[1].link_down; }, kBringUpLimit);
+  Run(2000);
+  for (int e = 0; e < 2; ++e) {
+    CHECK(g_out[e].tx_state == kDown && g_out[e].rx_state == kDown, "end %d tx %s rx %s", e,
+          StateName(g_out[e].tx_state), StateName(g_out[e].rx_state));
+    CHECK(g_down_events[e].size() == 1 && g_down_events[e][0].directions == 3 && g_down_events[e][0].cause == 1,
+          "end %d LINK_DOWN events:%s", e, DownEvents(e).c_str());
+  }
+  EndTest();
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::randReset(2);
@@ -1827,6 +2000,9 @@ int main(int argc, char** argv) {
       {"sw_retrain_far_align", TestSwRetrainFarAlign},
       {"sw_retrain_cross_lost", TestSwRetrainCrossLost},
       {"lane_fail", TestLaneFail},
+      {"prbs_count_active", TestPrbsCountActive},
+      {"down_each", TestDownEach},
+      {"down_both", TestDownBoth},
       {"overflow_fail", TestOverflowFail},
       {"crc_marker_req", TestCrcMarkerReq},
       {"cut_active", TestCutActive},

@@ -80,7 +80,8 @@ module agd_regs_tb
     input  logic                    ack_out_of_window,
     input  logic [      NumVcs-1:0] overrun,
     input  logic [      NumVcs-1:0] disabled_drop,
-    input  logic                    link_down,
+    input  logic [             1:0] link_down,
+    input  logic [             3:0] link_down_cause,
     input  logic                    drain_timeout,
     input  logic [MaxPhysLanes-1:0] lane_failed_event,
     input  logic                    remote_timeout,
@@ -128,6 +129,7 @@ module agd_regs_tb
     events.overrun = overrun;
     events.disabled_drop = disabled_drop;
     events.link_down = link_down;
+    events.down_cause = link_down_cause;
     events.drain_timeout = drain_timeout;
     events.lane_failed = lane_failed_event;
     events.remote_timeout = remote_timeout;

@@ -1,7 +1,7 @@
 BENCHES += regs
 BIN_regs := build/regs/Vagd_regs_tb
 
-REGS_TESTS := reset access errors counters irq errlog remote
+REGS_TESTS := reset access errors counters irq errlog remote down_events
 TESTS += $(foreach test,$(REGS_TESTS),regs:$(test):1) regs:counter_saturate:1
 
 BENCHES += regs_small

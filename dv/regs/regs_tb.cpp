@@ -172,6 +172,7 @@ class Bench {
     top_->overrun = 0;
     top_->disabled_drop = 0;
     top_->link_down = 0;
+    top_->link_down_cause = 0;
     top_->drain_timeout = 0;
     top_->lane_failed_event = 0;
     top_->remote_timeout = 0;
@@ -827,7 +828,11 @@ void TestErrlog(Bench& bench) {
   const std::vector<Single> singles = {
       {[&] { top.overrun = 0x40; }, {AGD_ERR_OVERRUN, 6, 0, 0}},
       {[&] { top.disabled_drop = 0x08; }, {AGD_ERR_DISABLED_DROP, 3, 0, 0}},
-      {[&] { top.link_down = 1; }, {AGD_ERR_LINK_DOWN, 0, 0, AGD_DOWN_SIDEBAND}},
+      {[&] {
+         top.link_down = 1;
+         top.link_down_cause = AGD_DOWN_SIDEBAND;
+       },
+       {AGD_ERR_LINK_DOWN, 0, 0, AGD_DOWN_SIDEBAND}},
       {[&] { top.retrain = 1; }, {AGD_ERR_RETRAIN, 0, 0, 0}},
       {[&] {
          top.lost_flits = 1;
@@ -856,6 +861,7 @@ void TestErrlog(Bench& bench) {
   top.overrun = 0x22;
   top.lane_failed_event = LaneBit(0) | LaneBit(4);
   top.link_down = 1;
+  top.link_down_cause = AGD_DOWN_FEW_LANES;
   top.down_cause = AGD_DOWN_FEW_LANES;
   top.lost_flits = 1;
   top.lost_count = 200;
@@ -893,6 +899,83 @@ void TestErrlog(Bench& bench) {
   }
   uint32_t oldest = bench.read(AGD_ERRLOG_CODE(next % AGD_ERRLOG_ENTRIES));
   ExpectEq(AGD_FIELD_GET(oldest, AGD_ERRLOG_CODE), AGD_ERR_RETRAIN, "oldest entry after the wrap");
+}
+
+// Each direction entering LINK_DOWN sets the interrupt and writes its own entry with the cause it
+// entered with, while STATUS keeps the first cause
+void TestDownEvents(Bench& bench) {
+  Vagd_regs_tb& top = bench.top();
+  bench.reset(3);
+  constexpr int kReceive = 1;
+  constexpr int kTransmit = 2;
+  uint32_t next = 0;
+
+  auto fire = [&](int directions, uint32_t cause) {
+    top.link_down = directions;
+    top.link_down_cause = cause;
+    bench.tick();
+  };
+  auto expect_irq = [&](const char* what) {
+    bench.check(AGD_IRQ_STATUS, AGD_IRQ_LINK_DOWN, what);
+    bench.write(AGD_IRQ_STATUS, AGD_IRQ_ALL);
+    bench.check(AGD_IRQ_STATUS, 0, "IRQ_STATUS after the clear");
+  };
+
+  // In sequence: the receive direction for lack of lanes, later the transmit direction for a
+  // failed sideband
+  top.down_cause = AGD_DOWN_FEW_LANES;
+  bench.run(5);
+  uint64_t time = bench.since_reset();
+  fire(kReceive, AGD_DOWN_FEW_LANES);
+  bench.run(3);
+  CheckEntry(bench, next++, {AGD_ERR_LINK_DOWN, 0, 0, AGD_DOWN_FEW_LANES}, time + kEventLatency,
+             "receive direction down");
+  expect_irq("IRQ_STATUS after the receive direction");
+  bench.run(20);
+  time = bench.since_reset();
+  fire(kTransmit, AGD_DOWN_SIDEBAND);
+  bench.run(3);
+  CheckEntry(bench, next++, {AGD_ERR_LINK_DOWN, 0, 0, AGD_DOWN_SIDEBAND}, time + kEventLatency,
+             "transmit direction down after the receive direction");
+  expect_irq("IRQ_STATUS after the transmit direction");
+  bench.check(AGD_ERRLOG_PTR, next, "ERRLOG_PTR after two directions in sequence");
+
+  // In consecutive cycles, each with its own cause
+  bench.run(5);
+  time = bench.since_reset();
+  fire(kReceive, AGD_DOWN_FEW_LANES);
+  fire(kTransmit, AGD_DOWN_SIDEBAND);
+  bench.run(4);
+  CheckEntry(bench, next++, {AGD_ERR_LINK_DOWN, 0, 0, AGD_DOWN_FEW_LANES}, time + kEventLatency,
+             "receive direction, one cycle ahead");
+  CheckEntry(bench, next++, {AGD_ERR_LINK_DOWN, 0, 0, AGD_DOWN_SIDEBAND}, time + kEventLatency + 1,
+             "transmit direction, one cycle behind");
+  expect_irq("IRQ_STATUS after consecutive cycles");
+
+  // In the same cycle: two entries, receive direction first, both with the shared cause
+  top.down_cause = AGD_DOWN_PARAM_MISMATCH;
+  bench.run(5);
+  time = bench.since_reset();
+  fire(kReceive | kTransmit, AGD_DOWN_PARAM_MISMATCH);
+  bench.run(4);
+  CheckEntry(bench, next++, {AGD_ERR_LINK_DOWN, 0, 0, AGD_DOWN_PARAM_MISMATCH}, time + kEventLatency,
+             "both directions, first entry");
+  CheckEntry(bench, next++, {AGD_ERR_LINK_DOWN, 0, 0, AGD_DOWN_PARAM_MISMATCH}, time + kEventLatency + 1,
+             "both directions, second entry");
+  expect_irq("IRQ_STATUS after both directions");
+
+  // Behind a waiting overrun, both in the same cycle again, with the cause of a failed sideband
+  bench.run(5);
+  time = bench.since_reset();
+  top.overrun = 0x01;
+  fire(kReceive | kTransmit, AGD_DOWN_SIDEBAND);
+  bench.run(5);
+  CheckEntry(bench, next++, {AGD_ERR_OVERRUN, 0, 0, 0}, time + kEventLatency, "overrun ahead");
+  CheckEntry(bench, next++, {AGD_ERR_LINK_DOWN, 0, 0, AGD_DOWN_SIDEBAND}, time + kEventLatency + 1,
+             "both directions behind an overrun, first entry");
+  CheckEntry(bench, next++, {AGD_ERR_LINK_DOWN, 0, 0, AGD_DOWN_SIDEBAND}, time + kEventLatency + 2,
+             "both directions behind an overrun, second entry");
+  bench.check(AGD_ERRLOG_PTR, next, "ERRLOG_PTR after every LINK_DOWN entry");
 }
 
 // The REMOTE window, far accesses served meanwhile, and APB first on a shared cycle
@@ -997,6 +1080,7 @@ int main(int argc, char** argv) {
       {"reset", TestReset},   {"access", TestAccess}, {"errors", TestErrors},
       {"counters", TestCounters}, {"irq", TestIrq},       {"errlog", TestErrlog},
       {"remote", TestRemote},     {"counter_saturate", TestCounterSaturate},
+      {"down_events", TestDownEvents},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {
