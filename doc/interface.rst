@@ -726,10 +726,10 @@ Bring-up
 2. Both directions enter TRAIN and every enabled lane carries PRBS. The
    receiver waits until every candidate lane has locked (at least 16 clocks),
    or for the PRBS test time (512 clocks by default, plus the sideband timeout
-   at bring-up), then counts PRBS errors per lane for the PRBS test time. A
-   lane is usable when its checker has locked, its error count is at most the
-   threshold, it is not disabled by software and it has not been marked
-   failed.
+   at bring-up), then counts PRBS errors per lane from 0 for the PRBS test
+   time. A lane is usable when its checker has locked, its error count is at
+   most the threshold, it is not disabled by software and it has not been
+   marked failed.
 3. The receiving end computes its map and sends MAP. The width is the largest
    of x32, x16 and x8 that fits the usable lanes, the maximum width and the
    lane count, and the mask holds exactly the lowest W usable lanes. The epoch
@@ -763,10 +763,18 @@ request or software. The
 receiving end owns the map, so a trigger at the transmitting end is sent as a
 retrain request (``SbRetrain``) to the receiving end. The direction reruns
 TRAIN, so a cut or stuck lane fails the PRBS test and a spare replaces it, or
-the width degrades. A lane whose error counter has passed its threshold (count above
-threshold, counted since the direction entered ACTIVE) is marked failed before the map is computed and stays out of every map, whatever
-its PRBS result, until software clears the mark or the adapter is reset.
-Steps 3 to 6 of bring-up then follow.
+the width degrades. Steps 3 to 6 of bring-up then follow.
+
+Each lane has an error count of its own, apart from LANE_ERR. It counts only
+in the PRBS test and while the direction is ACTIVE, and it starts from 0 in
+both, so the errors of a PRBS test decide the map and nothing else. A lane is
+marked failed when its count rises above the threshold while the direction is
+ACTIVE, that is, on errors counted since the direction entered ACTIVE. This
+holds for a spare outside the map as for a lane of the map, and after the PRBS
+test of every bring-up and retrain. A failed lane stays out of every map,
+whatever its PRBS result, until software clears the mark or the adapter is
+reset. A failed lane of the map starts a retrain, and the new map is computed
+without it.
 
 Flit-layer state survives a retrain: seqs, the replay buffer, the expected
 seq and the credit counts. MAP carries no seq. On resuming, the transmitter
@@ -2018,7 +2026,8 @@ otherwise. Bits not listed read 0.
      - 31:16
      - ``lane_threshold``
      - 64
-     - lane error threshold, for PRBS and for LANE_ERR in ACTIVE
+     - lane error threshold, for the PRBS test and for the lane error count in
+       ACTIVE (see Map change, repair and retrain)
    * - WRR
      - 4v+3:4v
      - ``weight`` of VC ``v``
@@ -2212,7 +2221,7 @@ both IRQ_STATUS and IRQ_ENABLE, from the cycle the bit reads 1.
      - Set by
    * - 0
      - ``link_down``
-     - a direction entering LINK_DOWN
+     - a direction entering LINK_DOWN, the second direction of an end included
    * - 1
      - ``retrain``
      - a retrain of either direction
@@ -2258,7 +2267,7 @@ been written.
      - ``vc``
    * - 3
      - LINK_DOWN
-     - ``detail`` = LINK_DOWN cause
+     - ``detail`` = the cause the direction entered LINK_DOWN with
    * - 4
      - retrain
      - ``detail`` = retrain cause
@@ -2277,13 +2286,20 @@ been written.
 
 Fields an entry does not use are 0. The log writes at most one entry per
 cycle, normally two cycles after the event. Each event source has one waiting
-flag: every VC for codes 1 and 2, every lane for code 7, and one for each
-other code. An event whose flag is still set is merged into the waiting entry
-(code 5 adds its flits, and code 4 keeps the cause of the first retrain).
-When both directions start a retrain in the same cycle, the cause of the
-receive direction is logged. Waiting events are written lowest code first, and
-within a code lowest VC or lane first. A read of an entry in the cycle it is
-written returns the old contents.
+flag: every VC for codes 1 and 2, each direction for code 3, every lane for
+code 7, and one for each other code. An event whose flag is still set is
+merged into the waiting entry (code 5 adds its flits, and codes 3 and 4 keep
+the cause of the first event).
+
+Each direction entering LINK_DOWN is one event, logged with the cause it
+entered with. STATUS.down_cause keeps the first cause, so the detail of a
+later entry can differ from it. When both directions enter LINK_DOWN in the
+same cycle, they share the cause and two entries are written. Retrains are
+logged per end instead, so both directions starting a retrain in the same cycle
+write one entry, with the cause of the receive direction. Waiting events are
+written lowest code first, and within a code lowest VC or lane first, the
+receive direction before the transmit direction. A read of an entry in the
+cycle it is written returns the old contents.
 
 Stack enable and commit
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -2420,13 +2420,13 @@ small builds of their benches.
      - ``agd_link_mgr`` with ``agd_sideband``, two ends
      - a model of the distributor, lanes and deskew of each direction, the map rule of the
        specification and invariants that join both ends
-     - 35 tests (1), and ``bringup``, ``spare``, ``reset_random``, ``retrain_both_ends`` (2,
+     - 40 tests (1), and ``bringup``, ``spare``, ``reset_random``, ``retrain_both_ends`` (2,
        default build only)
    * - ``regs``
      - ``agd_regs`` and its counter and log modules
      - the register table of ``sw/agd_regs.h``, counter and interrupt rules
-     - ``reset``, ``access``, ``errors``, ``counters``, ``irq``, ``errlog``, ``remote`` (1),
-       ``counter_saturate`` (1, default build only)
+     - ``reset``, ``access``, ``errors``, ``counters``, ``irq``, ``errlog``, ``remote``,
+       ``down_events`` (1), ``counter_saturate`` (1, default build only)
    * - ``reconfig``
      - ``agd_reconfig``, ``agd_remote``, ``agd_sideband``
      - models of the flit layer, the stacks, the far register file and the link client

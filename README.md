@@ -247,15 +247,15 @@ to LINK_DOWN and the arc from ACTIVE to ALIGN at the transmitter were dropped as
 and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks (last run at commit `d52988b`), among
 them an unbounded proof that every beat leaving the replay buffer is the one written for its
 seq, across the seq wrap. The Murphi models pass `make model` (last run at `d52988b`; the models read no RTL), the
-reconfiguration model in 143 to 233 s after it was cut down, on a loaded machine. The mutant table has 80 rows. 70 are run by `make mutants` and must be
-killed by their test, 8 are proved equivalent by `dv/mutants/prove.sh`, and two are waived with
-a reason. Of the 8, eqy proves m43 (76 s in `make mutants`) and m40 (290 s in `make mutants`), and the other six still rest on their SymbiYosys miters (m57, m65,
-m66, m74, m88) or Yosys equivalence script (m61). The row of m57 gives the eqy result, and the
-other five have not been tried with eqy to the end. Every unit has rows, and every module with logic has at least one, except the two
+reconfiguration model in 143 to 233 s after it was cut down, on a loaded machine. The mutant table has 80 rows. 71 are run by `make mutants` and must be
+killed by their test, 7 are proved equivalent by `dv/mutants/prove.sh`, and two are waived with
+a reason. Of the 7, eqy proves m43 (76 s in `make mutants`) and m40 (290 s in `make mutants`), and the other five still rest on their SymbiYosys miters (m57, m65,
+m74, m88) or Yosys equivalence script (m61). The row of m57 gives the eqy result, and the
+other four have not been tried with eqy to the end. Every unit has rows, and every module with logic has at least one, except the two
 synchronizers (`agd_sync`, `agd_rst_sync`), the two RAM wrappers and the few assignments of
 `agd_replay` and `agd_adapter`. `agd_skid` has one row, because none of the fault operators
 reaches its data lines, and 16 other modules have one row each (`agd_coh_port`, `agd_crc_chk`,
-`agd_lane_dist` and `agd_link_mgr` among them). 38 of the 80 rows are in control logic.
+`agd_lane_dist` and `agd_status` among them). 38 of the 80 rows are in control logic.
 
 ## Not yet built
 
