@@ -60,12 +60,17 @@ module agd_reconfig
   localparam int unsigned DrainTimerBits = 24;
   localparam int unsigned CfgValueBits = 32;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PhaseIdle,
+    PhaseLanding,   // own disable staged, CFG propose waits until its ports' messages have landed
     PhaseProposed,  // own CFG propose queued or sent, waiting for CFG accept
     PhaseOwnDrain,  // CFG accept taken, waiting for the local drain before the switch
     PhaseFarDrain   // far CFG propose staged, waiting for the local drain before CFG accept
   } phase_e;
+
+  // VC 2 carries the own manager's answers to far requests, which keep coming until the far end
+  // has quiesced, so the wait before CFG propose leaves it out.
+  localparam logic [NumVcs-1:0] LandingSkipVcs = NumVcs'(1) << VcAxiRsp;
 
   // VCs of each stack
   function automatic logic [NumVcs-1:0] stack_vcs(logic [NumStacks-1:0] stacks);
@@ -113,6 +118,7 @@ module agd_reconfig
   logic        [     DieIdBits-1:0] rx_die_id;
   logic                             rx_propose;
   logic                             rx_accept_msg;
+  logic                             proposing;
   logic                             contest_won;
   logic                             propose_expected;
   logic                             epoch_follows;
@@ -128,13 +134,14 @@ module agd_reconfig
   assign far_value = rx_cfg.value[NumStacks-1:0];
   assign far_disable = tx_enable_q & ~far_value;
 
-  // Lower die ID wins when both ends have proposed.
-  assign contest_won = phase_q == PhaseProposed && die_id < rx_die_id;
+  // Lower die ID wins when both ends have proposed. An end still waiting to send its CFG propose
+  // counts as proposing.
+  assign proposing = phase_q == PhaseProposed || phase_q == PhaseLanding;
+  assign contest_won = proposing && die_id < rx_die_id;
 
   // A propose is taken when nothing else is staged, apart from a proposal the contest withdraws.
   assign epoch_follows = rx_cfg.epoch == epoch_next(tx_epoch_q) && rx_epoch_q == tx_epoch_q;
-  assign propose_expected = epoch_follows && !switch_wait_q &&
-      (phase_q == PhaseProposed || !staged_valid_q);
+  assign propose_expected = epoch_follows && !switch_wait_q && (proposing || !staged_valid_q);
   assign take_propose = rx_propose && !contest_won && propose_expected;
   assign take_accept = rx_accept_msg && phase_q == PhaseProposed &&
       rx_cfg.epoch == staged_epoch_q && rx_cfg.value[NumStacks-1:0] == staged_value_q;
@@ -143,23 +150,27 @@ module agd_reconfig
   logic [NumVcs-1:0] drain_vcs;
   logic              drained_now;
   logic              draining;
+  logic              landing;
   logic              drain_load;
 
-  assign drain_vcs = stack_vcs(drain_mask_q);
+  assign landing = phase_q == PhaseLanding;
+  assign drain_vcs = stack_vcs(drain_mask_q) & ~(landing ? LandingSkipVcs : '0);
   assign drained_now = &(quiesced | ~drain_mask_q) && &(queue_empty | ~drain_vcs) &&
-      &(credit_returned | ~drain_vcs) && (axi_idle || !drain_mask_q[StackAxi]);
-  assign draining = phase_q == PhaseOwnDrain || phase_q == PhaseFarDrain;
+      &(credit_returned | ~drain_vcs) && (axi_idle || !drain_mask_q[StackAxi] || landing);
+  assign draining = phase_q == PhaseOwnDrain || phase_q == PhaseFarDrain || landing;
 
   // COMMIT START
   logic                 idle;
   logic                 start_commit;
   logic [NumStacks-1:0] own_disable;
+  logic                 landed;
   logic                 own_drain_done;
   logic                 far_drain_done;
 
   assign idle = phase_q == PhaseIdle && !staged_valid_q && !switch_wait_q && switch_acked_q;
   assign own_disable = tx_enable_q & ~shadow_stack_enable;
   assign start_commit = (commit_held_q || commit) && idle && link_up && !rx_propose;
+  assign landed = landing && drained_q;
   assign own_drain_done = phase_q == PhaseOwnDrain && drained_q;
   assign far_drain_done = phase_q == PhaseFarDrain && drained_q;
   assign drain_load = take_accept || take_propose;
@@ -211,22 +222,32 @@ module agd_reconfig
         commit_held_q <= 1'b1;
       end
 
-      // Own commit. Stacks it disables are quiesced at once but drained only after CFG accept,
-      // because under load from the far end they cannot drain before the far end quiesces too.
+      // Own commit. Stacks it disables are quiesced at once, and CFG propose waits until what
+      // their ports sent has landed. The full drain follows CFG accept, because under load from
+      // the far end it cannot complete before the far end quiesces too.
       if (start_commit) begin
-        commit_held_q <= 1'b0;
-        phase_q <= PhaseProposed;
+        commit_held_q  <= 1'b0;
         staged_valid_q <= 1'b1;
         staged_epoch_q <= epoch_next(tx_epoch_q);
         staged_value_q <= shadow_stack_enable;
-        drain_mask_q <= own_disable;
+        drain_mask_q   <= own_disable;
+        if (own_disable != '0) begin
+          phase_q <= PhaseLanding;
+        end else begin
+          phase_q <= PhaseProposed;
+          propose_due_q <= 1'b1;
+        end
+      end
+
+      if (landed) begin
+        phase_q <= PhaseProposed;
         propose_due_q <= 1'b1;
       end
 
       // Far proposal. An own commit that loses the contest is held and starts again once the
       // end is idle.
       if (take_propose) begin
-        if (phase_q == PhaseProposed) begin
+        if (proposing) begin
           commit_held_q <= 1'b1;
         end
         propose_due_q  <= 1'b0;
@@ -451,7 +472,11 @@ module agd_reconfig
   // An unexpected CFG propose is ignored, and none occurs between two conforming ends. A stale
   // CFG accept can reach an end after a link reset and is ignored.
   assert property (rx_propose && !contest_won |-> propose_expected);
-  assert property (rx_propose && phase_q == PhaseProposed |-> die_id != rx_die_id);
+  assert property (rx_propose && proposing |-> die_id != rx_die_id);
+
+  // CFG propose of a disable goes out only after the wait before it
+  assert property (propose_due_q |-> phase_q == PhaseProposed);
+  assert property (landing |-> drain_mask_q == (tx_enable_q & ~staged_value_q));
 
   // The switch flit stays in the window until it is acknowledged
   assert property (!switch_acked_q && $past(

@@ -70,7 +70,8 @@ module agd_reconfig_tb
 
     // Observed sideband traffic
     output logic        [1:0] sb_rx_valid,
-    output agd_sb_msg_t [1:0] sb_rx_msg
+    output agd_sb_msg_t [1:0] sb_rx_msg,
+    output logic        [1:0] cfg_offer
 );
 
   agd_ctrl_t ctrl;
@@ -93,6 +94,7 @@ module agd_reconfig_tb
     assign client_msg[SbClientLink] = link_req_msg[e];
     assign link_req_ready[e] = client_ready[SbClientLink];
     assign link_req_done[e] = client_done[SbClientLink];
+    assign cfg_offer[e] = client_valid[SbClientConfig];
 
     agd_sideband #(
         .Cfg(Cfg)

@@ -145,6 +145,8 @@ struct End {
   std::array<double, kStacks> load{};
   std::array<long, kStacks> issued{};
   std::array<long, kStacks> delivered{};  // messages of this end delivered at the far end
+  int held_credits = 0;                    // VCs whose credits the far end keeps back
+  bool manager_busy = false;               // the AXI manager holds a transaction at its fabric
 
   // Remote register file
   std::map<int, uint32_t> regs;
@@ -336,9 +338,10 @@ void DriveEnd(int e) {
     if (end.queue[s] == 0) queue_empty |= 1 << vc;
     if (end.in_flight[s] == 0 && far.buffer[s] == 0) credit_returned |= 1 << vc;
   }
+  credit_returned &= ~end.held_credits;
   const bool axi_idle = end.queue[kStackAxi] == 0 && end.in_flight[kStackAxi] == 0 &&
                         far.buffer[kStackAxi] == 0 && far.in_flight[kStackAxi] == 0 &&
-                        end.buffer[kStackAxi] == 0;
+                        end.buffer[kStackAxi] == 0 && !end.manager_busy;
   Set(top.quiesced, e, 3, quiesced);
   Set(top.queue_empty, e, 8, queue_empty);
   Set(top.credit_returned, e, 8, credit_returned);
@@ -568,7 +571,8 @@ void TestUnderLoad(uint64_t seed) {
   Finish();
 }
 
-// The far sink holds stream messages, so the stream disable waits until they are delivered.
+// The far sink holds stream messages, so the stream disable waits until they are delivered. The
+// proposer's own stream messages are among them, so CFG propose waits too.
 void TestFarHoldsCredits(uint64_t seed) {
   Start("far_holds_credits", seed);
   SetLoad(0.3);
@@ -581,7 +585,8 @@ void TestFarHoldsCredits(uint64_t seed) {
   Run(8000);
   Check(Get(g_top->tx_stack_enable, 0, 3) == 7 && Get(g_top->rx_stack_enable, 1, 3) == 7 && Pending(0),
         "stream disabled while the far end held its credits");
-  Check(g_propose_count[1] == 1 && (Get(g_top->quiesce, 0, 3) & 4), "stream not quiesced with CFG propose sent");
+  Check(g_propose_count[1] == 0 && (Get(g_top->quiesce, 0, 3) & 4),
+        "CFG propose sent, or stream not quiesced, while the far end held stream credits");
   g_end[1].sink_stall[kStackStream] = false;
   ExpectSettled(1, 20000);
   DrainAndCount();
@@ -589,8 +594,8 @@ void TestFarHoldsCredits(uint64_t seed) {
 }
 
 // The far end keeps its own AXI and coherence traffic at full rate while this end disables them.
-// The far stack stops only when CFG propose quiesces it, so the local drain must not be needed
-// before CFG propose.
+// The far stack stops only when CFG propose quiesces it, so the wait before CFG propose must not
+// depend on the far stack.
 void TestFarLoad(uint64_t seed) {
   Start("far_load", seed);
   g_end[1].load = {1.0, 1.0, 1.0};
@@ -662,8 +667,8 @@ void TestLinkNotUp(uint64_t seed) {
   Finish();
 }
 
-// A stack that never acknowledges its quiesce: one interrupt, the disable stays pending, and a
-// link reset clears it.
+// A drain that never completes: one interrupt, the disable stays pending, and a link reset clears
+// it.
 void LinkReset() {
   g_top->cancel = 3;
   Step();
@@ -696,11 +701,16 @@ void TestDrainTimeout(uint64_t seed, bool far_end) {
   Start(far_end ? "drain_timeout_far" : "drain_timeout", seed);
   SetLoad(0.0);
   const int stuck = far_end ? 1 : 0;
-  g_end[stuck].stack_acks[kStackAxi] = false;
+  if (far_end) {
+    g_end[stuck].stack_acks[kStackAxi] = false;
+  } else {
+    g_end[stuck].manager_busy = true;
+  }
   g_expected[1] = 6;
   Commit(0, 6);
 
-  // The proposer times its drain from CFG accept, the far end from CFG propose.
+  // The proposer times its drain from CFG accept, the far end from CFG propose. The proposer's
+  // manager holds only the drain after CFG accept.
   Check(RunUntil([&] { return far_end ? g_propose_count[1] > 0 : g_accept_seen[0] > 0; }, 5000),
         "CFG %s did not arrive", far_end ? "propose" : "accept");
   const uint64_t from = far_end ? g_propose_seen[1] : g_accept_seen[0];
@@ -718,6 +728,7 @@ void TestDrainTimeout(uint64_t seed, bool far_end) {
   Run(10);
   ExpectResetState();
   g_end[stuck].stack_acks[kStackAxi] = true;
+  g_end[stuck].manager_busy = false;
   g_expected[1] = 5;
   Commit(1, 5);
   ExpectSettled(1, 20000);
@@ -753,14 +764,14 @@ void TestDrainAfterTimeout(uint64_t seed) {
   const int stuck = 0;
   const int limit = 3000;
   Set(g_top->drain_limit, stuck, 24, limit);
-  g_end[stuck].stack_acks[kStackAxi] = false;
+  g_end[stuck].manager_busy = true;
   g_expected[1] = 6;
   Commit(0, 6);
   Check(RunUntil([&] { return g_accept_seen[0] > 0; }, 5000), "CFG accept did not arrive");
   Run(limit + 500);
   Check(g_drain_timeouts[stuck] == 1, "end %d raised %d drain timeouts", stuck, g_drain_timeouts[stuck]);
   Check(Pending(0) && Epoch(0) == 0, "disable did not stay pending after the timeout");
-  g_end[stuck].stack_acks[kStackAxi] = true;
+  g_end[stuck].manager_busy = false;
   ExpectSettled(1, 20000);
   Check(g_drain_timeouts[stuck] == 1 && g_drain_timeouts[1 - stuck] == 0, "drain timeouts %d and %d",
         g_drain_timeouts[0], g_drain_timeouts[1]);
@@ -819,6 +830,162 @@ void TestLinkReset(uint64_t seed) {
   g_expected[1] = 6;
   Commit(1, 6);
   ExpectSettled(1, 20000);
+  Finish();
+}
+
+// WAIT BEFORE CFG PROPOSE
+// The proposer holds CFG propose of a disable while the far end keeps back a credit of a VC that
+// the disabled port sends on, and sends it once the credit is back.
+void ExpectProposeHeld(int vc, int epoch) {
+  const int stack = StackOfVc(vc);
+  const int value = 7 & ~(1 << stack);
+  const int proposals = g_propose_count[1];
+  g_end[0].held_credits = 1 << vc;
+  g_expected[epoch] = value;
+  Commit(0, value);
+  Run(3000);
+  Check(g_propose_count[1] == proposals, "CFG propose sent with a VC %d credit out", vc);
+  Check(Pending(0) && Epoch(0) == ((epoch - 1) & kEpochMask) && ((Get(g_top->quiesce, 0, 3) >> stack) & 1),
+        "disable of stack %d not waiting quiesced with a VC %d credit out", stack, vc);
+  g_end[0].held_credits = 0;
+  Check(RunUntil([&] { return g_propose_count[1] > proposals; }, 2000),
+        "CFG propose not sent after the VC %d credit returned", vc);
+  ExpectSettled(epoch, 20000);
+}
+
+void TestProposeCredit(uint64_t seed, const char* name, const std::vector<int>& vcs) {
+  Start(name, seed);
+  SetLoad(0.2);
+  Run(1000);
+  int epoch = 0;
+  for (int vc : vcs) {
+    epoch = (epoch + 1) & kEpochMask;
+    ExpectProposeHeld(vc, epoch);
+    epoch = (epoch + 1) & kEpochMask;
+    g_expected[epoch] = 7;
+    Commit(0, 7);
+    ExpectSettled(epoch, 20000);
+  }
+  DrainAndCount();
+  Finish();
+}
+
+// VC 2 does not hold CFG propose, but it holds the proposer's drain after CFG accept.
+void TestProposeSkipsVc2(uint64_t seed) {
+  Start("propose_skips_vc2", seed);
+  SetLoad(0.2);
+  Run(1000);
+  g_end[0].held_credits = (1 << 1) | (1 << 2);
+  g_expected[1] = 6;
+  Commit(0, 6);
+  Run(3000);
+  Check(g_propose_count[1] == 0, "CFG propose sent with a VC 1 credit out");
+  g_end[0].held_credits = 1 << 2;
+  Check(RunUntil([] { return g_accept_seen[0] > 0; }, 5000), "CFG accept did not arrive with only VC 2 held");
+  Run(3000);
+  Check(Pending(0) && Get(g_top->tx_stack_enable, 0, 3) == 7 && (Get(g_top->quiesce, 0, 3) & 1),
+        "proposer switched with a VC 2 credit out");
+  g_end[0].held_credits = 0;
+  ExpectSettled(1, 20000);
+  DrainAndCount();
+  Finish();
+}
+
+// The wait before CFG propose is timed from the commit, and the drain after CFG accept afresh.
+// Each raises drain_timeout once.
+void TestProposeWaitTimeout(uint64_t seed) {
+  Start("propose_wait_timeout", seed);
+  SetLoad(0.0);
+  const int limit = 3000;
+  Set(g_top->drain_limit, 0, 24, limit);
+  g_end[0].stack_acks[kStackAxi] = false;
+  g_end[0].manager_busy = true;
+  g_expected[1] = 6;
+  Commit(0, 6);
+  const uint64_t committed = g_cycle;
+  Run(3 * limit);
+  Check(g_drain_timeouts[0] == 1, "end 0 raised %d drain timeouts before CFG propose", g_drain_timeouts[0]);
+  Check(g_drain_timeout_cycle[0] >= committed + limit - 2 && g_drain_timeout_cycle[0] <= committed + limit + 4,
+        "drain timeout %lld cycles after the commit", static_cast<long long>(g_drain_timeout_cycle[0] - committed));
+  Check(g_propose_count[1] == 0 && Pending(0) && (Get(g_top->quiesce, 0, 3) & 1),
+        "CFG propose sent, or the disable not waiting quiesced, with the quiesce not acknowledged");
+
+  g_end[0].stack_acks[kStackAxi] = true;
+  Check(RunUntil([] { return g_accept_seen[0] > 0; }, 5000), "CFG accept did not arrive");
+  const uint64_t accepted = g_accept_seen[0];
+  Run(limit + 500);
+  Check(g_drain_timeouts[0] == 2, "end 0 raised %d drain timeouts in all", g_drain_timeouts[0]);
+  Check(g_drain_timeout_cycle[0] >= accepted + limit - 2 && g_drain_timeout_cycle[0] <= accepted + limit + 4,
+        "drain timeout %lld cycles after CFG accept", static_cast<long long>(g_drain_timeout_cycle[0] - accepted));
+  Check(Pending(0) && Epoch(0) == 0, "disable did not stay pending after the second timeout");
+  g_end[0].manager_busy = false;
+  ExpectSettled(1, 20000);
+  Check(g_drain_timeouts[0] == 2 && g_drain_timeouts[1] == 0, "drain timeouts %d and %d", g_drain_timeouts[0],
+        g_drain_timeouts[1]);
+  Finish();
+}
+
+// A link reset during the wait drops it, and no CFG propose follows.
+void TestProposeWaitLinkReset(uint64_t seed) {
+  Start("propose_wait_link_reset", seed);
+  SetLoad(0.0);
+  g_end[0].held_credits = 1 << 0;
+  g_expected[1] = 6;
+  Commit(0, 6);
+  Run(static_cast<int>(100 + g_rng() % 2000));
+  Check(g_propose_count[1] == 0 && Pending(0), "CFG propose sent with a VC 0 credit out");
+  LinkReset();
+  Run(5);
+  ExpectResetState();
+  Run(3000);
+  ExpectResetState();
+  Check(g_propose_count[1] == 0 && g_drain_timeouts[0] == 0, "CFG propose or drain timeout after the link reset");
+  g_end[0].held_credits = 0;
+  Run(3000);
+  Check(g_propose_count[1] == 0, "CFG propose sent after the link reset");
+  g_expected[1] = 5;
+  Commit(0, 5);
+  ExpectSettled(1, 20000);
+  Finish();
+}
+
+// Both ends commit while end 0 waits to send its CFG propose. The waiting end takes part in the
+// contest. As loser it releases its quiesce and takes the far proposal, and it commits again once
+// idle, waiting again.
+void TestContestWaiting(uint64_t seed, bool waiting_wins) {
+  Start(waiting_wins ? "contest_waiting" : "contest_waiting_loses", seed);
+  if (!waiting_wins) g_top->die_id = 9 | (2 << 4);
+  SetLoad(0.2);
+  g_expected[1] = 3;
+  Commit(0, 3);
+  ExpectSettled(1, 20000);
+
+  const int proposals = g_propose_count[1];
+  g_end[0].held_credits = 1 << 0;
+  Set(g_top->shadow_stack_enable, 0, 3, 2);
+  Set(g_top->shadow_stack_enable, 1, 3, 7);
+  g_top->commit = 3;
+  Check(RunUntil([] { return g_propose_count[0] >= 1; }, 5000), "end 1's CFG propose did not arrive");
+  if (waiting_wins) {
+    g_expected[2] = 2;
+    g_expected[3] = 7;
+    Run(3000);
+    Check(Epoch(0) == 1 && Epoch(1) == 1 && Pending(0) && Pending(1) && (Get(g_top->quiesce, 0, 3) & 1),
+          "winner not waiting quiesced, or a switch without its proposal");
+  } else {
+    g_expected[2] = 7;
+    g_expected[3] = 2;
+    Check(RunUntil([] { return Epoch(0) == 2; }, 5000), "loser did not take the far proposal");
+    Check((Get(g_top->quiesce, 0, 3) & 1) == 0, "loser kept its AXI quiesce after taking the far proposal");
+    Check(RunUntil([] { return Epoch(1) == 2 && (Get(g_top->quiesce, 0, 3) & 1); }, 20000),
+          "loser did not commit again");
+    Run(3000);
+    Check(Epoch(0) == 2 && Pending(0), "held commit did not wait for the VC 0 credit");
+  }
+  Check(g_propose_count[1] == proposals, "end 0 sent CFG propose with a VC 0 credit out");
+  g_end[0].held_credits = 0;
+  ExpectSettled(3, 60000);
+  DrainAndCount();
   Finish();
 }
 
@@ -916,7 +1083,8 @@ void TestRemoteBasic(uint64_t seed) {
 }
 
 // End 0's remote read waits behind its CFG propose while end 1's remote read of end 0 arrives and
-// is answered. Once the propose is acknowledged, end 0 must send the response before its read.
+// is answered. Once the propose is acknowledged, end 0 must send the response before its read. The
+// CFG propose of a disable follows the wait for its stack, so the reads start once it is offered.
 void TestRemoteResponseFirst(uint64_t seed) {
   Start("remote_response_first", seed);
   SetLoad(0.0);
@@ -926,6 +1094,8 @@ void TestRemoteResponseFirst(uint64_t seed) {
     g_expected[epoch & kEpochMask] = value;
     g_reg_received = {};
     Commit(0, value);
+    Check(RunUntil([] { return Get(g_top->cfg_offer, 0, 1) != 0; }, 2000), "round %d: CFG propose not offered",
+          round);
     Run(static_cast<int>(round * 3 + g_rng() % 4));
 
     const std::array<int, 2> addr = {0x10 + 4 * round, 0x40 + 4 * round};
@@ -1162,6 +1332,14 @@ int main(int argc, char** argv) {
       {"drain_done_at_timeout", TestDrainDoneAtTimeout},
       {"drain_after_timeout", TestDrainAfterTimeout},
       {"link_reset", TestLinkReset},
+      {"propose_axi_credit", [](uint64_t s) { TestProposeCredit(s, "propose_axi_credit", {0, 1}); }},
+      {"propose_coh_stream_credit",
+       [](uint64_t s) { TestProposeCredit(s, "propose_coh_stream_credit", {3, 4, 5, 6, 7}); }},
+      {"propose_skips_vc2", TestProposeSkipsVc2},
+      {"propose_wait_timeout", TestProposeWaitTimeout},
+      {"propose_wait_link_reset", TestProposeWaitLinkReset},
+      {"contest_waiting", [](uint64_t s) { TestContestWaiting(s, true); }},
+      {"contest_waiting_loses", [](uint64_t s) { TestContestWaiting(s, false); }},
       {"remote_basic", TestRemoteBasic},
       {"remote_timeout", TestRemoteTimeout},
       {"remote_cancel", TestRemoteCancel},
