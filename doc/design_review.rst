@@ -197,8 +197,10 @@ The last column names the test or run that covers each finding.
        requests from the far end. With the drain done before CFG propose,
        the proposer's drain never completes under far-end load.
      - high
-     - The proposer quiesces at commit and sends CFG propose at once. The
-       far end drains before CFG accept, the proposer after it.
+     - The proposer quiesces at commit and sends CFG propose once its own
+       messages of the disabled stacks have landed, without waiting for
+       VC 2 or its manager. The far end drains before CFG accept, and the
+       proposer drains fully after it.
      - ``reconfig:far_load``, ``reconfig:under_load`` (pass); Murphi
        reconfiguration model
 

@@ -1371,8 +1371,9 @@ wraps onto a live one.
 
 A commit starts only while the link is up. A commit while the link is not up
 is held until it is. A reconfiguration already started carries on through a
-retrain or LINK_DOWN. Its sideband messages go out as usual, and the switch
-flits wait until flits flow again.
+retrain or LINK_DOWN, including a wait before CFG propose (see Stack enable
+and disable). Its sideband messages go out as usual, and the switch flits
+and the credits that a wait needs come only once flits flow again.
 
 An end accepts a CFG propose whenever it has nothing staged, whether or not
 its own last switch flit has been acknowledged. A CFG propose for another
@@ -1382,15 +1383,20 @@ ignored.
 Both ends committing
 ~~~~~~~~~~~~~~~~~~~~
 
-When an end that has sent or queued its own CFG propose receives the far
-end's, the lower die ID wins:
+An end has a proposal from the start of its commit until CFG accept, whether
+its CFG propose is sent, queued or still waiting for the end's own messages to
+land. When an end with a proposal receives the far end's CFG propose, the
+lower die ID wins:
 
 - The winner ignores the far CFG propose (the sideband still acknowledges
-  it) and waits for CFG accept.
+  it) and waits for CFG accept. A winner that has not sent its CFG propose
+  yet finishes its wait first.
 - The loser withdraws its proposal and drops its staged value. A CFG propose
   already handed to the sideband is still sent, and the winner ignores it
-  because it is still waiting for CFG accept. The loser then handles the
-  winner's CFG propose as above and holds its own commit, which starts again
+  because it is still waiting for CFG accept. A loser that was still waiting
+  sends none. The loser then handles the winner's CFG propose as above, so
+  its ``quiesce_req`` follows the winner's value and a stack that the winner
+  keeps enabled opens again. It holds its own commit, which starts again
   once it is idle.
 
 Stack enable and disable
@@ -1403,7 +1409,13 @@ so every message of the stack travels under the new epoch.
 Disabling a stack drains it in both directions first:
 
 #. At commit the proposer asserts ``quiesce_req`` of every stack that the
-   commit disables, stages the value and sends CFG propose at once.
+   commit disables and stages the value. It sends CFG propose once every
+   message that the ports of those stacks took has reached the far end's
+   port. For each such stack the quiesce handshake must have completed at the
+   port, and the transmit queues of the VCs that the port sends on must be
+   empty with every credit of those VCs returned. These VCs are VC 0 and VC 1
+   for the AXI stack, VCs 3 to 6 for the coherence stack and VC 7 for the
+   stream.
 #. The far end, on a CFG propose that disables a stack, stages the value,
    asserts ``quiesce_req`` of that stack and waits for its own local drain.
    Only then does it send CFG accept and mark its transmitter.
@@ -1412,12 +1424,16 @@ Disabling a stack drains it in both directions first:
 #. Both transmitters switch as above. ``quiesce_req`` stays asserted while the
    stack is disabled.
 
-The proposer drains after CFG accept, not before CFG propose, because its own
-drain depends on the far stack. Its AXI manager answers every request the far
-subordinate sends, and its coherence stack answers far snoops, so under load
-from the far end its queues and credits never settle until the far stack has
-quiesced too. The far end can drain first because the proposer quiesced at
-commit.
+Because of this wait, every message of those stacks that the proposer took
+has reached the far port before CFG propose arrives, and the far drain waits
+for whatever it is still owed. The AXI subordinate completes its quiesce
+handshake only with no transaction outstanding (see AXI4 bridge), so the
+proposer's own AXI transactions have completed under the old epoch. VC 2
+and the AXI manager are left out of the wait and drained only after CFG
+accept. The proposer's manager answers every request that the far
+subordinate sends, so under load from the far end they never settle until
+the far stack has quiesced too. The far end can drain first because the
+proposer quiesced at commit.
 
 The local drain of a set of stacks is done when, for every stack of the set:
 
@@ -1444,35 +1460,40 @@ still arrives for a stack disabled at the receiver is dropped and logged
 Drain timeout
 ~~~~~~~~~~~~~
 
-Each end times its own local drain, the proposer from CFG accept and the far
-end from CFG propose. After ``DRAIN_CFG.timeout`` clocks (65,536 after
-reset) without the drain completing, the end raises ``drain_timeout`` in
-IRQ_STATUS once. The disable stays pending and the end keeps waiting with
-``quiesce_req`` asserted. The drain completing ends the wait, also after
-``drain_timeout``, and the disable then goes on as usual (CFG accept at the
-far end, the switch at the proposer). Only a link reset or a reset ends a
-wait whose drain never completes.
+Each end times each of its waits on its own. The proposer times its wait
+before CFG propose from the start of the commit and its local drain from CFG
+accept, and the far end times its local drain from CFG propose. After
+``DRAIN_CFG.timeout`` clocks (65,536 after reset) without the wait's
+conditions holding, the end raises ``drain_timeout`` in IRQ_STATUS, once per
+wait. A proposer whose two waits both overrun therefore raises it twice. The
+disable stays pending and the end keeps waiting with ``quiesce_req``
+asserted. The conditions holding end the wait, also after ``drain_timeout``,
+and the disable then goes on as usual (CFG propose or the switch at the
+proposer, CFG accept at the far end). Only a link reset or a reset ends a
+wait whose conditions never hold.
 
 The clocks waited are compared with ``DRAIN_CFG.timeout`` in every cycle of
 the wait, with greater-or-equal, and a compare that passes raises
 ``drain_timeout`` in the next cycle. The drain is complete in the first cycle
-in which every condition listed under Stack enable and disable holds, and the
-wait ends in the cycle after. A compare in either of these two cycles raises
-nothing, so a drain that completes in the cycle the limit is reached, or in
-the cycle a lower limit arrives, raises no ``drain_timeout``. Otherwise a
-timeout written during the wait at or below the clocks already waited raises
-``drain_timeout`` in the cycle after the new value reaches the controller, and
-a timeout of 0 raises it as soon as the wait starts.
+in which every condition of the wait holds, those of step 1 under Stack
+enable and disable for the wait before CFG propose and those of the local
+drain otherwise, and the wait ends in the cycle after. A compare in either of
+these two cycles raises nothing, so a drain that completes in the cycle the
+limit is reached, or in the cycle a lower limit arrives, raises no
+``drain_timeout``. Otherwise a timeout written during the wait at or below
+the clocks already waited raises ``drain_timeout`` in the cycle after the new
+value reaches the controller, and a timeout of 0 raises it as soon as the
+wait starts.
 
 Link reset
 ~~~~~~~~~~
 
 A link reset sets the epoch to 0 and both sets of enables to all ones at each
-end. A reconfiguration in flight, a held commit, a drain in progress and a
-CFG message not yet acknowledged are dropped, and ``quiesce_req`` from the
-controller is released. Software commits again if it still wants the change.
-A CFG accept that still arrives from before the link reset matches no
-proposal and is ignored.
+end. A reconfiguration in flight, a held commit, a wait before CFG propose, a
+drain in progress and a CFG message not yet acknowledged are dropped, and
+``quiesce_req`` from the controller is released. Software commits again if it
+still wants the change. A CFG accept that still arrives from before the link
+reset matches no proposal and is ignored.
 
 Remote register access
 ~~~~~~~~~~~~~~~~~~~~~~

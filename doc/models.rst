@@ -50,7 +50,10 @@ machine. The latest run of ``make model``, at commit ``d52988b`` and a load
 average of 32 to 50, passed all three models with the state counts of the
 table, in 269 s (``agd_replay``), 233 s (``agd_reconfig``) and 66 s
 (``agd_replay_pipe``) of checking. The deliberate faults listed below for this model were run before
-the cut and not again.
+the cut and not again. The proposer's wait before CFG propose was added to
+the reconfiguration model after these runs, and the model has not been
+checked since, so its figures in the table are those of the model without
+the wait.
 
 .. list-table::
    :header-rows: 1
@@ -362,12 +365,12 @@ Normal operation:
 
 #. Software commits at an idle end. It stages its values for the next epoch
    and sends CFG propose. If the commit disables the stack, the stack is
-   quiesced at once.
+   quiesced at once and CFG propose waits for the local drain.
 #. The far end stages the values, marks its transmitter to switch at its next
    sequenced flit and sends CFG accept. If the proposal disables the stack, it
    first quiesces the stack and waits for its local drain.
-#. The proposer marks its transmitter to switch on CFG accept, after its own
-   local drain if the stack is being disabled.
+#. The proposer marks its transmitter to switch on CFG accept, after a
+   second local drain if the stack is being disabled.
 #. Each receiver applies the staged values on accepting the first flit of the
    new epoch. The staged values are retired once the end's own transmitter
    and receiver both run under them.
@@ -381,9 +384,10 @@ end is in flight and the far receive buffer holds none (every credit
 returned).
 
 Contest: when both ends have proposed, die 0 drops die 1's CFG propose (it is
-still acknowledged on the sideband). Die 1, on die 0's propose, withdraws its
-own (unstages it and removes it from its queue if not yet sent), accepts die
-0's, and sends its proposal again once it is idle.
+still acknowledged on the sideband). An end whose CFG propose still waits for
+its drain counts as proposing. Die 1, on die 0's propose, withdraws its own
+(unstages it, stops waiting and removes it from its queue if not yet sent),
+accepts die 0's, and sends its proposal again once it is idle.
 
 Reset: one adapter reset of die 1 is allowed in a run. The reset end
 returns to epoch 0 with default values, restarts its tags at 0 and sends
@@ -465,11 +469,15 @@ Decisions:
   because the HELLO that follows resets it.
 - After a link reset the configuration restarts at epoch 0 with the reset
   values at both ends. Software commits again.
-- A disable is drained at the far end before CFG accept and at the proposer
-  after CFG accept. The proposer quiesces at commit, so the far drain can
-  complete. Each transmitter switches only after its own end has drained, and
-  each receiver applies the disable only on the far end's switch flit, which
-  follows the far end's drain.
+- A disable is drained at the proposer before CFG propose, at the far end
+  before CFG accept and at the proposer again after CFG accept. The proposer
+  quiesces at commit, so the far drain can complete. Each transmitter
+  switches only after its own end has drained, and each receiver applies the
+  disable only on the far end's switch flit, which follows the far end's
+  drain. The stack sends no responses, so the model does not show the reason
+  for the wait before CFG propose (a request of the proposer answered by the
+  far end under the new epoch). The two drains of the proposer test the same
+  state here, and the model checks that the wait keeps the handshake live.
 
 Counterexample 1, pre-reset message acted on after the reset. It was found
 while either end could reset. The cut model resets die 1 only and checks the

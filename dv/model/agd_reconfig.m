@@ -56,6 +56,7 @@ type
     switch_pending: boolean;     -- transmitter switches at its next flit
     switch_acked: boolean;       -- far receiver took our first flit of tx_epoch
     proposing: boolean;          -- own CFG propose not yet accepted
+    landing: boolean;            -- own disable, CFG propose held until the local drain
     retry: boolean;              -- own proposal withdrawn, to be sent again
     own_drain: boolean;          -- own proposal disables the stack, draining after CFG accept
     far_drain: boolean;          -- far proposal disables the stack, draining before CFG accept
@@ -300,6 +301,7 @@ begin
   node[e].switch_pending := false;
   node[e].switch_acked := true;
   node[e].proposing := false;
+  node[e].landing := false;
   node[e].retry := false;
   node[e].own_drain := false;
   node[e].far_drain := false;
@@ -349,8 +351,9 @@ begin
   return cfg_enabled(node[e].tx_cfg) & !cfg_enabled(node[e].staged_cfg);
 end;
 
--- Every commit toggles the stack. A disable quiesces the stack at once and drains it after
--- CFG accept, once the far end has quiesced and drained its own side.
+-- Every commit toggles the stack. A disable quiesces the stack at once and sends CFG propose
+-- once this end's messages have landed, and drains again after CFG accept. The stack sends no
+-- responses here, so both waits look at the same state.
 procedure propose(e: end_t);
 var g: epoch_t;
     c: cfg_t;
@@ -362,8 +365,10 @@ begin
   node[e].proposing := true;
   if disabling(e) then
     node[e].quiesce := true;
+    node[e].landing := true;
+  else
+    queue_message(e, PROPOSE, g, c);
   end;
-  queue_message(e, PROPOSE, g, c);
 end;
 
 -- A sequenced flit, switching first if a switch is due
@@ -397,8 +402,9 @@ begin
       return;
     end;
     if node[e].proposing then
-      -- contest lost: withdraw, queued or already sent
+      -- contest lost: withdraw, still landing, queued or already sent
       node[e].proposing := false;
+      node[e].landing := false;
       node[e].retry := true;
       node[e].quiesce := !cfg_enabled(node[e].tx_cfg);
       undefine node[e].staged_epoch;
@@ -425,6 +431,9 @@ begin
   case ACCEPT:
     if !node[e].proposing then
       error "CFG accept without a proposal";
+    end;
+    if node[e].landing then
+      error "CFG accept before CFG propose";
     end;
     if m.epoch != node[e].staged_epoch then
       error "CFG accept for another epoch";
@@ -518,6 +527,14 @@ ruleset e: end_t do
   end;
 
   -- DRAIN
+  rule "own messages landed"
+    node[e].landing & drained(e)
+  ==>
+  begin
+    node[e].landing := false;
+    queue_message(e, PROPOSE, node[e].staged_epoch, node[e].staged_cfg);
+  end;
+
   rule "own drain done"
     node[e].own_drain & drained(e)
   ==>
