@@ -553,12 +553,13 @@ Default configuration
      - passes at seeds 1 and 2, 3,937 cycles (3,935 at seed 1 since a REMOTE access is handed over in
        the cycle APB takes it)
    * - ``repair_commit_queued``
-     - saturated both ways; B writes SHADOW_CTRL and COMMIT and logical lane 7 of A to B is cut at once, so
-       B's CFG propose is taken by the sideband just before B's link manager asks for RETRAIN, the case
+     - saturated both ways; B writes SHADOW_CTRL and COMMIT, and logical lane 7 of A to B is cut as B's CFG
+       propose frame starts after B's wait before it, so the propose holds the sideband when B's link
+       manager asks for RETRAIN, the case
        behind the worst repair of ``soak_mixed``; the repair is measured against 5,000 cycles, the
        sideband frames up to it are printed, and the commit must complete at both ends
      - repair target, design review 23
-     - passes at seed 1, 4,395 cycles (RETRAIN waits about 1,200 cycles for the propose's ACK)
+     - passes at seed 1, 4,391 cycles (RETRAIN waits about 1,200 cycles for the propose's ACK)
    * - ``review_spare_stuck_marker``
      - light traffic both ways; at a marker row of ACTIVE the PHY model holds A's first spare to B (lane 32)
        at the spare marker word A sent on it, from the cycle that word reaches B, so B sees a valid spare
@@ -580,10 +581,10 @@ Default configuration
        least one round must have the latter, and the worst repair is measured against 5,000 cycles
      - repair target, design review 54
      - fails at seed 1 (design review 54): in no round is A's request frame on A's wire when B's RETRAIN
-       arrives, because A's CFG accept and the ACK that ends it hold A's sideband until 2,392 cycles after
-       the cut, but every read set up between 480 and 2,855 cycles after the cut sends B's register response
-       ahead of B's MAP, which then waits for the response's ACK; the worst repair is 6,183 cycles with the
-       read at 2,855 (4,395 without a read); every read returns the ID and every message arrives
+       arrives, because A's CFG accept and the ACK that ends it hold A's sideband until 2,389 cycles after
+       the cut, but every read set up between 480 and 2,852 cycles after the cut sends B's register response
+       ahead of B's MAP, which then waits for the response's ACK; the worst repair is 6,181 cycles with the
+       read at 2,852 (4,391 without a read); every read returns the ID and every message arrives
    * - ``counters_saturate``
      - the valid of the last spare of A to B falls every other cycle; after 1,000 cycles B's LANE_ERR of
        that lane must read at least 400, after 1.25 times the cycles that its rate needs for 65,535 it must
@@ -689,22 +690,24 @@ Default configuration
      - design review 13, corner case stack disabled while the far end holds its credits
      - passes
    * - ``drain_timeout``
-     - as ``drain_far_buffer`` with DRAIN_CFG at 10,000 and the sink held: ``drain_timeout`` and ``irq``
-       at A between 1,184 and 3,600 cycles after DRAIN_CFG from the COMMIT write (A times its drain from
-       CFG accept, so two sideband frames come first), a log entry with code 6, no switch at A, not raised
+     - as ``drain_far_buffer`` with DRAIN_CFG at 10,000 and the sink held: A's own beats stay in B's
+       buffer, so A never sends CFG propose and B is not pending; ``drain_timeout`` and ``irq`` at A 0 to 8
+       cycles after DRAIN_CFG from the COMMIT write, a log entry with code 6, no switch at A, not raised
        a second time in 20,000 more cycles; the disable completes once the sink opens
      - drain timeout
-     - passes
+     - passes, ``irq`` 10,002 cycles after the COMMIT write
    * - ``plan_drain_timeout_ends``
      - DRAIN_CFG 5,000 at both ends and only ``drain_timeout`` enabled; A disables the stream stack while
        A's stream sink holds B's beats, so B's drain waits, and then while B's sink holds A's beats, so A's
-       drain waits; ``irq`` of the waiting end must rise between 5,000 and 5,032 cycles after the CFG
-       propose (far end) or CFG accept (proposer) it times from left the far pins, once, with one code 6
+       wait before CFG propose never ends and A sends no CFG propose; ``irq`` of the waiting end must rise
+       between 5,000 and 5,032 cycles after the CFG propose left the far pins (far end) or after the
+       COMMIT pulse (proposer), once, with one code 6
        entry stamped with the cycle counter of the cycle in which ``irq`` rose (0 in the second cycle after
        ``rst_n`` rises), the disable still pending and ``quiesce_req`` held; the other end raises and logs
        nothing
      - drain timeout at the far end and at the proposer, error log timestamp
-     - passes in both benches, ``irq`` 8 cycles after the frame plus DRAIN_CFG at each end
+     - passes in both benches, ``irq`` 8 cycles after the frame plus DRAIN_CFG at the far end and 3 after
+       the COMMIT pulse plus DRAIN_CFG at the proposer
    * - ``enable_idle_link``
      - no traffic; each stack disabled and enabled again from A; every switch at both ends' pins rides a
        sequenced empty flit; CFG_STATUS epoch follows the commits, ``switch_seq`` equals the seq of the far
@@ -1095,7 +1098,7 @@ expected at x8.
    * - ``review_repair_remote_cross``
      - as in the default bench
      - repair target, design review 54
-     - fails at seed 1 in the same way, worst 6,165 cycles with the read at 2,830 (4,379 without a read)
+     - fails at seed 1 in the same way, worst 6,165 cycles with the read at 2,827 (4,379 without a read)
    * - ``marginal_lane``
      - lane 3 at 1e-3 in ACTIVE only, otherwise as in the default bench
      - design review 16
@@ -1210,7 +1213,7 @@ expected at x8.
    * - ``drain_timeout``
      - as in the default bench, with 64 beats in the 64-entry buffer
      - drain timeout
-     - passes at seeds 1 to 4, ``irq`` 11,799 cycles after the COMMIT write at each seed
+     - passes at seeds 1 to 4, ``irq`` 10,002 cycles after the COMMIT write at each seed
    * - ``reconfig_stall``
      - as in the default bench
      - stack reconfiguration target
@@ -1314,7 +1317,8 @@ pins and ports.
      - passes in both benches: 128 and 5 (52 and 5 at x8)
    * - ``spec_quiesce_hold``
      - stream disable from A with A's ``quiesce_ack`` of the stream held low for 4,000 cycles, then
-       coherence disable from A with B's acknowledgment held; both ends must raise ``quiesce_req``, no end
+       coherence disable from A with B's acknowledgment held; A must raise ``quiesce_req``, and B only in
+       the second round, because A's CFG propose waits for A's acknowledgment; no end
        whose drain waits on the held acknowledgment may switch (B may switch in the first round) and A must
        stay pending with all stacks applied; every port of the stack takes at most one message from the
        cycle it raises ``quiesce_req``; once the acknowledgment comes both ends switch, ``quiesce_req`` stays
@@ -1400,7 +1404,8 @@ pins and ports.
      - passes in both benches
    * - ``spec_axi_quiesce``
      - AXI4 traffic both ways, no W ahead of AW; A disables the AXI4 stack with A's AXI ``quiesce_ack``
-       held low for 4,000 cycles, then again with B's held; both ends raise ``quiesce_req``, no end whose
+       held low for 4,000 cycles, then again with B's held; A raises ``quiesce_req``, and B only with B's
+       acknowledgment held, because A's CFG propose waits for A's acknowledgment; no end whose
        drain waits on the held acknowledgment switches, each subordinate takes at most one AW and one AR
        from the cycle it raised ``quiesce_req``, and once the acknowledgment comes the disable switches
        with nothing outstanding at either end
@@ -1795,7 +1800,7 @@ target in 5 runs, and each is one of the cases above:
 - a lost RETRAIN or ACK of the RETRAIN, sent again about 2,200 cycles later, in ``storm_reset`` seed 4
   (5,385 cycles) and ``storm_reconfig`` seed 8 (5,450);
 - a cut of the other direction while the repaired direction waits in ALIGN, in ``storm_reset`` seed 2
-  (6,175 cycles, with a commit's CFG propose ahead of the RETRAIN as well) and seed 6 (5,370).
+  (5,306 cycles) and seed 6 (5,370).
 
 ``link_small`` ``storm_reset`` seed 2 is in the suite and now fails, and the known-issues file gives
 its trace. The other four runs are outside the suite.
@@ -2430,13 +2435,36 @@ small builds of their benches.
    * - ``reconfig``
      - ``agd_reconfig``, ``agd_remote``, ``agd_sideband``
      - models of the flit layer, the stacks, the far register file and the link client
-     - 17 tests (1), ``under_load``, ``contest``, ``remote_basic``, ``remote_response_first`` (2)
+     - 28 tests (1), ``under_load``, ``contest``, ``remote_basic``, ``remote_response_first`` (2)
    * - ``axi_mgr``
      - ``agd_axi_mgr``
      - a memory subordinate whose data and response codes follow from the request, and a VC 2
        sink with credits
      - ``random``, ``one_id``, ``rate``, ``b_under_r_stall``, ``flush_write``, ``flush_twice``,
        ``flush_read``, ``reset`` (1); ``random`` and the ``flush_*`` tests (2 and 3)
+
+The reconfiguration bench checks the proposer's wait before CFG propose with
+seven tests. Each fails at seed 1 on the RTL without the wait and passes with
+it.
+
+- ``propose_axi_credit`` and ``propose_coh_stream_credit`` hold back the
+  credits of VC 0 and then VC 1, or of each of VCs 3 to 7 in turn, and
+  disable that VC's stack. No CFG propose may reach the far end for 3,000 cycles, and it
+  must follow within 2,000 cycles of the credit's return.
+- ``propose_skips_vc2`` holds VCs 1 and 2. CFG propose must wait for VC 1
+  only, and the proposer must not switch while VC 2 is held.
+- ``propose_wait_timeout`` holds the proposer's AXI ``quiesce_ack`` and its
+  manager busy with DRAIN_CFG at 3,000. ``drain_timeout`` must come once,
+  2,998 to 3,004 cycles after the commit, with no CFG propose, and once more
+  as long after CFG accept when the acknowledgment comes.
+- ``propose_wait_link_reset`` resets the link during the wait. Both ends
+  must be at epoch 0 with nothing pending and no ``quiesce_req``, and no CFG
+  propose may follow.
+- ``contest_waiting`` and ``contest_waiting_loses`` let both ends commit
+  while end 0 waits on a VC 0 credit. As winner it keeps waiting and the far
+  end takes its proposal afterwards. As loser it drops its AXI
+  ``quiesce_req``, takes the far proposal and commits again, waiting once
+  more.
 
 Coverage
 --------

@@ -242,8 +242,8 @@ int test_spare_stuck_marker(BenchOptions& options) {
 }
 
 // REMOTE READ ACROSS A REPAIR
-// The case of repair_commit_queued (B commits and logical lane 7 of A to B is cut at once, so B's
-// CFG propose holds the sideband when B asks for RETRAIN) with a REMOTE read of B's ID register
+// The case of repair_commit_queued (B commits and logical lane 7 of A to B is cut as B's CFG propose
+// frame starts, so it holds the sideband when B asks for RETRAIN) with a REMOTE read of B's ID register
 // from A. Each round is a fresh bench at the same seed, so everything up to the read repeats
 // exactly, and the rounds move the APB access over the repair. The case looked for has A's request
 // frame on A's wire when the RETRAIN arrives, so that A's ACK waits behind it, or B's register
@@ -285,6 +285,9 @@ void run_cross_round(BenchOptions options, CrossRound& round) {
 
   apb[1].write_ok(AGD_SHADOW_CTRL, AGD_STACK_COH | AGD_STACK_STREAM);
   apb[1].write_ok(AGD_COMMIT, 1);
+  if (!bench.run_until([&] { return !bench.sideband_tx(1); }, 20000)) {
+    bench.report().error(bench.time(), "setup: B sent no CFG propose after the COMMIT");
+  }
   cut(bench, repair);
 
   // Remote read at its offset, then the repair

@@ -381,7 +381,8 @@ void print_sideband(Bench& bench, uint64_t from, uint64_t to) {
 }
 
 // The receiving end of the cut direction commits, so its CFG propose takes the sideband a few
-// cycles before the link manager asks for it, as in the soak
+// cycles before the link manager asks for it, as in the soak. The CFG propose of a disable waits
+// until the end's own messages of the stack have landed, so the lane is cut as its frame starts.
 int test_repair_commit_queued(BenchOptions& options) {
   options.max_skew = 2;
   Bench bench(options);
@@ -395,6 +396,9 @@ int test_repair_commit_queued(BenchOptions& options) {
 
   apb[1].write_ok(AGD_SHADOW_CTRL, AGD_STACK_COH | AGD_STACK_STREAM);
   apb[1].write_ok(AGD_COMMIT, 1);
+  if (!bench.run_until([&] { return !bench.sideband_tx(1); }, 20000)) {
+    bench.report().error(bench.time(), "setup: B sent no CFG propose after the COMMIT");
+  }
   cut(bench, 0, repair);
   measure_repair(bench, 0, repair, "repair_commit_queued");
   print_sideband(bench, repair.cut_time, repair.resume_time ? repair.resume_time : bench.time());

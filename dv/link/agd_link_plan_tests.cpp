@@ -1282,13 +1282,13 @@ int test_lanes_failed_together(BenchOptions& options) {
 }
 
 // DRAIN TIMEOUT AT EACH END
-// The far end times its drain from CFG propose and the proposer from CFG accept, and each raises
-// drain_timeout once, DRAIN_CFG clocks later, while the disable stays pending. First A's stream sink
-// holds B's beats, so B cannot drain and never accepts. Then B's sink holds A's beats, so B accepts
-// at once and A cannot drain. Each end's irq has drain_timeout alone enabled and is watched every
-// cycle. The slack covers the sideband receiver, which takes the frame a few cycles after its stop
-// bit leaves the far pins, and the two cycles from the event to IRQ_STATUS. The log entry must carry
-// the cycle counter of the cycle in which irq rose.
+// The far end times its drain from CFG propose and the proposer its wait before CFG propose from
+// the commit, and each raises drain_timeout once, DRAIN_CFG clocks later, while the disable stays
+// pending. First A's stream sink holds B's beats, so B cannot drain and never accepts. Then B's sink
+// holds A's beats, so A's wait never ends and A sends no CFG propose. Each end's irq has
+// drain_timeout alone enabled and is watched every cycle. The slack covers the sideband receiver,
+// which takes the frame a few cycles after its stop bit leaves the far pins, and the two cycles from
+// the event to IRQ_STATUS. The log entry must carry the cycle counter of the cycle in which irq rose.
 constexpr uint32_t kDrainTimeout = 5000;
 constexpr uint64_t kDrainSlack = 32;
 
@@ -1355,24 +1355,29 @@ int test_drain_timeout_ends(BenchOptions& options) {
     uint32_t mask = kStackAxi | kStackCoh;
     tracker.expect_commit(mask);
     apb[0].write_ok(AGD_SHADOW_CTRL, mask);
-    apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
+    ApbResult commit = apb[0].write(AGD_COMMIT, AGD_COMMIT_GO);
     bench.run_until([&] { return rise[waiting] != 0; }, 3 * kDrainTimeout);
     bench.run(kDrainSlack);
 
-    // The waiting end starts from the frame it times from
-    std::vector<SbFrame> frames = log.of(waiting == 1 ? 0 : 1, waiting == 1 ? kSbCfgPropose : kSbCfgAccept);
-    size_t before = waiting == 1 ? proposals : accepts;
-    uint64_t start = frames.size() > before ? frames[before].finish : 0;
-    std::printf("%s: CFG %s ended in cycle %llu, irq rose in cycles %llu and %llu (%llu and %llu times), %lld after "
-                "the frame plus DRAIN_CFG\n", name, waiting == 1 ? "propose" : "accept",
+    // The far end starts from the CFG propose frame, the proposer from the commit pulse, which is
+    // high in the cycle PREADY is sampled
+    std::vector<SbFrame> frames = log.of(0, kSbCfgPropose);
+    uint64_t start = 0;
+    if (waiting == 0) {
+      start = commit.ok() ? commit.end : 0;
+    } else if (frames.size() > proposals) {
+      start = frames[proposals].finish;
+    }
+    std::printf("%s: %s in cycle %llu, irq rose in cycles %llu and %llu (%llu and %llu times), %lld after "
+                "it plus DRAIN_CFG\n", name, waiting == 1 ? "CFG propose ended" : "commit",
                 static_cast<unsigned long long>(start), static_cast<unsigned long long>(rise[0]),
                 static_cast<unsigned long long>(rise[1]), static_cast<unsigned long long>(rises[0]),
                 static_cast<unsigned long long>(rises[1]),
                 static_cast<long long>(rise[waiting]) - static_cast<long long>(start + kDrainTimeout));
     if (!start || !rise[waiting] || rise[waiting] < start + kDrainTimeout ||
         rise[waiting] > start + kDrainTimeout + kDrainSlack) {
-      bench.report().error(bench.time(), "%s: drain_timeout raised in cycle %llu (%llu times), the frame it times from "
-                           "ended in cycle %llu and DRAIN_CFG is %u", name,
+      bench.report().error(bench.time(), "%s: drain_timeout raised in cycle %llu (%llu times), its wait started in "
+                           "cycle %llu and DRAIN_CFG is %u", name,
                            static_cast<unsigned long long>(rise[waiting]),
                            static_cast<unsigned long long>(rises[waiting]), static_cast<unsigned long long>(start),
                            kDrainTimeout);
@@ -1390,6 +1395,9 @@ int test_drain_timeout_ends(BenchOptions& options) {
     }
     if (waiting == 1 && log.of(1, kSbCfgAccept).size() != accepts) {
       bench.report().error(bench.time(), "far end: B sent CFG accept before its drain");
+    }
+    if (waiting == 0 && log.of(0, kSbCfgPropose).size() != proposals) {
+      bench.report().error(bench.time(), "proposer: A sent CFG propose with its beats in B's buffer");
     }
     CfgStatus status = CfgStatus::decode(apb[waiting].read_ok(AGD_CFG_STATUS));
     if (!status.pending || tracker.switches(waiting) != switches || !(bench.quiesce_req(waiting) & kStackStream)) {

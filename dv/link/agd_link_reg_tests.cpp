@@ -759,13 +759,17 @@ int test_drain_timeout(BenchOptions& options) {
   std::printf("drain timeout interrupt %s %llu cycles after the COMMIT write\n", raised ? "raised" : "not raised",
               static_cast<unsigned long long>(after));
 
-  // The proposer times its drain from CFG accept, so CFG propose and CFG accept cross the sideband first
-  if (raised && (after < timeout + kTwoFrames || after > timeout + kSixSlots)) {
+  // The proposer's own beats stay in the far buffer, so it never sends CFG propose. It times that
+  // wait from the commit, and the interrupt follows a few cycles after the event.
+  if (raised && (after < timeout || after > timeout + 8)) {
     bench.report().error(bench.time(), "drain timeout raised %llu cycles after the commit, DRAIN_CFG %u",
                          static_cast<unsigned long long>(after), timeout);
   }
   uint32_t irq_status = apb[0].read_ok(reg::kIrqStatus);
   CfgStatus status = cfg_status(apb[0]);
+  if (cfg_status(apb[1]).pending) {
+    bench.report().error(bench.time(), "end 1 pending, so end 0 sent CFG propose with its beats in the far buffer");
+  }
   if (!raised || !(irq_status & kIrqDrainTimeout)) {
     bench.report().error(bench.time(), "no drain timeout interrupt (IRQ_STATUS 0x%02x)", irq_status);
   }

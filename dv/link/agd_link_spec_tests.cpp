@@ -313,7 +313,8 @@ int test_lost_flits(BenchOptions& options) {
 // QUIESCE HANDSHAKE
 // A disable waits for quiesce_ack of the stack at each end that drains. While the test holds the
 // acknowledgment back no end may switch, and a port takes nothing after the cycle it raised
-// quiesce_req except the message already waiting then.
+// quiesce_req except the message already waiting then. The proposer sends CFG propose only after its
+// own acknowledgment, so while A holds it back B has not raised quiesce_req.
 struct QuiesceWatch {
   std::array<uint64_t, kEnds> rise{};
   std::array<std::array<uint64_t, kPortVcs>, kEnds> at_rise{};
@@ -387,9 +388,11 @@ int test_quiesce_hold(BenchOptions& options) {
                 static_cast<unsigned long long>(watch.rise[0]), static_cast<unsigned long long>(watch.rise[1]), holder,
                 static_cast<unsigned long long>(tracker.switches(0) - before),
                 static_cast<unsigned long long>(tracker.switches(1) - before), proposer_pending, enables);
-    if (!watch.rise[0] || !watch.rise[1]) {
-      bench.report().error(bench.time(), "round %d: quiesce_req of stack %d not raised at %s", round, stack,
-                           !watch.rise[0] ? "A, the proposer" : "B, the far end");
+    bool far_asked = holder == 1;
+    if (!watch.rise[0] || (watch.rise[1] != 0) != far_asked) {
+      bench.report().error(bench.time(), "round %d: quiesce_req of stack %d raised at A in cycle %llu and at B in cycle "
+                           "%llu, B expected %s", round, stack, static_cast<unsigned long long>(watch.rise[0]),
+                           static_cast<unsigned long long>(watch.rise[1]), far_asked ? "raised" : "low");
     }
     if (tracker.switches(holder) != before || (holder == 1 && tracker.switches(0) != before)) {
       bench.report().error(bench.time(), "round %d: switched while end %d held quiesce_ack low", round, holder);
@@ -407,6 +410,7 @@ int test_quiesce_hold(BenchOptions& options) {
       bench.report().error(bench.time(), "round %d: no switch once quiesce_ack was given", round);
       return bench.finish("spec_quiesce_hold");
     }
+    if (!watch.rise[1]) bench.report().error(bench.time(), "round %d: B switched without raising quiesce_req", round);
     for (int end = 0; end < kEnds; end++) {
       uint32_t applied = apb[end].read_ok(AGD_CTRL) & AGD_CTRL_STACK_ENABLE_MASK;
       if (applied != mask) bench.report().error(bench.time(), "end %d stack_enable %x, expected %x", end, applied, mask);
@@ -1654,7 +1658,8 @@ int test_reset_outputs(BenchOptions& options) {
 // The AXI disable waits for quiesce_ack at each end as well. The subordinate closes AW and AR in the
 // cycle it raises quiesce_req, and only the AW and AR waiting then are still taken (no W beat runs
 // ahead of its AW here, so no other AW is owed). No end whose drain waits on the held
-// acknowledgment switches, and once it comes the disable completes with nothing outstanding.
+// acknowledgment switches, and once it comes the disable completes with nothing outstanding. While A
+// holds its acknowledgment it sends no CFG propose, so B has not raised quiesce_req.
 int test_axi_quiesce(BenchOptions& options) {
   Bench bench(options);
   ApbPair apb(bench);
@@ -1710,7 +1715,11 @@ int test_axi_quiesce(BenchOptions& options) {
                 static_cast<unsigned long long>(rise[1]), holder,
                 static_cast<unsigned long long>(tracker.switches(0) - before),
                 static_cast<unsigned long long>(tracker.switches(1) - before), pending);
-    if (!rise[0] || !rise[1]) bench.report().error(bench.time(), "round %d: AXI quiesce_req not raised at both ends", holder);
+    if (!rise[0] || (rise[1] != 0) != (holder == 1)) {
+      bench.report().error(bench.time(), "round %d: AXI quiesce_req raised at A in cycle %llu and at B in cycle %llu, B "
+                           "expected %s", holder, static_cast<unsigned long long>(rise[0]),
+                           static_cast<unsigned long long>(rise[1]), holder == 1 ? "raised" : "low");
+    }
     if (tracker.switches(holder) != before || (holder == 1 && tracker.switches(0) != before) || !pending) {
       bench.report().error(bench.time(), "round %d: switched while end %d held quiesce_ack low", holder, holder);
     }
@@ -1723,6 +1732,7 @@ int test_axi_quiesce(BenchOptions& options) {
       bench.report().error(bench.time(), "round %d: the AXI disable did not switch once quiesce_ack was given", holder);
       return bench.finish("spec_axi_quiesce");
     }
+    if (!rise[1]) bench.report().error(bench.time(), "round %d: B switched without raising AXI quiesce_req", holder);
     check_taken(holder, "stack disabled");
     for (int end = 0; end < kEnds; end++) {
       int outstanding = axi.driver(end).outstanding(kWrite) + axi.driver(end).outstanding(kRead);

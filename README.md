@@ -283,10 +283,10 @@ Five are listed at present, none of them a lost, duplicated or reordered message
   map, and the repair takes 3,195 cycles.
 - `link:review_repair_remote_cross` and `link_small:review_repair_remote_cross`: a REMOTE read
   that meets a repair with a queued COMMIT delays the MAP behind the register response, and the
-  repair takes up to 6,183 cycles against the 5,000-cycle target (design review 54, not fixed,
+  repair takes up to 6,181 cycles against the 5,000-cycle target (design review 54, not fixed,
   because the sideband has one message in flight).
 - `link_small:storm_reset:2`: a retrain of the other direction as the repaired receiver aligns
-  gives 6,175 cycles (see the storm repairs below).
+  gives 5,306 cycles (see the storm repairs below).
 
 Weaknesses known without a failing test:
 
@@ -307,7 +307,7 @@ Weaknesses known without a failing test:
   the reset ends, a lost RETRAIN, ACK or MAP frame gives at least 5,008 cycles, and a retrain of the
   other direction that starts as the repaired receiver aligns gives about 5,650. A lane cut during
   the bring-up after a reset is in the same position as a reset. `link_small:storm_reset:2` fails in
-  the suite on the third case (6,175 cycles). Outside the suite seeds, `storm_reset` seed 5 fails on
+  the suite on the third case (5,306 cycles). Outside the suite seeds, `storm_reset` seed 5 fails on
   a reset (7,844 cycles after it) and `storm_reconfig` seed 8 on a lost MAP (5,404 cycles), and in
   the small bench five of the 16 runs at seeds 1 to 8 fail on these cases. The worst repair at the
   suite seeds of the default bench is 4,753 cycles (`storm_reconfig` seed 3). A width change or a
@@ -343,7 +343,7 @@ Weaknesses known without a failing test:
   before it was asked for, because a message once taken is never pre-empted. The arbiter already
   grants the link manager first among waiting clients. The worst repair measured is a RETRAIN
   behind the CFG propose of a COMMIT at the receiving end of the cut direction, which
-  `repair_commit_queued` reproduces (4,395 cycles against the 5,000-cycle target). Design review
+  `repair_commit_queued` reproduces (4,391 cycles against the 5,000-cycle target). Design review
   23 gives what was tried and what would help.
 - After a link reset the AXI subordinate can hold AWREADY low a few cycles past the last SLVERR
   completion: in `axi_sub:flush` at seed 1 the third reset's last SLVERR completion was in cycle
