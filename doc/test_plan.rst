@@ -1755,7 +1755,9 @@ now.
 
 The worst repair by the new measure is 4,829 cycles (``storm_reconfig`` seed 4) in every run except
 two that miss the target, ``storm_reset`` at seed 5 with 7,844 cycles and ``storm_reconfig`` at
-seed 8 with 5,404. In the suite seeds the worst is 4,753 cycles (``storm_reconfig`` seed 3). Of the
+seed 8 with 5,404. These runs predate the proposer's wait before CFG propose, which moves the
+commits of the storms. With the wait, the worst repair at the suite seeds is 4,919 cycles
+(``storm_reconfig`` seed 1), and the other seeds have not been run again. Of the
 20 exemptions only the reset at seed 5 and the lost MAP at seed 8 covered a repair over the target.
 The others were not needed, because those repairs meet 5,000 cycles from the cut or from their
 restart.

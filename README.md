@@ -310,7 +310,7 @@ Weaknesses known without a failing test:
   the suite on the third case (5,306 cycles). Outside the suite seeds, `storm_reset` seed 5 fails on
   a reset (7,844 cycles after it) and `storm_reconfig` seed 8 on a lost MAP (5,404 cycles), and in
   the small bench five of the 16 runs at seeds 1 to 8 fail on these cases. The worst repair at the
-  suite seeds of the default bench is 4,753 cycles (`storm_reconfig` seed 3). A width change or a
+  suite seeds of the default bench is 4,919 cycles (`storm_reconfig` seed 1). A width change or a
   lane disable restarts the clock even while the direction already trains, which the specification
   leaves open.
 - `agd_packer_alloc` in the small configuration keeps only 69.5 ps of setup at WC after
