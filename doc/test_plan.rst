@@ -40,7 +40,7 @@ as bench ``link_small``.
      - per lane and direction: channel delay, skew, slip, cut, stuck-at, bit errors and their record; sideband delay, bit flips and frame drops
    * - Drivers
      - ``agd_link_bench.*``
-     - four coherence VCs and the stream at both ends, random gaps and backpressure, saturating mode, APB
+     - four coherence VCs and the stream at both ends, random gaps and backpressure, saturating mode, APB, a reset of one end for a set number of cycles from a set cycle
    * - AXI4
      - ``agd_link_axi.*``
      - a manager driver on each subordinate, a memory behind each manager, a shadow of each memory, the AXI scoreboard and the AXI messages at the transmit pins
@@ -990,6 +990,30 @@ Default configuration
      - passes at seeds 1 and 2: the requests cross, and each wire carries the own register read, the ACK of
        the far read, the own register response about 1,200 cycles after the read, and the ACK of the far
        response
+   * - ``hazard_sideband_reset_cut``
+     - A writes B's WRR through the window and is reset for 3 to 11 cycles inside the register write frame on
+       its ``sb_tx``: at message bit 43 with 0x853B657D under each of the 16 tags, at every message and CRC
+       bit with 0x853B657D, and at every third bit with 0x6A3FC2B9; B's WRR holds a known value before each
+       write and must still hold it once the link is up again, because a cut frame ends in the idle wire and
+       its stop bit reads 1; a write that is not cut must land
+     - frame cut by a reset of its sender
+     - fails in both benches: at bit 43 under tag 1 B writes 0xFFFB657D (111 other cuts change nothing)
+   * - ``hazard_sideband_reset_map``
+     - A retrains from software and is reset inside its MAP frame, within the mask, so every bit from the cut
+       on reads 1; 16 rounds, each under the next tag; every marker row at B's pins must carry a map that A
+       sent in a whole MAP frame
+     - MAP cut by a reset of its sender
+     - fails in both benches: under tag 4, B takes the all-ones MAP and sends marker rows of map x8 epoch 15
+       mask 0xff until A's HELLO
+   * - ``hazard_reset_far_frame``
+     - a quiet reset of A measures the bring-up from A's HELLO to link up; then A reads B's FAST_CAP
+       through the window and is reset for 3 to 12 cycles from 330 to 420 cycles after the start bit of B's
+       register response on A's ``sb_rx``, 14 rounds; A must send one HELLO with ``just_reset``, no earlier
+       than one slot after it leaves reset and than 592 cycles of idle wire after B's frame, acknowledge B's
+       HELLO, and be up within two slots of that HELLO time plus the quiet figure
+     - reset while a far frame arrives
+     - fails in both benches: A's HELLO leaves 156 to 248 cycles before its receiver can be in step; one
+       HELLO, and the link up as fast as after a quiet reset
 
 ``poison``, ``poison_retrain``, ``stack_toggle``, ``repair_min_timer``,
 ``width_change_marker_error``, ``axi_linkdown_retrain`` and
@@ -1267,6 +1291,9 @@ The five ``review_*`` tests run in both benches as in the default bench. They
 pass in the small bench at seed 1 with the same sideband timing, and the two
 directions are ACTIVE again 4,872 cycles after the command with a RETRAIN frame
 lost and 2,604 cycles after it with none.
+
+The three ``hazard_*`` tests also run in both benches as in the default bench,
+and they fail there at seed 1 in the same way.
 
 Specification checks
 ~~~~~~~~~~~~~~~~~~~~

@@ -105,6 +105,16 @@ Bench::~Bench() {
 
 // RUNNING
 void Bench::step() {
+  for (int end = 0; end < kEnds; end++) {
+    Pulse& pulse = pulse_[end];
+    if (pulse.cycles == 0) continue;
+    if (time_ == pulse.at) set_reset(end, true);
+    if (time_ == pulse.at + pulse.cycles) {
+      set_reset(end, false);
+      pulse.cycles = 0;
+    }
+  }
+
   dut_->clk = 0;
   drive_phy();
   drive_ports();
@@ -240,6 +250,15 @@ void Bench::reset_both(int cycles) {
     axi_->reset(end, false, true);
     in_reset_[end] = false;
   }
+}
+
+void Bench::reset_pulse(int end, uint64_t at, uint64_t cycles) {
+  if (cycles == 0 || at < time_) {
+    report_.error(time_, "setup: reset pulse of end %d for %llu cycles from cycle %llu", end,
+                  static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(at));
+    return;
+  }
+  pulse_[end] = {at, cycles};
 }
 
 void Bench::release(int end) {
@@ -609,6 +628,8 @@ uint32_t Bench::axi_readies(int end) const { return dut_->axi_ready[end]; }
 uint32_t Bench::quiesce_req(int end) const { return dut_->quiesce_req[end]; }
 
 uint8_t Bench::sideband_tx(int end) const { return dut_->sb_tx[end] & 1u; }
+
+uint8_t Bench::sideband_rx(int end) const { return dut_->sb_rx[end] & 1u; }
 
 uint64_t Bench::tx_lane_enable(int end) const { return dut_->phy_tx_lane_en[end]; }
 

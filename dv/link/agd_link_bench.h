@@ -102,6 +102,8 @@ class Bench {
 
   void set_reset(int end, bool asserted);
   void reset_both(int cycles);
+  void reset_pulse(int end, uint64_t at, uint64_t cycles);  // rst_n low in cycles at to at + cycles - 1
+  bool pulse_pending(int end) const { return pulse_[end].cycles != 0; }
   uint64_t time() const { return time_; }
 
   // TRAFFIC
@@ -140,6 +142,7 @@ class Bench {
   uint32_t axi_readies(int end) const;  // sub AW, W, AR, then mgr B, R
   uint32_t quiesce_req(int end) const;
   uint8_t sideband_tx(int end) const;
+  uint8_t sideband_rx(int end) const;  // the value driven in cycle time() - 1
   uint64_t tx_lane_enable(int end) const;
   uint64_t tx_valid(int end) const;
   bool loopback(int end) const;
@@ -197,6 +200,11 @@ class Bench {
   std::array<bool, kEnds> ready_seen_{};
   std::array<bool, kEnds> released_{};  // left reset, first cycle not yet sampled
   std::array<uint64_t, kEnds> released_at_{};
+  struct Pulse {
+    uint64_t at = 0;
+    uint64_t cycles = 0;
+  };
+  std::array<Pulse, kEnds> pulse_{};
   std::vector<FirstAccess> first_access_;
   uint64_t resets_released_ = 0;
   std::array<uint32_t, kEnds> quiesce_delay_{};

@@ -31,6 +31,7 @@ LINK_TESTS += retrain_command_x32 retrain_command_x16 retrain_command_x8 retrain
 LINK_TESTS += review_retrain_cross review_retrain_cross_lost_a review_retrain_cross_clean review_remote_ack_lost \
   review_remote_cross
 LINK_TESTS += review_spare_stuck_marker review_repair_remote_cross
+LINK_TESTS += hazard_sideband_reset_cut hazard_sideband_reset_map hazard_reset_far_frame
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3
 TESTS += link:bringup:5
@@ -65,6 +66,7 @@ LINK_SMALL_TESTS += repair_min_timer degrade_marker_error axi_linkdown_retrain a
 LINK_SMALL_TESTS += review_retrain_cross review_retrain_cross_lost_a review_retrain_cross_clean review_remote_ack_lost \
   review_remote_cross
 LINK_SMALL_TESTS += review_spare_stuck_marker review_repair_remote_cross
+LINK_SMALL_TESTS += hazard_sideband_reset_cut hazard_sideband_reset_map hazard_reset_far_frame
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 TESTS += $(foreach seed,2 3 4 5 6 7 8,link_small:latency_x8:$(seed))
@@ -87,6 +89,7 @@ LINK_CPP += dv/link/agd_link_plan_tests.cpp
 LINK_CPP += dv/link/agd_link_storm_tests.cpp
 LINK_CPP += dv/link/agd_link_review_tests.cpp
 LINK_CPP += dv/link/agd_link_budget_tests.cpp
+LINK_CPP += dv/link/agd_link_sideband_tests.cpp
 LINK_HEADERS := $(wildcard dv/link/*.h) sw/agd_regs.h
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
