@@ -1006,7 +1006,7 @@ Default configuration
      - fails in both benches: under tag 4, B takes the all-ones MAP and sends marker rows of map x8 epoch 15
        mask 0xff until A's HELLO
    * - ``hazard_reset_far_frame``
-     - a quiet reset of A measures the bring-up from A's HELLO to link up; then A reads B's FAST_CAP
+     - a quiet reset of A measures the bring-up from A's HELLO to link up; then A reads B's FAST_CAP or ID
        through the window and is reset for 3 to 12 cycles from 330 to 420 cycles after the start bit of B's
        register response on A's ``sb_rx``, 14 rounds; A must send one HELLO with ``just_reset``, no earlier
        than one slot after it leaves reset and than 592 cycles of idle wire after B's frame, acknowledge B's

@@ -412,8 +412,8 @@ int test_sideband_reset_map(BenchOptions& options) {
 }
 
 // TESTS: RESET DURING A FAR FRAME
-// R is reset while the far register response to its remote read is on its sb_rx, between 330 and
-// 420 cycles after the start bit, for 3 to 12 cycles. R sends HELLO once it has left reset (two
+// R is reset while the far register response to its remote read of FAST_CAP or ID is on its
+// sb_rx, between 330 and 420 cycles after the start bit, for 3 to 12 cycles. R sends HELLO once it has left reset (two
 // edges after rst_n rises) and the wire has idled one slot, and once its receiver has seen the
 // wire high for a whole frame after the far frame ends, whichever is later. From that HELLO the
 // bring-up takes the same steps as after a reset with a quiet sideband, which the test measures
@@ -496,7 +496,7 @@ int test_reset_far_frame(BenchOptions& options) {
     if (!settle(bench, watch)) break;
     cutter.arm(true, kTypeRegResponse, 0, plan.offset, plan.cycles);
     apb[kRequester].set_limit(ApbPort::kRemoteLimit);
-    apb[kRequester].start(kRemoteBase + AGD_FAST_CAP, false);
+    apb[kRequester].start(kRemoteBase + (round % 2 ? AGD_ID : AGD_FAST_CAP), false);
     bool cut = wait_cut(bench, cutter, 10000, "register response");
     apb[kRequester].set_limit(ApbPort::kLocalLimit);
     if (!cut) break;
