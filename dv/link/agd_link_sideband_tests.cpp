@@ -141,10 +141,9 @@ class FrameWatch {
 };
 
 // RESET INSIDE A FRAME
-// Pulls rst_n of one end low `phase` clocks into bit `bit` of the next matching frame on the
-// chosen pin of that end. A frame type can be matched only from frame bit 5 on, once it is sampled.
-// An APB access still open at that end is dropped when the reset starts, otherwise the end would
-// take it again after reset.
+// Pulls R's rst_n low `phase` clocks into bit `bit` of the next matching frame on its sb_tx or
+// sb_rx. A type can be matched only once frame bit 4 has been sampled. R's open APB access is
+// dropped when the reset starts, otherwise R would take it again after reset.
 class FrameCutter {
  public:
   FrameCutter(Bench& bench, FrameWatch& watch, ApbPort& port) : bench_(bench), watch_(watch), port_(port) {
