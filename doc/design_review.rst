@@ -23,7 +23,9 @@ from a count of spare marker words in the PRBS patterns of the spares,
 finding 45 from the storm tests at the top, and findings 46 to 55 from a
 review of the specification changes of findings 40 to 45. Of findings 46 to
 55, findings 47, 50 and 53 changed the RTL, the others the specification
-only, and finding 54 is left open.
+only, and finding 54 is left open. Findings 56 to 61 came from tests at the
+top of two adapters back to back and finding 62 from a lint run of the 8-lane
+top.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -1018,3 +1020,104 @@ The last column names the test or run that covers each finding.
      - ``axi_sub:tag_return`` covers the handshake case (passes, not rerun
        here). No test of the suite measures the cycle after a discard or after
        a link reset.
+
+   * - 56
+     - FAST_CAP is written with 0 at both ends, and snoops and responses are
+       offered every cycle. The fast path serves VCs 4 and 5 only while the
+       count is below the cap, and they have no place in the ring, so no slot
+       of either is ever packed. The port takes 4 or 5 messages of each, then
+       holds ``snp_ready`` and ``rsp_ready`` low for good.
+     - high (hang)
+     - A cap of 0 counts as 1, as a weight of 0 already does. The allocator
+       stores 1 when 0 is written (Arbitration, FAST_CAP row).
+     - ``packer:fast_cap_zero`` and ``packer:fast_cap_zero_small``,
+       ``link:hazard_fast_cap_zero`` and ``link_small:hazard_fast_cap_zero``
+   * - 57
+     - End P disables the AXI stack while one of its lanes is cut and its
+       subordinate has just taken a read. The read's flit waits in P's replay
+       buffer for the retrain. F takes CFG propose, finds its own drain
+       complete because its manager has nothing from P yet, accepts and
+       switches. The read then reaches F's manager, and its R beats travel in
+       flits of the epoch that disables the stack and are dropped at P. P's
+       drain never completes and both ends stay pending until a link reset.
+       A write loses its B the same way.
+     - high (lost response, hang)
+     - The proposer sends CFG propose only once every message that the ports
+       of the disabled stacks took has reached the far port: the quiesce
+       handshake done, the queues of VCs 0 and 1 (AXI), 3 to 6 (coherence)
+       and 7 (stream) empty and all their credits back. VC 2 and the manager
+       are left to the drain after CFG accept. The far drain then waits for
+       the responses, which travel under the old epoch. The wait is timed
+       like a drain and takes part in the contest of both ends committing
+       (Stack enable and disable, Drain timeout, Both ends committing).
+     - ``reconfig:propose_axi_credit``, ``reconfig:propose_coh_stream_credit``,
+       ``reconfig:propose_skips_vc2``, ``reconfig:propose_wait_timeout``,
+       ``reconfig:propose_wait_link_reset``, ``reconfig:contest_waiting``,
+       ``reconfig:contest_waiting_loses``, ``hazard_axi_disable_read`` and
+       ``hazard_axi_disable_write`` in both link benches. The Murphi
+       reconfiguration model has the new rule but no responses, so it cannot
+       show the fault.
+   * - 58
+     - End R is reset while its REMOTE write of 0x853B657D to the far WRR is
+       on ``sb_tx``, at message bit 43. The far receiver reads the first 43
+       bits followed by ones through the CRC and the stop bit. The CRC-8 of
+       that message is 0xFF, so the frame is good and the far end writes
+       0xFFFB657D. About one write in eight has such a cut point, and any
+       message type can be hit, a MAP with an all-ones payload among them.
+     - high (acts on a message never sent)
+     - The stop bit is 0, so a tail of ones never forms a good frame. A frame
+       cancelled by a link reset ends with a stop bit of 1 (Sideband).
+     - ``sideband:cut_frame``, ``hazard_sideband_reset_cut`` and
+       ``hazard_sideband_reset_map`` in both link benches
+   * - 59
+     - A lane gets 13 errors in the counting window of the PRBS test with a
+       threshold of 4. The map leaves it out, as it should, but the counts
+       are cleared one cycle after the direction enters ACTIVE, and in that
+       cycle the lane is over its threshold, so it is marked failed with an
+       interrupt and a code-7 entry, and stays out after a clean retrain.
+       Any burst in the PRBS test of a retrain retires a lane or spare.
+     - medium (lane lost until software clears it)
+     - The lane counts count only in the PRBS test and in ACTIVE, and start
+       from 0 in both, so only errors counted in ACTIVE can mark a lane (Map
+       change, repair and retrain).
+     - ``link_mgr:prbs_count_active`` and ``link_mgr_small:prbs_count_active``,
+       ``hazard_prbs_burst`` in both link benches
+   * - 60
+     - The receive direction of end Y enters LINK_DOWN with cause 2, software
+       clears IRQ_STATUS, and then Y's sideband fails, so its transmit
+       direction enters LINK_DOWN with cause 3. The event was the rising edge
+       of the OR of both directions, so the second one sets no interrupt and
+       writes no log entry.
+     - medium (event lost)
+     - The link manager signals each direction entering LINK_DOWN with the
+       cause it entered with, and the log keeps a waiting flag per direction
+       (Interrupts, Error log).
+     - ``link_mgr:down_each``, ``link_mgr:down_both``, ``regs:down_events``
+       and their small-configuration runs, ``hazard_second_down`` in both
+       link benches
+   * - 61
+     - End R is reset for 3 to 12 cycles while a far frame is on its
+       ``sb_rx``, 330 to 420 cycles after its start bit. R hunted for a start
+       bit from the first cycle after reset, so a falling edge inside the far
+       frame started a frame, and the receiver could stay busy past the start
+       bits of the far frames that follow at the minimum spacing.
+     - medium (bring-up delayed by a sideband timeout)
+     - After reset the receiver takes no start bit until ``sb_rx`` has been
+       high for 592 consecutive cycles, which no frame with a 0 stop bit
+       contains, and the first frame waits for that as well as for the first
+       slot (Sideband, Framing and timing).
+     - ``sideband:reset_in_frame`` and ``sideband:in_step`` (fail on the
+       earlier RTL), ``hazard_reset_far_frame`` in both link benches. The
+       link test did not see the repeated HELLO on the earlier RTL, because
+       R's HELLO reached the far end before its response was due again, and
+       it failed there only on the cycle of the first frame.
+   * - 62
+     - ``make lint`` and ``make elab`` read the default top alone. slang stops
+       on the 8-lane top (the build of the layouts and the gate-level tests)
+       with "sequence can never be matched" on an assertion of the allocator
+       whose condition is a constant 0 in that configuration.
+     - low (check not run)
+     - Both lint tools and elaboration read both shipped tops. The assertion
+       is built only where its condition can hold, and the 8-beat build keeps
+       its own start-hold check.
+     - ``make lint elab``
