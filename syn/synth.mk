@@ -58,7 +58,7 @@ PNR_INSTANCE ?=
 PNR_UNITS ?= agd_reconfig agd_remote agd_sideband agd_link_mgr agd_packer_queue:vc0 \
   agd_unpacker_asm:vc0 agd_packer_xbar agd_unpacker_asm:vc1 agd_unpacker_asm:vc2 agd_crc_gen \
   agd_crc_chk agd_unpacker_rxbuf:vc0 agd_packer_alloc agd_str_port agd_coh_port agd_credit \
-  agd_lane_dist agd_unpacker_rxbuf:vc1 agd_regs agd_unpacker_route agd_packer_queue:vc1 \
+  agd_lane_dist agd_unpacker_rxbuf:vc1 agd_regs agd_status agd_unpacker_route agd_packer_queue:vc1 \
   agd_replay agd_axi_mgr agd_axi_sub agd_deskew
 # Commit of the RTL that is laid out
 PNR_COMMIT := $(shell git rev-parse --short HEAD 2>/dev/null)$(if $(shell git status \
