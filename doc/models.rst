@@ -47,13 +47,15 @@ passed all three models. Its checkers took 201 s (``agd_replay``), 143 s
 409 s, of which the translation and compilation of the three checkers took
 about 200 s. The reconfiguration model has not been timed on an idle
 machine. The latest run of ``make model``, at commit ``d52988b`` and a load
-average of 32 to 50, passed all three models with the state counts of the
-table, in 269 s (``agd_replay``), 233 s (``agd_reconfig``) and 66 s
-(``agd_replay_pipe``) of checking. The deliberate faults listed below for this model were run before
-the cut and not again. The proposer's wait before CFG propose was added to
-the reconfiguration model after these runs, and the model has not been
-checked since, so its figures in the table are those of the model without
-the wait.
+average of 32 to 50, passed all three models, the replay models with the
+state counts of the table, in 269 s (``agd_replay``), 233 s (``agd_reconfig``) and 66 s
+(``agd_replay_pipe``) of checking. The deliberate faults listed below for
+this model were run before the cut and not again. The proposer's wait before CFG propose was added to
+the reconfiguration model after these runs. A run of ``make model`` with the
+wait, at commit ``b297bb0`` and a load average of about 9, passed all three
+models in 32 s (``agd_replay``), 26 s (``agd_reconfig``, 1,404,871 states
+and 6,998,354 rules fired) and 9 s (``agd_replay_pipe``) of checking.
+The table gives the reconfiguration model with the wait.
 
 .. list-table::
    :header-rows: 1
@@ -69,9 +71,9 @@ the wait.
      - 24 to 52 s at load 7 to 17, 201 s at load 36 to 40
      - no error, liveness holds
    * - ``agd_reconfig``
-     - 1,503,671
-     - 7,469,026
-     - 143 to 167 s at load 34 to 41
+     - 1,404,871
+     - 6,998,354
+     - 26 s at load 9
      - no error, liveness holds
    * - ``agd_replay_pipe``
      - 540,620

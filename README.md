@@ -255,16 +255,18 @@ points of the test plan is hit, so CI runs it with `COVERAGE_STRICT=1`. The two 
 to LINK_DOWN and the arc from ACTIVE to ALIGN at the transmitter were dropped as unreachable,
 and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks (last run at commit `d52988b`), among
 them an unbounded proof that every beat leaving the replay buffer is the one written for its
-seq, across the seq wrap. The Murphi models pass `make model` (last run at `d52988b`; the models read no RTL), the
-reconfiguration model in 143 to 233 s after it was cut down, on a loaded machine. The mutant table has 80 rows. 71 are run by `make mutants` and must be
-killed by their test, 7 are proved equivalent by `dv/mutants/prove.sh`, and two are waived with
+seq, across the seq wrap. The Murphi models pass `make model` (last run at `b297bb0`; the models read no RTL), the
+reconfiguration model in 26 s with the proposer's wait before CFG propose. The mutant table has
+78 rows. 69 are run by `make mutants` and must be killed by their test, 7 are proved equivalent by `dv/mutants/prove.sh`, and two are waived with
 a reason. Of the 7, eqy proves m43 (76 s in `make mutants`) and m40 (290 s in `make mutants`), and the other five still rest on their SymbiYosys miters (m57, m65,
 m74, m88) or Yosys equivalence script (m61). The row of m57 gives the eqy result, and the
 other four have not been tried with eqy to the end. Every unit has rows, and every module with logic has at least one, except the two
 synchronizers (`agd_sync`, `agd_rst_sync`), the two RAM wrappers and the few assignments of
 `agd_replay` and `agd_adapter`. `agd_skid` has one row, because none of the fault operators
-reaches its data lines, and 16 other modules have one row each (`agd_coh_port`, `agd_crc_chk`,
-`agd_lane_dist` and `agd_status` among them). 38 of the 80 rows are in control logic.
+reaches its data lines, and 18 other modules have one row each (`agd_coh_port`, `agd_crc_chk`,
+`agd_lane_dist`, `agd_link_mgr`, `agd_regs_log` and `agd_status` among them). 36 of the 78 rows are in control logic. Rows
+m32, m66 and m67 left the table when their lines were changed or removed, and `agd_status` then got m90
+from `dv/mutants/draw.py --modules agd_status`, which found no control line in it.
 
 ## Not yet built
 
