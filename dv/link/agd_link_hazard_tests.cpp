@@ -61,16 +61,6 @@ std::vector<uint32_t> of_code(const std::vector<uint32_t>& words, uint32_t code)
   return found;
 }
 
-std::string hex_list(const std::vector<uint32_t>& words) {
-  std::string list;
-  for (uint32_t word : words) {
-    char text[16];
-    std::snprintf(text, sizeof text, " %08x", word);
-    list += text;
-  }
-  return list.empty() ? " nothing" : list;
-}
-
 // LANE MAPS
 uint64_t lowest_mask(const std::vector<int>& excluded) {
   uint64_t mask = 0;

@@ -110,16 +110,6 @@ uint32_t log_word(uint32_t code, uint32_t lane, uint32_t detail) {
   return code | (lane << AGD_ERRLOG_LANE_SHIFT) | (detail << AGD_ERRLOG_DETAIL_SHIFT);
 }
 
-std::string hex_list(const std::vector<uint32_t>& words) {
-  std::string list;
-  for (uint32_t word : words) {
-    char text[16];
-    std::snprintf(text, sizeof text, " %08x", word);
-    list += text;
-  }
-  return list.empty() ? " nothing" : list;
-}
-
 // Expects exactly the entries given, in any order
 void check_log(Bench& bench, int end, const std::vector<uint32_t>& words, std::vector<uint32_t> expected,
                const char* when) {

@@ -251,6 +251,16 @@ CfgStatus CfgStatus::decode(uint32_t value) {
 }
 
 // STACK TRACKER
+std::string hex_list(const std::vector<uint32_t>& words) {
+  std::string list;
+  for (uint32_t word : words) {
+    char text[16];
+    std::snprintf(text, sizeof text, " %08x", word);
+    list += text;
+  }
+  return list.empty() ? " nothing" : list;
+}
+
 int stack_of_vc(int vc) {
   if (vc <= kVcAxiRsp) return 0;
   if (vc <= kVcCohData) return 1;

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <string>
 #include <vector>
 
 #include "agd_link_bench.h"
@@ -185,6 +186,9 @@ class StackTracker {
 };
 
 int stack_of_vc(int vc);
+
+// Register words for a report line, " nothing" when empty
+std::string hex_list(const std::vector<uint32_t>& words);
 
 // DELIVERY GAPS
 // Longest run of cycles in which a stack delivered nothing at one end's receive ports
