@@ -1698,17 +1698,21 @@ of the RTL the unit was laid out from. Slack is in ps at the slow (WC) and
 fast (BC) corners, and the cell count includes tap, filler and hold buffer
 cells.
 
-The rows of ``agd_reconfig``, ``agd_packer_queue`` (vc0) and ``agd_link_mgr``
-were laid out with inputs launched for hold at the earliest sink of the unit
-(see Constraints), on the RTL of ``a7f762f`` (``b7deae9`` changes only the
-flow). The row of ``agd_regs`` has the same RTL and the earlier hold launch at
-45 ps. The rows of ``agd_str_port`` and of ``dc9ea48`` were laid out with the
-I/O clocks and the 45 ps launch. ``agd_str_port`` has the RTL of the main
-line at ``36fee1e`` (its commit ``d68130b`` adds only flow changes). Every
-other row was laid out before the I/O clocks, with the port delays referred
-to ``core_clock`` and no latency, and has not been run again. The rows of
-``agd_reconfig`` and ``agd_link_mgr`` predate the drain timeout fix and the
-map-compare change of those units.
+The rows of ``agd_packer_alloc``, ``agd_link_mgr``, ``agd_regs``,
+``agd_sideband`` and ``agd_reconfig`` were laid out on the final RTL of each
+unit, with the inputs launched for hold at the earliest sink of the unit (see
+Constraints) and hold repaired with the 10 ps margin, and none of them took a
+hold buffer. The rows of ``agd_packer_queue`` (vc0), ``agd_coh_port`` and
+``agd_unpacker_rxbuf`` (vc1) have the same hold launch. The row of
+``agd_str_port`` was laid out with the I/O clocks and the 45 ps launch, on the
+RTL of the main line at ``36fee1e`` (its commit ``d68130b`` adds only flow
+changes). Every other row was laid out before the I/O clocks, with the port
+delays referred to ``core_clock`` and no latency, and has not been run again.
+
+``agd_link_mgr`` keeps 605.3 ps of setup at WC, down from 1110.5 ps on the RTL
+of ``a7f762f``. Its lane error counts are now held at 0 outside the PRBS test
+and ACTIVE by one term decoded from the state registers, which fans out to
+every count flop.
 
 .. list-table::
    :header-rows: 1
@@ -1722,13 +1726,13 @@ map-compare change of those units.
      - Area (um²)
      - RTL commit
    * - ``agd_reconfig``
-     - 1376.7 / 1416.1
-     - 58.2 / 6.7
+     - 1376.7 / 1416.2
+     - 51.8 / 8.9
      - 0
      - 0
-     - 2,285
-     - 105.3
-     - ``a7f762f``
+     - 2,607
+     - 117.8
+     - ``6fb5ff3``
    * - ``agd_remote``
      - 1512.0 / 1794.3
      - 11.8 / 28.5
@@ -1738,21 +1742,21 @@ map-compare change of those units.
      - 251.0
      - ``c595b98``
    * - ``agd_sideband``
-     - 1278.3 / 1389.2
-     - 11.1 / 24.2
+     - 1130.6 / 1319.6
+     - 36.3 / 22.6
      - 0
      - 0
-     - 6,818
-     - 379.9
-     - ``e6a0725``
+     - 7,055
+     - 385.5
+     - ``cfff579``
    * - ``agd_link_mgr``
-     - 1110.5 / 1302.8
-     - 32.2 / 27.6
+     - 605.3 / 1061.8
+     - 32.9 / 27.4
      - 0
      - 0
-     - 9,908
-     - 488.7
-     - ``b7deae9``
+     - 10,021
+     - 489.8
+     - ``2fa2de4``
    * - ``agd_packer_queue`` (vc0)
      - 1205.0 / 1401.4
      - 24.6 / 33.3
@@ -1818,13 +1822,13 @@ map-compare change of those units.
      - 737.3
      - ``76efb1e``
    * - ``agd_packer_alloc``
-     - 69.5 / 821.3
-     - 21.8 / 34.2
+     - 49.5 / 803.8
+     - 30.1 / 35.1
      - 0
      - 0
-     - 20,825
-     - 989.4
-     - ``dc9ea48``
+     - 20,415
+     - 972.1
+     - ``75af8f1``
    * - ``agd_unpacker_asm`` (vc1)
      - 1056.2 / 1551.3
      - 23.5 / 22.2
@@ -1858,13 +1862,13 @@ map-compare change of those units.
      - 1,641.8
      - ``d68130b``
    * - ``agd_regs``
-     - 964.3 / 1225.8
-     - 25.3 / 31.4
+     - 975.9 / 1234.5
+     - 29.5 / 31.8
      - 0
      - 0
-     - 29,491
-     - 1,820.8
-     - ``a7f762f``
+     - 28,690
+     - 1,688.7
+     - ``2fa2de4``
    * - ``agd_unpacker_rxbuf`` (vc1)
      - 1202.2 / 1397.4
      - 32.9 / 3.0
@@ -1884,11 +1888,11 @@ map-compare change of those units.
 
 ``agd_packer_alloc`` missed setup at WC by 15.3 ps after routing on the RTL of
 ``e6a0725``. With the small build's requests selected from registers (see the
-packer paragraphs above) it meets setup with 69.5 ps left. The worst path now
-runs from the ``credit_avail`` port through the credit compare and the fill to
-the ``plan_ends`` port (21 cells), so it sees both 500 ps port budgets. No
-register path comes closer than 491.2 ps. Hold repair at CTS inserted 79
-buffers for 66 endpoints.
+packer paragraphs above) it met setup with 69.5 ps left on the RTL of
+``dc9ea48``, and on its final RTL it keeps 49.5 ps. The worst path runs from
+the ``credit_avail`` port through the credit compare and the fill to the
+``plan_ends`` port, so it sees both 500 ps port budgets. No path that ends
+at a register comes closer than 543.1 ps, and no hold buffer was inserted.
 
 The stream port routed cleanly on its pin-sized die with pins on every second
 track. Its 2,513 pins, 7,372 cells after synthesis and a die of 5,684 um²
@@ -1963,9 +1967,9 @@ their hold buffers would no longer be inserted.
   buffer. Its global routing took 51 minutes and its detailed routing
   2 hours 4 minutes at up to 11.1 GB on the shared machine, so it was not
   run again with the hold margin.
-- The 12 rows laid out before the I/O clocks were not run again, and the rows
-  of ``agd_lane_dist``, ``agd_remote``, ``agd_packer_alloc`` and
-  ``agd_packer_xbar`` predate the last RTL changes of those units.
+- The 11 rows laid out before the I/O clocks were not run again, and the rows
+  of ``agd_lane_dist``, ``agd_remote`` and ``agd_packer_xbar`` predate the
+  last RTL changes of those units.
 
 Five units stopped in earlier runs, and the flow settings above came from
 them:

@@ -210,10 +210,10 @@ are the units that finished, each from the RTL of the commit named, and the timi
 
 | unit | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC violations | cells | area (µm²) | RTL commit |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `agd_reconfig` | 1376.7 / 1416.1 | 58.2 / 6.7 | 0 | 0 | 2,285 | 105.3 | `a7f762f` |
+| `agd_reconfig` | 1376.7 / 1416.2 | 51.8 / 8.9 | 0 | 0 | 2,607 | 117.8 | `6fb5ff3` |
 | `agd_remote` | 1512.0 / 1794.3 | 11.8 / 28.5 | 0 | 0 | 4,377 | 251.0 | `c595b98` |
-| `agd_sideband` | 1278.3 / 1389.2 | 11.1 / 24.2 | 0 | 0 | 6,818 | 379.9 | `e6a0725` |
-| `agd_link_mgr` | 1110.5 / 1302.8 | 32.2 / 27.6 | 0 | 0 | 9,908 | 488.7 | `b7deae9` |
+| `agd_sideband` | 1130.6 / 1319.6 | 36.3 / 22.6 | 0 | 0 | 7,055 | 385.5 | `cfff579` |
+| `agd_link_mgr` | 605.3 / 1061.8 | 32.9 / 27.4 | 0 | 0 | 10,021 | 489.8 | `2fa2de4` |
 | `agd_packer_queue` vc0 | 1205.0 / 1401.4 | 24.6 / 33.3 | 0 | 0 | 7,389 | 413.5 | `a7f762f` |
 | `agd_unpacker_asm` vc0 | 1663.3 / 1850.1 | 17.1 / 35.0 | 0 | 0 | 2,320 | 145.6 | `c595b98` |
 | `agd_unpacker_rxbuf` vc0 | 1341.9 / 1428.8 | 19.1 / 12.0 | 0 | 0 | 8,597 | 890.9 | `c595b98` |
@@ -222,31 +222,32 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | `agd_crc_chk` | 1373.9 / 1721.1 | 24.0 / 23.2 | 0 | 0 | 15,590 | 908.7 | `09bf656` |
 | `agd_credit` | 704.4 / 1410.4 | 16.1 / 16.0 | 0 | 0 | 18,286 | 901.2 | `76efb1e` |
 | `agd_packer_xbar` | 728.4 / 1386.5 | 7.7 / 29.9 | 0 | 0 | 16,295 | 737.3 | `76efb1e` |
-| `agd_packer_alloc` | 69.5 / 821.3 | 21.8 / 34.2 | 0 | 0 | 20,825 | 989.4 | `dc9ea48` |
+| `agd_packer_alloc` | 49.5 / 803.8 | 30.1 / 35.1 | 0 | 0 | 20,415 | 972.1 | `75af8f1` |
 | `agd_unpacker_asm` vc1 | 1056.2 / 1551.3 | 23.5 / 22.2 | 0 | 0 | 14,961 | 935.9 | `09bf656` |
 | `agd_unpacker_asm` vc2 | 1233.0 / 1625.6 | 21.5 / 22.7 | 0 | 0 | 15,335 | 942.8 | `76efb1e` |
 | `agd_lane_dist` | 879.7 / 1217.3 | 13.5 / 15.5 | 0 | 0 | 24,741 | 1,435.1 | `e6a0725` |
 | `agd_str_port` | 1131.5 / 1333.5 | 32.1 / 45.1 | 0 | 0 | 35,015 | 1,641.8 | `d68130b` |
-| `agd_regs` | 964.3 / 1225.8 | 25.3 / 31.4 | 0 | 0 | 29,491 | 1,820.8 | `a7f762f` |
+| `agd_regs` | 975.9 / 1234.5 | 29.5 / 31.8 | 0 | 0 | 28,690 | 1,688.7 | `2fa2de4` |
 | `agd_unpacker_rxbuf` vc1 | 1202.2 / 1397.4 | 32.9 / 3.0 | 0 | 0 | 45,788 | 4,045.1 | `4b9b434` |
 | `agd_coh_port` | 1218.0 / 1324.3 | 27.7 / 31.0 | 0 | 0 | 61,582 | 2,403.3 | `7809db8` |
 
-`agd_packer_alloc` meets setup at WC with 69.5 ps left on the RTL of `dc9ea48`, which selects
-the small build's requests from registers, on a path from the `credit_avail` port to the
-`plan_ends` port. `agd_reconfig`, `agd_packer_queue` vc0 and `agd_link_mgr` were laid out with
-the inputs launched for hold at the earliest sink of the unit's own tree, at each corner (see
-the timing note), and need no hold buffer there. `agd_regs` took 1,968 hold buffers with the
-earlier launch at 45 ps. `agd_coh_port` was laid out again with its clock pin placed alone (its
-first run kept 2 DRC violations next to the clock pin), and `agd_unpacker_rxbuf` vc1 with hold
-repaired to a 10 ps margin (its first run missed hold at BC by 1.9 ps). Five entries of the unit
-list have no clean layout. `agd_replay` was routed to the end with no DRC violation and misses
-hold at WC by 4.8 ps, and it was not run again with the margin. `agd_deskew`,
+`agd_packer_alloc`, `agd_link_mgr`, `agd_regs`, `agd_sideband` and `agd_reconfig` were laid out
+again on the final RTL of each, with the inputs launched for hold at the earliest sink of the
+unit's own tree at each corner (see the timing note), and none of them needed a hold buffer.
+`agd_packer_alloc` keeps 49.5 ps of setup at WC on its path from the `credit_avail` port to the
+`plan_ends` port, which sees both 500 ps port budgets. `agd_link_mgr` went from 1110.5 ps to
+605.3 ps at WC, because its lane counts are now held at 0 by a term decoded from the state
+registers, which drives every count flop. `agd_coh_port` was laid out with its clock pin placed
+alone (its first run kept 2 DRC violations next to the clock pin), and `agd_unpacker_rxbuf` vc1
+with hold repaired to a 10 ps margin (its first run missed hold at BC by 1.9 ps). Five entries of
+the unit list have no clean layout. `agd_replay` was routed to the end with no DRC violation and
+misses hold at WC by 4.8 ps, and it was not run again with the margin. `agd_deskew`,
 `agd_packer_queue` vc1, `agd_axi_mgr` and `agd_axi_sub` stopped earlier, with the old hold
-launch. The timing note gives how far each got and its best figure. The rows of `agd_reconfig`,
-`agd_link_mgr`, `agd_lane_dist`, `agd_remote`, `agd_packer_alloc` and `agd_packer_xbar` predate
-the last RTL changes of those units. Twelve rows predate the I/O clocks, all but those of
-`agd_str_port`, `agd_packer_alloc`, `agd_reconfig`, `agd_packer_queue` vc0, `agd_link_mgr`,
-`agd_regs`, `agd_unpacker_rxbuf` vc1 and `agd_coh_port`.
+launch. The timing note gives how far each got and its best figure. The rows of `agd_lane_dist`,
+`agd_remote` and `agd_packer_xbar` predate the last RTL changes of those units. Eleven rows
+predate the I/O clocks, all but those of `agd_str_port`, `agd_packer_alloc`, `agd_reconfig`,
+`agd_sideband`, `agd_packer_queue` vc0, `agd_link_mgr`, `agd_regs`, `agd_unpacker_rxbuf` vc1 and
+`agd_coh_port`.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.7% of the line points and 99.2% of the branch points of the RTL over the passing
@@ -273,13 +274,13 @@ from `dv/mutants/draw.py --modules agd_status`, which found no control line in i
 - A clean layout of five entries of the unit list. `agd_replay` was routed to the end and misses
   hold at WC by 4.8 ps. `agd_deskew`, `agd_packer_queue` vc1, `agd_axi_mgr` and `agd_axi_sub`
   were each started at least twice and stopped for memory, for time or for a placement failure.
-  The timing note gives how far each got. Twelve older rows have not been laid out again with
+  The timing note gives how far each got. Eleven older rows have not been laid out again with
   the I/O clocks.
 - Placed and routed timing of the whole top. The units are laid out one by one, and the default
   top is timed before placement only (`make synth-hier`).
 - `make synth SYN_CFG=small`, `make gate-x` and `make gate-link` on the final RTL. The small top
   was last synthesized, and passed `make gate-x`, at `d52988b`, before the fixes of design review
-  47, 50 and 53, and `make gate-link` last passed on the netlist of `dc9ea48`.
+  47, 50, 53 and 56 to 61, and `make gate-link` last passed on the netlist of `dc9ea48`.
 - `make synth-hier` on the final RTL. Its last full run is at `c5d67ab`, and a run at `d52988b`
   was stopped after two of its fifteen units, when memory ran short beside three layouts.
 
@@ -389,10 +390,10 @@ Weaknesses known without a failing test:
   a balanced top, the setup check of an input is optimistic by up to its unit's latest sink less
   90 ps (62.9 ps in `agd_packer_queue` vc0 at WC), and the hold check of an output enforces
   the 50 ps minimum delay only for a flop clocked at 45 ps. The timing note has the figures.
-- Only `agd_reconfig`, `agd_packer_queue` vc0, `agd_link_mgr`, `agd_coh_port`,
-  `agd_unpacker_rxbuf` vc1 and `agd_replay` have been laid out with the new hold launch of the
-  inputs (the queue, the link manager and the coherence port took no hold buffer, the five-slot
-  receive buffer 998 with the 10 ps margin against 7,343 with the fixed 45 ps). `agd_str_port`,
+- Only `agd_reconfig`, `agd_sideband`, `agd_link_mgr`, `agd_regs`, `agd_packer_alloc`,
+  `agd_packer_queue` vc0, `agd_coh_port`, `agd_unpacker_rxbuf` vc1 and `agd_replay` have been
+  laid out with the new hold launch of the inputs (all but the last two took no hold buffer, the
+  five-slot receive buffer 998 with the 10 ps margin against 7,343 with the fixed 45 ps). `agd_str_port`,
   `agd_axi_mgr` and `agd_deskew`, whose hold buffers were counted in the thousands, have not been
   laid out again.
 - The fake memory macros are simulated only in the gate-level tests, because the RTL benches
