@@ -803,9 +803,10 @@ Default configuration
    * - ``storm_reset``
      - ``storm_reconfig`` with a reset of one adapter for 20 to 60 cycles among the events
      - the same across link resets
-     - passes at seeds 1 to 4 and 6 to 8 (1 to 3 in ``make test``) with repairs timed as in Storms; the worst
-       repair is 4,549 cycles (seed 2); fails at seed 5 on a reset during a repair (7,844 cycles from the reset,
-       see Storms); seeds 9 and 10 passed under the old exemptions and were not run again
+     - in ``make test`` passes at seeds 1 and 3 and fails at seed 2 on a reset during a repair (9,157
+       cycles from the reset, in the known-issues file); before the sideband and drain changes of design
+       review 57, 58 and 61 it passed at seeds 1 to 4 and 6 to 8 and failed at seed 5 on the same case
+       (7,844 cycles, see Storms), and those runs were not made again
    * - ``storm_align_retrain``
      - saturated both ways; the lane carrying logical lane 2 of A to B cut (valid low), and CMD.retrain at A
        20 cycles after A's pins show the repaired map in ALIGN, before B's ready reaches A (A's STATUS must
@@ -1215,8 +1216,9 @@ expected at x8.
      - invariants 1 to 3 under overlapping reconfigurations
      - with repairs timed as in Storms, at seeds 1 to 8 (1 and 2 in ``make test``): ``storm_reconfig`` passes
        at seeds 1 to 7 and ``storm_reset`` at seeds 1, 5, 7 and 8, and the worst repair of those runs is 4,212
-       cycles (``storm_reconfig`` seed 4); ``storm_reset`` at seed 2 is in the known-issues file, and it and
-       the other failing runs miss the repair target on the cases of Storms
+       cycles (``storm_reconfig`` seed 4), and the failing runs miss the repair target on the cases of
+       Storms; these runs predate the sideband and drain changes of design review 57, 58 and 61, after
+       which the suite's seeds 1 and 2 of both tests pass
    * - ``down_sideband_reset``, ``down_sideband_train``, ``down_sideband_retrain``, ``down_reset_in_retrain``,
        ``down_reset_in_align``, ``lane_disable_in_align``
      - as in the default bench; the lane disabled in ALIGN is replaced by the one spare
@@ -1872,8 +1874,11 @@ target in 5 runs, and each is one of the cases above:
 - a cut of the other direction while the repaired direction waits in ALIGN, in ``storm_reset`` seed 2
   (5,306 cycles) and seed 6 (5,370).
 
-``link_small`` ``storm_reset`` seed 2 is in the suite and now fails, and the known-issues file gives
-its trace. The other four runs are outside the suite.
+These runs predate the sideband and drain changes of design review 57, 58 and 61. After them
+``link_small`` ``storm_reset`` seed 2 passes (4,390 cycles at worst), and ``link`` ``storm_reset`` seed 2
+fails on a reset of one end 3,117 cycles after a cut (9,157 cycles from the reset). The reset end's
+receiver is in step only 592 idle cycles after the far end's frame, so its HELLO meets the far end's
+retransmission of a MAP, and the known-issues file gives the trace.
 
 We do not check LANE_ERR of unharmed lanes in a window in which their direction retrained, and print
 their sum instead. Over seeds 1 to 10 it was 69 to 2,565 per run in the default bench and at most 61
@@ -2193,9 +2198,9 @@ directions in TRAIN and ALIGN (``sw_retrain_rx_align``,
 Map change, repair and retrain. All three failed at seed 1 in both benches
 before the fix of finding 45 of the design review, and pass with it, as do
 the directed storm tests and the storm tests at every seed of the suite under
-the old repair exemptions. With repairs timed as in Storms, ``link_small``
-``storm_reset`` at seed 2 misses the repair target on a cut of the other
-direction and is in the known-issues file.
+the old repair exemptions. With repairs timed as in Storms, ``link``
+``storm_reset`` at seed 2 misses the repair target on a reset during a repair
+and is in the known-issues file.
 
 Findings 46 to 55 of the design review added unit tests:
 ``sw_retrain_cross_lost`` and ``sw_retrain_far_align`` in both link manager

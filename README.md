@@ -297,8 +297,8 @@ Five are listed at present, none of them a lost, duplicated or reordered message
   that meets a repair with a queued COMMIT delays the MAP behind the register response, and the
   repair takes up to 6,181 cycles against the 5,000-cycle target (design review 54, not fixed,
   because the sideband has one message in flight).
-- `link_small:storm_reset:2`: a retrain of the other direction as the repaired receiver aligns
-  gives 5,306 cycles (see the storm repairs below).
+- `link:storm_reset:2`: a reset of one end during a repair gives 9,157 cycles from the reset (see
+  the storm repairs below).
 
 Weaknesses known without a failing test:
 
@@ -318,17 +318,19 @@ Weaknesses known without a failing test:
   5,000 cycles. A reset of one end while a lane is cut needs at least 6,184 cycles of bring-up after
   the reset ends, a lost RETRAIN, ACK or MAP frame gives at least 5,008 cycles, and a retrain of the
   other direction that starts as the repaired receiver aligns gives about 5,650. A lane cut during
-  the bring-up after a reset is in the same position as a reset. `link_small:storm_reset:2` fails in
-  the suite on the third case (5,306 cycles). Outside the suite seeds, `storm_reset` seed 5 fails on
+  the bring-up after a reset is in the same position as a reset, and an end reset while its far end
+  sends waits for 592 idle cycles on its sideband before its HELLO. `link:storm_reset:2` fails in
+  the suite on the first case (9,157 cycles from the reset). Outside the suite seeds, in runs made
+  before the sideband and drain changes of design review 57, 58 and 61, `storm_reset` seed 5 fails on
   a reset (7,844 cycles after it) and `storm_reconfig` seed 8 on a lost MAP (5,404 cycles), and in
-  the small bench five of the 16 runs at seeds 1 to 8 fail on these cases. The worst repair at the
-  suite seeds of the default bench is 4,919 cycles (`storm_reconfig` seed 1). A width change or a
+  the small bench five of the 16 runs at seeds 1 to 8 fail on these cases. The worst repair of the
+  passing suite seeds of the default bench is 4,919 cycles (`storm_reconfig` seed 1). A width change or a
   lane disable restarts the clock even while the direction already trains, which the specification
   leaves open.
-- `agd_packer_alloc` in the small configuration keeps only 69.5 ps of setup at WC after
-  routing (`make pnr PNR_TOP=agd_packer_alloc`, RTL of `dc9ea48`, before the 8-beat rules of the
-  packer, which were not laid out), on a port-to-port path from `credit_avail`
-  through the credit compare and the fill to `plan_ends` that sees both 500 ps port budgets.
+- `agd_packer_alloc` in the small configuration keeps only 49.5 ps of setup at WC after
+  routing (`make pnr PNR_TOP=agd_packer_alloc`, RTL of `75af8f1`), on a port-to-port path from
+  `credit_avail` through the credit compare and the fill to `plan_ends` that sees both 500 ps
+  port budgets.
 - `agd_packer_alloc` at the default configuration, synthesized alone, has only 12.6 ps of setup
   slack before placement (`make synth-unit UNIT=agd_packer_alloc SYN_CORES=2`, and the same again
   with `SYN_CORES=1`), on the path from the `push` port through the fill to the `plan_ends` port,
