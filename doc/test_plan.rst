@@ -1001,14 +1001,15 @@ Default configuration
        write and must still hold it once the link is up again, because a cut frame ends in the idle wire and
        its stop bit reads 1; a write that is not cut must land
      - frame cut by a reset of its sender
-     - fails in both benches: at bit 43 under tag 1 B writes 0xFFFB657D (111 other cuts change nothing)
+     - passes in both benches; on the RTL before design review 58 it failed in both: at bit 43 under tag 1
+       B wrote 0xFFFB657D (111 other cuts changed nothing)
    * - ``hazard_sideband_reset_map``
      - A retrains from software and is reset inside its MAP frame, within the mask, so every bit from the cut
        on reads 1; 16 rounds, each under the next tag; every marker row at B's pins must carry a map that A
        sent in a whole MAP frame
      - MAP cut by a reset of its sender
-     - fails in both benches: under tag 4, B takes the all-ones MAP and sends marker rows of map x8 epoch 15
-       mask 0xff until A's HELLO
+     - passes in both benches; on the RTL before design review 58 it failed in both: under tag 4, B took the
+       all-ones MAP and sent marker rows of map x8 epoch 15 mask 0xff until A's HELLO
    * - ``hazard_reset_far_frame``
      - a quiet reset of A measures the bring-up from A's HELLO to link up; then A reads B's FAST_CAP or ID
        through the window and is reset for 3 to 12 cycles from 330 to 420 cycles after the start bit of B's
@@ -1016,8 +1017,9 @@ Default configuration
        than one slot after it leaves reset and than 592 cycles of idle wire after B's frame, acknowledge B's
        HELLO, and be up within two slots of that HELLO time plus the quiet figure
      - reset while a far frame arrives
-     - fails in both benches: A's HELLO leaves 156 to 248 cycles before its receiver can be in step; one
-       HELLO, and the link up as fast as after a quiet reset
+     - passes in both benches; on the RTL before design review 61 it failed in both, only on the cycle of the
+       HELLO, which left 156 to 248 cycles before the receiver could be in step (one HELLO, and the link up
+       as fast as after a quiet reset, so the bench did not reproduce a repeated HELLO)
 
 ``poison``, ``poison_retrain``, ``stack_toggle``, ``repair_min_timer``,
 ``width_change_marker_error``, ``axi_linkdown_retrain`` and
@@ -1297,8 +1299,8 @@ pass in the small bench at seed 1 with the same sideband timing, and the two
 directions are ACTIVE again 4,872 cycles after the command with a RETRAIN frame
 lost and 2,604 cycles after it with none.
 
-The three ``hazard_*`` tests also run in both benches as in the default bench,
-and they fail there at seed 1 in the same way.
+The three ``hazard_*`` tests also run in the small bench as in the default
+bench, and they pass there at seed 1.
 
 Specification checks
 ~~~~~~~~~~~~~~~~~~~~
@@ -1447,8 +1449,9 @@ pins and ports.
        4,000 more; B (both ends in the second phase) must receive at least 62 snoops and 62 responses with no
        wait over 1,000 cycles for either, and no new flit may carry more than one snoop or response slot
      - Arbitration, a fast-path cap of 0
-     - fails in both benches on the RTL before the mend: A's snoop and response ports take 6 and 7 messages
-       (2 and 5 at x8) after the write, then stay low, and VCs 4 and 5 deliver nothing in either phase
+     - passes in both benches; fails in both on the RTL before design review 56: A's snoop and response
+       ports take 6 and 7 messages (2 and 5 at x8) after the write, then stay low, and VCs 4 and 5 deliver
+       nothing in either phase
    * - ``hazard_axi_disable_read``, ``hazard_axi_disable_write``
      - A writes DRAIN_CFG 20,000 and SHADOW_CTRL 6; lane 5 of A to B is cut, A's subordinate takes one INCR
        read (or write) of four 64-byte beats, and COMMIT follows 20, 50 and 80 cycles after the handshake,
@@ -1457,8 +1460,8 @@ pins and ports.
        with ``pending`` clear and stack_enable 6, with no ``drain_timeout``, ``disabled_drop`` or code 2 or
        6 entry, and ``link_up`` high
      - Stack enable and disable, a request waiting for replay
-     - fail in both benches on the RTL before the mend: A's CFG propose starts 3 cycles after COMMIT, B
-       switches at once, and the four R beats (or the B) are dropped at A with code 2 entries; A logs code
+     - pass in both benches; fail in both on the RTL before design review 57: A's CFG propose starts 3
+       cycles after COMMIT, B switches at once, and the four R beats (or the B) are dropped at A with code 2 entries; A logs code
        6 and both ends stay pending with stack_enable 7 at A and 6 at B
    * - ``hazard_prbs_burst``
      - B's TRAIN_CFG written right after reset with ``lane_threshold`` 4 and ``prbs_clocks`` 512; in the first
@@ -1469,7 +1472,8 @@ pins and ports.
        must show no LANE_FAILED bit, no ``lane_failed`` and no code 7 entry; after a clean CMD ``retrain`` at
        B the map is the lowest lanes again, still with no failed mark
      - Bring-up step 2, failed marks counted from ACTIVE
-     - fails in both benches on the RTL before the mend: B counts 26 and 2 errors, marks lane 5 (lane 2)
+     - passes in both benches; fails in both on the RTL before design review 59: B counts 26 and 2 errors,
+       marks lane 5 (lane 2)
        failed with ``lane_failed`` and a code 7 entry at link up, and the lane stays out after the retrain
    * - ``hazard_second_down``
      - A to B cut to 7 lanes, so B's receive direction enters LINK_DOWN with cause 2; IRQ_STATUS cleared at B,
@@ -1477,10 +1481,11 @@ pins and ports.
        read started at B; the read must end with PSLVERR, B must read both directions in LINK_DOWN with
        ``down_cause`` 2, ``link_down`` set again and one new code 3 entry with ``detail`` 3
      - Interrupts, Error log, a second direction entering LINK_DOWN
-     - fails in both benches on the RTL before the mend: B's transmit direction enters LINK_DOWN, but
-       IRQ_STATUS reads 0 and no entry is written
+     - passes in both benches; fails in both on the RTL before design review 60: B's transmit direction
+       enters LINK_DOWN, but IRQ_STATUS reads 0 and no entry is written
 
-The ``hazard_*`` tests are in ``agd_link_hazard_tests.cpp``.
+The ``hazard_*`` tests of this table are in ``agd_link_hazard_tests.cpp``, and
+the three sideband ones above in ``agd_link_sideband_tests.cpp``.
 
 Marginal lane
 ~~~~~~~~~~~~~
