@@ -143,8 +143,8 @@ address written in the same cycle. The Yosys wrappers around the netlist (`agd_g
 All figures come from the link testbench (two adapters through the PHY model) and are printed
 by `make test`, one `MEASURE` line each, at seed 1. The first rows are at the default
 configuration (bench `link`), the last rows at the 8-lane configuration that `make pnr` builds
-(bench `link_small`). Every row of the default configuration was run again at commit `d52988b`
-and gave the figure shown. The 8-lane rows were not run again.
+(bench `link_small`). Every row was read from one run of `make test` (run by `.ci/run`) on the
+RTL and benches of commit `b297bb0`.
 
 | figure | target | measured | condition |
 | --- | --- | --- | --- |
@@ -160,11 +160,11 @@ and gave the figure shown. The 8-lane rows were not run again.
 | repair, lane cut during a replay | at most 5,000 cycles | 3,218 | `cut_during_replay` |
 | repair, lane cut right after a COMMIT | at most 5,000 cycles | 3,335 | `repair_after_commit` |
 | repair, lane cut during remote register reads | at most 5,000 cycles | 3,935 | `repair_remote_burst` |
-| repair, lane cut as the receiving end's COMMIT is queued | at most 5,000 cycles | 4,395 | `repair_commit_queued` |
+| repair, lane cut as the receiving end's COMMIT is queued | at most 5,000 cycles | 4,391 | `repair_commit_queued` |
 | repair, lane cut under a poisoned flit | at most 5,000 cycles | 3,196 | `poison_lane_cut` |
 | stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | `reconfig_stall`, coherence and stream saturated, no AXI traffic |
-| stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
-| worst repair in the soak test | at most 5,000 cycles | 3,372 | `soak_mixed`, events under full load and 1e-7 |
+| stack reconfiguration stall, AXI saturated too | at most 64 cycles | 0 | `reconfig_stall_axi` |
+| worst repair in the soak test | at most 5,000 cycles | 3,276 | `soak_mixed`, events under full load and 1e-7 |
 | AXI transactions outstanding at once | 64 reads and 64 writes | 64 and 64 | `axi_outstanding` |
 | 8 lanes: stream latency, x8 | at most 40 cycles | 38 (36 to 40 over seeds 1 to 8) | `latency_x8`, zero delay, zero skew |
 | 8 lanes: first stream beat after link up or a reset | at most 40 cycles | 35 | `credit_start` |
@@ -172,7 +172,7 @@ and gave the figure shown. The 8-lane rows were not run again.
 | 8 lanes: payload, all stacks saturated (AXI included), no errors | none stated | 93.703% A to B, 93.705% B to A | `payload_axi_x8`, 200-cycle round trip |
 | 8 lanes: stack reconfiguration stall of the other stacks | at most 64 cycles | 20 | `reconfig_stall`, the stream while the coherence stack is disabled |
 | 8 lanes: stack reconfiguration stall, AXI saturated too | at most 64 cycles | 1 | `reconfig_stall_axi` |
-| 8 lanes: worst repair in the soak test | at most 5,000 cycles | 4,373 | `soak_mixed` |
+| 8 lanes: worst repair in the soak test | at most 5,000 cycles | 3,253 | `soak_mixed` |
 
 A repair figure is counted from the cycle the lane is cut to the arrival at the far adapter's PHY
 receive pins of the first sequenced flit striped without the cut lane. A stall figure is the
