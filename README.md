@@ -228,11 +228,13 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | `agd_lane_dist` | 879.7 / 1217.3 | 13.5 / 15.5 | 0 | 0 | 24,741 | 1,435.1 | `e6a0725` |
 | `agd_str_port` | 1131.5 / 1333.5 | 32.1 / 45.1 | 0 | 0 | 35,015 | 1,641.8 | `d68130b` |
 | `agd_regs` | 975.9 / 1234.5 | 29.5 / 31.8 | 0 | 0 | 28,690 | 1,688.7 | `2fa2de4` |
+| `agd_status` | 997.2 / 1253.9 | 24.9 / 27.5 | 0 | 0 | 31,715 | 1,863.9 | `b297bb0` |
 | `agd_unpacker_rxbuf` vc1 | 1202.2 / 1397.4 | 32.9 / 3.0 | 0 | 0 | 45,788 | 4,045.1 | `4b9b434` |
 | `agd_coh_port` | 1218.0 / 1324.3 | 27.7 / 31.0 | 0 | 0 | 61,582 | 2,403.3 | `7809db8` |
 
 `agd_packer_alloc`, `agd_link_mgr`, `agd_regs`, `agd_sideband` and `agd_reconfig` were laid out
-again on the final RTL of each, with the inputs launched for hold at the earliest sink of the
+again, and `agd_status` (the register file, remote access and the event logic above them) for the
+first time, on the final RTL of each, with the inputs launched for hold at the earliest sink of the
 unit's own tree at each corner (see the timing note), and none of them needed a hold buffer.
 `agd_packer_alloc` keeps 49.5 ps of setup at WC on its path from the `credit_avail` port to the
 `plan_ends` port, which sees both 500 ps port budgets. `agd_link_mgr` went from 1110.5 ps to
@@ -246,8 +248,8 @@ misses hold at WC by 4.8 ps, and it was not run again with the margin. `agd_desk
 launch. The timing note gives how far each got and its best figure. The rows of `agd_lane_dist`,
 `agd_remote` and `agd_packer_xbar` predate the last RTL changes of those units. Eleven rows
 predate the I/O clocks, all but those of `agd_str_port`, `agd_packer_alloc`, `agd_reconfig`,
-`agd_sideband`, `agd_packer_queue` vc0, `agd_link_mgr`, `agd_regs`, `agd_unpacker_rxbuf` vc1 and
-`agd_coh_port`.
+`agd_sideband`, `agd_packer_queue` vc0, `agd_link_mgr`, `agd_regs`, `agd_status`,
+`agd_unpacker_rxbuf` vc1 and `agd_coh_port`.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.7% of the line points and 99.2% of the branch points of the RTL over the passing
@@ -392,8 +394,8 @@ Weaknesses known without a failing test:
   a balanced top, the setup check of an input is optimistic by up to its unit's latest sink less
   90 ps (62.9 ps in `agd_packer_queue` vc0 at WC), and the hold check of an output enforces
   the 50 ps minimum delay only for a flop clocked at 45 ps. The timing note has the figures.
-- Only `agd_reconfig`, `agd_sideband`, `agd_link_mgr`, `agd_regs`, `agd_packer_alloc`,
-  `agd_packer_queue` vc0, `agd_coh_port`, `agd_unpacker_rxbuf` vc1 and `agd_replay` have been
+- Only `agd_reconfig`, `agd_sideband`, `agd_link_mgr`, `agd_regs`, `agd_status`,
+  `agd_packer_alloc`, `agd_packer_queue` vc0, `agd_coh_port`, `agd_unpacker_rxbuf` vc1 and `agd_replay` have been
   laid out with the new hold launch of the inputs (all but the last two took no hold buffer, the
   five-slot receive buffer 998 with the 10 ps margin against 7,343 with the fixed 45 ps). `agd_str_port`,
   `agd_axi_mgr` and `agd_deskew`, whose hold buffers were counted in the thousands, have not been
