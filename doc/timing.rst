@@ -1700,16 +1700,16 @@ cells.
 
 The rows of ``agd_packer_alloc``, ``agd_link_mgr``, ``agd_regs``,
 ``agd_status``, ``agd_sideband`` and ``agd_reconfig`` were laid out on the
-final RTL of each unit, with the inputs launched for hold at the earliest sink of the unit (see
-Constraints) and hold repaired with the 10 ps margin, and none of them took a
-hold buffer. The rows of ``agd_packer_queue`` (vc0), ``agd_coh_port`` and
+final RTL of each unit, with the inputs launched for hold at the earliest sink
+of the unit (see Constraints) and hold repaired with the 10 ps margin, and
+none of them took a hold buffer. ``agd_status`` contains ``agd_regs`` and
+``agd_remote``, which have rows of their own, and its row covers the event
+logic above them. The rows of ``agd_packer_queue`` (vc0), ``agd_coh_port`` and
 ``agd_unpacker_rxbuf`` (vc1) have the same hold launch. The row of
 ``agd_str_port`` was laid out with the I/O clocks and the 45 ps launch, on the
 RTL of the main line at ``36fee1e`` (its commit ``d68130b`` adds only flow
 changes). Every other row was laid out before the I/O clocks, with the port
-delays referred to ``core_clock`` and no latency, and has not been run again. ``agd_status`` contains
-``agd_regs`` and ``agd_remote``, which have rows of their own, and its row
-covers the event logic above them.
+delays referred to ``core_clock`` and no latency, and has not been run again.
 
 ``agd_link_mgr`` keeps 605.3 ps of setup at WC, down from 1110.5 ps on the RTL
 of ``a7f762f``. Its lane error counts are now held at 0 outside the PRBS test
