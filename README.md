@@ -90,12 +90,10 @@ started a make with a fixed job count per bench and concatenated the model into 
 units. Slow model files (constructors and coverage tables) are compiled at `-O0`, because the
 largest of them took more than 6 minutes at `-O1`. `make mutants` runs one mutant per core.
 
-A whole `.ci/run` in a fresh clone with an empty HOME took 3,739 s (62 minutes) at commit
-`5c660cc` on the 8-core machine, with two layouts on five threads beside it the whole time,
-within CI's 120 minutes but above the half hour that we aim at. `make test` ran 716 tests (711
-passed, and the 5 failures are the listed known issues), then coverage and the mutants, with the
-proofs beside the rest. The run before, at 680 tests with one layout beside it for 24 minutes,
-took 2,609 s.
+A whole `.ci/run` in a fresh clone with an empty HOME took 1,602 s (27 minutes) at commit
+`e7f6b35` on the 8-core machine with nothing else running, within the half hour that we aim at.
+`make test` ran 758 tests (753 passed, and the 5 failures are the listed known issues), then
+coverage and the mutants, with the proofs beside the rest.
 
 | path | contents |
 | --- | --- |
