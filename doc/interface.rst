@@ -1616,7 +1616,8 @@ forms a good frame.
      - Payload, bit 0 first
    * - 1
      - HELLO
-     - ``just_reset`` 0, zero 7:1, ``die_id`` 11:8, ``version`` 15:12, zero above
+     - ``just_reset`` 0, ``out_of_step`` 1, zero 7:2, ``die_id`` 11:8,
+       ``version`` 15:12, zero above
    * - 2
      - PARAM
      - ``num_lanes`` 7:0, ``num_spares`` 15:8, ``seq_bits`` 23:16,
@@ -1664,12 +1665,18 @@ Framing and timing
   592 consecutive cycles, and then takes the next falling edge. No run of ones
   inside a frame is that long. A frame that starts earlier is lost, as is a
   frame sent to an end in reset, and the usual retransmission recovers it.
-- The first frame after reset has its start bit on ``sb_tx`` in cycle
-  max(601, c + 594). Cycle 1 is the first cycle in which the logic is out of
-  reset (see ``rst_n``), and cycles c to c + 591 are the first run of 592
-  cycles with ``sb_rx`` high. On an idle wire c is 1, so the wire stays idle
-  for one slot and the first frame starts in cycle 601. Requests are accepted
-  from the first cycle after reset.
+- The first frame after reset has its start bit on ``sb_tx`` in cycle 602,
+  whatever ``sb_rx`` carries. Cycle 1 is the first cycle after the adapter
+  leaves reset, in which an APB access is taken at once (see Transfers), so
+  the wire stays idle for 601 cycles. Requests are accepted from the first
+  cycle after reset.
+- The sideband sets ``out_of_step`` in every HELLO frame that starts while its
+  receiver is still out of step, and clears it otherwise, whatever the client
+  handed over. An end that receives a HELLO with ``out_of_step`` set starts
+  its next frame, normally the ACK of that HELLO, only once its ``sb_tx`` has
+  been high for 601 consecutive cycles, as after reset. The far receiver is
+  then in step when that frame arrives. A frame already on the wire is
+  finished first.
 
 Reliability
 ~~~~~~~~~~~
@@ -1693,14 +1700,17 @@ Reliability
   HELLO received meanwhile acts and is acknowledged as usual. The first
   message a client hands over after reset must be HELLO. A frame sent before
   the reset and still on the wire is therefore never acted on.
-- An owed ACK takes the next slot boundary, ahead of any message, so it never
+- An owed ACK takes the next slot boundary, or the end of the quiet run above
+  where one is due, ahead of any message, so it never
   waits behind the sender's own unacknowledged message and both ends sending
   in the same cycle cannot deadlock. One ACK is held at a time, the newest
   wins.
 - The retransmit timer starts when the idle bit time after each own frame
   ends. When it reaches the sideband timeout (1,600 clocks by default) the
   message is sent again at the next free slot boundary, after any owed ACK.
-  The timeout must be at least 1,200 clocks plus twice the wire delay.
+  The timeout must be at least 1,200 clocks plus twice the wire delay. A
+  HELLO frame sent with ``out_of_step`` set waits 601 clocks longer, since
+  the far end may hold its ACK for that long.
 - The expiry that follows the last allowed retransmission (8 by default, so 9
   transmissions in all) marks the sideband failed. The limit is read at each
   expiry, so an expiry that finds at least ``retry_max`` retransmissions

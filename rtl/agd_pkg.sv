@@ -349,7 +349,8 @@ package agd_pkg;
     logic [39:0]          reserved;
     logic [3:0]           version;
     logic [DieIdBits-1:0] die_id;
-    logic [6:0]           reserved_low;
+    logic [5:0]           reserved_low;
+    logic                 out_of_step;   // set by the sideband, receiver not yet in step
     logic                 just_reset;
   } agd_sb_hello_t;
 

@@ -35,8 +35,11 @@ module agd_sideband
   localparam int unsigned SlotCountBits = $clog2(FrameSlotBits);
   localparam int unsigned QuietBits = $clog2(QuietClocks + 1);
   localparam int unsigned ClientBits = $clog2(SbClients);
-  localparam int unsigned TimerBits = $bits(ctrl.sb_timeout);
+  localparam int unsigned TimerBits = $bits(ctrl.sb_timeout) + 1;
   localparam int unsigned RetryBits = $bits(ctrl.sb_retry_max);
+
+  // Longest hold of the far ACK of a HELLO sent out of step: its frame in progress, then a quiet run
+  localparam int unsigned LateClocks = QuietClocks + 1;
 
   // Receive bit positions within a frame
   localparam int unsigned RxFirstCrcBit = FrameMsgBits + 1;
@@ -59,6 +62,8 @@ module agd_sideband
   logic own_expired;
   logic own_acked;
   logic own_hello;
+  logic own_late;  // HELLO sent out of step, its ACK may be held
+  logic [TimerBits-1:0] own_timeout;
   logic own_cancel;
   logic hello_gate;  // closed from reset until our HELLO is acknowledged
 
@@ -82,9 +87,11 @@ module agd_sideband
   logic ack_owed;
   logic [SbTagBits-1:0] ack_tag;
   logic ack_hello;
+  logic quiet_wait;  // next frame waits for a quiet run of sb_tx
   logic quiet_done;
   logic [QuietBits-1:0] quiet_count;
   logic rx_in_step;  // wire seen idle for a whole frame since reset
+  logic hello_out_of_step;
 
   logic tx_busy;
   logic [BitCountBits-1:0] tx_clock_count;
@@ -103,11 +110,13 @@ module agd_sideband
   agd_sb_msg_t ack_msg;
   agd_sb_ack_t ack_payload;
   agd_sb_msg_t frame_msg;
+  agd_sb_msg_t own_frame_msg;
+  agd_sb_hello_t own_frame_hello;
   logic [CrcBits-1:0] frame_crc;
 
   assign tx_bit_end = tx_clock_count == BitCountBits'(BitClocks - 1);
   assign tx_slot_end = tx_busy && tx_bit_end && tx_bits_left == '0;
-  assign tx_free = (!tx_busy || tx_slot_end) && quiet_done && rx_in_step;
+  assign tx_free = (!tx_busy || tx_slot_end) && (quiet_done || !quiet_wait);
 
   // An owed ACK takes the next slot ahead of any message. Two ends sending at once then
   // cannot deadlock, each waiting for an ACK that sits behind its own frame.
@@ -125,7 +134,17 @@ module agd_sideband
     ack_msg.payload = ack_payload;
   end
 
-  assign frame_msg = send_ack ? ack_msg : own_msg;
+  // A HELLO tells the far end whether this receiver is in step yet, in every transmission.
+  always_comb begin
+    own_frame_hello = own_msg.payload;
+    own_frame_hello.out_of_step = !rx_in_step;
+    own_frame_msg = own_msg;
+    if (own_hello) begin
+      own_frame_msg.payload = own_frame_hello;
+    end
+  end
+
+  assign frame_msg = send_ack ? ack_msg : own_frame_msg;
   assign frame_crc = agd_crc8(frame_msg, FrameMsgBits);
 
   // A cancelled frame already on the line is finished with a 1 stop bit, so the far receiver drops
@@ -172,10 +191,15 @@ module agd_sideband
     end
   end
 
-  // The line stays idle for one slot after reset so that a far receiver caught in a frame we
-  // cut short has finished it before our first start bit.
+  // QUIET RUN
+  // The first frame after reset waits one slot so that a far receiver caught in a frame we cut
+  // short has finished it. After a HELLO from a receiver out of step, the next frame waits for the
+  // same run of ones, so that receiver is in step before the answer starts.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      quiet_count <= '0;
+      quiet_done  <= 1'b0;
+    end else if (!sb_tx) begin
       quiet_count <= '0;
       quiet_done  <= 1'b0;
     end else if (!quiet_done) begin
@@ -184,10 +208,22 @@ module agd_sideband
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_wait <= 1'b1;
+    end else if (hello_out_of_step) begin
+      quiet_wait <= 1'b1;
+    end else if (start_frame) begin
+      quiet_wait <= 1'b0;
+    end
+  end
+
   // OWN MESSAGE
-  assign own_cancel  = cancel && own_valid && !(own_msg.msg_type inside {SbHello, SbParam});
+  assign own_cancel = cancel && own_valid && !(own_msg.msg_type inside {SbHello, SbParam});
   assign own_waiting = own_valid && own_sent && !own_send_pending && !(tx_busy && tx_own_frame);
-  assign own_expired = own_waiting && own_timer >= ctrl.sb_timeout;
+  assign own_timeout = own_late ? TimerBits'(ctrl.sb_timeout) + TimerBits'(LateClocks) :
+                                  TimerBits'(ctrl.sb_timeout);
+  assign own_expired = own_waiting && own_timer >= own_timeout;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,6 +233,7 @@ module agd_sideband
       own_send_pending <= 1'b0;
       own_sent <= 1'b0;
       own_timer <= '0;
+      own_late <= 1'b0;
       own_retries <= '0;
       next_tag <= '0;
       failed <= 1'b0;
@@ -218,6 +255,7 @@ module agd_sideband
       if (send_own) begin
         own_send_pending <= 1'b0;
         own_sent <= 1'b1;
+        own_late <= own_hello && !rx_in_step;
       end
 
       if (!own_waiting) begin
@@ -351,8 +389,9 @@ module agd_sideband
   logic [SbTagBits-1:0] ack_in_tag;
   logic ack_in_hello;
   // verilator lint_off UNUSEDSIGNAL
-  // An ACK payload holds nothing but the tag and the HELLO flag.
+  // An ACK payload holds nothing but the tag and the HELLO flag, and only one HELLO bit is read.
   agd_sb_ack_t frame_ack;
+  agd_sb_hello_t frame_hello_payload;
   // verilator lint_on UNUSEDSIGNAL
 
   assign frame_is_ack = frame_rx_msg.msg_type == SbAck;
@@ -360,6 +399,8 @@ module agd_sideband
                                                      SbCfgPropose, SbCfgAccept, SbRegRead,
                                                      SbRegWrite, SbRegResp};
   assign frame_hello = frame_rx_msg.msg_type == SbHello;
+  assign frame_hello_payload = frame_rx_msg.payload;
+  assign hello_out_of_step = frame_good && frame_hello && frame_hello_payload.out_of_step;
   assign frame_duplicate = !frame_hello && rx_tag_valid && frame_rx_msg.tag == rx_last_tag;
   assign frame_ack = frame_rx_msg.payload;
 
@@ -460,7 +501,8 @@ module agd_sideband
   assert property (!tx_busy |-> sb_tx);
   assert property (tx_busy && tx_bits_left == '0 |-> sb_tx);
   assert property (tx_busy && tx_bits_left == SlotCountBits'(1) |-> sb_tx == tx_kill);
-  assert property (start_frame |-> quiet_done && rx_in_step);
+  assert property (start_frame |-> quiet_done || !quiet_wait);
+  assert property (own_waiting && own_late |-> own_hello);
   assert property (rx_busy |-> rx_in_step);
   assert property (rx_in_step |=> rx_in_step);
   assert property (rx_busy && rx_count != '0 |=> rx_busy);
@@ -469,7 +511,7 @@ module agd_sideband
   int unsigned ack_wait;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ack_wait <= 0;
-    else if (!ack_owed || send_ack || !quiet_done) ack_wait <= 0;
+    else if (!ack_owed || send_ack || (quiet_wait && !quiet_done)) ack_wait <= 0;
     else ack_wait <= ack_wait + 1;
   end
   assert property (ack_wait <= QuietClocks);
