@@ -29,6 +29,13 @@ constexpr int kClients = 3;
 constexpr int kStopSample = (kFrameBits - 1) * kBitClocks;
 constexpr int kStopBit = 0;                  // a cancelled frame ends with the other value
 constexpr int kInStepClocks = kFrameClocks;  // idle run a receiver needs after reset
+constexpr int kQuietRun = kSlotClocks + 1;    // sb_tx high before a frame after reset or an out-of-step HELLO
+constexpr int kLateClocks = kSlotClocks + 1;  // added to the timeout of a HELLO sent out of step
+constexpr int kFirstFrameCycle = 602;
+constexpr int kOutOfStepBit = 9;
+// The receiver comes into step through its synchronizer, so a HELLO that starts less than this
+// many clocks after the receive model's in-step edge may carry either value of out_of_step.
+constexpr int kInStepBlur = 3;
 constexpr int kLookahead = 10 * kBitClocks;  // the channel holds back type and tag before the start bit leaves
 
 enum MsgType {
@@ -52,6 +59,10 @@ uint64_t IdOf(uint64_t msg) { return (msg >> 24) & 0xFFFFFF; }
 bool IsData(int type) { return type >= kTypeHello && type <= kTypeRegResp; }
 int AckedTagOf(uint64_t msg) { return static_cast<int>((msg >> 8) & 0xF); }
 bool AckedHelloOf(uint64_t msg) { return ((msg >> 12) & 1) != 0; }
+bool OutOfStepOf(uint64_t msg) { return ((msg >> kOutOfStepBit) & 1) != 0; }
+uint64_t WithOutOfStep(uint64_t msg, bool set) {
+  return (msg & ~(1ULL << kOutOfStepBit)) | (set ? 1ULL << kOutOfStepBit : 0);
+}
 uint64_t AckKey(int tag, bool hello) { return static_cast<uint64_t>(tag) | (hello ? 0x10ULL : 0); }
 
 // CRC-8, polynomial 0x07, initial 0, message bit 63 first
@@ -110,6 +121,7 @@ using Policy = std::function<Fate(const FrameInfo&)>;
 struct Event {
   uint64_t step;
   uint64_t value;
+  uint64_t cycle = 0;  // owed ACK: receiver cycle of the frame's arrival
 };
 
 struct Stats {
@@ -159,6 +171,8 @@ struct Side {
     int sends = 0;
     uint64_t last_end_cycle = 0;
     uint64_t cleared_step = 0;
+    uint64_t accept_cycle = 0;
+    bool late = false;  // last copy was a HELLO sent with out_of_step set
   } inflight, recent;
   bool failed = false;
 
@@ -213,6 +227,7 @@ struct Direction {
   bool cur_was_ack = false;
   uint64_t cur_start_cycle = 0;
   Side::Inflight frame_owner;
+  bool own_copy = false;  // the frame is a copy of the message in flight
   enum StopBit { kStopNormal, kStopCut, kStopEither } stop_expect = kStopNormal;
 
   // frames written by the test in place of the sender's wire
@@ -242,6 +257,16 @@ struct Direction {
   uint64_t last_emit = 0;
   int level_out = 1;
 
+  // quiet run of the sender's wire
+  int high_run = 0;       // cycles of sb_tx high up to the last one sampled
+  bool hold = false;      // the next frame starting from cycle hold_from waits for kQuietRun
+  uint64_t hold_from = 0;
+  bool held_frame = false;
+  uint64_t held_start_step = 0;
+  int expect_out_of_step = 0;  // for a HELLO frame: 0, 1, or -1 for either
+  int holds = 0;
+  int blurred = 0;
+
   // receiver-side decoder (the receive model)
   bool rx_enabled = false;
   uint64_t rx_enable_step = 0;
@@ -252,6 +277,9 @@ struct Direction {
   bool rx_busy = false;
   int rx_count = 0;
   std::vector<int> rx_bits;
+  bool rx_start_pending = false;
+  uint64_t rx_start_cycle = 0;    // first receiver edge that saw the start bit low
+  uint64_t rx_in_step_cycle = 0;  // receiver edge at which the model came into step
 };
 
 Direction g_dir[2];  // 0: A to B, 1: B to A
@@ -260,6 +288,10 @@ Vagd_sideband_tb* g_top = nullptr;
 std::mt19937_64 g_rng;
 int g_timeout = 1600;
 int g_retry_max = 8;
+
+uint64_t Timeout(const Side::Inflight& inflight) {
+  return static_cast<uint64_t>(g_timeout) + (inflight.late ? kLateClocks : 0);
+}
 
 uint64_t Rand(uint64_t n) { return n ? g_rng() % n : 0; }
 
@@ -293,7 +325,16 @@ void DeliverToReceiver(Direction& d, uint64_t msg, uint64_t step) {
     r.gated_dropped.push_back(msg);
     return;
   }
-  r.owed.push_back({step, AckKey(TagOf(msg), type == kTypeHello)});
+  // A frame arrives in cycle s + 592, s being the first cycle its start bit is low at sb_rx
+  uint64_t arrival = d.rx_start_cycle + kFrameClocks;
+  r.owed.push_back({step, AckKey(TagOf(msg), type == kTypeHello), arrival});
+  if (type == kTypeHello && OutOfStepOf(msg)) {
+    // A frame that starts in the arrival cycle is already on the wire, so the hold falls on the
+    // one after it.
+    Direction& out = g_dir[r.index];
+    if (!out.hold) out.hold_from = arrival;
+    out.hold = true;
+  }
   bool duplicate = type != kTypeHello && r.tag_valid && TagOf(msg) == r.last_tag;
   if (type == kTypeHello) {
     r.tag_valid = false;
@@ -317,6 +358,7 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
   int level = sample.level;
   if (!d.rx_busy) {
     if (d.rx_in_step && d.rx_prev == 1 && level == 0) {
+      d.rx_start_pending = true;
       d.rx_busy = true;
       d.rx_count = 0;
       d.rx_bits.clear();
@@ -342,6 +384,7 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
 
 void ReceiverReset(Direction& d) {
   d.rx_enabled = false;
+  d.rx_start_pending = false;
   d.rx_busy = false;
   d.rx_in_step = false;
   d.rx_idle_run = 0;
@@ -350,15 +393,24 @@ void ReceiverReset(Direction& d) {
 // The receiver's idle run, counted in the wire levels it samples at its own clock edges
 void ReceiverEdge(Direction& d) {
   if (d.on_edge) d.on_edge(d.level_out);
+  uint64_t edge = d.receiver->cycle + 1;
+  if (d.rx_start_pending) {
+    d.rx_start_pending = false;
+    d.rx_start_cycle = edge;
+  }
   if (!d.rx_enabled || d.rx_in_step) return;
   d.rx_idle_run = d.level_out ? d.rx_idle_run + 1 : 0;
-  if (d.rx_idle_run >= kInStepClocks) d.rx_in_step = true;
+  if (d.rx_idle_run >= kInStepClocks) {
+    d.rx_in_step = true;
+    d.rx_in_step_cycle = edge;
+  }
 }
 
 void ReceiverRelease(Direction& d, uint64_t step) {
   d.rx_enabled = true;
   d.rx_enable_step = step + CycleSteps(2);
   d.rx_prev = 1;
+  d.rx_start_pending = false;
   d.rx_busy = false;
   d.rx_in_step = false;
   d.rx_idle_run = 0;
@@ -436,9 +488,30 @@ void CheckFrame(Direction& d) {
     Fail("side %d sent data frame %016llx with no message in flight", s.index,
          static_cast<unsigned long long>(msg));
   } else {
-    CHECK(msg == d.frame_owner.msg, "side %d sent %016llx, expected %016llx", s.index,
-          static_cast<unsigned long long>(msg), static_cast<unsigned long long>(d.frame_owner.msg));
+    uint64_t expected = d.frame_owner.msg;
+    if (type == kTypeHello && TypeOf(expected) == kTypeHello) {
+      bool flag = d.expect_out_of_step < 0 ? OutOfStepOf(msg) : d.expect_out_of_step != 0;
+      expected = WithOutOfStep(expected, flag);
+    }
+    CHECK(msg == expected, "side %d sent %016llx, expected %016llx", s.index,
+          static_cast<unsigned long long>(msg), static_cast<unsigned long long>(expected));
   }
+}
+
+// out_of_step of a HELLO starting at this sender edge: set unless the own receiver is in step
+int ExpectedOutOfStep(const Side& s) {
+  const Direction& in = g_dir[1 - s.index];
+  if (!in.rx_in_step) return 1;
+  if (s.cycle < in.rx_in_step_cycle + kInStepBlur) return -1;
+  return 0;
+}
+
+// Something the sender must start at this edge once it may: an owed ACK of a frame that has
+// arrived, or a new own message taken at an earlier edge
+bool FrameDue(const Side& s) {
+  for (const Event& e : s.owed)
+    if (e.cycle <= s.cycle) return true;
+  return s.inflight.valid && s.inflight.sends == 0 && s.inflight.accept_cycle < s.cycle && !s.failed;
 }
 
 // ACK content: the tag and HELLO flag of a delivered data frame, and no newer one delivered well
@@ -461,12 +534,40 @@ void CheckAckStart(Direction& d, uint64_t acked) {
   s.owed.erase(s.owed.begin(), s.owed.begin() + match + 1);
 }
 
+// Cycle number after the last reset of a level on the sender's wire at this edge. Cycle 1 ends at
+// the first edge after the release, and the level set at edge k is on the wire in cycle k + 1.
+uint64_t WireCycle(const Side& s) { return s.cycle - s.release_cycle + 1; }
+
+// Start of a frame: first frame after reset, quiet run, and the out_of_step flag it must carry
+void StartRules(Direction& d, int run_before, uint64_t step) {
+  Side& s = *d.sender;
+  if (!d.have_last_start)
+    CHECK(WireCycle(s) >= kFirstFrameCycle, "side %d started its first frame in cycle %llu after reset",
+          s.index, static_cast<unsigned long long>(WireCycle(s)));
+  d.held_frame = d.hold && s.cycle >= d.hold_from;
+  if (d.held_frame) {
+    CHECK(run_before >= kQuietRun, "side %d started a frame after %d cycles of sb_tx high, expected %d",
+          s.index, run_before, kQuietRun);
+    d.hold = false;
+    d.held_start_step = step;
+    ++d.holds;
+  }
+  d.expect_out_of_step = ExpectedOutOfStep(s);
+  if (d.expect_out_of_step < 0) ++d.blurred;
+}
+
 void SenderCycle(Direction& d, int level, uint64_t step) {
   Side& s = *d.sender;
+  int run_before = d.high_run;
+  d.high_run = level ? d.high_run + 1 : 0;
+  if (!d.in_frame && level == 1 && !s.in_reset && !d.inject && d.hold && s.cycle >= d.hold_from &&
+      run_before >= kQuietRun && FrameDue(s)) {
+    Fail("side %d held a frame past a quiet run of %d cycles", s.index, run_before);
+    d.hold = false;
+  }
   if (!d.in_frame) {
     if (level == 0 && !s.in_reset) {
-      CHECK(s.cycle >= s.release_cycle + kSlotClocks, "side %d started a frame %llu clocks after reset",
-            s.index, static_cast<unsigned long long>(s.cycle - s.release_cycle));
+      if (!d.inject) StartRules(d, run_before, step);
       if (d.have_last_start)
         CHECK(s.cycle - d.last_start_cycle >= static_cast<uint64_t>(kSlotClocks),
               "side %d frames only %llu clocks apart", s.index,
@@ -524,28 +625,36 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
           Fail("side %d sent a message while ACK(%llx) was owed", s.index,
                static_cast<unsigned long long>(s.owed.front().value));
       }
+      d.own_copy = false;
       if (!d.inject && type != kTypeAck && d.frame_owner.valid && s.inflight.valid &&
                  d.frame_owner.msg == s.inflight.msg) {
         // A resend starts when the timeout expires, or straight after the ACK frames that
         // hold the line at that moment
         if (s.inflight.sends > 0) {
           ++g_stats.retransmissions;
-          uint64_t expiry = s.inflight.last_end_cycle + static_cast<uint64_t>(g_timeout);
+          uint64_t expiry = s.inflight.last_end_cycle + Timeout(s.inflight);
           uint64_t start = d.frame_start_cycle;
           bool on_time = start >= expiry && start <= expiry + 8;
           bool behind_ack = d.prev_was_ack && start >= expiry &&
                             start <= d.prev_start_cycle + kSlotClocks + 3 &&
                             d.prev_start_cycle + kSlotClocks >= expiry;
           CHECK(on_time || behind_ack,
-                "side %d resent %llu clocks after the previous frame, timeout %d", s.index,
-                static_cast<unsigned long long>(start - s.inflight.last_end_cycle), g_timeout);
+                "side %d resent %llu clocks after the previous frame, timeout %llu", s.index,
+                static_cast<unsigned long long>(start - s.inflight.last_end_cycle),
+                static_cast<unsigned long long>(Timeout(s.inflight)));
         }
+        d.own_copy = true;
         ++s.inflight.sends;
         s.inflight.last_end_cycle = d.frame_start_cycle + kSlotClocks;
         CHECK(s.inflight.sends <= g_retry_max + 1, "side %d sent a message %d times with a limit of %d",
               s.index, s.inflight.sends, g_retry_max);
       }
     }
+    // The timeout of the next copy follows the flag this copy carries on the wire
+    if (static_cast<int>(d.samples.size()) == (kOutOfStepBit + 2) * kBitClocks && d.own_copy &&
+        s.inflight.valid && s.inflight.msg == d.frame_owner.msg)
+      s.inflight.late =
+          TypeOf(s.inflight.msg) == kTypeHello && d.samples[(kOutOfStepBit + 1) * kBitClocks] != 0;
     if (static_cast<int>(d.samples.size()) == 14 * kBitClocks && !d.frame_is_data && !d.inject) {
       int acked = 0;
       for (int i = 0; i < 4; ++i) acked |= d.samples[(9 + i) * kBitClocks] << i;
@@ -688,6 +797,7 @@ void PostEdge(Side& s) {
     s.inflight.valid = true;
     s.inflight.msg = WithTag(s.msg[c], s.tag);
     s.inflight.client = c;
+    s.inflight.accept_cycle = s.cycle;
     s.tag = (s.tag + 1) & 0xF;
     s.accept_order.push_back(c);
     s.queue[c].pop_front();
@@ -718,9 +828,9 @@ void PostEdge(Side& s) {
     CHECK(s.inflight.valid && s.inflight.sends >= g_retry_max + 1,
           "side %d failed after %d sends", s.index, s.inflight.sends);
     uint64_t wait = s.cycle - s.inflight.last_end_cycle;
-    CHECK(wait >= static_cast<uint64_t>(g_timeout) && wait <= static_cast<uint64_t>(g_timeout) + 8,
-          "side %d failed %llu clocks after its last frame", s.index,
-          static_cast<unsigned long long>(wait));
+    CHECK(wait >= Timeout(s.inflight) && wait <= Timeout(s.inflight) + 8,
+          "side %d failed %llu clocks after its last frame, timeout %llu", s.index,
+          static_cast<unsigned long long>(wait), static_cast<unsigned long long>(Timeout(s.inflight)));
     s.inflight.valid = false;
   }
   CHECK(!(s.failed && !failed), "side %d failed dropped", s.index);
@@ -770,9 +880,14 @@ void MatchEvents(Side& s, bool final_check) {
     Fail("side %d gave a done without an ACK", s.index);
     s.actual_done.pop_front();
   }
-  // An owed ACK must start within one slot
-  if (!s.owed.empty() && !s.in_reset && !g_dir[s.index].inject &&
-      s.owed.front().step + CycleSteps(kSlotClocks + 13 * kBitClocks + 24) < g_step) {
+  // An owed ACK must start within one slot, or within the same time after the end of a quiet run.
+  // While the run is still due, the sender's own check stands in for this one.
+  const Direction& out = g_dir[s.index];
+  uint64_t ack_seen = CycleSteps(13 * kBitClocks + 24);
+  uint64_t owed_deadline = s.owed.empty() ? 0 : s.owed.front().step + CycleSteps(kSlotClocks) + ack_seen;
+  if (out.held_frame) owed_deadline = std::max(owed_deadline, out.held_start_step + ack_seen);
+  bool quiet_due = out.hold && s.cycle >= out.hold_from;
+  if (!s.owed.empty() && !s.in_reset && !out.inject && !quiet_due && owed_deadline < g_step) {
     Fail("side %d has owed ACK(%llx) for too long", s.index,
          static_cast<unsigned long long>(s.owed.front().value));
     s.owed.clear();
@@ -780,8 +895,8 @@ void MatchEvents(Side& s, bool final_check) {
   // A message whose last copy timed out must be resent or fail
   if (s.inflight.valid && s.inflight.sends > 0 && !s.failed) {
     uint64_t limit = s.inflight.sends >= g_retry_max + 1
-                         ? static_cast<uint64_t>(g_timeout) + 16
-                         : static_cast<uint64_t>(g_timeout + 3 * kSlotClocks + 9 * kBitClocks);
+                         ? Timeout(s.inflight) + 16
+                         : Timeout(s.inflight) + 3 * kSlotClocks + 9 * kBitClocks;
     if (s.cycle > s.inflight.last_end_cycle + limit) {
       Fail("side %d neither resent nor failed %llu clocks after its frame", s.index,
            static_cast<unsigned long long>(s.cycle - s.inflight.last_end_cycle));
@@ -812,6 +927,8 @@ void AssertReset(Side& s) {
   out.frame_aborted = true;
   out.in_frame = false;
   out.have_last_start = false;
+  out.hold = false;
+  out.held_frame = false;
   ReceiverReset(g_dir[1 - s.index]);
 }
 
@@ -856,6 +973,12 @@ void ReleaseReset(Side& s) {
   else g_top->rst_b_n = 1;
   g_top->eval();
   ReceiverRelease(g_dir[1 - s.index], g_step);
+
+  // The first frame waits for a quiet run, of which cycle 1 is the first
+  Direction& out = g_dir[s.index];
+  out.hold = true;
+  out.hold_from = 0;
+  out.high_run = 1;
 }
 
 void RunCycles(uint64_t cycles) {
@@ -976,7 +1099,8 @@ void StartTest(const std::string& name, uint64_t seed, int timeout, int retry_ma
 void EndTest(bool exactly_once) {
   for (int i = 0; i < 2; ++i) MatchEvents(g_side[i], true);
   if (exactly_once) CheckExactlyOnce();
-  std::printf("%-20s %s  frames %llu (ack %llu) resent %llu flipped %llu dropped %llu dup %llu acts %llu done %llu\n",
+  std::printf("%-20s %s  frames %llu (ack %llu) resent %llu flipped %llu dropped %llu dup %llu acts %llu done %llu"
+              " held %d blurred %d\n",
               g_test.c_str(), g_test_failures ? "FAIL" : "pass",
               static_cast<unsigned long long>(g_stats.frames),
               static_cast<unsigned long long>(g_stats.ack_frames),
@@ -985,7 +1109,8 @@ void EndTest(bool exactly_once) {
               static_cast<unsigned long long>(g_stats.drops),
               static_cast<unsigned long long>(g_stats.duplicates),
               static_cast<unsigned long long>(g_stats.acts),
-              static_cast<unsigned long long>(g_stats.dones));
+              static_cast<unsigned long long>(g_stats.dones), g_dir[0].holds + g_dir[1].holds,
+              g_dir[0].blurred + g_dir[1].blurred);
 }
 
 void ReleaseBoth() {
@@ -1338,14 +1463,30 @@ void TestRandomMix(uint64_t seed) {
   EndTest(false);
 }
 
-// Start of B's next frame, seen on B's own wire
-bool WaitFarFrameStart(uint64_t max_cycles) {
+// Runs until the frame on a sender's wire has `samples` samples, the first being its start
+bool WaitFrameSample(int side, size_t samples, uint64_t max_cycles) {
+  Direction& d = g_dir[side];
+  uint64_t guard = g_step + CycleSteps(static_cast<int>(max_cycles));
+  while (g_step < guard) {
+    if (d.in_frame && d.samples.size() == samples) return true;
+    Step();
+  }
+  return false;
+}
+
+bool WaitFrameStart(int side, uint64_t max_cycles) {
   uint64_t guard = g_step + CycleSteps(static_cast<int>(max_cycles));
   while (g_step < guard) {
     Step();
-    if (g_dir[1].in_frame && g_dir[1].samples.size() == 1) return true;
+    if (g_dir[side].in_frame && g_dir[side].samples.size() == 1) return true;
   }
   return false;
+}
+
+// out_of_step of the frame on a sender's wire, once that bit has been sampled
+int OutOfStepOnWire(int side) {
+  if (!WaitFrameSample(side, (kOutOfStepBit + 1) * kBitClocks + 1, kFrameClocks)) return -1;
+  return g_dir[side].samples[(kOutOfStepBit + 1) * kBitClocks];
 }
 
 // Reset A for a few clocks
@@ -1356,13 +1497,13 @@ void ResetA() {
   RunCycles(2 + Rand(6));
 }
 
-// Drops the first frame of one type that a sender puts on its wire after the call
-Policy DropFirst(int type) {
-  auto armed = std::make_shared<bool>(true);
-  return [armed, type](const FrameInfo& info) {
+// Drops the first frames of one type that a sender puts on its wire after the call
+Policy DropFirst(int type, int count = 1) {
+  auto left = std::make_shared<int>(count);
+  return [left, type](const FrameInfo& info) {
     Fate f;
-    if (*armed && info.type == type) {
-      *armed = false;
+    if (*left > 0 && info.type == type) {
+      --*left;
       f.kind = Fate::kDrop;
     }
     return f;
@@ -1387,7 +1528,7 @@ void TestPreResetFrame(uint64_t seed) {
     uint64_t guard = g_step + CycleSteps(2000);
     while (!g_dir[1].rx_in_step && g_step < guard) Step();
     Queue(g_side[1], 1, propose);
-    CHECK(WaitFarFrameStart(5000), "B sent no frame");
+    CHECK(WaitFrameStart(1, 5000), "B sent no frame");
     CHECK(g_dir[1].frame_owner.valid && IdOf(g_dir[1].frame_owner.msg) == IdOf(propose),
           "B's frame is not its CFG propose");
 
@@ -1590,9 +1731,11 @@ void TestCutFrame(uint64_t seed) {
 
 // A is reset for 3 to 12 clocks while a frame of B is on its wire, at offsets across that frame,
 // and a second frame of B follows at the minimum spacing, as an ACK and a register response do.
-// B answers A's HELLO as the far link manager does over a wire without delay: the ACK as soon as
-// the HELLO has arrived, its own HELLO one slot later. A must take both, so its HELLO goes out once and B's HELLO is acted on
-// and acknowledged. Neither frame around the reset is acted on.
+// A's HELLO starts in cycle 602, and out of step, since no idle run of a frame has passed. B
+// answers as the far link manager does over a wire without delay: the ACK as soon as the HELLO
+// has arrived, but only after 601 cycles of its own wire high because the HELLO is out of step,
+// and its own HELLO one slot later. A must take both, so its HELLO goes out once and B's HELLO is
+// acted on and acknowledged. Neither frame around the reset is acted on.
 void TestResetInFrame(uint64_t seed) {
   StartTest("reset_in_frame", seed, 1600, 8);
   BringUpAAlone();
@@ -1617,12 +1760,19 @@ void TestResetInFrame(uint64_t seed) {
     uint64_t acks_before = g_stats.ack_frames;
     ReleaseReset(g_side[0]);
 
-    guard = g_step + CycleSteps(5000);
-    while (!(g_dir[0].in_frame && g_dir[0].samples.size() == 1) && g_step < guard) Step();
+    CHECK(WaitFrameStart(0, 5000), "offset %d: A sent no HELLO", offset);
+    uint64_t hello_cycle = WireCycle(g_side[0]);
+    int out_of_step = OutOfStepOnWire(0);
+    CHECK(hello_cycle == kFirstFrameCycle && out_of_step == 1,
+          "offset %d: A's HELLO in cycle %llu with out_of_step %d, expected cycle %d and 1", offset,
+          static_cast<unsigned long long>(hello_cycle), out_of_step, kFirstFrameCycle);
     // B samples the start bit one edge later, takes the frame 590 edges after that and starts its
-    // ACK two edges on, so A sees it low 594 edges after its own start bit
+    // ACK two edges on, so A sees it low 594 edges after its own start bit. B's second frame
+    // ends with its stop bit, and its wire is high from the cycle after.
     uint64_t answer = g_dir[0].frame_start_cycle + kFrameClocks + 2 - lag;
-    uint64_t far_hello = WithTag(MakeMessage(kTypeHello), static_cast<int>(Rand(16)));
+    if (out_of_step == 1)
+      answer = std::max(answer, start + kSlotClocks + kFrameClocks + kQuietRun);
+    uint64_t far_hello = WithOutOfStep(WithTag(MakeMessage(kTypeHello), static_cast<int>(Rand(16))), false);
     g_dir[1].inject_frames.push_back({answer, HelloAck(0)});
     g_dir[1].inject_frames.push_back({answer + kSlotClocks, far_hello});
     RunCycles(static_cast<uint64_t>(answer + 3 * kSlotClocks - g_side[1].cycle));
@@ -1645,8 +1795,9 @@ void TestResetInFrame(uint64_t seed) {
 
 // After reset A takes a start bit only once it has sampled the wire high at 592 edges in a row,
 // on a quiet wire and behind a frame that was on the wire at its release. A far HELLO after a run
-// of 591 is ignored, one after 592 is taken. A's own first frame starts in cycle max(601, c + 594),
-// where the run starts at edge c.
+// of 591 is ignored, one after 592 is taken. A's own first frame starts in cycle 602 whatever the
+// wire carries, and its out_of_step is clear only if A's receiver is in step by then, which it is
+// from cycle c + 592 when the run starts at edge c.
 void TestInStep(uint64_t seed) {
   StartTest("in_step", seed, 1600, 8);
   g_side[1].phase = 0;
@@ -1681,14 +1832,18 @@ void TestInStep(uint64_t seed) {
 
     bool taken = run >= kInStepClocks;
     int64_t c_first = taken ? c : hello_low + kFrameClocks;
-    int64_t expected = std::max<int64_t>(601, c_first + 594);
-    uint64_t guard = g_step + CycleSteps(4000);
-    while (!(g_dir[0].in_frame && g_dir[0].samples.size() == 1) && g_step < guard) Step();
-    int64_t first = static_cast<int64_t>(g_dir[0].frame_start_cycle - release);
-    std::printf("in_step %s wire, run %d: first frame of A in cycle %lld, expected %lld\n",
-                busy ? "busy" : "quiet", run, static_cast<long long>(first), static_cast<long long>(expected));
-    CHECK(first == expected, "%s wire, run %d: A's first frame in cycle %lld, expected %lld",
-          busy ? "busy" : "quiet", run, static_cast<long long>(first), static_cast<long long>(expected));
+    int expected_flag = c_first + kInStepClocks > kFirstFrameCycle ? 1 : 0;
+    CHECK(WaitFrameStart(0, 4000), "%s wire, run %d: A sent no frame", busy ? "busy" : "quiet", run);
+    uint64_t first = WireCycle(g_side[0]);
+    int flag = OutOfStepOnWire(0);
+    std::printf("in_step %s wire, run %d: first frame of A in cycle %llu with out_of_step %d, "
+                "expected %d and %d\n",
+                busy ? "busy" : "quiet", run, static_cast<unsigned long long>(first), flag, kFirstFrameCycle,
+                expected_flag);
+    CHECK(first == kFirstFrameCycle && flag == expected_flag,
+          "%s wire, run %d: A's first frame in cycle %llu with out_of_step %d, expected %d and %d",
+          busy ? "busy" : "quiet", run, static_cast<unsigned long long>(first), flag, kFirstFrameCycle,
+          expected_flag);
     RunCycles(2 * kSlotClocks);
     CHECK(Received(g_side[0], far_hello) == taken, "%s wire, run %d: far HELLO %s", busy ? "busy" : "quiet",
           run, taken ? "not taken" : "taken");
@@ -1696,6 +1851,276 @@ void TestInStep(uint64_t seed) {
   EndTest(false);
 }
 
+
+// FIRST FRAME AND OUT-OF-STEP HELLO
+// Clocks from the start cycle of a frame that B drives to the first edge at which A samples it low
+uint64_t FarLag() {
+  Queue(g_side[1], 1, RandomData());
+  g_side[1].next_cycle[1] = 0;
+  CHECK(WaitFrameStart(1, 5000), "B sent no frame");
+  uint64_t start = g_dir[1].frame_start_cycle;
+  uint64_t low_edge = 0;
+  g_dir[1].on_edge = [&](int level) {
+    if (level == 0 && !low_edge) low_edge = g_side[0].cycle + 1;
+  };
+  RunCycles(kSlotClocks);
+  g_dir[1].on_edge = nullptr;
+  RunUntilQuiet(100000);
+  CHECK(low_edge > start, "B's frame not seen at A");
+  return low_edge > start ? low_edge - start : 0;
+}
+
+// Resets A so that a RETRAIN from B has its start bit low at A's sb_rx first in cycle offset + 1
+// after the release, with the wire idle at A through the reset. Returns A's HELLO, which waits
+// for the first cycle.
+uint64_t ResetWithFarFrame(int offset, uint64_t lag, uint64_t* retrain) {
+  Side& a = g_side[0];
+  AssertReset(a);
+  for (int c = 0; c < kClients; ++c) a.queue[c].clear();
+  uint64_t release = a.cycle + lag + 20 + Rand(20);
+  *retrain = MakeMessage(kTypeRetrain);
+  Queue(g_side[1], 0, *retrain);
+  // B takes the request at the edge before its start bit
+  g_side[1].next_cycle[0] = release + static_cast<uint64_t>(offset) - lag;
+  while (a.cycle < release) Step();
+  uint64_t hello = QueueHello(a);
+  ReleaseReset(a);
+
+  uint64_t low_edge = 0;
+  g_dir[1].on_edge = [&](int level) {
+    if (level == 0 && !low_edge) low_edge = a.cycle + 1;
+  };
+  uint64_t guard = g_step + CycleSteps(kSlotClocks + 20);
+  while (!low_edge && g_step < guard) Step();
+  g_dir[1].on_edge = nullptr;
+  CHECK(low_edge == release + 1 + static_cast<uint64_t>(offset),
+        "B's frame low at A in cycle %lld after the reset, expected %d",
+        static_cast<long long>(low_edge) - static_cast<long long>(release), offset + 1);
+  return hello;
+}
+
+// A is reset while B sends a frame in A's first slot, its start bit reaching A 0 to 600 cycles
+// after the release. A's HELLO starts in cycle 602 in every round. Its out_of_step is set exactly
+// when fewer than 592 cycles of idle wire came before B's frame, and then B holds its ACK until A
+// is in step, so A takes the first ACK and sends its HELLO once.
+void TestHelloFixedCycle(uint64_t seed) {
+  StartTest("hello_fixed_cycle", seed, 1600, 8);
+  ReleaseBoth();
+  RunUntilQuiet(100000);
+  uint64_t lag = FarLag();
+  std::vector<int> offsets = {0, 1, 2, 100, 300, 500, 583, 590, 591, 592, 593, 594, 600};
+  for (int n = 0; n < 3; ++n) offsets.push_back(static_cast<int>(Rand(kSlotClocks + 1)));
+  for (int offset : offsets) {
+    uint64_t retrain = 0;
+    uint64_t hello = ResetWithFarFrame(offset, lag, &retrain);
+    CHECK(WaitFrameStart(0, 2 * kSlotClocks), "offset %d: A sent no HELLO", offset);
+    uint64_t cycle = WireCycle(g_side[0]);
+    int flag = OutOfStepOnWire(0);
+    int expected = offset < kInStepClocks ? 1 : 0;
+    uint64_t guard = g_step + CycleSteps(20000);
+    while (g_side[0].gated && g_step < guard) Step();
+    int copies = g_stats.frames_of[IdOf(hello)];
+    std::printf("hello_fixed_cycle offset %d: HELLO in cycle %llu with out_of_step %d, expected %d and %d, "
+                "%d copies\n",
+                offset, static_cast<unsigned long long>(cycle), flag, kFirstFrameCycle, expected, copies);
+    CHECK(cycle == kFirstFrameCycle && flag == expected,
+          "offset %d: A's HELLO in cycle %llu with out_of_step %d, expected cycle %d and %d", offset,
+          static_cast<unsigned long long>(cycle), flag, kFirstFrameCycle, expected);
+    CHECK(!g_side[0].gated && g_side[0].hello_sends == 1 && copies == 1,
+          "offset %d: A's HELLO %s after %d copies, expected the first to be acknowledged", offset,
+          g_side[0].gated ? "not acknowledged" : "acknowledged", copies);
+    RunUntilQuiet(100000);
+    CHECK(Acted(g_side[0], retrain), "offset %d: A did not act on B's RETRAIN", offset);
+  }
+  EndTest(true);
+}
+
+// A takes HELLOs that the bench writes onto B's wire, with out_of_step set or clear, arriving at
+// set distances after the start of A's own frame. With the flag set, A's ACK starts once A's wire
+// has been high for 601 cycles, so after the end of a frame in progress at the arrival, and no
+// earlier. A frame whose start bit is on the wire in the arrival cycle is in progress. With the
+// flag clear, the ACK takes the next slot boundary.
+void TestOutOfStepHold(uint64_t seed) {
+  StartTest("out_of_step_hold", seed, 1600, 8);
+  BringUpAAlone();
+  uint64_t lag = InjectLag();
+  struct Case {
+    bool out_of_step;
+    int gap;  // arrival cycle minus the start cycle of A's frame, 0 for none
+  };
+  const Case cases[] = {{true, 0},    {true, 1},    {true, 2},    {true, 300},  {true, 591},  {true, 592},
+                        {true, 600},  {true, 1000}, {true, 1192}, {true, 1193}, {true, 1194}, {false, 0},
+                        {false, 1},   {false, 300}, {false, 599}, {false, 600}, {false, 601}};
+  for (const Case& c : cases) {
+    RunCycles(2 * kQuietRun + Rand(100));
+    Side& a = g_side[0];
+    uint64_t arrival = a.cycle + 40 + kFrameClocks + lag + static_cast<uint64_t>(c.gap);
+    uint64_t own_start = arrival - static_cast<uint64_t>(c.gap);
+    int done_before = a.done_count[1];
+    if (c.gap) {
+      Queue(a, 1, RandomData());
+      a.next_cycle[1] = own_start - 1;
+    }
+    uint64_t hello = WithTag(MakeMessage(kTypeHello), static_cast<int>(Rand(16)));
+    hello = WithOutOfStep(hello, c.out_of_step);
+    g_dir[1].inject_frames.push_back({arrival - kFrameClocks - lag, hello});
+
+    while (a.cycle + 1 < arrival) Step();
+    uint64_t last = g_dir[0].last_start_cycle;
+    uint64_t seen = g_dir[1].rx_start_cycle + kFrameClocks;
+    CHECK(seen == arrival, "gap %d: HELLO arrives in cycle %llu, planned %llu", c.gap,
+          static_cast<unsigned long long>(seen), static_cast<unsigned long long>(arrival));
+    if (c.gap)
+      CHECK(last == own_start, "gap %d: A's frame started %lld cycles early", c.gap,
+            static_cast<long long>(own_start) - static_cast<long long>(last));
+    uint64_t expected = c.out_of_step ? std::max<uint64_t>(arrival, last + kFrameClocks + kQuietRun)
+                                      : std::max<uint64_t>(arrival, last + kSlotClocks);
+
+    uint64_t guard = g_step + CycleSteps(3 * kSlotClocks);
+    while (!(g_dir[0].in_frame && g_dir[0].frame_start_cycle > last) && g_step < guard) Step();
+    CHECK(g_dir[0].in_frame, "gap %d: A sent no ACK", c.gap);
+    uint64_t start = g_dir[0].frame_start_cycle;
+    WaitFrameSample(0, 9 * kBitClocks, kSlotClocks);
+    bool ack = g_dir[0].cur_was_ack;
+    std::printf("out_of_step_hold out_of_step %d, gap %d: ACK %lld cycles after the arrival, expected %lld\n",
+                c.out_of_step, c.gap, static_cast<long long>(start - arrival),
+                static_cast<long long>(expected - arrival));
+    CHECK(ack && start == expected,
+          "out_of_step %d, gap %d: A's next frame %s %lld cycles after the arrival, expected an ACK %lld",
+          c.out_of_step, c.gap, ack ? "is an ACK" : "is no ACK", static_cast<long long>(start - arrival),
+          static_cast<long long>(expected - arrival));
+
+    // The bench acknowledges A's message behind the HELLO
+    if (c.gap) {
+      CHECK(a.inflight.valid, "gap %d: A's message not in flight", c.gap);
+      uint64_t ack_msg = kTypeAck | (AckKey(TagOf(a.inflight.msg), false) << 8);
+      g_dir[1].inject_frames.push_back({g_side[1].cycle + 10, ack_msg});
+    }
+    RunCycles(3 * kSlotClocks);
+    CHECK(a.done_count[1] == done_before + (c.gap ? 1 : 0), "gap %d: A's message not done", c.gap);
+  }
+  EndTest(false);
+}
+
+struct HelloCopies {
+  std::vector<uint64_t> starts;
+  std::vector<int> out_of_step;
+  uint64_t failed = 0;  // A's cycle at its failure, 0 if it did not fail
+};
+
+// A's frames until it fails or its HELLO is acknowledged. With cut set, the frames written onto
+// B's wire end once the first copy has started.
+HelloCopies RecordHello(uint64_t max_cycles, bool cut) {
+  HelloCopies copies;
+  uint64_t guard = g_step + CycleSteps(static_cast<int>(max_cycles));
+  while (g_step < guard && !g_side[0].failed && g_side[0].gated) {
+    Step();
+    if (!(g_dir[0].in_frame && g_dir[0].samples.size() == 1)) continue;
+    copies.starts.push_back(g_dir[0].frame_start_cycle);
+    copies.out_of_step.push_back(OutOfStepOnWire(0));
+    if (cut) g_dir[1].inject_frames.clear();
+  }
+  if (g_side[0].failed) copies.failed = g_side[0].cycle;
+  return copies;
+}
+
+// Zero frames back to back on B's wire, which keep A's receiver out of step
+void ZeroStream(int frames) {
+  uint64_t start = g_side[1].cycle + 10;
+  for (int n = 0; n < frames; ++n)
+    g_dir[1].inject_frames.push_back({start + static_cast<uint64_t>(n) * kSlotClocks, kZeroFrame});
+}
+
+std::string FlagList(const std::vector<int>& flags) {
+  std::string text;
+  for (int flag : flags) text += static_cast<char>('0' + flag);
+  return text;
+}
+
+// Copies of A's HELLO, their out_of_step flags and the spacing of their starts. The spacing after
+// the last copy runs to the failure.
+void CheckCopies(const char* name, const HelloCopies& copies, const std::vector<int>& flags,
+                 const std::vector<uint64_t>& gaps) {
+  std::vector<uint64_t> seen;
+  for (size_t n = 1; n < copies.starts.size(); ++n) seen.push_back(copies.starts[n] - copies.starts[n - 1]);
+  if (copies.failed && !copies.starts.empty()) seen.push_back(copies.failed - copies.starts.back());
+  std::string text;
+  for (uint64_t gap : seen) text += " " + std::to_string(gap);
+  uint64_t first = copies.starts.empty() ? 0 : copies.starts[0] - g_side[0].release_cycle + 1;
+  std::printf("late_timeout %s: copies from cycle %llu, out_of_step %s, spacing%s\n", name,
+              static_cast<unsigned long long>(first), FlagList(copies.out_of_step).c_str(), text.c_str());
+  CHECK(first == kFirstFrameCycle, "%s: A's first HELLO in cycle %llu, expected %d", name,
+        static_cast<unsigned long long>(first), kFirstFrameCycle);
+  CHECK(copies.out_of_step == flags, "%s: out_of_step %s, expected %s", name,
+        FlagList(copies.out_of_step).c_str(), FlagList(flags).c_str());
+  CHECK(seen == gaps, "%s: spacing of the copies does not match", name);
+}
+
+// A's HELLO goes unacknowledged with a retry limit of 2, so three copies go out and A fails. A
+// copy sent out of step waits 601 clocks longer for its ACK than one sent in step. The far wire is
+// quiet (every copy in step), carries a stream of frames that keeps A's receiver out of step
+// (every copy out of step), or carries that stream until the first copy has started. Then against
+// B, which holds its ACK of the out-of-step copy, the bench drops the ACKs of the first two copies
+// and the third is acknowledged.
+void TestLateTimeout(uint64_t seed) {
+  StartTest("late_timeout", seed, 1600, 2);
+  g_dir[1].inject = true;
+  Side& a = g_side[0];
+
+  QueueHello(a);
+  ReleaseReset(a);
+  HelloCopies plain = RecordHello(20000, false);
+  uint64_t resend = plain.starts.size() >= 2 ? plain.starts[1] - plain.starts[0] : 0;
+  uint64_t fail = plain.failed && !plain.starts.empty() ? plain.failed - plain.starts.back() : 0;
+  CHECK(resend >= static_cast<uint64_t>(kSlotClocks + g_timeout) &&
+            resend <= static_cast<uint64_t>(kSlotClocks + g_timeout + 8),
+        "copies of an in-step HELLO %llu cycles apart, timeout %d", static_cast<unsigned long long>(resend),
+        g_timeout);
+  CheckCopies("in step", plain, {0, 0, 0}, {resend, resend, fail});
+
+  ResetA();
+  ZeroStream(30);
+  RunCycles(kSlotClocks);
+  QueueHello(a);
+  ReleaseReset(a);
+  HelloCopies late = RecordHello(20000, false);
+  CheckCopies("out of step", late, {1, 1, 1},
+              {resend + kLateClocks, resend + kLateClocks, fail + kLateClocks});
+  g_dir[1].inject_frames.clear();
+  RunCycles(2 * kSlotClocks);
+
+  ResetA();
+  ZeroStream(30);
+  RunCycles(kSlotClocks);
+  QueueHello(a);
+  ReleaseReset(a);
+  HelloCopies mixed = RecordHello(20000, true);
+  CheckCopies("first copy out of step", mixed, {1, 0, 0}, {resend + kLateClocks, resend, fail});
+  RunCycles(2 * kSlotClocks);
+
+  // Both ends up, B's wire its own again
+  AssertReset(a);
+  g_dir[1].inject = false;
+  g_retry_max = 8;
+  g_top->sb_retry_max = 8;
+  RunCycles(4);
+  ReleaseBoth();
+  RunUntilQuiet(100000);
+  uint64_t lag = FarLag();
+  g_dir[1].policy = DropFirst(kTypeAck, 2);
+  uint64_t retrain = 0;
+  uint64_t hello = ResetWithFarFrame(static_cast<int>(Rand(kInStepClocks - 10)), lag, &retrain);
+  HelloCopies dropped = RecordHello(20000, false);
+  RunCycles(2 * kFrameClocks);
+  CheckCopies("ACKs dropped", dropped, {1, 0, 0}, {resend + kLateClocks, resend});
+  CHECK(!a.gated && a.hello_sends == 3 && g_stats.frames_of[IdOf(hello)] == 3,
+        "A's HELLO %s after %d copies, expected the third to be acknowledged",
+        a.gated ? "not acknowledged" : "acknowledged", g_stats.frames_of[IdOf(hello)]);
+  g_dir[1].policy = nullptr;
+  RunUntilQuiet(100000);
+  CHECK(Acted(a, retrain), "A did not act on B's RETRAIN");
+  EndTest(false);
+}
 
 // CANCEL
 int ReceivedCount(const Side& s, uint64_t msg) {
@@ -1886,6 +2311,9 @@ int main(int argc, char** argv) {
       {"cut_frame", TestCutFrame},
       {"reset_in_frame", TestResetInFrame},
       {"in_step", TestInStep},
+      {"hello_fixed_cycle", TestHelloFixedCycle},
+      {"out_of_step_hold", TestOutOfStepHold},
+      {"late_timeout", TestLateTimeout},
   };
   int run = 0;
   for (const Entry& test : tests) {
