@@ -720,7 +720,9 @@ Bring-up
 ~~~~~~~~
 
 1. After reset each end sends HELLO with ``just_reset`` set, its die ID and
-   version 1, then PARAM. PARAM is complete when both own messages are
+   version 1, then PARAM. A HELLO that the end sends later, again in PARAM or
+   at a link reset, has ``just_reset`` clear. A sideband retransmission
+   repeats its HELLO unchanged but for ``out_of_step``. PARAM is complete when both own messages are
    acknowledged and the far HELLO and PARAM have arrived. Every PARAM field
    (lane count, spare count, seq width, replay depth, receive buffer depth)
    and the HELLO version must match. A mismatch puts both directions in
@@ -949,11 +951,11 @@ the far adapter was reset. The local end then performs a link reset:
 A reset of one adapter alone is seen by the far end only through the sideband
 HELLO. While the reset adapter is in reset, its outputs are at their reset
 values, its lanes carry nothing and its ports accept nothing. When both
-adapters are reset at once, the HELLOs cross, each end acts on exactly one
-HELLO, no link reset happens and bring-up proceeds. In PARAM, a HELLO with
-``just_reset`` that arrives after the own HELLO was acknowledged makes the end
-send HELLO again, and PARAM again unless its own PARAM is still queued or in
-flight.
+adapters leave reset in the same cycle, the HELLOs cross, each end acts on
+exactly one HELLO, no link reset happens and bring-up proceeds. In PARAM, a
+HELLO with ``just_reset`` that arrives after the own HELLO was acknowledged
+makes the end send HELLO again, and PARAM again unless its own PARAM is still
+queued or in flight.
 
 Past PARAM, a HELLO without ``just_reset`` comes from a far end that
 restarted on a repeated copy of the local HELLO. It is acknowledged and causes
@@ -1700,17 +1702,17 @@ Reliability
   HELLO received meanwhile acts and is acknowledged as usual. The first
   message a client hands over after reset must be HELLO. A frame sent before
   the reset and still on the wire is therefore never acted on.
-- An owed ACK takes the next slot boundary, or the end of the quiet run above
-  where one is due, ahead of any message, so it never
+- An owed ACK takes the next slot boundary, ahead of any message, so it never
   waits behind the sender's own unacknowledged message and both ends sending
   in the same cycle cannot deadlock. One ACK is held at a time, the newest
-  wins.
+  wins. After a HELLO with ``out_of_step`` set, the ACK waits for the end of
+  the quiet run instead of the slot boundary.
 - The retransmit timer starts when the idle bit time after each own frame
   ends. When it reaches the sideband timeout (1,600 clocks by default) the
   message is sent again at the next free slot boundary, after any owed ACK.
   The timeout must be at least 1,200 clocks plus twice the wire delay. A
-  HELLO frame sent with ``out_of_step`` set waits 601 clocks longer, since
-  the far end may hold its ACK for that long.
+  HELLO frame sent with ``out_of_step`` set waits 601 clocks longer, to cover
+  the far end's quiet run.
 - The expiry that follows the last allowed retransmission (8 by default, so 9
   transmissions in all) marks the sideband failed. The limit is read at each
   expiry, so an expiry that finds at least ``retry_max`` retransmissions
@@ -2404,9 +2406,13 @@ Where two requests can meet on one resource, the outcome is:
 - A software map change and another retrain trigger of the same direction:
   the direction retrains once, and the map follows the new settings.
 - Both ends send a sideband frame in the same cycle: both frames go through,
-  and each ACK goes out at the next frame boundary.
-- Both ends send HELLO at once after a reset of both: each acts on the other's
-  HELLO once; bring-up follows.
+  and each ACK goes out at the next frame boundary. The ACK of a HELLO with
+  ``out_of_step`` set waits for the quiet run instead.
+- Both ends send HELLO at once after both left reset in the same cycle: each
+  acts on the other's HELLO once; bring-up follows.
+- One end leaves reset so much later that the other end's first HELLO starts
+  on its ``sb_rx`` before its receiver is in step: that HELLO is lost and is
+  sent again after the sideband timeout, and bring-up follows later.
 - Two stacks' messages in one beat: the packer's arbitration decides, within
   the slot rules; the order between VCs is free.
 - An ACK and a NAK for the same flit: the later trailer wins.
