@@ -728,6 +728,17 @@ bool Storm::plan_reset(Plan& plan) {
     disable_[end] = 0;
     for (int direction = 0; direction < kEnds; direction++) maybe_[direction] |= enabled & ~bad(direction);
     reset_time_ = bench_.time();
+
+    // The link reset drops the escalation's victim with every unacknowledged flit, so no replay of
+    // it is due
+    if (escalating_) {
+      if (escalation_fault_) {
+        bench_.channel(escalation_direction_).lane(escalation_lane_).set_fault(LaneFault::kNone);
+      }
+      escalating_ = false;
+      escalation_fault_ = false;
+      escalation_windows_.clear();
+    }
     mark("reset of end " + std::to_string(end), 3);
     bench_.report().note(bench_.time(), "storm: end %d reset for %d cycles", end, cycles);
   };
