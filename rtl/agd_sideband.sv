@@ -548,6 +548,50 @@ module agd_sideband
 
   a_duplicate_dropped :
   assert property (frame_good && frame_taken && frame_duplicate |=> !rx_valid);
+
+  // At most 2 ** RetryBits transmissions of one message
+  int unsigned own_sends;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_sends <= 0;
+    else if (accept) own_sends <= 0;
+    else if (send_own) own_sends <= own_sends + 1;
+  end
+
+  a_send_limit :
+  assert property (own_sends <= 2 ** RetryBits);
+
+  // Quiet run
+  int unsigned tx_high_run;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tx_high_run <= 0;
+    else if (!sb_tx) tx_high_run <= 0;
+    else if (tx_high_run <= QuietClocks) tx_high_run <= tx_high_run + 1;
+  end
+
+  a_quiet_before_frame :
+  assert property (start_frame && quiet_wait |=> !sb_tx && tx_high_run > QuietClocks);
+
+  a_frame_after_quiet :
+  assert property ((!tx_busy || tx_slot_end) && (ack_owed || own_due && !own_cancel) &&
+                   (!quiet_wait || sb_tx && tx_high_run >= QuietClocks) |-> start_frame);
+
+  // HELLO state as sent
+  // verilator lint_off UNUSEDSIGNAL
+  agd_sb_msg_t   tx_shift_msg;
+  agd_sb_hello_t tx_shift_hello;
+  // verilator lint_on UNUSEDSIGNAL
+  assign tx_shift_msg   = tx_shift[FrameMsgBits-1:0];
+  assign tx_shift_hello = tx_shift_msg.payload;
+
+  a_hello_out_of_step :
+  assert property (send_own && own_hello |=> tx_shift_msg.msg_type == SbHello &&
+                   tx_shift_hello.out_of_step == !$past(
+      rx_in_step
+  ));
+
+  a_late_from_frame :
+  assert property (send_own |=> own_late == (tx_shift_msg.msg_type == SbHello &&
+                                             tx_shift_hello.out_of_step));
 `endif
 
 endmodule
