@@ -12,7 +12,7 @@ module agd_sideband_fv
         SkewMax: 8,
         MarkerRows: 4096,
         AlignMarkerRows: 32,
-        SbBitClocks: 4,
+        SbBitClocks: 8,
         BRespDepth: 64,
         AxiTags: 64
     },
@@ -188,6 +188,78 @@ module agd_sideband_fv
     end
   end
 
+  // SENT FRAMES
+  // The message of a frame is still whole in the shift register while its start bit is on sb_tx.
+  agd_sb_msg_t   sent_msg;
+  agd_sb_hello_t sent_hello;
+  agd_sb_hello_t frame_hello;
+  logic          start_q;
+  logic          start_own_q;
+  logic          start_hello_q;
+  logic          start_in_step_q;
+  logic          start_quiet_q;
+
+  assign sent_msg    = u_dut.tx_shift[$bits(agd_sb_msg_t)-1:0];
+  assign sent_hello  = sent_msg.payload;
+  assign frame_hello = frame.payload;
+
+  // QUIET RUN MODEL
+  // Cycles of sb_tx high in a row, held once they reach the run. A run is due from reset and from
+  // each good HELLO with out_of_step set, until the next frame starts.
+  localparam int unsigned QuietRun = 601;
+  localparam int unsigned LateClocks = 601;
+
+  logic [9:0] high_run_q;
+  logic [9:0] high_run;  // with this cycle
+  logic       quiet_due_q;
+  logic       far_out_of_step;
+  logic       frame_due;
+
+  assign high_run = !sb_tx ? '0 : 32'(high_run_q) >= QuietRun ? high_run_q : high_run_q + 1'b1;
+  assign far_out_of_step = u_dut.frame_good && frame.msg_type == SbHello && frame_hello.out_of_step;
+  assign frame_due = (!u_dut.tx_busy || u_dut.tx_slot_end) &&
+      (u_dut.ack_owed || u_dut.own_valid && u_dut.own_send_pending && !u_dut.own_cancel);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_run_q      <= '0;
+      quiet_due_q     <= 1'b1;
+      start_q         <= 1'b0;
+      start_own_q     <= 1'b0;
+      start_hello_q   <= 1'b0;
+      start_in_step_q <= 1'b0;
+      start_quiet_q   <= 1'b0;
+    end else begin
+      high_run_q      <= high_run;
+      start_q         <= u_dut.start_frame;
+      start_own_q     <= u_dut.send_own;
+      start_hello_q   <= hello_q;
+      start_in_step_q <= u_dut.rx_in_step;
+      start_quiet_q   <= quiet_due_q;
+      if (far_out_of_step) quiet_due_q <= 1'b1;
+      else if (u_dut.start_frame) quiet_due_q <= 1'b0;
+    end
+  end
+
+  // TIMER MODEL
+  // Cycles the own message has waited since its frame, and whether that frame was a HELLO sent
+  // out of step
+  logic [16:0] wait_q;
+  logic        late_q;
+  logic [31:0] timeout;
+
+  assign timeout = 32'(ctrl.sb_timeout) + (late_q ? LateClocks : 0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+      late_q <= 1'b0;
+    end else begin
+      wait_q <= u_dut.own_waiting ? wait_q + 1'b1 : '0;
+      if (start_q && start_own_q) late_q <= sent_msg.msg_type == SbHello && sent_hello.out_of_step;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (first_q) assume (!rst_n);
@@ -243,16 +315,34 @@ module agd_sideband_fv
       if (matched_q) assert (ack_seen_q);
       assert (u_dut.rx_tag_valid == last_valid_q);
       if (last_valid_q) assert (u_dut.rx_last_tag == last_tag_q);
+      assert (u_dut.quiet_wait == quiet_due_q);
+      assert (u_dut.quiet_done == (32'(high_run_q) >= QuietRun - 1));
+      if (!u_dut.quiet_done) assert (32'(u_dut.quiet_count) == 32'(high_run_q));
+      assert (u_dut.own_timer == wait_q);
+      if (u_dut.own_valid && u_dut.own_sent && !start_own_q) assert (u_dut.own_late == late_q);
       if (u_dut.tx_kill) assert (u_dut.tx_busy && u_dut.tx_own_frame);
-      if (u_dut.tx_busy) assert (32'(u_dut.tx_bits_left) <= 75 && 32'(u_dut.tx_clock_count) < 4);
+      if (u_dut.tx_busy) assert (32'(u_dut.tx_bits_left) <= 75 && 32'(u_dut.tx_clock_count) < 8);
 
-      // The stop bit is 0 unless a cancel cut the frame, and nothing moves before the receiver is
-      // in step
+      // The stop bit is 0 unless a cancel cut the frame, and nothing is received before the
+      // receiver is in step
       if (u_dut.tx_busy && u_dut.tx_bits_left >= 2) begin
         assert (u_dut.tx_shift[u_dut.tx_bits_left-2] == 1'b0);
       end
       if (u_dut.tx_busy && u_dut.tx_bits_left == 1) assert (sb_tx == u_dut.tx_kill);
-      if (u_dut.tx_busy || u_dut.rx_busy) assert (u_dut.rx_in_step);
+      if (u_dut.rx_busy) assert (u_dut.rx_in_step);
+
+      // A frame held for a quiet run starts after 601 cycles of sb_tx high and not later
+      if (start_q && start_quiet_q) assert (!sb_tx && 32'(high_run_q) >= QuietRun);
+      if (frame_due && (!quiet_due_q || 32'(high_run) >= QuietRun)) assert (u_dut.start_frame);
+
+      // An own HELLO tells whether the receiver was in step as it started
+      if (start_q && start_own_q && start_hello_q) begin
+        assert (sent_msg.msg_type == SbHello && sent_msg.tag == tag_q);
+        assert (sent_hello.out_of_step == !start_in_step_q);
+      end
+
+      // The timeout, 601 clocks longer after a HELLO sent out of step
+      if (u_dut.own_waiting) assert (u_dut.own_expired == (32'(wait_q) >= timeout));
     end
 
     cover (rst_n && rx_valid && last_valid_q);
