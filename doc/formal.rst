@@ -13,8 +13,8 @@ apart from the assumptions listed below, and keeps its own model of the
 specification. The harness states each property as an immediate assertion
 that Yosys reads. Every property also exists as a concurrent assertion in the
 ASSERTIONS section of the module, so Verilator checks it in every bench that
-builds the module. The exceptions (two counted bounds, the token orders and
-the replay data) are named below.
+builds the module. The exceptions (two counted bounds, the token orders,
+the replay data and the sideband timeout) are named below.
 
 ``make formal`` runs every task in turn through ``dv/formal/run.sh``, with the
 work directories and logs placed in ``build/formal``. ``FORMAL="credit:prove"``
@@ -93,7 +93,7 @@ property reads flit data. The data harness runs at 4 entries only.
        not in use
    * - ``agd_sideband_fv``
      - ``agd_sideband``
-     - 4 clocks per bit, received frames cut to free inputs
+     - 8 clocks per bit (the default), received frames cut to free inputs
      - request messages of a known type
 
 Every harness holds reset in the first cycle and leaves it free afterwards,
@@ -200,6 +200,13 @@ retransmit timer expiry it compares the transmissions made with the
 ``sb_retry_max`` of that cycle. ``ctrl`` is a free input, so the timeout and
 the retry limit may change in any cycle, also below the retransmissions of
 the message in flight. On the receive side it keeps the last tag taken.
+
+For the timing after reset the sideband harness counts the cycles in a row
+with ``sb_tx`` high, from the first cycle out of reset. A quiet run is due
+from reset and from every good HELLO with ``out_of_step`` set, until the next
+frame starts. The harness reads each frame from the shift register in the
+cycle its start bit is on ``sb_tx``, so it knows the ``out_of_step`` bit
+that was sent, and it counts the cycles the message has waited for its ACK.
 
 The transmit window harness also follows the replay timer and the order of a
 replay. A timer expiry, like a NAK that acts, makes a replay due from the
@@ -358,11 +365,25 @@ Properties
        expiry sends the message again. No message is sent more than 16
        times. A received message of a known type is delivered once, and a
        repeat of the last tag is acknowledged but not delivered. The stop
-       bit sent is 0 unless a cancel cut the frame, and no frame is sent or
-       received before the receiver is in step after reset.
-     - ``a_fail_at_limit``, ``a_resend_below_limit``, ``a_new_frame_delivered``,
-       ``a_duplicate_dropped`` and the client handshake assertions
-       (``agd_sideband``)
+       bit sent is 0 unless a cancel cut the frame, and no frame is received
+       before the receiver is in step after reset.
+     - ``a_fail_at_limit``, ``a_resend_below_limit``, ``a_send_limit``,
+       ``a_new_frame_delivered``, ``a_duplicate_dropped`` and the client
+       handshake assertions (``agd_sideband``)
+   * - Sideband timing
+     - A frame that starts while a quiet run is due has its start bit after
+       at least 601 consecutive cycles of ``sb_tx`` high. A frame that is
+       due when the line is free waits no longer than that, whatever
+       ``sb_rx`` carries, so the first frame after reset has its start bit
+       in cycle 602 when a message or ACK is waiting by then. Every own
+       HELLO frame
+       carries ``out_of_step`` set exactly when the receiver was out of step
+       (``rx_in_step`` low) in the cycle the frame was started, one cycle
+       before its start bit. The retransmit timer expires when the message
+       has waited the sideband timeout, as it stands in that cycle, plus
+       601 clocks if the frame sent was a HELLO with ``out_of_step`` set.
+     - ``a_quiet_before_frame``, ``a_frame_after_quiet``,
+       ``a_hello_out_of_step``, ``a_late_from_frame`` (``agd_sideband``)
    * - FIFO ordering
      - Nothing is lost, duplicated or reordered. Ready and valid follow the
        occupancy, each token leaves at its place with its data, and a later
@@ -379,7 +400,10 @@ trailers), so they have no concurrent form in the module either. The
 replay data property compares with a stored copy of the written beat, so
 it has none as well. The module states the invariants it rests on
 (``queue_overflow == '0`` and a source for every read in ``agd_replay_buf``,
-and ``a_write_own_entry`` in ``agd_replay_tx``).
+and ``a_write_own_entry`` in ``agd_replay_tx``). The sideband timeout rests
+on a harness count of the wait too. In the module only
+``a_late_from_frame`` ties the longer timeout to the ``out_of_step`` bit of
+the HELLO frame sent.
 
 The induction proofs also assert that the model state matches the design
 state (the next seq, the ACK stage, the last NAK taken, the replay request,
@@ -550,12 +574,12 @@ it).
    * - ``sideband:prove``
      - smtbmc yices, k-induction
      - unbounded (k = 3)
-     - 3 s
+     - 1 s
      - PASS
    * - ``sideband:cover``
      - smtbmc yices, cover
      - both reached by step 3 of 12
-     - 3 s
+     - 1 s
      - PASS
 
 The latest run of ``make formal``, at commit ``d52988b``, passed all 31
@@ -568,9 +592,10 @@ all 31 tasks, 366 s in all at a load average of 18 to 23, in which the other
 tasks took about the same time as before. The 7 replay transmit tasks took
 249 s of it. In a run of their own at a load average near 25,
 ``lanes16_prove`` took 178 s and ``lanes8_prove`` 256 s. The two sideband
-tasks were timed again after the retry limit change, in a run of
-``make formal FORMAL="sideband:prove sideband:cover"`` at a load average of
-about 18.
+tasks were timed again after the out-of-step change to the sideband, in a
+run of ``make formal FORMAL="sideband:prove sideband:cover"`` at a load
+average of about 5. The other 29 tasks were not run again after that
+change.
 The tasks run one after another and each uses at most two solver processes,
 so we expect about the same time on 4 cores, but we have not measured it
 there. The times vary with the load. A run at a load average of 30 to 35,
@@ -585,9 +610,11 @@ and 283 s on ``queue_order:axi_rsp_prove`` where bitwuzla took 27 s, so those
 proofs use bitwuzla.
 
 The sideband cover cuts the HELLO gate as well, because the gate opens only
-after a whole frame each way (about 600 cycles at 4 clocks per bit). Its
-covers show the receive side only. No cover reaches a transmission, so the
-transmit properties rest on the induction alone.
+after a whole frame each way (about 1,200 cycles at 8 clocks per bit). Its
+covers show the receive side only. No cover reaches a transmission, which
+takes at least 602 cycles from reset, so the transmit and timing properties
+rest on the induction alone. A cover of an own HELLO sent out of step, at a
+depth of 610, was stopped after 15 minutes without a result.
 
 The cover tasks cannot reach a seq wrap, which needs 1,024 flits from reset.
 That the proofs do see it was checked on temporary copies of the RTL: a copy
@@ -613,6 +640,18 @@ duplicate pass the bounded search, because a transmission takes longer than
 the search, and fail the induction instead. The sideband controller as it was
 before its retry limit became a greater-or-equal compare fails the induction
 in the same way (``failed`` not raised at an expiry over a lowered limit).
+
+The sideband timing properties were checked on copies as well, each against
+``sideband:prove``. Copies that send ``out_of_step`` inverted or as the
+client handed it over fail the ``out_of_step`` property, and one that also
+holds every frame until the receiver is in step, as before the change,
+fails the property that a due frame is not held. Copies that end the quiet
+run one cycle early, skip the hold after a HELLO with ``out_of_step`` set,
+add 600 clocks to the timeout of such a HELLO instead of 601, or keep the
+timer 16 bits wide as before each fail the induction. The early run, the
+missing hold and the narrow timer first fail a model state assertion, and with
+that assertion adapted to the copy they fail the quiet run or timeout
+property itself. The unchanged design passes at k = 3.
 
 Three copies of the replay buffer and transmitter were run against
 ``replay_data:prove``. A buffer that lets reads hold a write back for any
@@ -647,6 +686,12 @@ Not proved
   harnesses, so the free entries that the credit unit reloads from are
   assumed to lie within the depth. The receive buffer harness proves that
   ``free_entries`` equals the depth less the messages held.
+- The sideband quiet run is counted from the first cycle in which the
+  sideband's own ``rst_n`` is high. That this is cycle 1 of the adapter
+  (the cycle in which an APB access is taken at once) rests on the reset
+  wiring of the top level, which is not in a harness. The 592-cycle rule
+  by which the receiver comes in step is not modelled either, and the
+  ``out_of_step`` property compares with the receiver's own ``rx_in_step``.
 - The sideband proof covers one end, with its serial receiver cut away.
   Delivery exactly once between two ends rests on it
   together with the one-message-in-flight and tag rules that the
