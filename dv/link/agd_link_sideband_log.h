@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -25,6 +26,18 @@ constexpr uint64_t kSbBitClocks = 8;
 constexpr uint64_t kSbFrameClocks = 74 * kSbBitClocks;
 constexpr uint64_t kSbSlot = 600;
 
+// RULE AFTER RESET
+constexpr uint64_t kSbFirstStart = 602;  // cycle of the first start bit after reset
+constexpr uint64_t kSbStepRun = 592;     // sb_rx high before the receiver takes a start bit
+constexpr uint64_t kSbHoldRun = 601;     // sb_tx high before the frame after an out-of-step HELLO
+constexpr uint64_t kSbHoldTimeout = 601;  // added to the timeout of a HELLO sent out of step
+constexpr uint64_t kSbStepSlack = 4;     // synchronizer and start of the count
+constexpr uint64_t kSbOutOfStepBit = 1ull << 9;  // HELLO message bit, set per frame
+
+// Bench cycle of cycle n after a reset released in `released`, the first cycle with rst_n high.
+// The adapter leaves reset on the second clock edge with rst_n high, and cycle 1 follows it.
+inline uint64_t sb_cycle(uint64_t released, uint64_t n) { return released + 1 + n; }
+
 inline const char* sb_name(int type) {
   static const char* const names[] = {"type 0", "HELLO", "PARAM", "RETRAIN", "MAP", "CFG propose", "CFG accept",
                                       "register read", "register write", "register response", "ACK"};
@@ -43,6 +56,8 @@ struct SbFrame {
   uint64_t bits(int high, int low) const { return (message >> (8 + low)) & ((1ull << (high - low + 1)) - 1); }
   int access() const { return static_cast<int>(bits(51, 48)); }
   int acked_tag() const { return static_cast<int>(bits(3, 0)); }
+  bool just_reset() const { return bits(0, 0); }
+  bool out_of_step() const { return bits(1, 1); }
 };
 
 // Frames as the transmitting end drives them, before the wire model corrupts any
@@ -84,10 +99,11 @@ class SidebandLog {
   void print(int end, size_t from, const char* label) const {
     for (size_t i = from; i < frames[end].size(); i++) {
       const SbFrame& frame = frames[end][i];
-      std::printf("%s: end %d %s %s %d, cycles %llu to %llu%s\n", label, end, sb_name(frame.type()),
+      bool held = frame.type() == kSbHello && frame.out_of_step();
+      std::printf("%s: end %d %s %s %d, cycles %llu to %llu%s%s\n", label, end, sb_name(frame.type()),
                   frame.type() == kSbAck ? "acks tag" : "tag", frame.type() == kSbAck ? frame.acked_tag() : frame.tag(),
                   static_cast<unsigned long long>(frame.start), static_cast<unsigned long long>(frame.finish),
-                  frame.good() ? "" : ", bad at the pins");
+                  held ? ", out_of_step" : "", frame.good() ? "" : ", bad at the pins");
     }
   }
 
@@ -138,5 +154,132 @@ class SidebandLog {
   Bench& bench_;
   std::array<Wire, kEnds> wire_{};
 };
+
+// RECEIVER STEP
+// The receiver of each end after its last reset, followed at its sb_rx pin. It is in step from
+// the cycle after the pin has been high in 592 consecutive cycles, counted from cycle 1.
+class ReceiverStep {
+ public:
+  explicit ReceiverStep(Bench& bench) : bench_(bench) {
+    bench.on_cycle.push_back([this] { cycle(); });
+  }
+  ReceiverStep(const ReceiverStep&) = delete;
+  ReceiverStep& operator=(const ReceiverStep&) = delete;
+
+  // First cycle in step after the reset before `start`, 0 while still out of step
+  uint64_t in_step_from(int end, uint64_t start) const {
+    const Session* session = find(end, start);
+    return session ? session->in_step : 0;
+  }
+
+  // The out_of_step bit of a HELLO that starts in `start`, or -1 when that cycle lies within the
+  // slack of the point where the receiver comes in step
+  int hello_out_of_step(int end, uint64_t start) const {
+    const Session* session = find(end, start);
+    if (!session) return -1;
+    if (!session->in_step) return start + kSbStepSlack < bench_.time() ? 1 : -1;
+    if (start + kSbStepSlack < session->in_step) return 1;
+    if (start >= session->in_step + kSbStepSlack) return 0;
+    return -1;
+  }
+
+  void check_hello(int end, uint64_t start, bool out_of_step, const char* when) const {
+    int expected = hello_out_of_step(end, start);
+    unsigned long long in_step = in_step_from(end, start);
+    if (expected < 0) {
+      bench_.report().error(bench_.time(), "setup: %s: end %d HELLO from cycle %llu too near its receiver coming in "
+                            "step (cycle %llu) to tell out_of_step", when, end, static_cast<unsigned long long>(start),
+                            in_step);
+    } else if (out_of_step != (expected == 1)) {
+      bench_.report().error(bench_.time(), "%s: end %d HELLO from cycle %llu has out_of_step %d, its receiver in step "
+                            "from cycle %llu", when, end, static_cast<unsigned long long>(start), out_of_step, in_step);
+    }
+  }
+
+ private:
+  struct Session {
+    uint64_t released = 0;
+    uint64_t run = 0;
+    uint64_t in_step = 0;
+  };
+
+  const Session* find(int end, uint64_t start) const {
+    const Session* found = nullptr;
+    for (const Session& session : sessions_[end]) {
+      if (session.released <= start) found = &session;
+    }
+    return found;
+  }
+
+  // The pin value read after the edge is the one driven in the cycle before
+  void cycle() {
+    uint64_t pin_cycle = bench_.time() - 1;
+    for (int end = 0; end < kEnds; end++) {
+      if (bench_.in_reset(end)) continue;
+      uint64_t released = bench_.released_at(end);
+      std::vector<Session>& sessions = sessions_[end];
+      if (sessions.empty() || sessions.back().released != released) sessions.push_back({released, 0, 0});
+      Session& session = sessions.back();
+      if (session.in_step || pin_cycle < sb_cycle(released, 1)) continue;
+      session.run = bench_.sideband_rx(end) ? session.run + 1 : 0;
+      if (session.run == kSbStepRun) session.in_step = pin_cycle + 1;
+    }
+  }
+
+  Bench& bench_;
+  std::array<std::vector<Session>, kEnds> sessions_;
+};
+
+// HOLD AFTER AN OUT-OF-STEP HELLO
+// The first frame an end starts from the cycle in which such a HELLO arrived, the frame then on
+// its wire finished. Its sb_tx must have been high in at least 601 cycles before the start bit.
+// When the ACK was owed a bit time or more before the end of that run, the ACK takes the end of
+// the run, so the count is exactly 601.
+struct SbHold {
+  bool found = false;
+  uint64_t start = 0;
+  uint64_t run = 0;  // cycles of sb_tx high before the start bit
+  bool exact = false;
+  bool ok() const { return found && (exact ? run == kSbHoldRun : run >= kSbHoldRun); }
+};
+
+template <typename Frame>
+SbHold sb_hold(const std::vector<Frame>& sent, uint64_t arrival, uint64_t high_from) {
+  SbHold hold;
+  for (const Frame& frame : sent) {
+    if (frame.start < arrival) {
+      high_from = std::max(high_from, frame.finish + 1);
+      continue;
+    }
+    hold.found = true;
+    hold.start = frame.start;
+    hold.run = frame.start - high_from;
+    hold.exact = arrival + kSbBitClocks <= high_from + kSbHoldRun;
+    break;
+  }
+  return hold;
+}
+
+inline bool check_hold(Bench& bench, const SbHold& hold, int end, uint64_t arrival, const char* when) {
+  std::printf("%s: end %d took a HELLO with out_of_step in cycle %llu, next frame from %llu after %llu cycles of "
+              "sb_tx high (%s)\n", when, end, static_cast<unsigned long long>(arrival),
+              static_cast<unsigned long long>(hold.start), static_cast<unsigned long long>(hold.run),
+              hold.exact ? "601 expected" : "601 or more expected");
+  if (!hold.found) {
+    bench.report().error(bench.time(), "%s: end %d sent nothing after it took a HELLO with out_of_step in cycle %llu",
+                         when, end, static_cast<unsigned long long>(arrival));
+  } else if (!hold.ok()) {
+    bench.report().error(bench.time(), "%s: end %d took a HELLO with out_of_step in cycle %llu and started its next "
+                         "frame in cycle %llu after %llu cycles of sb_tx high, expected %s601", when, end,
+                         static_cast<unsigned long long>(arrival), static_cast<unsigned long long>(hold.start),
+                         static_cast<unsigned long long>(hold.run), hold.exact ? "" : "at least ");
+  }
+  return hold.ok();
+}
+
+// Timeout before a HELLO is sent again
+inline uint64_t sb_hello_timeout(bool out_of_step, uint64_t timeout) {
+  return out_of_step ? timeout + kSbHoldTimeout : timeout;
+}
 
 }  // namespace agd
