@@ -5,6 +5,7 @@
 
 #include "agd_link_bench.h"
 #include "agd_link_regs.h"
+#include "agd_link_sideband_log.h"
 #include "agd_regs.h"
 
 namespace agd {
@@ -412,14 +413,15 @@ int test_sideband_reset_map(BenchOptions& options) {
 
 // TESTS: RESET DURING A FAR FRAME
 // R is reset while the far register response to its remote read of FAST_CAP or ID is on its
-// sb_rx, between 330 and 420 cycles after the start bit, for 3 to 12 cycles. R sends HELLO once it has left reset (two
-// edges after rst_n rises) and the wire has idled one slot, and once its receiver has seen the
-// wire high for a whole frame after the far frame ends, whichever is later. From that HELLO the
+// sb_rx, between 330 and 420 cycles after the start bit, for 3 to 12 cycles. R's first frame is
+// HELLO with just_reset in cycle 602 after reset whatever its sb_rx carries, and it sets
+// out_of_step exactly when R's receiver has not yet seen 592 cycles of idle wire. The far end
+// answers such a HELLO only once its own sb_tx has been high for 601 cycles. From the HELLO the
 // bring-up takes the same steps as after a reset with a quiet sideband, which the test measures
-// first on the same bench. The far end's ACK of the HELLO and its frames after it may fall one
-// slot later against the far slot grid, and R's HELLO itself waits at most one slot for R's own,
-// so the link must be up two slots after that figure. A HELLO sent again after the sideband timeout
-// costs 2,192 cycles and misses the bound.
+// first on the same bench. The far end's ACK and its frames after it may fall one slot later
+// against the far slot grid, and the hold costs at most one slot more, so the link must be up two
+// slots after that figure. A HELLO sent again costs 2,793 cycles, since the timeout of one sent
+// out of step is 601 clocks longer, and misses the bound.
 struct FarFrameRound {
   uint64_t offset;
   uint64_t cycles;
@@ -430,11 +432,35 @@ struct Rebound {
   uint64_t hello = 0;
   uint64_t up = 0;
   size_t hellos = 0;
+  bool out_of_step = false;
   bool acked_far_hello = false;
   bool far_hello = false;
 };
 
-Rebound watch_rebound(Bench& bench, FrameWatch& watch, const char* label) {
+// HELLO in its cycle, with out_of_step as R's receiver stands
+void check_first_hello(Bench& bench, const ReceiverStep& step, const Rebound& result, const char* label) {
+  uint64_t due = sb_cycle(result.released, kSbFirstStart);
+  if (result.hello != due) {
+    bench.report().error(bench.time(), "%s: end %d first frame from cycle %llu, expected cycle 602 after reset, %llu "
+                         "(rst_n released in %llu)", label, kRequester, static_cast<unsigned long long>(result.hello),
+                         static_cast<unsigned long long>(due), static_cast<unsigned long long>(result.released));
+  }
+  step.check_hello(kRequester, result.hello, result.out_of_step, label);
+}
+
+// The far end's first frame after it took R's HELLO with out_of_step
+void check_far_hold(Bench& bench, FrameWatch& watch, const Rebound& result, const char* label) {
+  std::vector<WireFrame> arrived = watch.since(watch.rx[kFar], result.hello, kTypeHello);
+  if (arrived.empty()) {
+    bench.report().error(bench.time(), "%s: no HELLO of end %d on end %d's sb_rx", label, kRequester, kFar);
+    return;
+  }
+  uint64_t arrival = arrived.front().start + kFrameClocks;
+  SbHold hold = sb_hold(watch.tx[kFar].frames, arrival, 0);
+  if (!check_hold(bench, hold, kFar, arrival, label)) watch.print(watch.tx[kFar], result.released, "far");
+}
+
+Rebound watch_rebound(Bench& bench, FrameWatch& watch, const ReceiverStep& step, const char* label) {
   Rebound result;
   result.released = bench.released_at(kRequester);
   if (!bench.wait_link_up(kBringUpCycles)) return result;
@@ -442,7 +468,9 @@ Rebound watch_rebound(Bench& bench, FrameWatch& watch, const char* label) {
   std::vector<WireFrame> own = watch.since(watch.tx[kRequester], result.released, -1);
   if (!own.empty()) {
     result.hello = own.front().start;
-    uint64_t repeat_seen = result.hello + kFrameClocks + kSidebandTimeout + kSlot;
+    result.out_of_step = own.front().type() == kTypeHello && own.front().payload(1, 1);
+    uint64_t timeout = sb_hello_timeout(result.out_of_step, kSidebandTimeout);
+    uint64_t repeat_seen = result.hello + kFrameClocks + timeout + kSlot;
     if (bench.time() < repeat_seen) bench.run(repeat_seen - bench.time());
   }
   own = watch.since(watch.tx[kRequester], result.released, -1);
@@ -458,7 +486,10 @@ Rebound watch_rebound(Bench& bench, FrameWatch& watch, const char* label) {
   if (own.empty() || own.front().type() != kTypeHello || !own.front().crc_ok() || own.front().payload(0, 0) != 1) {
     bench.report().error(bench.time(), "%s: end %d first frame after reset is not HELLO with just_reset", label,
                          kRequester);
+    return result;
   }
+  check_first_hello(bench, step, result, label);
+  if (result.out_of_step) check_far_hold(bench, watch, result, label);
   if (result.hellos != 1 || !result.acked_far_hello) {
     bench.report().error(bench.time(), "%s: end %d sent %zu HELLO frames after reset (one expected) and %s the far "
                          "HELLO", label, kRequester, result.hellos, result.acked_far_hello ? "acknowledged" :
@@ -474,6 +505,7 @@ int test_reset_far_frame(BenchOptions& options) {
   Bench bench(options);
   ApbPair apb(bench);
   FrameWatch watch(bench);
+  ReceiverStep step(bench);
   FrameCutter cutter(bench, watch, apb[kRequester]);
   if (!bring_up(bench, apb)) return bench.finish(name);
 
@@ -481,12 +513,13 @@ int test_reset_far_frame(BenchOptions& options) {
   if (!settle(bench, watch)) return bench.finish(name);
   bench.reset_pulse(kRequester, bench.time(), 8);
   bench.run(9);
-  Rebound quiet = watch_rebound(bench, watch, "quiet reset");
+  Rebound quiet = watch_rebound(bench, watch, step, "quiet reset");
   if (!quiet.up || quiet.hellos != 1) return bench.finish(name);
   uint64_t figure = quiet.up - quiet.hello;
-  std::printf("quiet reset: released in cycle %llu, HELLO from %llu, link up in %llu, %llu cycles from HELLO\n",
-              static_cast<unsigned long long>(quiet.released), static_cast<unsigned long long>(quiet.hello),
-              static_cast<unsigned long long>(quiet.up), static_cast<unsigned long long>(figure));
+  std::printf("quiet reset: released in cycle %llu, HELLO from %llu with out_of_step %d, link up in %llu, %llu cycles "
+              "from HELLO\n", static_cast<unsigned long long>(quiet.released),
+              static_cast<unsigned long long>(quiet.hello), quiet.out_of_step, static_cast<unsigned long long>(quiet.up),
+              static_cast<unsigned long long>(figure));
 
   constexpr std::array<uint64_t, 4> kCycles{3, 5, 8, 12};
   constexpr int kRounds = 14;
@@ -500,27 +533,21 @@ int test_reset_far_frame(BenchOptions& options) {
     apb[kRequester].set_limit(ApbPort::kLocalLimit);
     if (!cut) break;
 
-    uint64_t far_end = cutter.frame_start() + kFrameClocks - 1;
-    uint64_t released = bench.released_at(kRequester);
-    uint64_t earliest = std::max(released + 2 + kSlot, far_end + 1 + kFrameClocks);
-    Rebound seen = watch_rebound(bench, watch, "reset in a far frame");
+    Rebound seen = watch_rebound(bench, watch, step, "reset in a far frame");
     if (!seen.up) break;
-    uint64_t bound = earliest + figure + 2 * kSlot + kWatchSlack;
-    std::printf("response from cycle %llu, rst_n low %llu cycles from %llu: HELLO from %llu (earliest %llu), %zu "
-                "HELLO frames, link up in %llu (bound %llu)\n", static_cast<unsigned long long>(cutter.frame_start()),
-                static_cast<unsigned long long>(plan.cycles), static_cast<unsigned long long>(cutter.reset_at()),
-                static_cast<unsigned long long>(seen.hello), static_cast<unsigned long long>(earliest), seen.hellos,
+    uint64_t due = sb_cycle(seen.released, kSbFirstStart);
+    uint64_t bound = due + figure + 2 * kSlot + kWatchSlack;
+    std::printf("response from cycle %llu, rst_n low %llu cycles from %llu: HELLO from %llu (due %llu) with "
+                "out_of_step %d, receiver in step from %llu, %zu HELLO frames, link up in %llu (bound %llu)\n",
+                static_cast<unsigned long long>(cutter.frame_start()), static_cast<unsigned long long>(plan.cycles),
+                static_cast<unsigned long long>(cutter.reset_at()), static_cast<unsigned long long>(seen.hello),
+                static_cast<unsigned long long>(due), seen.out_of_step,
+                static_cast<unsigned long long>(step.in_step_from(kRequester, seen.hello)), seen.hellos,
                 static_cast<unsigned long long>(seen.up), static_cast<unsigned long long>(bound));
-    if (seen.hello < earliest) {
-      bench.report().error(bench.time(), "end %d HELLO from cycle %llu, before its receiver could be in step "
-                           "(cycle %llu; far frame ended in %llu, rst_n released in %llu)", kRequester,
-                           static_cast<unsigned long long>(seen.hello), static_cast<unsigned long long>(earliest),
-                           static_cast<unsigned long long>(far_end), static_cast<unsigned long long>(released));
-    }
     if (seen.up > bound) {
-      bench.report().error(bench.time(), "link up in cycle %llu, %llu cycles after the bound (HELLO due from "
-                           "%llu, quiet bring-up %llu cycles from HELLO)", static_cast<unsigned long long>(seen.up),
-                           static_cast<unsigned long long>(seen.up - bound), static_cast<unsigned long long>(earliest),
+      bench.report().error(bench.time(), "link up in cycle %llu, %llu cycles after the bound (HELLO due in %llu, "
+                           "quiet bring-up %llu cycles from HELLO)", static_cast<unsigned long long>(seen.up),
+                           static_cast<unsigned long long>(seen.up - bound), static_cast<unsigned long long>(due),
                            static_cast<unsigned long long>(figure));
     }
   }
