@@ -6,6 +6,7 @@
 #include "agd_link_axi.h"
 #include "agd_link_bench.h"
 #include "agd_link_regs.h"
+#include "agd_link_sideband_log.h"
 #include "agd_regs.h"
 
 namespace agd {
@@ -454,20 +455,7 @@ int test_quiesce_hold(BenchOptions& options) {
 // Both wires decoded at the pins, eight clocks a bit: start bit, 64 message bits, CRC-8 of the
 // message and a 0 stop bit, frame starts at least 600 clocks apart, and each message laid out as the
 // message table gives it.
-enum SbType {
-  kSbHello = 1,
-  kSbParam = 2,
-  kSbRetrain = 3,
-  kSbMap = 4,
-  kSbCfgPropose = 5,
-  kSbCfgAccept = 6,
-  kSbRegRead = 7,
-  kSbRegWrite = 8,
-  kSbRegResponse = 9,
-  kSbAck = 10
-};
-
-struct SbFrame {
+struct PinFrame {
   int end = 0;
   uint64_t start = 0;
   uint64_t finish = 0;  // cycle of the last clock of the stop bit
@@ -478,9 +466,7 @@ struct SbFrame {
   uint64_t bits(int high, int low) const { return (payload() >> low) & ((1ull << (high - low + 1)) - 1); }
 };
 
-constexpr uint64_t kSbBitClocks = 8;
 constexpr uint64_t kSbFrameBits = 74;
-constexpr uint64_t kSbSlot = 600;
 
 class SidebandDecoder {
  public:
@@ -490,7 +476,7 @@ class SidebandDecoder {
   SidebandDecoder(const SidebandDecoder&) = delete;
   SidebandDecoder& operator=(const SidebandDecoder&) = delete;
 
-  std::array<std::vector<SbFrame>, kEnds> frames;
+  std::array<std::vector<PinFrame>, kEnds> frames;
   std::array<uint64_t, kEnds> first_after_reset{};  // start of the first frame after the last release
   std::array<std::vector<uint64_t>, kEnds> resets;   // cycles in which each end entered reset
 
@@ -545,7 +531,7 @@ class SidebandDecoder {
       if (clock + 1 < kSbFrameBits * kSbBitClocks) continue;
 
       wire.in_frame = false;
-      SbFrame frame;
+      PinFrame frame;
       frame.end = end;
       frame.start = wire.start;
       frame.finish = now;
@@ -566,18 +552,12 @@ class SidebandDecoder {
   std::array<Wire, kEnds> wire_{};
 };
 
-const char* sb_name(int type) {
-  static const char* const names[] = {"type 0", "HELLO", "PARAM", "RETRAIN", "MAP", "CFG propose", "CFG accept",
-                                      "register read", "register write", "register response", "ACK"};
-  return type >= 0 && type <= 10 ? names[type] : "reserved type";
-}
-
 // Bits of the payload that the message table leaves zero, by type
 uint64_t sb_reserved(int type) {
   auto above = [](int bit) { return bit >= 56 ? 0ull : ~0ull << bit & ((1ull << 56) - 1); };
   switch (type) {
     case kSbHello:
-      return 0xfeull | above(16);
+      return 0xfcull | above(16);
     case kSbParam:
       return above(40);
     case kSbRetrain:
@@ -601,7 +581,7 @@ uint64_t sb_reserved(int type) {
   }
 }
 
-void check_frame_layout(Bench& bench, const SbFrame& frame) {
+void check_frame_layout(Bench& bench, const PinFrame& frame) {
   int type = frame.type();
   if (type < kSbHello || type > kSbAck) {
     bench.report().error(frame.finish, "end %d sends a sideband frame of %s", frame.end, sb_name(type));
@@ -630,7 +610,7 @@ void check_frame_layout(Bench& bench, const SbFrame& frame) {
 
 // A receiver that was reset drops every message but HELLO, without ACK, until its own HELLO is
 // acknowledged, so a message that ends in that window must go unanswered
-bool gated(const SidebandDecoder& decoder, int receiver, const SbFrame& message) {
+bool gated(const SidebandDecoder& decoder, int receiver, const PinFrame& message) {
   if (message.type() == kSbHello) return false;
   for (uint64_t reset : decoder.resets[receiver]) {
     if (message.finish < reset) continue;
@@ -652,12 +632,12 @@ void check_handshakes(Bench& bench, const SidebandDecoder& decoder) {
   for (int sender = 0; sender < kEnds; sender++) {
     int receiver = 1 - sender;
     const auto& sent = decoder.frames[sender];
-    std::vector<const SbFrame*> messages;
+    std::vector<const PinFrame*> messages;
     for (const auto& frame : sent) {
       if (frame.type() != kSbAck) messages.push_back(&frame);
     }
     for (size_t i = 0; i < messages.size(); i++) {
-      const SbFrame& message = *messages[i];
+      const PinFrame& message = *messages[i];
       bool again = i + 1 < messages.size() && messages[i + 1]->message == message.message;
       if (i + 1 < messages.size() && !again && messages[i + 1]->tag() != ((message.tag() + 1) & 0xf) &&
           messages[i + 1]->type() != kSbHello) {
@@ -680,8 +660,10 @@ void check_handshakes(Bench& bench, const SidebandDecoder& decoder) {
       }
     }
 
-    // Both ends sending in the same cycle: each ACK goes out at the next frame boundary
-    for (const SbFrame* message : messages) {
+    // Both ends sending in the same cycle: each ACK goes out at the next frame boundary, except
+    // that of a HELLO with out_of_step, which check_holds times
+    for (const PinFrame* message : messages) {
+      if (message->type() == kSbHello && message->bits(1, 1)) continue;
       for (const auto& other : decoder.frames[receiver]) {
         if (other.start != message->start || other.type() == kSbAck) continue;
         bool on_time = false;
@@ -700,8 +682,8 @@ void check_handshakes(Bench& bench, const SidebandDecoder& decoder) {
     // An ACK names the newest message of the far end that ended before it
     for (const auto& frame : decoder.frames[receiver]) {
       if (frame.type() != kSbAck) continue;
-      const SbFrame* newest = nullptr;
-      for (const SbFrame* message : messages) {
+      const PinFrame* newest = nullptr;
+      for (const PinFrame* message : messages) {
         if (message->finish < frame.start) newest = message;
       }
       bool hello = frame.bits(4, 4);
@@ -713,8 +695,8 @@ void check_handshakes(Bench& bench, const SidebandDecoder& decoder) {
   }
 }
 
-const SbFrame* last_of(const SidebandDecoder& decoder, int end, int type, uint64_t since) {
-  const SbFrame* found = nullptr;
+const PinFrame* last_of(const SidebandDecoder& decoder, int end, int type, uint64_t since) {
+  const PinFrame* found = nullptr;
   for (const auto& frame : decoder.frames[end]) {
     if (frame.type() == type && frame.start >= since) found = &frame;
   }
@@ -725,7 +707,7 @@ const SbFrame* last_of(const SidebandDecoder& decoder, int end, int type, uint64
 void check_maps(Bench& bench, const SidebandDecoder& decoder, const char* when) {
   for (int receiver = 0; receiver < kEnds; receiver++) {
     const LaneMap& map = bench.monitor(1 - receiver).map();
-    const SbFrame* frame = last_of(decoder, receiver, kSbMap, 0);
+    const PinFrame* frame = last_of(decoder, receiver, kSbMap, 0);
     int width_code = map.width == 32 ? 2 : map.width == 16 ? 1 : 0;
     if (!frame || frame->bits(39, 0) != map.mask || static_cast<int>(frame->bits(41, 40)) != width_code ||
         static_cast<int>(frame->bits(45, 42)) != map.epoch) {
@@ -736,33 +718,57 @@ void check_maps(Bench& bench, const SidebandDecoder& decoder, const char* when) 
   }
 }
 
-void check_hello(Bench& bench, const SidebandDecoder& decoder, int end, uint64_t released) {
+// First frame after a reset: HELLO in cycle 602 with just_reset, the die ID, version 1 and
+// out_of_step as the end's receiver stood when it started
+void check_hello(Bench& bench, const SidebandDecoder& decoder, const ReceiverStep& step, int end, uint64_t released) {
   uint64_t start = decoder.first_after_reset[end];
-  const SbFrame* first = nullptr;
+  const PinFrame* first = nullptr;
   for (const auto& frame : decoder.frames[end]) {
     if (frame.start == start) first = &frame;
   }
-  std::printf("end %d first frame %llu cycles after its release: %s %016llx\n", end,
-              static_cast<unsigned long long>(start - released), first ? sb_name(first->type()) : "none",
-              first ? static_cast<unsigned long long>(first->message) : 0ull);
-  // The adapter leaves reset in the second cycle with rst_n high, then the wire idles for one slot
-  if (!start || start < released + 2 + kSbSlot) {
-    bench.report().error(bench.time(), "end %d first frame after reset in cycle %llu, rst_n released in cycle %llu", end,
-                         static_cast<unsigned long long>(start), static_cast<unsigned long long>(released));
+  uint64_t due = sb_cycle(released, kSbFirstStart);
+  uint64_t in_step = step.in_step_from(end, start);
+  std::printf("end %d first frame %llu cycles after its release: %s %016llx, receiver in step from %llu cycles after "
+              "the release\n", end, static_cast<unsigned long long>(start - released),
+              first ? sb_name(first->type()) : "none", first ? static_cast<unsigned long long>(first->message) : 0ull,
+              static_cast<unsigned long long>(in_step ? in_step - released : 0));
+  if (!start || start != due) {
+    bench.report().error(bench.time(), "end %d first frame after reset in cycle %llu, expected cycle 602 after reset, "
+                         "%llu (rst_n released in cycle %llu)", end, static_cast<unsigned long long>(start),
+                         static_cast<unsigned long long>(due), static_cast<unsigned long long>(released));
   }
   if (!first || first->type() != kSbHello || first->bits(0, 0) != 1 || first->bits(11, 8) != static_cast<uint64_t>(end) ||
       first->bits(15, 12) != 1) {
     bench.report().error(bench.time(), "end %d first frame after reset is not HELLO with just_reset, die ID %d and "
                          "version 1", end, end);
+    return;
   }
+  step.check_hello(end, start, first->bits(1, 1), "first frame after reset");
+}
+
+// Every HELLO with out_of_step in this test reaches an end that is up, and that end's next frame
+// waits for 601 cycles of its sb_tx high
+int check_holds(Bench& bench, const SidebandDecoder& decoder) {
+  int holds = 0;
+  for (int sender = 0; sender < kEnds; sender++) {
+    int receiver = 1 - sender;
+    for (const auto& hello : decoder.frames[sender]) {
+      if (hello.type() != kSbHello || !hello.bits(1, 1)) continue;
+      holds++;
+      uint64_t arrival = hello.start + static_cast<uint64_t>(bench.options().sideband_delay) + kSbFrameClocks;
+      check_hold(bench, sb_hold(decoder.frames[receiver], arrival, 0), receiver, arrival, "HELLO of the far end");
+    }
+  }
+  return holds;
 }
 
 int test_sideband_frames(BenchOptions& options) {
   Bench bench(options);
   ApbPair apb(bench);
   SidebandDecoder decoder(bench);
+  ReceiverStep step(bench);
   if (!bring_up(bench)) return bench.finish("spec_sideband_frames");
-  for (int end = 0; end < kEnds; end++) check_hello(bench, decoder, end, bench.released_at(end));
+  for (int end = 0; end < kEnds; end++) check_hello(bench, decoder, step, end, bench.released_at(end));
   if (!registers_answer(bench, apb)) return bench.finish("spec_sideband_frames");
   bench.run(3000);
   check_maps(bench, decoder, "bring-up");
@@ -803,8 +809,8 @@ int test_sideband_frames(BenchOptions& options) {
   apb[0].write_ok(AGD_SHADOW_CTRL, kStacksAll);
   apb[0].write_ok(AGD_COMMIT, AGD_COMMIT_GO);
   wait_idle(bench, apb, kSwitchTimeout);
-  const SbFrame* propose = last_of(decoder, 0, kSbCfgPropose, since);
-  const SbFrame* accept = last_of(decoder, 1, kSbCfgAccept, since);
+  const PinFrame* propose = last_of(decoder, 0, kSbCfgPropose, since);
+  const PinFrame* accept = last_of(decoder, 1, kSbCfgAccept, since);
   if (!propose || propose->bits(1, 0) != 1 || propose->bits(33, 2) != kStacksAll || propose->bits(37, 34) != 0) {
     bench.report().error(bench.time(), "A's CFG propose %016llx, expected epoch 1, value 7, die ID 0",
                          propose ? static_cast<unsigned long long>(propose->message) : 0ull);
@@ -832,8 +838,8 @@ int test_sideband_frames(BenchOptions& options) {
     since = bench.time();
     ApbResult result = access.write ? apb[0].write(kRemoteBase + access.address, access.data)
                                     : apb[0].read(kRemoteBase + access.address);
-    const SbFrame* request = last_of(decoder, 0, access.write ? kSbRegWrite : kSbRegRead, since);
-    const SbFrame* response = last_of(decoder, 1, kSbRegResponse, since);
+    const PinFrame* request = last_of(decoder, 0, access.write ? kSbRegWrite : kSbRegRead, since);
+    const PinFrame* response = last_of(decoder, 1, kSbRegResponse, since);
     bool ok = request && response && request->bits(15, 0) == access.address &&
               (!access.write || request->bits(47, 16) == access.data) && response->bits(31, 0) == access.response &&
               response->bits(32, 32) == static_cast<uint64_t>(access.error) &&
@@ -851,8 +857,8 @@ int test_sideband_frames(BenchOptions& options) {
   apb[0].set_limit(ApbPort::kLocalLimit);
   apb[1].write_ok(AGD_FAST_CAP, AGD_FAST_CAP_RESET);
 
-  // B reset on a quiet link: its first frame is a new HELLO, at least one slot after it leaves reset
-  // and later if A's RETRAIN is still on B's wire
+  // B reset on a quiet link: its first frame is a new HELLO in cycle 602, with out_of_step when
+  // A's RETRAIN is still on B's wire
   bench.run(3000);
   bench.set_reset(1, true);
   bench.run(40);
@@ -860,7 +866,7 @@ int test_sideband_frames(BenchOptions& options) {
   uint64_t released = bench.time();
   if (!bench.wait_link_up(kBringUpCycles)) return bench.finish("spec_sideband_frames");
   bench.run(3000);
-  check_hello(bench, decoder, 1, released);
+  check_hello(bench, decoder, step, 1, released);
   check_maps(bench, decoder, "after B's reset");
 
   for (int end = 0; end < kEnds; end++) {
@@ -872,6 +878,9 @@ int test_sideband_frames(BenchOptions& options) {
     }
   }
   check_handshakes(bench, decoder);
+  if (check_holds(bench, decoder) == 0) {
+    bench.report().error(bench.time(), "setup: no HELLO with out_of_step, so the hold after one went unchecked");
+  }
   return bench.finish("spec_sideband_frames");
 }
 
@@ -1563,7 +1572,7 @@ int test_commit_before_link_up(BenchOptions& options) {
   }
   bool switched = bench.run_until([&] { return tracker.switches(0) && tracker.switches(1); }, kSwitchTimeout) &&
                   wait_idle(bench, apb, kSwitchTimeout);
-  const SbFrame* propose = nullptr;
+  const PinFrame* propose = nullptr;
   for (const auto& frame : decoder.frames[0]) {
     if (frame.type() == kSbCfgPropose && !propose) propose = &frame;
   }
