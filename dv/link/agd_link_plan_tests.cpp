@@ -1002,9 +1002,10 @@ int test_skew_bound(BenchOptions& options) {
 // SIDEBAND RETRY LIMIT
 // B to A is cut from reset, so neither HELLO is ever acknowledged. An end sends its HELLO once and
 // then once more per allowed retransmission, each after the timeout counted from the end of the
-// frame before, and the expiry after the last one fails the sideband. The limit is read at each
-// expiry, so lowering it below the retransmissions already made fails at the next one. B still
-// acknowledges every HELLO of A after its own sideband has failed.
+// frame before, 601 clocks more after a HELLO sent out of step, and the expiry after the last one
+// fails the sideband. The out_of_step bit of every HELLO must match the sender's receiver. The
+// limit is read at each expiry, so lowering it below the retransmissions already made fails at the
+// next one. B still acknowledges every HELLO of A after its own sideband has failed.
 struct RetryRound {
   const char* name;
   int a_retry;        // written after reset, -1 to keep the reset value
@@ -1021,7 +1022,8 @@ uint32_t sb_cfg(int retry, uint32_t timeout) {
   return (static_cast<uint32_t>(retry) << AGD_SB_CFG_RETRY_MAX_SHIFT) | timeout;
 }
 
-void check_retries(Bench& bench, const SidebandLog& log, int end, int sends, uint32_t timeout, const char* when) {
+void check_retries(Bench& bench, const SidebandLog& log, const ReceiverStep& step, int end, int sends,
+                   uint32_t timeout, const char* when) {
   std::vector<SbFrame> hellos = log.of(end, kSbHello);
   size_t others = log.frames[end].size() - hellos.size() - log.of(end, kSbAck).size();
   std::printf("%s: end %d sent %zu HELLOs and %zu other messages\n", when, end, hellos.size(), others);
@@ -1029,13 +1031,16 @@ void check_retries(Bench& bench, const SidebandLog& log, int end, int sends, uin
     bench.report().error(bench.time(), "%s: end %d sent %zu HELLOs and %zu other messages, expected %d HELLOs alone", when,
                          end, hellos.size(), others, sends);
   }
+  for (const SbFrame& hello : hellos) step.check_hello(end, hello.start, hello.out_of_step(), when);
   for (size_t i = 1; i < hellos.size(); i++) {
     uint64_t gap = hellos[i].start - hellos[i - 1].finish;
-    if (hellos[i].message != hellos[0].message || gap < timeout || gap > timeout + kSbSlot) {
+    uint64_t wait = sb_hello_timeout(hellos[i - 1].out_of_step(), timeout);
+    bool same = ((hellos[i].message ^ hellos[0].message) & ~kSbOutOfStepBit) == 0;
+    if (!same || gap < wait || gap > wait + kSbSlot) {
       bench.report().error(bench.time(), "%s: end %d HELLO %zu (%016llx) starts %llu clocks after the one before ended, "
-                           "expected the same message after %u to %llu", when, end, i,
+                           "expected the same message after %llu to %llu", when, end, i,
                            static_cast<unsigned long long>(hellos[i].message), static_cast<unsigned long long>(gap),
-                           timeout, static_cast<unsigned long long>(timeout + kSbSlot));
+                           static_cast<unsigned long long>(wait), static_cast<unsigned long long>(wait + kSbSlot));
     }
   }
 }
@@ -1044,6 +1049,7 @@ int test_sideband_retry(BenchOptions& options) {
   Bench bench(options);
   ApbPair apb(bench);
   SidebandLog log(bench);
+  ReceiverStep step(bench);
   QuietWatch quiet(bench);
   bench.sideband(1).set_cut(true);
 
@@ -1081,7 +1087,8 @@ int test_sideband_retry(BenchOptions& options) {
       return bench.finish("plan_sideband_retry");
     }
     uint32_t a_timeout = timeout[0];
-    uint64_t expiry = log.of(0, kSbHello).back().finish + a_timeout;
+    SbFrame last = log.of(0, kSbHello).back();
+    uint64_t expiry = last.finish + sb_hello_timeout(last.out_of_step(), a_timeout);
     bench.run_until([&] { return bench.time() + 40 >= expiry; }, 10000);
     uint64_t down_at = 0;
     while (bench.time() < expiry + kSbSlot) {
@@ -1105,8 +1112,8 @@ int test_sideband_retry(BenchOptions& options) {
       return bench.finish("plan_sideband_retry");
     }
     bench.run(3 * (kSbTimeout + kSbSlot));
-    check_retries(bench, log, 0, round.a_sends, a_timeout, round.name);
-    check_retries(bench, log, 1, round.b_sends, timeout[1], round.name);
+    check_retries(bench, log, step, 0, round.a_sends, a_timeout, round.name);
+    check_retries(bench, log, step, 1, round.b_sends, timeout[1], round.name);
     std::vector<SbFrame> acks = log.of(1, kSbAck);
     uint64_t hello_tag = log.of(0, kSbHello).empty() ? 0 : static_cast<uint64_t>(log.of(0, kSbHello)[0].tag());
     size_t matching = 0;
