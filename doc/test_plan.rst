@@ -833,15 +833,18 @@ Default configuration
    * - ``plan_sideband_retry``
      - sideband from B to A cut from reset, so no HELLO is acknowledged; A's ``retry_max`` written to 2 with
        a 1,250-clock timeout and B's to 0 before the first frame: exactly 3 HELLOs from A and 1 from B, each
-       a copy of the first, starting between the timeout and the timeout plus one slot after the one before
-       ended; A's transmitter reads LINK_DOWN no earlier than 2 cycles before the expiry of its last HELLO
-       and within a slot after it; B answers each HELLO of A with one ACK, after its own sideband has failed
+       a copy of the first but for ``out_of_step``, which must be set exactly when the sender's ``sb_rx`` has
+       not yet been high for 592 cycles after reset, each starting between the timeout (601 clocks more after
+       a HELLO with ``out_of_step``) and the timeout plus one slot after the one before ended; A's
+       transmitter reads LINK_DOWN no earlier than 2 cycles before the expiry of its last HELLO and within a
+       slot after it; B answers each HELLO of A with one ACK, after its own sideband has failed
        too; then from reset values, A's limit lowered to 2 once its fourth HELLO has started: exactly 4 from
        A and 9 from B; both ends in LINK_DOWN with cause 3, only code 3 entries with cause 3, still down after
        CMD ``clear_failed`` and ``retrain`` with RETRAINS 0; no port ready and no lane valid until the reset
        with the wire mended
      - sideband retry limit, the limit read at each expiry
-     - passes in both benches; LINK_DOWN read 13 cycles after the expiry
+     - passes in both benches at seed 1; LINK_DOWN read 13 cycles after the expiry; every HELLO has
+       ``out_of_step`` clear, since the cut wire idles high, so the longer timeout is not reached here
    * - ``plan_sideband_order``
      - A queues three sideband messages behind one in flight, twice: COMMIT, CMD ``retrain`` and a remote
        read of B's ID, then CMD ``retrain``, COMMIT and the remote read; A's frames must carry the first
@@ -1013,13 +1016,20 @@ Default configuration
    * - ``hazard_reset_far_frame``
      - a quiet reset of A measures the bring-up from A's HELLO to link up; then A reads B's FAST_CAP or ID
        through the window and is reset for 3 to 12 cycles from 330 to 420 cycles after the start bit of B's
-       register response on A's ``sb_rx``, 14 rounds; A must send one HELLO with ``just_reset``, no earlier
-       than one slot after it leaves reset and than 592 cycles of idle wire after B's frame, acknowledge B's
-       HELLO, and be up within two slots of that HELLO time plus the quiet figure
+       register response on A's ``sb_rx``, 14 rounds; after every reset A must send one HELLO with
+       ``just_reset``, starting in cycle 602 (cycle 1 follows the second clock edge with ``rst_n`` high),
+       with ``out_of_step`` set exactly when A's ``sb_rx`` has not yet been high for 592 cycles from cycle 1;
+       after a HELLO with ``out_of_step``, B's next frame must follow at least 601 cycles of B's ``sb_tx``
+       high, exactly 601 when its ACK was owed before that run ended; A must acknowledge B's HELLO and be up
+       within two slots of its HELLO plus the quiet figure
      - reset while a far frame arrives
-     - passes in both benches; on the RTL before design review 61 it failed in both, only on the cycle of the
-       HELLO, which left 156 to 248 cycles before the receiver could be in step (one HELLO, and the link up
-       as fast as after a quiet reset, so the bench did not reproduce a repeated HELLO)
+     - passes in both benches at seed 1: every HELLO starts 603 cycles after ``rst_n`` rises with
+       ``out_of_step`` set, the quiet reset included, because a frame of B is on A's wire in its first slot;
+       B's next frame follows exactly 601 cycles of ``sb_tx`` high after the quiet reset and 945 to 1,037 in
+       the rounds, and the link is up 5,211 cycles after the HELLO in every round (5,192 at x8), against 5,305
+       (5,286) after the quiet reset; on the RTL with the earlier rule, where the transmitter waited for
+       592 idle cycles on its ``sb_rx``, it fails in both benches on the cycle of every HELLO, which is 689
+       cycles late after the quiet reset and 159 to 251 cycles late in the rounds, without ``out_of_step``
 
 ``poison``, ``poison_retrain``, ``stack_toggle``, ``repair_min_timer``,
 ``width_change_marker_error``, ``axi_linkdown_retrain`` and
@@ -1359,19 +1369,26 @@ pins and ports.
      - passes in both benches
    * - ``spec_sideband_frames``
      - both ``sb_tx`` pins decoded from reset: every bit held 8 clocks, start bit, CRC-8, stop bit, starts
-       600 clocks apart, no reserved type or payload bit, ACK tag field 0; the first frame after each reset
-       is HELLO with ``just_reset``, the die ID and version 1, at least one slot after the adapter leaves
-       reset; PARAM fields of the build; every message acknowledged once before its sender's next message
+       600 clocks apart, no reserved type or payload bit (HELLO bit 1 is ``out_of_step``), ACK tag field 0;
+       the first frame after each reset is HELLO with ``just_reset``, the die ID and version 1, starting in
+       cycle 602 (cycle 1 follows the second clock edge with ``rst_n`` high), with ``out_of_step`` set
+       exactly when the sender's ``sb_rx`` has not yet been high for 592 cycles from cycle 1; an end that
+       takes a HELLO with ``out_of_step`` starts its next frame after at least 601 cycles of its ``sb_tx``
+       high, exactly 601 when its ACK was owed before that run ended, and the test fails if no such HELLO
+       comes; PARAM fields of the build; every message acknowledged once before its sender's next message
        unless the far end was reset and drops it, in which case no ACK may come, and every ACK answers the
        message just received; tags step by 1; the last MAP of each end equals the map at the far transmitter's pins; CMD ``retrain`` at
        A gives RETRAIN with cause 4, A's transmit epoch and both far directions; a commit gives CFG propose
        and accept of epoch 1; remote accesses carry the address, data and one access number more each time,
        and the response carries the same number, the data and the error flag; frames that both ends
-       start in the same cycle are acknowledged at the next frame boundary, 600 clocks later; the same
-       checks across a reset of B on a quiet link
+       start in the same cycle are acknowledged at the next frame boundary, 600 clocks later, unless the
+       frame is a HELLO with ``out_of_step``; the same checks across a reset of B on a quiet link
      - Sideband, bring-up, remote register access
-     - passes in both benches; the first frame starts 603 cycles after ``rst_n`` rises, and 1,260 cycles
-       after B's later reset, because A's RETRAIN is then on B's wire and B's receiver waits for the idle run
+     - passes in both benches at seed 1; every first frame starts 603 cycles after ``rst_n`` rises; after
+       B's later reset A's RETRAIN is on B's wire, B's receiver comes in step 1,257 cycles after the
+       release, B's HELLO carries ``out_of_step`` and A's ACK follows exactly 601 cycles of its ``sb_tx``
+       high; on the RTL with the earlier rule it fails in both benches, because B's HELLO after that reset
+       starts 1,260 cycles after ``rst_n`` rises, without ``out_of_step``
    * - ``spec_axi_request_turns``
      - A's subordinate offered AW and AR every cycle, at most 48 of each outstanding, 10-cycle channel;
        AW and AR never taken in one cycle, and neither kind taken twice while the other waits
