@@ -25,7 +25,8 @@ review of the specification changes of findings 40 to 45. Of findings 46 to
 55, findings 47, 50 and 53 changed the RTL, the others the specification
 only, and finding 54 is left open. Findings 56 to 61 came from tests at the
 top of two adapters back to back and finding 62 from a lint run of the 8-lane
-top.
+top. Finding 63 came from tests at the top of a repair met by a reset, and
+findings 64 to 66 from a review of its fix.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -1104,8 +1105,8 @@ The last column names the test or run that covers each finding.
      - medium (bring-up delayed by a sideband timeout)
      - After reset the receiver takes no start bit until ``sb_rx`` has been
        high for 592 consecutive cycles, which no frame with a 0 stop bit
-       contains, and the first frame waits for that as well as for the first
-       slot (Sideband, Framing and timing).
+       contains (Sideband, Framing and timing). Finding 63 gives the timing
+       of the first frame.
      - ``sideband:reset_in_frame`` and ``sideband:in_step`` (fail on the
        earlier RTL), ``hazard_reset_far_frame`` in both link benches. The
        link test did not see the repeated HELLO on the earlier RTL, because
@@ -1121,3 +1122,59 @@ The last column names the test or run that covers each finding.
        is built only where its condition can hold, and the 8-beat build keeps
        its own start-hold check.
      - ``make lint elab``
+   * - 63
+     - One lane of end X's transmit map is cut, and within 3,500 cycles end R
+       is reset for 2 to 21 cycles while the far wire is idle. The far end
+       then starts a queued frame (the RETRAIN of the repair) in R's first
+       slot. R's transmitter waited for 592 idle cycles on its ``sb_rx``, so
+       its HELLO started 595 cycles after that frame instead of in its fixed
+       cycle, and traffic on the repaired map resumed up to 8,084 cycles after
+       the end of the reset, above the 7,844 cycles listed for that case.
+     - medium (bring-up after a reset delayed by 590 to 1,190 cycles)
+     - The first frame starts in cycle 602 whatever ``sb_rx`` carries. A HELLO
+       carries ``out_of_step`` while its sender's receiver is out of step, the
+       end that takes it starts its next frame only after 601 cycles of
+       ``sb_tx`` high, so the reset end is in step when the ACK comes, and
+       such a HELLO waits 601 clocks longer for its ACK (Sideband, Framing and
+       timing, Reliability).
+     - ``sideband:hello_fixed_cycle``, ``sideband:out_of_step_hold`` and
+       ``sideband:late_timeout`` (fail on the earlier RTL),
+       LINKTESTS in both link benches
+   * - 64
+     - The two ends leave reset 10 or more cycles apart, plus the wire delay.
+       The earlier end's first HELLO starts before the later end's receiver
+       is in step and is lost, and it goes again only after the sideband
+       timeout. Meanwhile its gate drops the far PARAM, and the later end then
+       sends HELLO and PARAM again, so the two ends finish PARAM about 2,800
+       and 4,500 cycles later than after resets in the same cycle. The text
+       said that each end acts on exactly one HELLO whenever both are reset
+       at once.
+     - low (bring-up delayed, nothing lost)
+     - The specification states when the HELLOs cross and that the first
+       HELLO is otherwise lost and sent again after the timeout (Link reset,
+       Who meets whom). The loss predates finding 63, and no faster recovery
+       is built.
+     - none, worked through the specification only
+   * - 65
+     - The Who meets whom entry for frames sent in the same cycle put every
+       ACK at the next frame boundary, which the quiet run after a HELLO with
+       ``out_of_step`` contradicts. The text also did not say whether a HELLO
+       sent again in PARAM carries ``just_reset``. Read as set, such a HELLO
+       reaching a far end past PARAM makes it perform a link reset and clear
+       the far PARAM it holds, and both ends then wait for good.
+     - medium (hang under one reading of the text)
+     - Who meets whom names the quiet run. Bring-up says that a HELLO sent
+       again in PARAM or at a link reset has ``just_reset`` clear, and that a
+       sideband retransmission repeats a HELLO unchanged but for
+       ``out_of_step``.
+     - none, text only
+   * - 66
+     - Both ends leave reset in the same cycle after a reset of L cycles, with
+       frames on both wires and a wire delay above L + 9 cycles. Each
+       receiver is still out of step when its own HELLO starts, so both
+       HELLOs carry ``out_of_step`` and both ACKs wait for the quiet run,
+       about 570 cycles longer than needed.
+     - low (bring-up delayed once by about 570 cycles)
+     - None. The flag is taken when the frame starts, because its CRC is
+       formed then. The cost is listed in the README.
+     - none, worked through the specification only

@@ -797,16 +797,16 @@ Default configuration
        random events that follow each other in the same cycle, within 400 cycles, or inside a repair, a
        stack drain or a replay, each round closed by a checkpoint (see Storms); a drain at the end
      - invariants 1 to 3 under overlapping reconfigurations, repair target, counters against the PHY model
-     - passes at seeds 1 to 7 (1 to 3 in ``make test``), 15 to 18 rounds each, with repairs timed as in
-       Storms; the worst repair is 4,829 cycles (seed 4); fails at seed 8 on a lost MAP (5,404 cycles, see
+     - passes at seeds 1 to 7 (1 to 3 in ``make test``), 13 to 19 rounds each, with repairs timed as in
+       Storms; the worst repair is 4,919 cycles (seed 1); fails at seed 8 on a lost MAP (5,404 cycles, see
        Storms); seeds 9 and 10 passed under the old exemptions and were not run again
    * - ``storm_reset``
      - ``storm_reconfig`` with a reset of one adapter for 20 to 60 cycles among the events
      - the same across link resets
-     - in ``make test`` passes at seeds 1 and 3 and fails at seed 2 on a reset during a repair (9,157
-       cycles from the reset, in the known-issues file); before the sideband and drain changes of design
-       review 57, 58 and 61 it passed at seeds 1 to 4 and 6 to 8 and failed at seed 5 on the same case
-       (7,844 cycles, see Storms), and those runs were not made again
+     - in ``make test`` passes at seeds 1 and 2 and fails at seed 3 on a lost MAP of a repair (5,471
+       cycles, in the known-issues file); of seeds 4 to 8 it passes at 6 and 8, and fails at 4 on a cut
+       of the other direction (6,555 cycles) and on a reset during a repair (7,810 cycles from the end
+       of the reset), and at 5 and 7 on cuts of the other direction (5,811 and 5,386 cycles)
    * - ``storm_align_retrain``
      - saturated both ways; the lane carrying logical lane 2 of A to B cut (valid low), and CMD.retrain at A
        20 cycles after A's pins show the repaired map in ALIGN, before B's ready reaches A (A's STATUS must
@@ -1227,10 +1227,9 @@ expected at x8.
        one spare is all the build has, and every width written caps at x8
      - invariants 1 to 3 under overlapping reconfigurations
      - with repairs timed as in Storms, at seeds 1 to 8 (1 and 2 in ``make test``): ``storm_reconfig`` passes
-       at seeds 1 to 7 and ``storm_reset`` at seeds 1, 5, 7 and 8, and the worst repair of those runs is 4,212
-       cycles (``storm_reconfig`` seed 4), and the failing runs miss the repair target on the cases of
-       Storms; these runs predate the sideband and drain changes of design review 57, 58 and 61, after
-       which the suite's seeds 1 and 2 of both tests pass
+       at seeds 1, 2 and 4 to 8 and ``storm_reset`` at seeds 1, 3, 5 and 8, and the worst repair of those
+       runs is 4,120 cycles (``storm_reset`` seed 8); the failing runs miss the repair target on the cases
+       of Storms, among them ``storm_reset`` seed 2 of the suite (in the known-issues file)
    * - ``down_sideband_reset``, ``down_sideband_train``, ``down_sideband_retrain``, ``down_reset_in_retrain``,
        ``down_reset_in_align``, ``lane_disable_in_align``
      - as in the default bench; the lane disabled in ALIGN is replaced by the one spare
@@ -1857,12 +1856,13 @@ restart.
 Three kinds of event can keep a repair from the target by the specification's own figures, so the
 target cannot be met there whatever the design does:
 
-- A reset of one end while a lane is cut. After the reset the wire idles for one slot (600 cycles),
-  and the reset end's HELLO and PARAM each take a 592-cycle frame and a 592-cycle ACK with one
-  message in flight, so PARAM completes no earlier than 2,968 cycles after the reset ends. In TRAIN
-  the receiver of the cut direction then waits the PRBS test time plus the sideband timeout for a
-  lock that a cut lane never reaches (512 + 1,600 cycles), counts for 512 cycles and sends MAP (592),
-  which is at least 6,184 cycles before ALIGN. In ``storm_reset`` seed 5 round 17, B was reset in
+- A reset of one end while a lane is cut. After the reset the wire idles for 601 cycles, and the
+  reset end's HELLO and PARAM each take a 592-cycle frame and a 592-cycle ACK with one message in
+  flight, so PARAM completes no earlier than 2,969 cycles after the reset ends. In TRAIN the
+  receiver of the cut direction then waits the PRBS test time plus the sideband timeout for a lock
+  that a cut lane never reaches (512 + 1,600 cycles), counts for 512 cycles and sends MAP (592),
+  which is at least 6,185 cycles before ALIGN. The far end's own HELLO and PARAM after its link
+  reset add to this in practice. In ``storm_reset`` seed 5 round 17, B was reset in
   cycle 150,705, the last ACK of PARAM went out near cycle 154,854, A's MAP for B to A followed near
   158,118 and the traffic resumed in cycle 158,549. A lane cut during the bring-up that follows a
   reset is in the same position, and it is still timed from the cut.
@@ -1884,23 +1884,26 @@ target cannot be met there whatever the design does:
   cycles.
 
 The small bench runs into all three. We ran both storm tests of ``link_small`` at seeds 1 to 8
-through the test runner of ``make test``. The 69 repairs include 9 over the
-target in 5 runs, and each is one of the cases above:
+through the test runner of ``make test``, on the sideband of design review 63. Each repair over the
+target is one of the cases above or a commit:
 
-- a lane cut 145 to 391 cycles after a reset, during the bring-up, in ``storm_reset`` seeds 3, 4 (twice)
-  and 6 (6,943 to 8,012 cycles from the cut);
-- a reset of A 3,106 cycles after a cut, in ``storm_reset`` seed 6 (7,820 cycles from the reset and
-  10,926 from the cut, the longest repair that the old rule left out);
-- a lost RETRAIN or ACK of the RETRAIN, sent again about 2,200 cycles later, in ``storm_reset`` seed 4
-  (5,385 cycles) and ``storm_reconfig`` seed 8 (5,450);
-- a cut of the other direction while the repaired direction waits in ALIGN, in ``storm_reset`` seed 2
-  (5,306 cycles) and seed 6 (5,370).
+- a lane cut during the bring-up after a reset, in ``storm_reset`` seeds 4 and 6 (7,027 and 7,154
+  cycles from the cut, 7,279 and 7,251 from the end of the reset);
+- a lost ACK of a RETRAIN, sent again about 2,200 cycles later, in ``storm_reset`` seed 2 (5,450
+  cycles);
+- a cut of the other direction while the repaired direction waits in ALIGN, in ``storm_reset`` seeds
+  2 (5,306) and 7 (5,314), and 10 cycles before the other direction's MAP in ``storm_reconfig`` seed 3
+  (5,372);
+- a commit at both ends just before a cut, in ``storm_reset`` seed 6 (6,403 cycles). Its drain
+  quiesced the only stack open in the repaired direction, so the first sequenced flit on the new map
+  was the switch flit of the commit.
 
-These runs predate the sideband and drain changes of design review 57, 58 and 61. After them
-``link_small`` ``storm_reset`` seed 2 passes (4,390 cycles at worst), and ``link`` ``storm_reset`` seed 2
-fails on a reset of one end 3,117 cycles after a cut (9,157 cycles from the reset). The reset end's
-receiver is in step only 592 idle cycles after the far end's frame, so its HELLO meets the far end's
-retransmission of a MAP, and the known-issues file gives the trace.
+In the default bench at seeds 1 to 8 the misses are two lost MAP frames (``storm_reset`` seed 3,
+5,471 cycles, and ``storm_reconfig`` seed 8, 5,404), cuts of the other direction (``storm_reset``
+seeds 4, 5 and 7, 6,555, 5,811 and 5,386) and one reset during a repair (``storm_reset`` seed 4,
+7,810 cycles from the end of the reset). ``storm_reset`` seed 2 failed on a reset during a repair
+under the earlier sideband rule (9,157 cycles from the reset). It passes now, but its storm no
+longer reaches that case, because the earlier HELLO moves every later event.
 
 We do not check LANE_ERR of unharmed lanes in a window in which their direction retrained, and print
 their sum instead. Over seeds 1 to 10 it was 69 to 2,565 per run in the default bench and at most 61
