@@ -1139,7 +1139,8 @@ The last column names the test or run that covers each finding.
        timing, Reliability).
      - ``sideband:hello_fixed_cycle``, ``sideband:out_of_step_hold`` and
        ``sideband:late_timeout`` (fail on the earlier RTL),
-       LINKTESTS in both link benches
+       ``hazard_reset_quiet_wire``, ``hazard_reset_repair`` and
+       ``hazard_reset_repair_any`` in both link benches
    * - 64
      - The two ends leave reset 10 or more cycles apart, plus the wire delay.
        The earlier end's first HELLO starts before the later end's receiver
