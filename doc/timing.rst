@@ -880,9 +880,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-hier HIER_SYNTH=<units>`` (``c5d67ab``)
    * - ``agd_sideband``
      - default
-     - 1177.1
-     - 2,544
-     - ``make synth-hier``
+     - 1200.1
+     - 2,740
+     - ``make synth-unit UNIT=agd_sideband SYN_CORES=2`` (``424ab9e``)
    * - ``agd_regs``
      - default
      - 1164.4
@@ -955,9 +955,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-unit UNIT=agd_link_mgr SYN_CFG=small`` (``043cabe``)
    * - ``agd_sideband``
      - small
-     - 1267.1
-     - 2,544
-     - ``make synth-unit UNIT=agd_sideband SYN_CFG=small SYN_CORES=2``
+     - 1200.1
+     - 2,740
+     - ``make synth-unit UNIT=agd_sideband SYN_CFG=small SYN_CORES=2`` (``424ab9e``)
    * - ``agd_regs``
      - small
      - 1166.1
@@ -993,7 +993,9 @@ the small top from ``make synth SYN_CFG=small`` on commit ``3721238`` (at
 ``d52988b`` its worst path is the one named above, in ``agd_axi_sub``). The link
 manager, the distributor, the replay engine, the register file, the remote and
 reconfiguration units and the linked default top come from the run of
-``make synth-hier`` on commit ``c5d67ab`` (see Default top, unit by unit). Register names are given without the cell suffix that
+``make synth-hier`` on commit ``c5d67ab`` (see Default top, unit by unit), and
+the sideband from ``make synth-unit UNIT=agd_sideband SYN_CORES=2`` on commit
+``424ab9e``. Register names are given without the cell suffix that
 synthesis adds.
 
 .. list-table::
@@ -1049,8 +1051,8 @@ synthesis adds.
      - 16
    * - ``agd_sideband``
      - ``ctrl[74]`` (port)
-     - ``own_retries[3]``
-     - 17
+     - ``own_retries[2]``
+     - 15
    * - ``agd_regs``
      - ``penable`` (port)
      - ``remote_req_write`` (port)
@@ -1744,13 +1746,13 @@ every count flop.
      - 251.0
      - ``c595b98``
    * - ``agd_sideband``
-     - 1130.6 / 1319.6
-     - 36.3 / 22.6
+     - 1214.7 / 1341.1
+     - 33.5 / 25.7
      - 0
      - 0
-     - 7,055
-     - 385.5
-     - ``cfff579``
+     - 7,281
+     - 396.9
+     - ``424ab9e``
    * - ``agd_link_mgr``
      - 605.3 / 1061.8
      - 32.9 / 27.4
