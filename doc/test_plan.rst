@@ -1483,9 +1483,74 @@ pins and ports.
      - Interrupts, Error log, a second direction entering LINK_DOWN
      - passes in both benches; fails in both on the RTL before design review 60: B's transmit direction
        enters LINK_DOWN, but IRQ_STATUS reads 0 and no entry is written
+   * - ``hazard_reset_quiet_wire``
+     - traffic on every stack; lane 17 of A's transmit map (lane 5 in the small bench) is cut, and B is
+       reset for 3 cycles 38 cycles after A's first frame since the cut has left B's ``sb_rx``, so the wire
+       is idle; A's next frame (its RETRAIN, once B's lanes go dark at A) must start in B's first slot.
+       B's first frame must be HELLO with ``just_reset``, its start bit in cycle 602 counted from the first
+       cycle after B leaves reset (two cycles after ``rst_n`` rises), and ``out_of_step`` set exactly when
+       B's synchronized ``sb_rx`` (the pin two cycles late, counted from cycle 1) was not high for 592
+       consecutive cycles before that start bit; A's first frame that starts after the HELLO arrives must
+       follow at least 601 cycles of ``sb_tx`` high; B sends one HELLO; the first sequenced flit of A on a
+       map without the cut lane must reach B's pins at most 7,844 cycles after B's ``rst_n`` rises (the
+       measured figure given for a repair met by a reset of one end), and no flit of the new session may
+       use the cut lane; the scoreboard checks delivery
+     - Sideband, Framing and timing, a far frame in the first slot after a reset during a repair
+     - passes in both benches: B's HELLO has ``out_of_step`` set, A's ACK follows 601 idle cycles, and the
+       repair takes 7,295 cycles (7,290 in the small bench); fails in both on the RTL of ``5231532``, where
+       B's HELLO starts in cycle 1,296 without ``out_of_step`` and the repair takes 7,890 (7,885) cycles
+   * - ``hazard_reset_repair``
+     - the input of ``hazard_reset_quiet_wire`` drawn again in each of 16 rounds, each from its own
+       bring-up: any lane of either end's transmit map, either end reset for 2 to 21 cycles, 0 to 3,500
+       cycles after the cut. A first run of the round's seed records the far frames, and the reset is
+       placed in a cycle drawn from those whose reset and release cycles find no far frame on the reset
+       end's ``sb_rx``. The second run must show the same frames up to the reset and an idle far wire
+       there. Each round has the checks of ``hazard_reset_quiet_wire`` and prints a line with its repair
+       figure, and the worst is printed as ``reset_repair_worst``; ``+round=N`` runs round N alone
+     - a repair met by a reset of one end, far wire idle at the reset
+     - fails at seed 1 in both benches on the repair figure alone (known issue), see the note below; at
+       seeds 1 to 32 no other check fails, and 54 of 512 rounds (49 in the small bench) exceed 7,844
+       cycles, the worst 8,395 (8,377), every one with the transmitting end of the cut direction reset.
+       With the receiving end reset the worst is 7,296 (7,291). On the RTL of ``5231532`` every run
+       fails: the 271 (272) rounds with a far frame in the first slot on the cycle of HELLO and on
+       ``out_of_step``, and 307 (304) rounds exceed 7,844, the worst 8,508 (8,483)
+   * - ``hazard_reset_repair_any``
+     - as ``hazard_reset_repair``, with the reset in the drawn cycle whatever the far wire carries, so
+       that about a third of the rounds reset inside a far frame; the worst is printed as
+       ``reset_repair_any_worst``
+     - a repair met by a reset of one end, at any point of the far wire
+     - fails at seed 1 in both benches on the repair figure alone (known issue); at seeds 1 to 32 no
+       other check fails, and 41 of 512 rounds (39) exceed 7,844 cycles, the worst 8,391 (8,373), every
+       one with the transmitting end reset. A reset inside a far frame gives at most 7,796 (7,789). On
+       the RTL of ``5231532`` every run fails, 350 (347) rounds on the cycle of HELLO and on
+       ``out_of_step`` and 372 (370) over 7,844, the worst 8,511 (8,483)
 
-The ``hazard_*`` tests of this table are in ``agd_link_hazard_tests.cpp``, and
-the three sideband ones above in ``agd_link_sideband_tests.cpp``.
+The ``hazard_*`` tests of this table are in ``agd_link_hazard_tests.cpp``,
+the three sideband ones above in ``agd_link_sideband_tests.cpp``, and the
+three reset and repair ones in ``agd_link_reset_repair_tests.cpp``.
+
+On the RTL with the first frame in cycle 602, a repair met by a reset of its
+receiving end takes at most 7,296 cycles from the rise of ``rst_n`` in these
+tests, and 7,780 when the reset falls inside a far frame. A reset of its
+transmitting end exceeds 7,844 cycles in two positions, and the
+specification's timing allows both:
+
+- The reset cuts the end's ACK of the far RETRAIN or MAP. The far end sends
+  that message again one sideband timeout later, and the copy is on its wire
+  when the HELLO arrives, so the ACK of the HELLO waits for the end of that
+  frame. In ``hazard_reset_repair`` seed 1 round 9, lane 11 of A is cut in
+  cycle 7,639, B's RETRAIN runs from 7,647 to 8,238 and A's ACK of it from
+  8,244 is cut by A's reset in 8,707. A's HELLO starts in 9,317 and arrives
+  in 9,913, B's copy of the RETRAIN has started in 9,849, and B's ACK of the
+  HELLO starts in 10,449. The repair takes 8,331 cycles.
+- A far frame falls in the first slot of the reset end (the far MAP of the
+  repair, or the far RETRAIN when the repair had ended and the far receiver
+  loses the reset end's lanes). The far end holds its ACK of the
+  out-of-step HELLO until its ``sb_tx`` has been high for 601 cycles, which
+  adds up to about 100 cycles to the 7,796 cycles of a reset of the
+  transmitting end on a quiet wire. In seed 1 round 15, B's RETRAIN reaches
+  A's ``sb_rx`` in A's cycle 109, and B's ACK of the HELLO starts 601 cycles
+  after that frame, 100 cycles after the HELLO arrived (7,895 cycles).
 
 Marginal lane
 ~~~~~~~~~~~~~
