@@ -25,8 +25,9 @@ review of the specification changes of findings 40 to 45. Of findings 46 to
 55, findings 47, 50 and 53 changed the RTL, the others the specification
 only, and finding 54 is left open. Findings 56 to 61 came from tests at the
 top of two adapters back to back and finding 62 from a lint run of the 8-lane
-top. Finding 63 came from tests at the top of a repair met by a reset, and
-findings 64 to 66 from a review of its fix.
+top. Finding 63 came from tests at the top of a repair met by a reset,
+findings 64 to 66 from a review of its fix and finding 67 from the tests of
+the fix.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -1137,10 +1138,12 @@ The last column names the test or run that covers each finding.
        ``sb_tx`` high, so the reset end is in step when the ACK comes, and
        such a HELLO waits 601 clocks longer for its ACK (Sideband, Framing and
        timing, Reliability).
-     - ``sideband:hello_fixed_cycle``, ``sideband:out_of_step_hold`` and
-       ``sideband:late_timeout`` (fail on the earlier RTL),
-       ``hazard_reset_quiet_wire``, ``hazard_reset_repair`` and
-       ``hazard_reset_repair_any`` in both link benches
+     - ``sideband:hello_fixed_cycle``, ``sideband:out_of_step_hold``,
+       ``sideband:late_timeout`` and ``hazard_reset_quiet_wire`` in both
+       link benches (fail on the earlier RTL); ``hazard_reset_repair`` and
+       ``hazard_reset_repair_any`` at seeds 1 to 32 in both benches, in
+       which a reset of the receiving end stays within 7,844 cycles (see
+       finding 67)
    * - 64
      - The two ends leave reset 10 or more cycles apart, plus the wire delay.
        The earlier end's first HELLO starts before the later end's receiver
@@ -1179,3 +1182,19 @@ The last column names the test or run that covers each finding.
      - None. The flag is taken when the frame starts, because its CRC is
        formed then. The cost is listed in the README.
      - none, worked through the specification only
+   * - 67
+     - A lane of end X's transmit map is cut and end X, the transmitting end
+       of the cut direction, is reset within 3,500 cycles. Where the reset
+       cuts X's ACK of the far RETRAIN or MAP, the far end sends that message
+       again one sideband timeout later, and the copy is on its wire when
+       X's HELLO arrives, so the ACK of the HELLO waits for the end of that
+       frame. Where a far frame falls in X's first slot, the far end holds
+       its ACK of the out-of-step HELLO for the quiet run. The repair then
+       takes up to 8,395 cycles from the end of the reset, over the 7,844
+       cycles listed for a repair met by a reset.
+     - low (repair met by a reset delayed by up to 600 cycles)
+     - None. One message is in flight and a frame once started is sent to
+       its end, so the specification's timing allows both. The figure is
+       listed in the README.
+     - ``hazard_reset_repair`` and ``hazard_reset_repair_any`` in both link
+       benches (known issues)

@@ -210,7 +210,7 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `agd_reconfig` | 1376.7 / 1416.2 | 51.8 / 8.9 | 0 | 0 | 2,607 | 117.8 | `6fb5ff3` |
 | `agd_remote` | 1512.0 / 1794.3 | 11.8 / 28.5 | 0 | 0 | 4,377 | 251.0 | `c595b98` |
-| `agd_sideband` | 1130.6 / 1319.6 | 36.3 / 22.6 | 0 | 0 | 7,055 | 385.5 | `cfff579` |
+| `agd_sideband` | 1214.7 / 1341.1 | 33.5 / 25.7 | 0 | 0 | 7,281 | 396.9 | `424ab9e` |
 | `agd_link_mgr` | 605.3 / 1061.8 | 32.9 / 27.4 | 0 | 0 | 10,021 | 489.8 | `2fa2de4` |
 | `agd_packer_queue` vc0 | 1205.0 / 1401.4 | 24.6 / 33.3 | 0 | 0 | 7,389 | 413.5 | `a7f762f` |
 | `agd_unpacker_asm` vc0 | 1663.3 / 1850.1 | 17.1 / 35.0 | 0 | 0 | 2,320 | 145.6 | `c595b98` |
@@ -234,6 +234,8 @@ are the units that finished, each from the RTL of the commit named, and the timi
 again, and `agd_status` (the register file, remote access and the event logic above them) for the
 first time, on the final RTL of each, with the inputs launched for hold at the earliest sink of the
 unit's own tree at each corner (see the timing note), and none of them needed a hold buffer.
+`agd_sideband` was laid out once more after its change to the first frame after reset (design
+review 63), with no hold buffer. No unit has had an ECO or a metal patch, so none is kept.
 `agd_packer_alloc` keeps 49.5 ps of setup at WC on its path from the `credit_avail` port to the
 `plan_ends` port, which sees both 500 ps port budgets. `agd_link_mgr` went from 1110.5 ps to
 605.3 ps at WC, because its lane counts are now held at 0 by a term decoded from the state
@@ -280,14 +282,14 @@ from `dv/mutants/draw.py --modules agd_status`, which found no control line in i
   top is timed before placement only (`make synth-hier`).
 - `make synth SYN_CFG=small`, `make gate-x` and `make gate-link` on the final RTL. The small top
   was last synthesized, and passed `make gate-x`, at `d52988b`, before the fixes of design review
-  47, 50, 53 and 56 to 61, and `make gate-link` last passed on the netlist of `dc9ea48`.
+  47, 50, 53, 56 to 61 and 63, and `make gate-link` last passed on the netlist of `dc9ea48`.
 - `make synth-hier` on the final RTL. Its last full run is at `c5d67ab`, and a run at `d52988b`
   was stopped after two of its fifteen units, when memory ran short beside three layouts.
 
 ## Known issues
 
 Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI.
-Five are listed at present, none of them a lost, duplicated or reordered message or a hang:
+Ten are listed at present, none of them a lost, duplicated or reordered message or a hang:
 
 - `link:review_spare_stuck_marker` and `link_small:review_spare_stuck_marker`: a spare held at
   one of its own spare marker words counts no error while ACTIVE, because the checker skips such
@@ -297,8 +299,16 @@ Five are listed at present, none of them a lost, duplicated or reordered message
   that meets a repair with a queued COMMIT delays the MAP behind the register response, and the
   repair takes up to 6,181 cycles against the 5,000-cycle target (design review 54, not fixed,
   because the sideband has one message in flight).
-- `link:storm_reset:2`: a reset of one end during a repair gives 9,157 cycles from the reset (see
-  the storm repairs below).
+- `link:storm_reset:3` and `link_small:storm_reset:2`: a lost MAP and a lost ACK of a RETRAIN
+  during a repair (5,471 and 5,450 cycles), and a cut of the other direction while the repaired
+  one waits in ALIGN (5,306 cycles), miss the 5,000-cycle target by the specification's own
+  timings (see the storm repairs below). Both runs passed before the sideband change of design
+  review 63 moved their events after the first reset.
+- `hazard_reset_repair` and `hazard_reset_repair_any` in both benches: a repair met by a reset of
+  the transmitting end of the cut direction takes up to 8,395 cycles from the end of the reset,
+  over the 7,844 cycles listed for that case before (design review 67). The far end's copy of a
+  message whose ACK the reset cut is on the wire when the HELLO arrives, or the far end holds its
+  ACK of an out-of-step HELLO for the quiet run, and the specification's timing allows both.
 
 Weaknesses known without a failing test:
 
@@ -315,18 +325,32 @@ Weaknesses known without a failing test:
   specification says starts the training of its direction again (a reset, a second lane of the
   direction cut or disabled, a new max_width at the receiving end, CMD.retrain in ALIGN), and from
   the cut otherwise. By the specification's own figures three kinds of event keep a repair above
-  5,000 cycles. A reset of one end while a lane is cut needs at least 6,184 cycles of bring-up after
+  5,000 cycles. A reset of one end while a lane is cut needs at least 6,185 cycles of bring-up after
   the reset ends, a lost RETRAIN, ACK or MAP frame gives at least 5,008 cycles, and a retrain of the
   other direction that starts as the repaired receiver aligns gives about 5,650. A lane cut during
-  the bring-up after a reset is in the same position as a reset, and an end reset while its far end
-  sends waits for 592 idle cycles on its sideband before its HELLO. `link:storm_reset:2` fails in
-  the suite on the first case (9,157 cycles from the reset). Outside the suite seeds, in runs made
-  before the sideband and drain changes of design review 57, 58 and 61, `storm_reset` seed 5 fails on
-  a reset (7,844 cycles after it) and `storm_reconfig` seed 8 on a lost MAP (5,404 cycles), and in
-  the small bench five of the 16 runs at seeds 1 to 8 fail on these cases. The worst repair of the
-  passing suite seeds of the default bench is 4,919 cycles (`storm_reconfig` seed 1). A width change or a
-  lane disable restarts the clock even while the direction already trains, which the specification
-  leaves open.
+  the bring-up after a reset is in the same position as a reset. Of the 32 runs of both storm tests
+  at seeds 1 to 8 in both benches, 10 miss the target on these cases (the test plan's Storms section
+  lists them), among them the two listed above. One of them, `link_small:storm_reset:6`, also
+  misses it on a commit at both ends whose drain quiesced the only stack open in the repaired
+  direction (6,403 cycles). The one
+  repair met by a reset of one end in those runs took 7,810 cycles from the end of the reset. In
+  `hazard_reset_repair` and `hazard_reset_repair_any` at seeds 1 to 32 in both benches (2,048
+  rounds, run through the test runner of `make test`), a reset of the receiving end of the cut
+  direction gave at most 7,296 cycles from the end of the reset on an idle far wire and 7,780
+  inside a far frame, and a reset of the transmitting end at most 8,395, with 183 rounds over
+  7,844. On the RTL before design review 63 the same runs gave up to 8,511 cycles and 1,353
+  rounds over 7,844. The worst repair of the passing suite seeds of the default bench is 4,919 cycles
+  (`storm_reconfig` seed 1). A width change or a lane disable restarts the clock even while the
+  direction already trains, which the specification leaves open.
+- When the two ends leave reset 10 or more cycles apart (plus the wire delay), the earlier end's
+  first HELLO reaches the later end before its receiver is in step and is lost. Bring-up then waits
+  for the retransmission and for a second HELLO and PARAM of the later end, and finishes PARAM
+  about 2,800 and 4,500 cycles later than after resets in the same cycle (design review 64, worked
+  through the specification, no test).
+- When both ends leave reset in the same cycle while frames are on both wires and the wire delay
+  exceeds the reset length by more than 9 cycles, both HELLOs carry `out_of_step` and both ACKs
+  wait for the quiet run, about 570 cycles more than needed (design review 66, worked through the
+  specification, no test).
 - `agd_packer_alloc` in the small configuration keeps only 49.5 ps of setup at WC after
   routing (`make pnr PNR_TOP=agd_packer_alloc`, RTL of `75af8f1`), on a port-to-port path from
   `credit_avail` through the credit compare and the fill to `plan_ends` that sees both 500 ps
