@@ -1760,7 +1760,7 @@ every count flop.
      - 0
      - 10,021
      - 489.8
-     - ``2fa2de4``
+     - ``f7177ca``
    * - ``agd_packer_queue`` (vc0)
      - 1205.0 / 1401.4
      - 24.6 / 33.3

@@ -211,7 +211,7 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | `agd_reconfig` | 1376.7 / 1416.2 | 51.8 / 8.9 | 0 | 0 | 2,607 | 117.8 | `6fb5ff3` |
 | `agd_remote` | 1512.0 / 1794.3 | 11.8 / 28.5 | 0 | 0 | 4,377 | 251.0 | `c595b98` |
 | `agd_sideband` | 1214.7 / 1341.1 | 33.5 / 25.7 | 0 | 0 | 7,281 | 396.9 | `424ab9e` |
-| `agd_link_mgr` | 605.3 / 1061.8 | 32.9 / 27.4 | 0 | 0 | 10,021 | 489.8 | `2fa2de4` |
+| `agd_link_mgr` | 605.3 / 1061.8 | 32.9 / 27.4 | 0 | 0 | 10,021 | 489.8 | `f7177ca` |
 | `agd_packer_queue` vc0 | 1205.0 / 1401.4 | 24.6 / 33.3 | 0 | 0 | 7,389 | 413.5 | `a7f762f` |
 | `agd_unpacker_asm` vc0 | 1663.3 / 1850.1 | 17.1 / 35.0 | 0 | 0 | 2,320 | 145.6 | `c595b98` |
 | `agd_unpacker_rxbuf` vc0 | 1341.9 / 1428.8 | 19.1 / 12.0 | 0 | 0 | 8,597 | 890.9 | `c595b98` |
@@ -235,7 +235,8 @@ again, and `agd_status` (the register file, remote access and the event logic ab
 first time, on the final RTL of each, with the inputs launched for hold at the earliest sink of the
 unit's own tree at each corner (see the timing note), and none of them needed a hold buffer.
 `agd_sideband` was laid out once more after its change to the first frame after reset (design
-review 63), with no hold buffer. No unit has had an ECO or a metal patch, so none is kept.
+review 63), with no hold buffer, and `agd_link_mgr`, which takes the HELLO type of that change,
+gave the same figures as before. No unit has had an ECO or a metal patch, so none is kept.
 `agd_packer_alloc` keeps 49.5 ps of setup at WC on its path from the `credit_avail` port to the
 `plan_ends` port, which sees both 500 ps port budgets. `agd_link_mgr` went from 1110.5 ps to
 605.3 ps at WC, because its lane counts are now held at 0 by a term decoded from the state
