@@ -1672,9 +1672,10 @@ Framing and timing
   leaves reset, in which an APB access is taken at once (see Transfers), so
   the wire stays idle for 601 cycles. Requests are accepted from the first
   cycle after reset.
-- The sideband sets ``out_of_step`` in every HELLO frame that starts while its
-  receiver is still out of step, and clears it otherwise, whatever the client
-  handed over. An end that receives a HELLO with ``out_of_step`` set starts
+- The sideband sets ``out_of_step`` in every HELLO frame whose start bit goes
+  out before cycle c + 595, where cycles c to c + 591 are the first run of 592
+  cycles with ``sb_rx`` high after reset, and clears it otherwise, whatever
+  the client handed over. An end that receives a HELLO with ``out_of_step`` set starts
   its next frame, normally the ACK of that HELLO, only once its ``sb_tx`` has
   been high for 601 consecutive cycles, as after reset. The far receiver is
   then in step when that frame arrives. A frame already on the wire is
