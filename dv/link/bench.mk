@@ -105,6 +105,7 @@ LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
 # The package functions are verilated apart and linked in, for the format test
 $(LINK_PKG_LIBS): build/%/pkg/Vagd_link_pkg_vectors__ALL.a: rtl/agd_pkg.sv dv/link/agd_link_pkg_vectors.sv \
   dv/link/bench.mk
+	@mkdir -p build/$*/pkg
 	$(VERILATOR) $(VERILATOR_FLAGS) --cc --top-module agd_link_pkg_vectors \
 	  -Mdir build/$*/pkg rtl/agd_pkg.sv dv/link/agd_link_pkg_vectors.sv
 	$(call model_make,build/$*/pkg,Vagd_link_pkg_vectors)
