@@ -42,6 +42,8 @@ module agd_sideband
   localparam int unsigned LateClocks = QuietClocks + 1;
 
   // Receive bit positions within a frame
+  localparam int unsigned RxTypeLastBit = $bits(agd_sb_type_e);
+  localparam int unsigned RxJustResetBit = SbTagBits + $bits(agd_sb_type_e) + 1;
   localparam int unsigned RxFirstCrcBit = FrameMsgBits + 1;
   localparam int unsigned RxStopBit = FrameBits - 1;
 
@@ -92,6 +94,7 @@ module agd_sideband
   logic [QuietBits-1:0] quiet_count;
   logic rx_in_step;  // wire seen idle for a whole frame since reset
   logic hello_out_of_step;
+  logic rx_reset_hello;  // far frame so far reads HELLO with just_reset
 
   logic tx_busy;
   logic [BitCountBits-1:0] tx_clock_count;
@@ -119,10 +122,12 @@ module agd_sideband
   assign tx_free = (!tx_busy || tx_slot_end) && (quiet_done || !quiet_wait);
 
   // An owed ACK takes the next slot ahead of any message. Two ends sending at once then
-  // cannot deadlock, each waiting for an ACK that sits behind its own frame.
+  // cannot deadlock, each waiting for an ACK that sits behind its own frame. Our own message also
+  // waits while a far HELLO with just_reset arrives. The link reset that follows cancels it unless
+  // it is HELLO or PARAM, and a frame of it started now would hold up the ACK of the HELLO.
   assign own_due = own_valid && own_send_pending;
   assign send_ack = tx_free && ack_owed;
-  assign send_own = tx_free && !ack_owed && own_due && !own_cancel;
+  assign send_own = tx_free && !ack_owed && own_due && !own_cancel && !rx_reset_hello;
   assign start_frame = send_ack || send_own;
 
   always_comb begin
@@ -343,6 +348,21 @@ module agd_sideband
           frame_good <= !rx_line && rx_crc == rx_crc_calc;
         end
       end
+    end
+  end
+
+  // FAR HELLO
+  // Raised once the type bits read HELLO, dropped at a clear just_reset bit. It stays up through
+  // the cycle that reports a good frame, so the ACK it owes is set before own messages may go.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_reset_hello <= 1'b0;
+    end else if (!rx_busy) begin
+      rx_reset_hello <= 1'b0;
+    end else if (rx_sample && rx_index == SlotCountBits'(RxTypeLastBit)) begin
+      rx_reset_hello <= {rx_line, rx_shift[FrameMsgBits-1-:RxTypeLastBit-1]} == SbHello;
+    end else if (rx_sample && rx_index == SlotCountBits'(RxJustResetBit) && !rx_line) begin
+      rx_reset_hello <= 1'b0;
     end
   end
 
@@ -572,7 +592,8 @@ module agd_sideband
   assert property (start_frame && quiet_wait |=> !sb_tx && tx_high_run > QuietClocks);
 
   a_frame_after_quiet :
-  assert property ((!tx_busy || tx_slot_end) && (ack_owed || own_due && !own_cancel) &&
+  assert property ((!tx_busy || tx_slot_end) &&
+                   (ack_owed || own_due && !own_cancel && !rx_reset_hello) &&
                    (!quiet_wait || sb_tx && tx_high_run >= QuietClocks) |-> start_frame);
 
   // HELLO state as sent
@@ -588,6 +609,13 @@ module agd_sideband
                    tx_shift_hello.out_of_step == !$past(
       rx_in_step
   ));
+
+  // Far HELLO with just_reset
+  a_hold_for_reset_hello :
+  assert property (rx_reset_hello |-> !send_own);
+
+  a_reset_hello_acked_first :
+  assert property (rx_reset_hello && frame_good && frame_taken |=> ack_owed);
 
   a_late_from_frame :
   assert property (send_own |=> own_late == (tx_shift_msg.msg_type == SbHello &&
