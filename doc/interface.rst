@@ -1708,6 +1708,13 @@ Reliability
   in the same cycle cannot deadlock. One ACK is held at a time, the newest
   wins. After a HELLO with ``out_of_step`` set, the ACK waits for the end of
   the quiet run instead of the slot boundary.
+- Own messages wait while a HELLO with ``just_reset`` arrives, because the
+  link reset that it causes cancels most of them. Let s be the first cycle in
+  which a far start bit is low at ``sb_rx``. Once the receiver has sampled the
+  type bits as HELLO, no own message frame has its start bit on ``sb_tx`` from
+  cycle s + 40 to cycle s + 592, or only to cycle s + 79 when ``just_reset``
+  reads 0. A frame that started earlier runs on. When the HELLO arrives good,
+  its ACK is owed from cycle s + 592 and goes ahead of the waiting message.
 - The retransmit timer starts when the idle bit time after each own frame
   ends. When it reaches the sideband timeout (1,600 clocks by default) the
   message is sent again at the next free slot boundary, after any owed ACK.
