@@ -33,6 +33,11 @@ constexpr int kQuietRun = kSlotClocks + 1;    // sb_tx high before a frame after
 constexpr int kLateClocks = kSlotClocks + 1;  // added to the timeout of a HELLO sent out of step
 constexpr int kFirstFrameCycle = 602;
 constexpr int kOutOfStepBit = 9;
+constexpr int kJustResetBit = 8;
+// A far HELLO holds own message frames whose start bit falls in s + 40 to s + 592, or only to
+// s + 79 when just_reset reads 0
+constexpr int kHelloHoldFrom = 40;
+constexpr int kHelloHoldShort = 79;
 // The receiver comes into step through its synchronizer, so a HELLO that starts less than this
 // many clocks after the receive model's in-step edge may carry either value of out_of_step.
 constexpr int kInStepBlur = 3;
@@ -62,6 +67,9 @@ bool AckedHelloOf(uint64_t msg) { return ((msg >> 12) & 1) != 0; }
 bool OutOfStepOf(uint64_t msg) { return ((msg >> kOutOfStepBit) & 1) != 0; }
 uint64_t WithOutOfStep(uint64_t msg, bool set) {
   return (msg & ~(1ULL << kOutOfStepBit)) | (set ? 1ULL << kOutOfStepBit : 0);
+}
+uint64_t WithJustReset(uint64_t msg, bool set) {
+  return (msg & ~(1ULL << kJustResetBit)) | (set ? 1ULL << kJustResetBit : 0);
 }
 uint64_t AckKey(int tag, bool hello) { return static_cast<uint64_t>(tag) | (hello ? 0x10ULL : 0); }
 
@@ -280,6 +288,15 @@ struct Direction {
   bool rx_start_pending = false;
   uint64_t rx_start_cycle = 0;    // first receiver edge that saw the start bit low
   uint64_t rx_in_step_cycle = 0;  // receiver edge at which the model came into step
+
+  // far HELLOs that hold the receiver's own messages, in cycles of the start bit on its sb_tx
+  struct HelloHold {
+    uint64_t start;  // s of the HELLO
+    uint64_t from;
+    uint64_t to;
+  };
+  std::deque<HelloHold> hello_holds;
+  bool rx_hello = false;
 };
 
 Direction g_dir[2];  // 0: A to B, 1: B to A
@@ -369,6 +386,20 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
       d.rx_bits.push_back(level);
       int bit = static_cast<int>(d.rx_bits.size()) - 1;
       if (bit == 0 && level == 1) d.rx_busy = false;
+      // type bits in
+      if (bit == 4) {
+        int type = 0;
+        for (int i = 0; i < 4; ++i) type |= d.rx_bits[1 + i] << i;
+        d.rx_hello = type == kTypeHello;
+        if (d.rx_hello) {
+          uint64_t s = d.rx_start_cycle;
+          while (!d.hello_holds.empty() && d.hello_holds.front().to + 2 * kSlotClocks < s)
+            d.hello_holds.pop_front();
+          d.hello_holds.push_back({s, s + kHelloHoldFrom, s + kFrameClocks});
+        }
+      }
+      if (bit == 1 + kJustResetBit && d.rx_hello && level == 0)
+        d.hello_holds.back().to = d.hello_holds.back().start + kHelloHoldShort;
       if (bit == kFrameBits - 1) {
         d.rx_busy = false;
         uint64_t msg = 0;
@@ -384,6 +415,8 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
 
 void ReceiverReset(Direction& d) {
   d.rx_enabled = false;
+  d.hello_holds.clear();
+  d.rx_hello = false;
   d.rx_start_pending = false;
   d.rx_busy = false;
   d.rx_in_step = false;
@@ -409,6 +442,8 @@ void ReceiverEdge(Direction& d) {
 void ReceiverRelease(Direction& d, uint64_t step) {
   d.rx_enabled = true;
   d.rx_enable_step = step + CycleSteps(2);
+  d.hello_holds.clear();
+  d.rx_hello = false;
   d.rx_prev = 1;
   d.rx_start_pending = false;
   d.rx_busy = false;
@@ -506,12 +541,21 @@ int ExpectedOutOfStep(const Side& s) {
   return 0;
 }
 
+// The far HELLO whose arrival holds an own message frame with its start bit on sb_tx in this
+// cycle. A frame whose level goes low at sender edge k has its start bit in cycle k + 1.
+const Direction::HelloHold* HelloHolding(const Side& s, uint64_t start_bit_cycle) {
+  for (const auto& hold : g_dir[1 - s.index].hello_holds)
+    if (start_bit_cycle >= hold.from && start_bit_cycle <= hold.to) return &hold;
+  return nullptr;
+}
+
 // Something the sender must start at this edge once it may: an owed ACK of a frame that has
-// arrived, or a new own message taken at an earlier edge
+// arrived, or a new own message taken at an earlier edge and not held by a far HELLO
 bool FrameDue(const Side& s) {
   for (const Event& e : s.owed)
     if (e.cycle <= s.cycle) return true;
-  return s.inflight.valid && s.inflight.sends == 0 && s.inflight.accept_cycle < s.cycle && !s.failed;
+  return s.inflight.valid && s.inflight.sends == 0 && s.inflight.accept_cycle < s.cycle && !s.failed &&
+         !HelloHolding(s, s.cycle + 1);
 }
 
 // ACK content: the tag and HELLO flag of a delivered data frame, and no newer one delivered well
@@ -624,12 +668,16 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
         if (!s.owed.empty() && s.owed.front().step + CycleSteps(8) <= d.frame_start_step)
           Fail("side %d sent a message while ACK(%llx) was owed", s.index,
                static_cast<unsigned long long>(s.owed.front().value));
+        if (const Direction::HelloHold* hold = HelloHolding(s, d.frame_start_cycle + 1))
+          Fail("side %d started a message frame in cycle s + %llu of a far HELLO, held to s + %llu",
+               s.index, static_cast<unsigned long long>(d.frame_start_cycle + 1 - hold->start),
+               static_cast<unsigned long long>(hold->to - hold->start));
       }
       d.own_copy = false;
       if (!d.inject && type != kTypeAck && d.frame_owner.valid && s.inflight.valid &&
                  d.frame_owner.msg == s.inflight.msg) {
-        // A resend starts when the timeout expires, or straight after the ACK frames that
-        // hold the line at that moment
+        // A resend starts when the timeout expires, straight after the ACK frames that hold
+        // the line at that moment, or in the first cycle after the window of a far HELLO
         if (s.inflight.sends > 0) {
           ++g_stats.retransmissions;
           uint64_t expiry = s.inflight.last_end_cycle + Timeout(s.inflight);
@@ -638,7 +686,11 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
           bool behind_ack = d.prev_was_ack && start >= expiry &&
                             start <= d.prev_start_cycle + kSlotClocks + 3 &&
                             d.prev_start_cycle + kSlotClocks >= expiry;
-          CHECK(on_time || behind_ack,
+          bool behind_hello = false;
+          for (const auto& hold : g_dir[1 - s.index].hello_holds)
+            behind_hello = behind_hello || (expiry + 1 <= hold.to && expiry + 9 >= hold.from &&
+                                            start >= hold.to && start <= hold.to + 8);
+          CHECK(on_time || behind_ack || behind_hello,
                 "side %d resent %llu clocks after the previous frame, timeout %llu", s.index,
                 static_cast<unsigned long long>(start - s.inflight.last_end_cycle),
                 static_cast<unsigned long long>(Timeout(s.inflight)));
@@ -1939,7 +1991,8 @@ void TestHelloFixedCycle(uint64_t seed) {
 // set distances after the start of A's own frame. With the flag set, A's ACK starts once A's wire
 // has been high for 601 cycles, so after the end of a frame in progress at the arrival, and no
 // earlier. A frame whose start bit is on the wire in the arrival cycle is in progress. With the
-// flag clear, the ACK takes the next slot boundary.
+// flag clear, the ACK takes the next slot boundary. The HELLOs carry just_reset clear, so they
+// hold A's own frames only from s + 40 to s + 79, where no own frame of these cases starts.
 void TestOutOfStepHold(uint64_t seed) {
   StartTest("out_of_step_hold", seed, 1600, 8);
   BringUpAAlone();
@@ -1962,8 +2015,14 @@ void TestOutOfStepHold(uint64_t seed) {
       a.next_cycle[1] = own_start - 1;
     }
     uint64_t hello = WithTag(MakeMessage(kTypeHello), static_cast<int>(Rand(16)));
-    hello = WithOutOfStep(hello, c.out_of_step);
+    hello = WithJustReset(WithOutOfStep(hello, c.out_of_step), false);
     g_dir[1].inject_frames.push_back({arrival - kFrameClocks - lag, hello});
+
+    // A's frame level goes low at edge own_start, so its start bit is in s + 593 - gap
+    int own_offset = kFrameClocks + 1 - c.gap;
+    if (c.gap)
+      CHECK(own_offset < kHelloHoldFrom || own_offset > kHelloHoldShort,
+            "gap %d: A's frame planned in s + %d, inside the hold of the HELLO", c.gap, own_offset);
 
     while (a.cycle + 1 < arrival) Step();
     uint64_t last = g_dir[0].last_start_cycle;
