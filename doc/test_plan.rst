@@ -2586,9 +2586,10 @@ small builds of their benches.
        ``random_cut`` (1 to 3), each at both configurations
    * - ``sideband``
      - ``agd_sideband``, two ends
-     - a per-side model of framing, tags, acknowledge and retransmit, with lost and corrupted
-       frames on the wire, and frames written onto a wire by the test, whole or cut by a reset
-     - 22 tests (1 to 3)
+     - a per-side model of framing, tags, acknowledge, retransmit and the hold of own messages
+       while a far HELLO arrives, with lost and corrupted frames on the wire, and frames written
+       onto a wire by the test, whole or cut by a reset
+     - 26 tests (1 to 3)
    * - ``link_mgr``
      - ``agd_link_mgr`` with ``agd_sideband``, two ends
      - a model of the distributor, lanes and deskew of each direction, the map rule of the
@@ -2633,6 +2634,37 @@ it.
   end takes its proposal afterwards. As loser it drops its AXI
   ``quiesce_req``, takes the far proposal and commits again, waiting once
   more.
+
+The sideband bench checks the hold of own messages while a far HELLO arrives
+with a directed test. Offsets count from s, the first cycle in which the far
+start bit is low at A's ``sb_rx``. A message due in s + n is taken in
+s + n - 2, so on an idle sideband its start bit would be on ``sb_tx`` in s + n.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 18 18
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+     - Status
+   * - ``reset_hello_hold``
+     - the bench writes a far frame onto A's ``sb_rx`` while A has a message due. After a HELLO with
+       ``just_reset`` set, a message due in s + 39 or a random cycle from s + 1 to s + 38 starts as due
+       and the ACK of the HELLO takes the slot after it. One due in s + 40, s + 41, a random cycle inside,
+       s + 591 or s + 592 waits, A's next frame is that ACK with its start bit in s + 593, and the
+       message follows in s + 1193, as does one due in s + 593 or a random cycle up to s + 1193.
+       After a HELLO with ``just_reset`` clear, a message due in s + 40 or s + 79 starts in s + 80
+       and one due in s + 80 starts as due. After a HELLO with ``just_reset`` set and a bad CRC, the
+       message starts in s + 593 and no ACK follows. A frame of another type with bit 8 set holds
+       nothing. A copy sent again after the timeout, due in s + 300, waits as a new message does
+       behind both HELLOs with ``just_reset`` set. The message must be taken in the cycle it is
+       offered, and the far frame acted on unless its CRC is bad.
+     - Sideband, Reliability
+     - passes at seeds 1 to 3; fails on the RTL before the hold (every message due from s + 40 to
+       s + 592 starts as due, also after a bad HELLO, so the one due in s + 40 goes out in s + 40 and
+       the ACK of the HELLO in s + 640; with ``just_reset`` clear the message due in s + 40 or s + 79
+       starts then; the copy due in s + 300 starts in s + 302 and the ACK of the HELLO in s + 902)
 
 Coverage
 --------

@@ -2061,6 +2061,168 @@ void TestOutOfStepHold(uint64_t seed) {
   EndTest(false);
 }
 
+// FAR HELLO HOLD
+enum class FarFrame { kResetHello, kHello, kBadHello, kOther };
+
+struct HoldCase {
+  FarFrame far;
+  int due;  // cycle from s at which the message's start bit would be on sb_tx without a hold
+  bool resend = false;  // due is that of a copy sent again after the timeout
+};
+
+struct HoldFrame {
+  int64_t start;  // cycle of the start bit on A's sb_tx, from s
+  bool ack;
+  bool operator==(const HoldFrame& other) const { return start == other.start && ack == other.ack; }
+};
+
+const char* FarName(FarFrame far) {
+  switch (far) {
+    case FarFrame::kResetHello: return "HELLO just_reset 1";
+    case FarFrame::kHello: return "HELLO just_reset 0";
+    case FarFrame::kBadHello: return "HELLO just_reset 1, bad CRC";
+    default: return "PARAM to register response, bit 8 set";
+  }
+}
+
+std::string HoldFrameList(const std::vector<HoldFrame>& frames) {
+  std::string text;
+  for (const HoldFrame& frame : frames)
+    text += std::string(text.empty() ? "" : ", ") + (frame.ack ? "ACK" : "message") +
+            (frame.start < 0 ? " s - " : " s + ") + std::to_string(std::llabs(frame.start));
+  return text.empty() ? "none" : text;
+}
+
+// A's frames by the rule. A message held by a HELLO starts in the cycle after the hold. One whose
+// start bit is on the wire by s + 592 runs on, and the ACK owed from then takes the slot after
+// it. Otherwise that ACK starts in s + 593 and the message takes the slot after the ACK.
+std::vector<HoldFrame> ExpectedHoldFrames(const HoldCase& c) {
+  std::vector<HoldFrame> frames;
+  if (c.resend) frames.push_back({c.due - kSlotClocks - g_timeout, false});
+  int to = c.far == FarFrame::kHello ? kHelloHoldShort : kFrameClocks;
+  bool held = c.far != FarFrame::kOther && c.due >= kHelloHoldFrom && c.due <= to;
+  int64_t message = held ? to + 1 : c.due;
+  int64_t owed = kFrameClocks + 1;
+  if (c.far == FarFrame::kBadHello) {
+    frames.push_back({message, false});
+  } else if (message < owed) {
+    frames.push_back({message, false});
+    frames.push_back({std::max<int64_t>(owed, message + kSlotClocks), true});
+  } else {
+    frames.push_back({owed, true});
+    frames.push_back({std::max<int64_t>(message, owed + kSlotClocks), false});
+  }
+  return frames;
+}
+
+// The bench writes a far frame onto B's wire while A has a message due. A message due in cycle
+// s + n is handed over for cycle s + n - 2 and taken there, so on an idle sideband its start bit
+// would be on sb_tx in s + n, as for a REMOTE access offered in a + 2 with its start bit in a + 4.
+// Here s is the first cycle in which the far start bit is low at A's sb_rx. The HELLOs carry
+// out_of_step clear, so their ACK waits for no quiet run. In the resend cases the first copy goes
+// unacknowledged and the timeout brings the next one due in s + 300, give or take the 8 clocks
+// the bench allows a resend.
+void TestResetHelloHold(uint64_t seed) {
+  StartTest("reset_hello_hold", seed, 1600, 8);
+  BringUpAAlone();
+  uint64_t lag = InjectLag();
+  Side& a = g_side[0];
+
+  int early = 1 + static_cast<int>(Rand(kHelloHoldFrom - 2));
+  int inside = kHelloHoldFrom + 2 + static_cast<int>(Rand(kFrameClocks - kHelloHoldFrom - 3));
+  int after = kFrameClocks + 2 + static_cast<int>(Rand(kSlotClocks));
+  const HoldCase cases[] = {
+      {FarFrame::kResetHello, early}, {FarFrame::kResetHello, 39},     {FarFrame::kResetHello, 40},
+      {FarFrame::kResetHello, 41},    {FarFrame::kResetHello, inside}, {FarFrame::kResetHello, 591},
+      {FarFrame::kResetHello, 592},   {FarFrame::kResetHello, 593},    {FarFrame::kResetHello, after},
+      {FarFrame::kHello, 40},         {FarFrame::kHello, 79},          {FarFrame::kHello, 80},
+      {FarFrame::kBadHello, 40},      {FarFrame::kBadHello, inside},   {FarFrame::kBadHello, 592},
+      {FarFrame::kOther, 40},         {FarFrame::kOther, inside},      {FarFrame::kOther, 592},
+      {FarFrame::kResetHello, 300, true}, {FarFrame::kBadHello, 300, true}};
+
+  for (const HoldCase& c : cases) {
+    RunCycles(2 * kSlotClocks + Rand(100));
+    int first_due = c.resend ? c.due - kSlotClocks - g_timeout : c.due;
+    uint64_t s = a.cycle + lag + 100 + static_cast<uint64_t>(c.due - first_due);
+
+    // far frame
+    uint64_t far = 0;
+    if (c.far == FarFrame::kOther) {
+      far = WithJustReset(MakeMessage(kTypeParam + static_cast<int>(Rand(8))), true);
+    } else {
+      far = WithOutOfStep(MakeMessage(kTypeHello), false);
+      far = WithJustReset(far, c.far != FarFrame::kHello);
+    }
+    far = WithTag(far, static_cast<int>(Rand(16)));
+    if (c.far == FarFrame::kBadHello) {
+      int bit = 65 + static_cast<int>(Rand(8));
+      g_dir[1].policy = [bit](const FrameInfo& info) {
+        Fate fate;
+        if (info.type == kTypeHello) {
+          fate.kind = Fate::kFlip;
+          fate.bit = bit;
+        }
+        return fate;
+      };
+    }
+    g_dir[1].inject_frames.push_back({s - lag, far});
+
+    // own message
+    uint64_t message = RandomData();
+    int done_before = a.done_count[1];
+    uint64_t acks_before = g_stats.ack_frames;
+    Queue(a, 1, message);
+    uint64_t offer = static_cast<uint64_t>(static_cast<int64_t>(s) + first_due - 2);
+    a.next_cycle[1] = offer;
+
+    // A's frames up to the end of the slot after s + 1193
+    std::vector<HoldFrame> seen;
+    uint64_t last_start = g_dir[0].last_start_cycle;
+    uint64_t accept = 0;
+    uint64_t far_start = 0;
+    uint64_t end = s + kFrameClocks + 1 + 2 * kSlotClocks;
+    while (a.cycle < end) {
+      Step();
+      if (a.inflight.valid && IdOf(a.inflight.msg) == IdOf(message)) accept = a.inflight.accept_cycle;
+      if (!far_start && a.cycle == s + kFrameClocks) far_start = g_dir[1].rx_start_cycle;
+      Direction& out = g_dir[0];
+      if (!(out.in_frame && out.samples.size() == 9 * kBitClocks && out.frame_start_cycle != last_start))
+        continue;
+      last_start = out.frame_start_cycle;
+      int64_t offset = static_cast<int64_t>(out.frame_start_cycle + 1) - static_cast<int64_t>(s);
+      seen.push_back({offset, out.cur_was_ack});
+      // The bench acknowledges A's message once the far frame and an idle bit have passed
+      if (!out.cur_was_ack && a.inflight.valid && !(c.resend && a.inflight.sends == 1)) {
+        uint64_t ack = kTypeAck | (AckKey(TagOf(a.inflight.msg), false) << 8);
+        g_dir[1].inject_frames.push_back({std::max(g_side[1].cycle + 10, s - lag + kSlotClocks), ack});
+      }
+    }
+    g_dir[1].policy = nullptr;
+
+    std::vector<HoldFrame> expected = ExpectedHoldFrames(c);
+    std::printf("reset_hello_hold %s, %s s + %d: A's frames %s, expected %s\n", FarName(c.far),
+                c.resend ? "resend due" : "due", c.due, HoldFrameList(seen).c_str(),
+                HoldFrameList(expected).c_str());
+    CHECK(far_start == s, "%s, due s + %d: far start bit first low at A %lld cycles from the planned s",
+          FarName(c.far), c.due, static_cast<long long>(far_start) - static_cast<long long>(s));
+    CHECK(accept == offer,
+          "%s, due s + %d: message taken in s + %lld, expected s + %d", FarName(c.far), c.due,
+          static_cast<long long>(accept) - static_cast<long long>(s), first_due - 2);
+    CHECK(seen == expected, "%s, due s + %d: A's frames %s, expected %s", FarName(c.far), c.due,
+          HoldFrameList(seen).c_str(), HoldFrameList(expected).c_str());
+    bool taken = Received(a, far);
+    CHECK(taken == (c.far != FarFrame::kBadHello), "%s, due s + %d: far frame %s", FarName(c.far), c.due,
+          taken ? "taken" : "not taken");
+
+    RunCycles(2 * kSlotClocks);
+    CHECK(a.done_count[1] == done_before + 1, "%s, due s + %d: A's message not done", FarName(c.far), c.due);
+    if (c.far == FarFrame::kBadHello)
+      CHECK(g_stats.ack_frames == acks_before, "%s, due s + %d: A sent %llu ACKs", FarName(c.far), c.due,
+            static_cast<unsigned long long>(g_stats.ack_frames - acks_before));
+  }
+  EndTest(false);
+}
+
 struct HelloCopies {
   std::vector<uint64_t> starts;
   std::vector<int> out_of_step;
@@ -2372,6 +2534,7 @@ int main(int argc, char** argv) {
       {"in_step", TestInStep},
       {"hello_fixed_cycle", TestHelloFixedCycle},
       {"out_of_step_hold", TestOutOfStepHold},
+      {"reset_hello_hold", TestResetHelloHold},
       {"late_timeout", TestLateTimeout},
   };
   int run = 0;
