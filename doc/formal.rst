@@ -192,8 +192,9 @@ the list of tags in request order and ties it to the head, tail and link
 registers of the module.
 
 The sideband harness cuts ``frame_good`` and the received message register,
-so a checked frame may arrive in any cycle with any content. The serial
-receiver in front of them is left out. The harness gives each accepted
+so a checked frame may arrive in any cycle with any content. Of the serial
+receiver in front of them only the synchronizer and the bit timing of the
+sampler remain. The harness gives each accepted
 message the next tag, counts its transmissions and records whether an ACK
 with its tag and HELLO flag has arrived since the first one started. At each
 retransmit timer expiry it compares the transmissions made with the
@@ -207,6 +208,20 @@ from reset and from every good HELLO with ``out_of_step`` set, until the next
 frame starts. The harness reads each frame from the shift register in the
 cycle its start bit is on ``sb_tx``, so it knows the ``out_of_step`` bit
 that was sent, and it counts the cycles the message has waited for its ACK.
+
+For the far HELLO rule the harness keeps the last four cycles of ``sb_rx``.
+When the receiver turns busy, it checks that ``sb_rx`` fell three cycles
+earlier and takes that cycle as s, and from then on it counts the cycles from
+s. It reads the last type bit and ``just_reset`` from ``sb_rx`` at the centres
+of frame bits 4 and 9 (cycles s + 36 and s + 76). The other three type bits
+are held only in the cut register, so the harness reads them there, in the
+cycle the receiver reads the last one. From these it derives the span in
+which own frames must wait and compares the hold of the design with it. It
+also counts the cycles in a row in which the own message is due and only a
+frame on the line keeps it. The harness thus shows where the hold begins and
+ends relative to s, and that a clear ``just_reset`` on ``sb_rx`` ends it. It
+cannot show that the three type bits in the register are the ones that
+crossed ``sb_rx``, because that register is cut.
 
 The transmit window harness also follows the replay timer and the order of a
 replay. A timer expiry, like a NAK that acts, makes a replay due from the
@@ -372,11 +387,12 @@ Properties
        handshake assertions (``agd_sideband``)
    * - Sideband timing
      - A frame that starts while a quiet run is due has its start bit after
-       at least 601 consecutive cycles of ``sb_tx`` high. A frame that is
-       due when the line is free waits no longer than that, whatever
-       ``sb_rx`` carries, so the first frame after reset has its start bit
-       in cycle 602 when a message or ACK is waiting by then. Every own
-       HELLO frame
+       at least 601 consecutive cycles of ``sb_tx`` high. An owed ACK that
+       is due when the line is free waits no longer than that, whatever
+       ``sb_rx`` carries, and so does an own message that the far HELLO hold
+       does not keep. The first frame after reset therefore has its start
+       bit in cycle 602 when an ACK or a message not held is waiting by
+       then. Every own HELLO frame
        carries ``out_of_step`` set exactly when the receiver was out of step
        (``rx_in_step`` low) in the cycle the frame was started, one cycle
        before its start bit. The retransmit timer expires when the message
@@ -384,6 +400,20 @@ Properties
        601 clocks if the frame sent was a HELLO with ``out_of_step`` set.
      - ``a_quiet_before_frame``, ``a_frame_after_quiet``,
        ``a_hello_out_of_step``, ``a_late_from_frame`` (``agd_sideband``)
+   * - Sideband far HELLO
+     - The receiver turns busy three cycles after the falling edge of
+       ``sb_rx`` in cycle s. When the type reads HELLO, the hold is up from
+       cycle s + 39 to s + 591, or only to s + 78 when ``just_reset`` reads
+       0, and it is never up otherwise. It thus ends within the 592 cycles
+       of the frame that began at s (74 bits of 8 clocks). No own frame
+       starts while the hold is up or an ACK is owed, so no own start bit is
+       on ``sb_tx`` from s + 40 to s + 592, or to s + 79. An own message
+       that is due and not cancelled, and that no owed ACK, quiet run or
+       hold keeps, starts at once when the line is free and within 600 such
+       cycles in a row (one slot) in any case.
+     - ``a_hold_for_reset_hello``, ``a_reset_hello_acked_first``,
+       ``a_hold_within_frame``, ``a_hold_while_hello``,
+       ``a_own_within_slot`` and ``a_frame_after_quiet`` (``agd_sideband``)
    * - FIFO ordering
      - Nothing is lost, duplicated or reordered. Ready and valid follow the
        occupancy, each token leaves at its place with its data, and a later
@@ -423,10 +453,11 @@ full 3 cycles, a retrain request, three flits accepted, a NAK and a duplicate
 after an accepted flit, a full far buffer, an over-grant, a free carried by
 the last trailer the bound allows, a token leaving after the other from a
 full FIFO, queue or receive buffer, an overrun, every tag held, an append
-and a removal on one ID, a delivered and a duplicate sideband message, a
-replayed beat of the chosen seq and index at ``tx_data``, a waiting write
-that takes its bank from a planned read, and a replay start held back by
-it).
+and a removal on one ID, a delivered and a duplicate sideband message, the
+far HELLO hold raised, ended by a clear ``just_reset`` and keeping a due own
+message, a replayed beat of the chosen seq and index at ``tx_data``, a
+waiting write that takes its bank from a planned read, and a replay start
+held back by it).
 
 .. list-table::
    :header-rows: 1
@@ -574,12 +605,12 @@ it).
    * - ``sideband:prove``
      - smtbmc yices, k-induction
      - unbounded (k = 3)
-     - 1 s
+     - 2 s
      - PASS
    * - ``sideband:cover``
      - smtbmc yices, cover
-     - both reached by step 3 of 12
-     - 1 s
+     - all five reached by step 81 of 90
+     - 23 s
      - PASS
 
 The latest run of ``make formal``, at commit ``d52988b``, passed all 31
@@ -592,9 +623,9 @@ all 31 tasks, 366 s in all at a load average of 18 to 23, in which the other
 tasks took about the same time as before. The 7 replay transmit tasks took
 249 s of it. In a run of their own at a load average near 25,
 ``lanes16_prove`` took 178 s and ``lanes8_prove`` 256 s. The two sideband
-tasks were timed again after the out-of-step change to the sideband, in a
-run of ``make formal FORMAL="sideband:prove sideband:cover"`` at a load
-average of about 5. The other 29 tasks were not run again after that
+tasks were timed again after the far HELLO hold was added to the sideband,
+in a run of ``make formal FORMAL="sideband:prove sideband:cover"`` at a load
+average of about 10. The other 29 tasks were not run again after that
 change.
 The tasks run one after another and each uses at most two solver processes,
 so we expect about the same time on 4 cores, but we have not measured it
@@ -610,11 +641,17 @@ and 283 s on ``queue_order:axi_rsp_prove`` where bitwuzla took 27 s, so those
 proofs use bitwuzla.
 
 The sideband cover cuts the HELLO gate as well, because the gate opens only
-after a whole frame each way (about 1,200 cycles at 8 clocks per bit). Its
-covers show the receive side only. No cover reaches a transmission, which
-takes at least 602 cycles from reset, so the transmit and timing properties
-rest on the induction alone. A cover of an own HELLO sent out of step, at a
-depth of 610, was stopped after 15 minutes without a result.
+after a whole frame each way (about 1,200 cycles at 8 clocks per bit). It
+also cuts the idle count by which the receiver comes in step, which takes a
+frame of idle wire after reset. Its covers show the receive side and the far
+HELLO hold. No cover reaches a transmission, which takes at least 602 cycles
+from reset, so the transmit and timing properties rest on the induction
+alone. For the same reason the due own message that the hold keeps in the
+cover is kept by the quiet run after reset as well. A cover of a message
+kept by the hold alone, with the line otherwise free, was started at a depth
+of 640 and stopped at step 121 after 4.5 minutes. A cover of an own HELLO
+sent out of step, at a depth of 610, was stopped after 15 minutes without a
+result.
 
 The cover tasks cannot reach a seq wrap, which needs 1,024 flits from reset.
 That the proofs do see it was checked on temporary copies of the RTL: a copy
@@ -648,10 +685,15 @@ holds every frame until the receiver is in step, as before the change,
 fails the property that a due frame is not held. Copies that end the quiet
 run one cycle early, skip the hold after a HELLO with ``out_of_step`` set,
 add 600 clocks to the timeout of such a HELLO instead of 601, or keep the
-timer 16 bits wide as before each fail the induction. The early run, the
-missing hold and the narrow timer first fail a model state assertion, and with
-that assertion adapted to the copy they fail the quiet run or timeout
-property itself. The unchanged design passes at k = 3.
+timer 16 bits wide as before each fail the induction. The early run and the
+missing hold first fail a model state assertion, and with that assertion
+adapted to the copy they fail a quiet run property itself. The narrow timer
+fails the timeout property. The unchanged design passes at k = 3.
+
+The far HELLO properties were checked against ``sideband:prove`` in the same
+way. Copies that start own frames while the hold is up, keep the hold past a
+clear ``just_reset``, end it at a set one instead, raise it one bit late, or
+keep own frames back for one cycle after it each fail the induction.
 
 Three copies of the replay buffer and transmitter were run against
 ``replay_data:prove``. A buffer that lets reads hold a write back for any
@@ -692,10 +734,14 @@ Not proved
   wiring of the top level, which is not in a harness. The 592-cycle rule
   by which the receiver comes in step is not modelled either, and the
   ``out_of_step`` property compares with the receiver's own ``rx_in_step``.
-- The sideband proof covers one end, with its serial receiver cut away.
-  Delivery exactly once between two ends rests on it
+- The sideband proof covers one end, with its received message register and
+  frame check cut away. Delivery exactly once between two ends rests on it
   together with the one-message-in-flight and tag rules that the
   reconfiguration model checks.
+- That a good far HELLO is reported in cycle s + 591, so that its ACK is owed
+  from s + 592, rests on the frame check, which no proof covers. The proof
+  shows that the hold lasts through s + 591 and that every good frame of a
+  known type owes an ACK in the next cycle.
 - The sideband controller registers a received ACK and matches it a cycle
   later against the message in flight. An ACK that ends in the cycle the
   first copy of a message starts is therefore matched against a message

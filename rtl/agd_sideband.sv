@@ -620,6 +620,48 @@ module agd_sideband
   a_late_from_frame :
   assert property (send_own |=> own_late == (tx_shift_msg.msg_type == SbHello &&
                                              tx_shift_hello.out_of_step));
+
+  // Far frame age, 0 in the cycle its start bit is first low at sb_rx. The sampler finds the edge
+  // at age 2, behind the synchronizer, and reads bit k at age k * BitClocks + HalfBit + 2.
+  localparam int unsigned RxReadDelay = HalfBit + 2;
+  localparam int unsigned HoldFirst = RxTypeLastBit * BitClocks + RxReadDelay + 1;
+  localparam int unsigned HoldLastClear = RxJustResetBit * BitClocks + RxReadDelay;
+  localparam int unsigned HoldLast = RxStopBit * BitClocks + RxReadDelay + 1;
+
+  int unsigned rx_age;
+  logic rx_type_hello;
+  logic rx_just_reset;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rx_age <= HoldLast + 1;
+    else if (!rx_busy && rx_in_step && rx_prev && !rx_line) rx_age <= 3;
+    else if (rx_age <= HoldLast) rx_age <= rx_age + 1;
+  end
+  always_ff @(posedge clk) begin
+    if (rx_age == HoldFirst - 1) begin
+      rx_type_hello <= rx_busy && {rx_line, rx_shift[FrameMsgBits-1-:RxTypeLastBit-1]} == SbHello;
+    end
+    if (rx_age == HoldLastClear) rx_just_reset <= rx_line;
+  end
+
+  a_hold_within_frame :
+  assert property (rx_reset_hello |-> rx_age >= HoldFirst && rx_age <= HoldLast);
+
+  a_hold_while_hello :
+  assert property (rx_age >= HoldFirst && rx_age <= HoldLast |->
+                   rx_reset_hello == (rx_type_hello && (rx_age <= HoldLastClear || rx_just_reset)));
+
+  // Own frame within one slot once no owed ACK, quiet run or far HELLO keeps it
+  int unsigned own_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_wait <= 0;
+    else if (!own_due || own_cancel || ack_owed || rx_reset_hello || (quiet_wait && !quiet_done) ||
+             send_own)
+      own_wait <= 0;
+    else own_wait <= own_wait + 1;
+  end
+
+  a_own_within_slot :
+  assert property (own_wait < QuietClocks);
 `endif
 
 endmodule

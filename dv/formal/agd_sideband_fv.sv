@@ -203,6 +203,52 @@ module agd_sideband_fv
   assign sent_hello  = sent_msg.payload;
   assign frame_hello = frame.payload;
 
+  // FAR HELLO MODEL
+  // Cycle s is the first with the far start bit low at sb_rx, and bit k of the frame is centred on
+  // s + 8k + 4. The harness counts cycles from s, so far_age is 3 in the cycle the receiver turns
+  // busy. The last type bit (bit 4) and just_reset (bit 9) are taken from sb_rx at their centres.
+  // The other three type bits exist only in the cut shift register, so they are read there.
+  localparam int unsigned TypeRead = 38;
+  localparam int unsigned JustResetRead = 78;
+  localparam int unsigned HoldFirst = 39;  // own start bits held from s + 40
+  localparam int unsigned HoldLastClear = 78;  // to s + 79 with just_reset clear
+  localparam int unsigned HoldLast = 591;  // to s + 592 otherwise
+  localparam int unsigned OwnWaitMax = 600;  // one slot
+
+  logic [3:0] sb_rx_q;  // newest in bit 0
+  logic       far_busy_q;
+  logic       far_start;
+  logic [9:0] far_age_q;
+  logic [9:0] far_age;
+  logic       far_type_hello_q;
+  logic       far_just_reset_q;
+  logic       hold;
+
+  assign far_start = u_dut.rx_busy && !far_busy_q;
+  assign far_age = far_start ? 10'd3 : far_age_q;
+  assign hold = far_type_hello_q && 32'(far_age) >= HoldFirst && 32'(far_age) <= HoldLast &&
+      (32'(far_age) <= HoldLastClear || far_just_reset_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_rx_q          <= '0;
+      far_busy_q       <= 1'b0;
+      far_age_q        <= '1;
+      far_type_hello_q <= 1'b0;
+      far_just_reset_q <= 1'b0;
+    end else begin
+      sb_rx_q    <= {sb_rx_q[2:0], sb_rx};
+      far_busy_q <= u_dut.rx_busy;
+      far_age_q  <= far_age == '1 ? far_age : far_age + 1'b1;
+      if (32'(far_age) == TypeRead) begin
+        far_type_hello_q <= u_dut.rx_busy && {sb_rx_q[1], u_dut.rx_shift[63:61]} == SbHello;
+      end else if (!u_dut.rx_busy) begin
+        far_type_hello_q <= 1'b0;
+      end
+      if (32'(far_age) == JustResetRead) far_just_reset_q <= sb_rx_q[1];
+    end
+  end
+
   // QUIET RUN MODEL
   // Cycles of sb_tx high in a row, held once they reach the run. A run is due from reset and from
   // each good HELLO with out_of_step set, until the next frame starts.
@@ -218,7 +264,7 @@ module agd_sideband_fv
   assign high_run = !sb_tx ? '0 : 32'(high_run_q) >= QuietRun ? high_run_q : high_run_q + 1'b1;
   assign far_out_of_step = u_dut.frame_good && frame.msg_type == SbHello && frame_hello.out_of_step;
   assign frame_due = (!u_dut.tx_busy || u_dut.tx_slot_end) &&
-      (u_dut.ack_owed || u_dut.own_valid && u_dut.own_send_pending && !u_dut.own_cancel);
+      (u_dut.ack_owed || u_dut.own_valid && u_dut.own_send_pending && !u_dut.own_cancel && !hold);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,6 +304,19 @@ module agd_sideband_fv
       wait_q <= u_dut.own_waiting ? wait_q + 1'b1 : '0;
       if (start_q && start_own_q) late_q <= sent_msg.msg_type == SbHello && sent_hello.out_of_step;
     end
+  end
+
+  // OWN FRAME WAIT
+  // Cycles in a row in which the own message is due and only a frame on the line keeps it
+  logic       own_ready;
+  logic [9:0] own_wait_q;
+
+  assign own_ready = u_dut.own_valid && u_dut.own_send_pending && !u_dut.own_cancel &&
+      !u_dut.ack_owed && !hold && (!quiet_due_q || 32'(high_run) >= QuietRun);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_wait_q <= '0;
+    else own_wait_q <= own_ready && !u_dut.send_own ? own_wait_q + 1'b1 : '0;
   end
 
   // PROPERTIES
@@ -321,7 +380,25 @@ module agd_sideband_fv
       assert (u_dut.own_timer == wait_q);
       if (u_dut.own_valid && u_dut.own_sent && !start_own_q) assert (u_dut.own_late == late_q);
       if (u_dut.tx_kill) assert (u_dut.tx_busy && u_dut.tx_own_frame);
-      if (u_dut.tx_busy) assert (32'(u_dut.tx_bits_left) <= 75 && 32'(u_dut.tx_clock_count) < 8);
+      if (u_dut.tx_busy) assert (32'(u_dut.tx_bits_left) <= 74 && 32'(u_dut.tx_clock_count) < 8);
+
+      // Own wait within the part of the slot gone by
+      if (u_dut.tx_busy) begin
+        assert (32'(own_wait_q) + 8 * 32'(u_dut.tx_bits_left) <= 592 + 32'(u_dut.tx_clock_count));
+      end else begin
+        assert (own_wait_q == '0);
+      end
+
+      // Receiver against the sb_rx history and the far frame age
+      assert (u_dut.u_rx_sync.stage_q[0] == sb_rx_q[0]);
+      assert (u_dut.rx_line == sb_rx_q[1] && u_dut.rx_prev == sb_rx_q[2]);
+      if (u_dut.rx_busy) begin
+        assert (32'(far_age) == 6 + 8 * 32'(u_dut.rx_index) - 32'(u_dut.rx_count));
+        assert (32'(u_dut.rx_index) <= 73);
+      end
+      if (32'(far_age) <= TypeRead || !u_dut.rx_busy && 32'(far_age) != HoldLast) begin
+        assert (!far_type_hello_q);
+      end
 
       // The stop bit is 0 unless a cancel cut the frame, and nothing is received before the
       // receiver is in step
@@ -335,6 +412,18 @@ module agd_sideband_fv
       if (start_q && start_quiet_q) assert (!sb_tx && 32'(high_run_q) >= QuietRun);
       if (frame_due && (!quiet_due_q || 32'(high_run) >= QuietRun)) assert (u_dut.start_frame);
 
+      // Far HELLO hold. The receiver turns busy 3 cycles after a falling edge of sb_rx. Once the
+      // type reads HELLO no own frame starts for cycles s + 39 to s + 591, or to s + 78 with
+      // just_reset clear, so no own start bit is on sb_tx from s + 40 to s + 592 or s + 79.
+      if (far_start) assert (!sb_rx_q[2] && sb_rx_q[3]);
+      assert (u_dut.rx_reset_hello == hold);
+      if (u_dut.rx_reset_hello) assert (32'(far_age) >= HoldFirst && 32'(far_age) <= HoldLast);
+      if (hold) assert (!u_dut.send_own);
+      if (u_dut.ack_owed) assert (!u_dut.send_own);
+
+      // A due own message kept by nothing but the frame on the line starts within one slot
+      assert (32'(own_wait_q) < OwnWaitMax);
+
       // An own HELLO tells whether the receiver was in step as it started
       if (start_q && start_own_q && start_hello_q) begin
         assert (sent_msg.msg_type == SbHello && sent_msg.tag == tag_q);
@@ -347,6 +436,13 @@ module agd_sideband_fv
 
     cover (rst_n && rx_valid && last_valid_q);
     cover (rst_n && frame_in && !new_frame_q && u_dut.frame_duplicate);
+
+    // Far HELLO hold raised, dropped at a clear just_reset bit, and keeping a due own message
+    cover (rst_n && u_dut.rx_reset_hello);
+    cover (rst_n && u_dut.rx_busy && far_type_hello_q && !far_just_reset_q &&
+           32'(far_age) == HoldLastClear + 1 && !u_dut.rx_reset_hello);
+    cover (rst_n && u_dut.rx_reset_hello && u_dut.own_valid && u_dut.own_send_pending &&
+           !u_dut.own_cancel && !u_dut.ack_owed);
   end
 
 endmodule

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 12
+cover: depth 90
 
 [engines]
 smtbmc yices
@@ -19,6 +19,8 @@ flatten
 cutpoint w:u_dut.frame_good w:u_dut.rx_shift
 # The HELLO gate opens only after a whole frame each way, too deep for a cover search.
 cover: cutpoint w:u_dut.hello_gate
+# So is the frame of idle wire before the receiver comes in step.
+cover: cutpoint w:u_dut.rx_idle_count
 opt_clean
 async2sync
 
