@@ -1559,7 +1559,7 @@ dropped.
   link manager or configuration message was taken in the two cycles before.
 - A REMOTE access handed over in cycle a is offered to the sideband from
   cycle a + 2 and, on an idle sideband, its start bit is low at ``sb_tx``
-  from cycle a + 4. A far request whose start bit is first low at ``sb_rx``
+  from cycle a + 4, unless a far HELLO is arriving (see Reliability). A far request whose start bit is first low at ``sb_rx``
   in cycle s is taken by the register file in cycle s + 593 at the earliest,
   and its response falls due three cycles after it is taken.
 
@@ -1708,13 +1708,16 @@ Reliability
   in the same cycle cannot deadlock. One ACK is held at a time, the newest
   wins. After a HELLO with ``out_of_step`` set, the ACK waits for the end of
   the quiet run instead of the slot boundary.
-- Own messages wait while a HELLO with ``just_reset`` arrives, because the
-  link reset that it causes cancels most of them. Let s be the first cycle in
-  which a far start bit is low at ``sb_rx``. Once the receiver has sampled the
-  type bits as HELLO, no own message frame has its start bit on ``sb_tx`` from
-  cycle s + 40 to cycle s + 592, or only to cycle s + 79 when ``just_reset``
-  reads 0. A frame that started earlier runs on. When the HELLO arrives good,
-  its ACK is owed from cycle s + 592 and goes ahead of the waiting message.
+- Own messages wait while a far frame that reads as a HELLO arrives, so that
+  the ACK of a HELLO with ``just_reset`` never waits behind an own frame.
+  Past PARAM, the link reset that such a HELLO causes then cancels the
+  waiting message unless it is HELLO or PARAM. Let s be the first cycle in
+  which a far start bit is low at ``sb_rx``. Once the receiver has sampled
+  the type bits as HELLO, no own message frame has its start bit on
+  ``sb_tx`` from cycle s + 40 to cycle s + 592, or only to cycle s + 79 when
+  ``just_reset`` reads 0. This holds also for a frame whose CRC turns out
+  bad. A frame that started earlier runs on. When the HELLO arrives good, its
+  ACK is owed from cycle s + 592 and goes ahead of the waiting message.
 - The retransmit timer starts when the idle bit time after each own frame
   ends. When it reaches the sideband timeout (1,600 clocks by default) the
   message is sent again at the next free slot boundary, after any owed ACK.
@@ -2421,6 +2424,8 @@ Where two requests can meet on one resource, the outcome is:
 - One end leaves reset so much later that the other end's first HELLO starts
   on its ``sb_rx`` before its receiver is in step: that HELLO is lost and is
   sent again after the sideband timeout, and bring-up follows later.
+- An own sideband message falls due while a far HELLO arrives: it waits, and
+  the ACK of the HELLO goes first.
 - Two stacks' messages in one beat: the packer's arbitration decides, within
   the slot rules; the order between VCs is free.
 - An ACK and a NAK for the same flit: the later trailer wins.
