@@ -2424,8 +2424,8 @@ Where two requests can meet on one resource, the outcome is:
 - One end leaves reset so much later that the other end's first HELLO starts
   on its ``sb_rx`` before its receiver is in step: that HELLO is lost and is
   sent again after the sideband timeout, and bring-up follows later.
-- An own sideband message falls due while a far HELLO arrives: it waits, and
-  the ACK of the HELLO goes first.
+- An own sideband message falls due while a far HELLO arrives: it waits (see
+  Reliability), and the ACK of a HELLO with ``just_reset`` goes first.
 - Two stacks' messages in one beat: the packer's arbitration decides, within
   the slot rules; the order between VCs is free.
 - An ACK and a NAK for the same flit: the later trailer wins.
