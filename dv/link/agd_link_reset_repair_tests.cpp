@@ -22,7 +22,9 @@ constexpr uint64_t kFirstStart = 602;   // cycle of the first start bit, counted
 constexpr uint64_t kFirstSlot = 600;
 constexpr uint64_t kInStepRun = 592;
 constexpr uint64_t kHoldRun = 601;
-constexpr uint64_t kHelloTimeout = 1600 + 601;  // SB_CFG.timeout at reset, HELLO sent out of step
+constexpr uint64_t kTimeout = 1600;  // SB_CFG.timeout at reset
+constexpr uint64_t kHelloTimeout = kTimeout + kSbHoldTimeout;  // HELLO sent out of step
+constexpr uint64_t kTypeSampled = 40;  // from the far start bit at sb_rx to the type bits taken
 constexpr uint64_t kRepairBound = 7844;
 constexpr uint64_t kResumeLimit = 30000;
 constexpr uint64_t kTailCycles = 3000;
@@ -32,17 +34,23 @@ constexpr int kResetMax = 21;
 
 bool just_reset(const SbFrame& frame) { return frame.bits(0, 0) != 0; }
 bool out_of_step(const SbFrame& frame) { return frame.bits(1, 1) != 0; }
+bool acked_hello(const SbFrame& frame) { return frame.bits(4, 4) != 0; }
 
 // ROUNDS
 enum class Placement {
   kAfterFarFrame,  // a fixed gap after the far end's first frame past the cut
   kQuietWire,      // any cycle of the window whose reset finds the far wire idle
   kAnyCycle,       // the drawn cycle, inside a far frame or not
+  kInNearAck,      // inside the reset end's ACK of the far RETRAIN, so the RETRAIN falls due again
 };
 
 // Cycles from the end of the far frame at the reset end's sb_rx to the reset, as in the case that
 // the directed test reproduces
 constexpr uint64_t kAfterFarGap = 38;
+
+// Due cycle of the far retransmission, counted from s + 40. A reset before the stop bit of the ACK
+// cannot put it less than about 370 cycles in.
+constexpr uint64_t kResendInWindow = 390;
 
 struct Round {
   uint64_t seed = 1;
@@ -63,6 +71,13 @@ struct Interval {
   uint64_t first = 0;
   uint64_t last = 0;
 };
+
+// Cycles in which frames are on the far sb_rx
+std::vector<Interval> pin_intervals(const std::vector<SbFrame>& frames, uint64_t delay) {
+  std::vector<Interval> busy;
+  for (const SbFrame& frame : frames) busy.push_back({frame.start + delay, frame.finish + delay});
+  return busy;
+}
 
 bool overlaps(const std::vector<Interval>& busy, uint64_t first, uint64_t last) {
   for (const Interval& interval : busy) {
@@ -109,10 +124,7 @@ struct Session {
 
   // Cycles in which frames of an end are on the other end's sb_rx
   std::vector<Interval> on_far_pin(int end) const {
-    uint64_t delay = static_cast<uint64_t>(bench.options().sideband_delay);
-    std::vector<Interval> busy;
-    for (const SbFrame& frame : log.frames[end]) busy.push_back({frame.start + delay, frame.finish + delay});
-    return busy;
+    return pin_intervals(log.frames[end], static_cast<uint64_t>(bench.options().sideband_delay));
   }
 
   Bench bench;
@@ -126,33 +138,79 @@ struct Session {
 
 // PLANNING
 struct Plan {
+  bool probed = false;
   bool found = false;
   uint64_t at = 0;
   uint64_t up = 0;
   uint64_t cut = 0;
   std::array<std::vector<SbFrame>, kEnds> frames;
+  SbFrame retrain;  // kInNearAck: the far RETRAIN and the ACK that the reset cuts
+  SbFrame ack;
+  uint64_t due = 0;  // the far retransmission
 };
 
-// rst_n is low from cycle at for the round's cycles and high in the two cycles before cycle 1. No
-// far frame may be on the wire in any of them.
-Plan plan_round(const BenchOptions& options, const Round& round, std::mt19937_64& rng) {
+Plan probe_round(const BenchOptions& options, const Round& round) {
   Plan plan;
   Session probe(options);
   if (!probe.start(round)) return plan;
   probe.bench.run(kProbeCycles);
+  plan.probed = true;
   plan.up = probe.up;
   plan.cut = probe.cut;
   for (int end = 0; end < kEnds; end++) plan.frames[end] = probe.log.frames[end];
+  return plan;
+}
 
-  std::vector<Interval> busy = probe.on_far_pin(1 - round.reset_end);
+// rst_n is low from cycle at for the round's cycles and high in the two cycles before cycle 1. No
+// far frame may be on the wire in any of them.
+Plan plan_round(const BenchOptions& options, const Round& round, std::mt19937_64& rng) {
+  Plan plan = probe_round(options, round);
+  if (!plan.probed) return plan;
+  std::vector<Interval> busy = pin_intervals(plan.frames[1 - round.reset_end],
+                                             static_cast<uint64_t>(options.sideband_delay));
   uint64_t window = round.cycles + kReleaseCycles - 1;
   std::vector<uint64_t> idle;
-  for (uint64_t at = probe.cut; at <= probe.cut + kOffsetMax; at++) {
+  for (uint64_t at = plan.cut; at <= plan.cut + kOffsetMax; at++) {
     if (!overlaps(busy, at, at + window)) idle.push_back(at);
   }
   if (idle.empty()) return plan;
   plan.found = true;
   plan.at = idle[std::uniform_int_distribution<size_t>(0, idle.size() - 1)(rng)];
+  return plan;
+}
+
+// The far end's first RETRAIN after the cut, the reset end's ACK of it, and the cycle in which the
+// far end's retransmission falls due. The HELLO reaches the far sb_rx in cycle s, 603 cycles after
+// rst_n rises plus the wire delay, and the reset is placed for a due cycle of s + 40 +
+// kResendInWindow. It must fall before the stop bit of the ACK, so the far end drops the frame.
+Plan plan_resend(const BenchOptions& options, const Round& round) {
+  Plan plan = probe_round(options, round);
+  if (!plan.probed) return plan;
+  uint64_t delay = static_cast<uint64_t>(options.sideband_delay);
+  bool retrain = false;
+  for (const SbFrame& frame : plan.frames[1 - round.reset_end]) {
+    if (frame.start < plan.cut || frame.type() != kSbRetrain) continue;
+    plan.retrain = frame;
+    retrain = true;
+    break;
+  }
+  if (!retrain) return plan;
+  bool ack = false;
+  for (const SbFrame& frame : plan.frames[round.reset_end]) {
+    if (frame.start <= plan.retrain.finish + delay) continue;
+    if (frame.type() == kSbAck && frame.acked_tag() == plan.retrain.tag() && !acked_hello(frame)) {
+      plan.ack = frame;
+      ack = true;
+    }
+    break;
+  }
+  if (!ack) return plan;
+
+  plan.due = plan.retrain.finish + kSbBitClocks + kTimeout;
+  uint64_t lead = kTypeSampled + kResendInWindow + delay + kFirstStart - 1 + kReleaseCycles + round.cycles;
+  if (plan.due < lead) return plan;
+  plan.at = plan.due - lead;
+  plan.found = plan.at > plan.ack.start && plan.at + kSbBitClocks <= plan.ack.finish;
   return plan;
 }
 
@@ -206,6 +264,104 @@ bool first_from(const std::vector<SbFrame>& frames, uint64_t from, SbFrame& foun
   return false;
 }
 
+// The far end waits with its own messages while the HELLO arrives, and its ACK of the HELLO goes
+// out in the cycle after the arrival. The RETRAIN is cancelled by the link reset, never sent again.
+void check_far_resend(Session& session, const Round& round, const Plan& plan, const SbFrame& hello, bool step_due,
+                      uint64_t reset_at, uint64_t repair) {
+  Bench& bench = session.bench;
+  Report& report = bench.report();
+  int near = round.reset_end;
+  int far = 1 - near;
+  const std::vector<SbFrame>& frames = session.log.frames[far];
+  uint64_t s = hello.start + static_cast<uint64_t>(bench.options().sideband_delay);
+  uint64_t waits_from = s + kTypeSampled;
+  uint64_t arrival = s + kSbFrameClocks;
+
+  // Setup: the ACK cut, the RETRAIN due inside the HELLO
+  const std::vector<SbFrame>& cut = session.log.cut[near];
+  bool ack_cut = cut.size() == 1 && cut[0].start == plan.ack.start && cut[0].start < reset_at &&
+                 reset_at + kSbBitClocks <= plan.ack.finish;
+  if (!ack_cut) {
+    report.error(bench.time(), "setup: end %d's reset in cycle %llu cut %zu frames, expected its ACK of end %d's "
+                 "RETRAIN from cycle %llu before the stop bit", near, static_cast<unsigned long long>(reset_at),
+                 cut.size(), far, static_cast<unsigned long long>(plan.ack.start));
+  }
+  SbFrame retrain;
+  bool sent = first_from(frames, plan.cut, retrain);
+  if (!sent || retrain.start != plan.retrain.start || retrain.message != plan.retrain.message) {
+    report.error(bench.time(), "setup: end %d's first frame after the cut is not the probe's RETRAIN from cycle %llu",
+                 far, static_cast<unsigned long long>(plan.retrain.start));
+  }
+  SbFrame next;
+  bool before = first_from(frames, plan.retrain.finish, next) && next.start < waits_from;
+  if (before) {
+    report.error(next.start, "setup: end %d sent %s from cycle %llu, before end %d's HELLO reached cycle s + 40 (%llu)",
+                 far, sb_name(next.type()), static_cast<unsigned long long>(next.start), near,
+                 static_cast<unsigned long long>(waits_from));
+  }
+  if (plan.due <= waits_from || plan.due >= arrival) {
+    report.error(bench.time(), "setup: end %d's RETRAIN due again in cycle %llu, outside cycles %llu to %llu of "
+                 "end %d's HELLO", far, static_cast<unsigned long long>(plan.due),
+                 static_cast<unsigned long long>(waits_from), static_cast<unsigned long long>(arrival), near);
+  }
+  if (step_due) {
+    report.error(hello.start, "setup: end %d's HELLO is due with out_of_step, so its ACK waits for a quiet run", near);
+  }
+
+  // No own frame from s + 40 to the arrival
+  for (const SbFrame& frame : frames) {
+    if (frame.start < waits_from || frame.start > arrival) continue;
+    report.error(frame.start, "end %d started %s tag %d in cycle %llu (s + %llu) while end %d's HELLO with "
+                 "just_reset arrived, no own frame allowed in s + 40 to s + 592 (s = %llu)", far,
+                 sb_name(frame.type()), frame.tag(), static_cast<unsigned long long>(frame.start),
+                 static_cast<unsigned long long>(frame.start - s), near, static_cast<unsigned long long>(s));
+  }
+
+  // ACK of the HELLO next, in the cycle after the arrival
+  bool acked = first_from(frames, waits_from, next);
+  if (!acked) {
+    report.error(bench.time(), "end %d sent no frame after end %d's HELLO arrived in cycle %llu", far, near,
+                 static_cast<unsigned long long>(arrival));
+  } else if (next.type() != kSbAck || !acked_hello(next) || next.acked_tag() != hello.tag() || !next.good()) {
+    report.error(next.start, "end %d's first frame after end %d's HELLO is %s %016llx, expected the ACK of the "
+                 "HELLO (acked_hello set, tag %d)", far, near, sb_name(next.type()),
+                 static_cast<unsigned long long>(next.message), hello.tag());
+  }
+  if (acked && next.start != arrival + 1) {
+    report.error(next.start, "end %d's first frame after end %d's HELLO starts in cycle %llu (s + %llu), expected "
+                 "%llu (s + 593)", far, near, static_cast<unsigned long long>(next.start),
+                 static_cast<unsigned long long>(next.start - s), static_cast<unsigned long long>(arrival + 1));
+  }
+
+  // RETRAIN cancelled by the link reset
+  for (const SbFrame& frame : frames) {
+    if (frame.start < waits_from || frame.message != plan.retrain.message) continue;
+    report.error(frame.start, "end %d sent its RETRAIN tag %d again in cycle %llu, after end %d's HELLO reached its "
+                 "sb_rx in cycle %llu", far, frame.tag(), static_cast<unsigned long long>(frame.start), near,
+                 static_cast<unsigned long long>(s));
+  }
+
+  const SbFrame* ack = nullptr;
+  for (const SbFrame& frame : frames) {
+    if (frame.start >= s && frame.type() == kSbAck && acked_hello(frame)) {
+      ack = &frame;
+      break;
+    }
+  }
+  std::string next_text = acked ? std::string(sb_name(next.type())) + " from " + std::to_string(next.start) +
+                                      " (s + " + std::to_string(next.start - s) + ")"
+                                : "none";
+  std::string ack_text = ack ? std::to_string(ack->start) + " (s + " + std::to_string(ack->start - s) + ")" : "none";
+  std::printf("far resend: end %d RETRAIN tag %d from cycle %llu, end %d ACK of it from %llu cut by the reset in "
+              "%llu; HELLO at end %d's sb_rx from s = %llu, RETRAIN due again in %llu (s + %llu); next frame %s, ACK "
+              "of the HELLO from %s; repair %llu cycles from the end of the reset\n", far, plan.retrain.tag(),
+              static_cast<unsigned long long>(plan.retrain.start), near,
+              static_cast<unsigned long long>(plan.ack.start), static_cast<unsigned long long>(reset_at), far,
+              static_cast<unsigned long long>(s), static_cast<unsigned long long>(plan.due),
+              static_cast<unsigned long long>(plan.due - s), next_text.c_str(), ack_text.c_str(),
+              static_cast<unsigned long long>(repair));
+}
+
 RoundResult run_round(const BenchOptions& base, const Round& round, int index, const char* name,
                       std::mt19937_64& rng) {
   BenchOptions options = base;
@@ -215,12 +371,26 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   std::string label = std::string(name) + " round " + std::to_string(index);
 
   Plan plan;
+  bool planned = round.placement == Placement::kQuietWire || round.placement == Placement::kInNearAck;
   if (round.placement == Placement::kQuietWire) {
     plan = plan_round(options, round, rng);
     if (!plan.found) {
       std::printf("round %d: ERROR setup: the probe run found no reset cycle of the plan within %llu cycles of the "
                   "cut (link up in cycle %llu, cut in %llu)\n", index, static_cast<unsigned long long>(kOffsetMax),
                   static_cast<unsigned long long>(plan.up), static_cast<unsigned long long>(plan.cut));
+      return result;
+    }
+  }
+  if (round.placement == Placement::kInNearAck) {
+    plan = plan_resend(options, round);
+    if (!plan.found) {
+      std::printf("round %d: ERROR setup: the probe run (link up in cycle %llu, cut in %llu) shows end %d RETRAIN "
+                  "from cycle %llu and end %d ACK of it from %llu, retransmission due in %llu; no reset cycle inside "
+                  "that ACK puts the due cycle %llu cycles after the HELLO's type bits\n", index,
+                  static_cast<unsigned long long>(plan.up), static_cast<unsigned long long>(plan.cut), far,
+                  static_cast<unsigned long long>(plan.retrain.start), round.reset_end,
+                  static_cast<unsigned long long>(plan.ack.start), static_cast<unsigned long long>(plan.due),
+                  static_cast<unsigned long long>(kResendInWindow));
       return result;
     }
   }
@@ -246,12 +416,12 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   });
   if (!session.start(round)) return {bench.finish(label.c_str()), 0};
 
-  uint64_t at = round.placement == Placement::kQuietWire ? plan.at : session.cut + round.offset;
+  uint64_t at = planned ? plan.at : session.cut + round.offset;
   if (round.placement == Placement::kAfterFarFrame && !after_far_frame(session, far, at)) {
     return {bench.finish(label.c_str()), 0};
   }
   reset_at = at;
-  if (round.placement == Placement::kQuietWire && (session.up != plan.up || session.cut != plan.cut)) {
+  if (planned && (session.up != plan.up || session.cut != plan.cut)) {
     report.error(bench.time(), "setup: link up in cycle %llu and cut in %llu, the probe had %llu and %llu",
                  static_cast<unsigned long long>(session.up), static_cast<unsigned long long>(session.cut),
                  static_cast<unsigned long long>(plan.up), static_cast<unsigned long long>(plan.cut));
@@ -284,7 +454,7 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   for (const Interval& frame : busy) {
     if (frame.first >= cycle_one && frame.first < cycle_one + kFirstSlot) first_slot = &frame;
   }
-  if (round.placement == Placement::kQuietWire) {
+  if (planned) {
     for (int end = 0; end < kEnds; end++) {
       if (!same_frames(plan.frames[end], session.log.frames[end], reset_at)) {
         report.error(bench.time(), "setup: end %d sideband frames before the reset differ from the probe's", end);
@@ -390,6 +560,9 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
               hello ? out_of_step(*hello) : -1, step_due, static_cast<unsigned long long>(longest), hellos,
               hold_text.c_str(), static_cast<unsigned long long>(result.repair), resumed_map.epoch,
               static_cast<unsigned long long>(resumed_map.mask));
+  if (round.placement == Placement::kInNearAck && hello) {
+    check_far_resend(session, round, plan, *hello, step_due, reset_at, result.repair);
+  }
   if (report.errors()) {
     for (int end = 0; end < kEnds; end++) {
       size_t from = 0;
@@ -423,6 +596,17 @@ int test_reset_quiet_wire(BenchOptions& options) {
   std::mt19937_64 rng(options.seed);
   RoundResult result = run_round(options, example_round(options.seed), 0, name, rng);
   return result.code;
+}
+
+// End 0, the transmitting end of the cut lane, is reset inside its ACK of end 1's RETRAIN. The
+// retransmission of the RETRAIN falls due one sideband timeout later, while end 0's HELLO arrives.
+int test_reset_far_resend(BenchOptions& options) {
+  Round round = example_round(options.seed);
+  round.reset_end = 0;
+  round.cycles = 4;
+  round.placement = Placement::kInNearAck;
+  std::mt19937_64 rng(options.seed);
+  return run_round(options, round, 0, "hazard_reset_far_resend", rng).code;
 }
 
 constexpr int kRounds = 16;
@@ -480,6 +664,7 @@ int test_reset_repair_any(BenchOptions& options) {
 
 LinkTestEntry hazard_reset_quiet_wire_entry("hazard_reset_quiet_wire", test_reset_quiet_wire);
 LinkTestEntry hazard_reset_repair_entry("hazard_reset_repair", test_reset_repair);
+LinkTestEntry hazard_reset_far_resend_entry("hazard_reset_far_resend", test_reset_far_resend);
 LinkTestEntry hazard_reset_repair_any_entry("hazard_reset_repair_any", test_reset_repair_any);
 
 }  // namespace agd

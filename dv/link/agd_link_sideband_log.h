@@ -71,10 +71,12 @@ class SidebandLog {
 
   std::array<std::vector<SbFrame>, kEnds> frames;
   std::array<uint64_t, kEnds> starts{};  // frames started, the one on the wire included
+  std::array<std::vector<SbFrame>, kEnds> cut;  // ended by a reset of their sender, bits so far
 
   void clear() {
     for (int end = 0; end < kEnds; end++) {
       frames[end].clear();
+      cut[end].clear();
       starts[end] = 0;
     }
   }
@@ -128,6 +130,10 @@ class SidebandLog {
       Wire& wire = wire_[end];
       uint8_t bit = bench_.sideband_tx(end);
       if (bench_.in_reset(end)) {
+        if (wire.in_frame) {
+          wire.frame.finish = now - 1;
+          cut[end].push_back(wire.frame);
+        }
         wire.in_frame = false;
         continue;
       }
