@@ -1540,10 +1540,29 @@ pins and ports.
        one with the transmitting end reset. A reset inside a far frame gives at most 7,796 (7,789). On
        the RTL of ``5231532`` every run fails, 350 (347) rounds on the cycle of HELLO and on
        ``out_of_step`` and 372 (370) over 7,844, the worst 8,511 (8,483)
+   * - ``hazard_reset_far_resend``
+     - traffic on every stack; lane 17 of A's transmit map (lane 5 in the small bench) is cut, B sends its
+       RETRAIN for the repair, and A is reset for 4 cycles inside its ACK of that RETRAIN, before the stop
+       bit, so B drops the ACK. A probe run of the same seed gives the RETRAIN and the cycle in which B's
+       retransmission falls due (the end of the idle bit after the frame plus the timeout of 1,600), and the
+       reset is placed so that this cycle lies 390 cycles after s + 40, where s is the first cycle of A's
+       HELLO at B's ``sb_rx``. The run must show the probe's frames up to the reset, the ACK cut, no frame
+       of B between the RETRAIN and s + 40, and a HELLO due without ``out_of_step``. B must start no frame
+       from s + 40 to s + 592, its next frame must be the ACK of the HELLO (``acked_hello`` set) in cycle
+       s + 593, and it must never send the RETRAIN again; A sends one HELLO, with ``just_reset``, in cycle
+       602 and with ``out_of_step`` clear; no flit of the new session may use the cut lane, and the first
+       sequenced flit of A on a map without it must reach B's pins at most 7,844 cycles after A's ``rst_n``
+       rises; the scoreboard checks delivery
+     - Sideband, Reliability, a repair met by a reset of one end
+     - passes in both benches: s is cycle 9,416 (9,397 in the small bench), B's RETRAIN falls due in
+       s + 430, B's ACK of the HELLO starts in s + 593, and the repair takes 7,796 (7,789) cycles; fails in
+       both on the RTL before own messages waited for an arriving HELLO (``c54ce00``): B starts the RETRAIN
+       again in s + 433, the ACK of the HELLO follows that frame in s + 1,033, and the repair takes 8,236
+       (8,229) cycles
 
 The ``hazard_*`` tests of this table are in ``agd_link_hazard_tests.cpp``,
 the three sideband ones above in ``agd_link_sideband_tests.cpp``, and the
-three reset and repair ones in ``agd_link_reset_repair_tests.cpp``.
+four reset and repair ones in ``agd_link_reset_repair_tests.cpp``.
 
 On the RTL with the first frame in cycle 602, a repair met by a reset of its
 receiving end takes at most 7,296 cycles from the rise of ``rst_n`` in these
