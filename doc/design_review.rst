@@ -1193,8 +1193,54 @@ The last column names the test or run that covers each finding.
        takes up to 8,395 cycles from the end of the reset, over the 7,844
        cycles listed for a repair met by a reset.
      - low (repair met by a reset delayed by up to 600 cycles)
-     - None. One message is in flight and a frame once started is sent to
-       its end, so the specification's timing allows both. The figure is
-       listed in the README.
-     - ``hazard_reset_repair`` and ``hazard_reset_repair_any`` in both link
-       benches (known issues)
+     - Own messages wait while a far frame that reads as a HELLO arrives
+       (Sideband, Reliability). The far copy then waits, the ACK of the
+       HELLO starts in s + 593 and the link reset cancels the copy. The hold
+       of the ACK after a far frame in the first slot is not mended (finding
+       68).
+     - ``hazard_reset_far_resend`` in both link benches and
+       ``sideband:reset_hello_hold`` (fail on the earlier RTL);
+       ``hazard_reset_repair`` and ``hazard_reset_repair_any`` at seeds 1
+       to 32 in both benches, in which the first position no longer occurs
+   * - 68
+     - The far end sends a frame that reaches the reset end's ``sb_rx`` in
+       its cycle X of the first slot, before its receiver is in step. The
+       HELLO then carries ``out_of_step``, and the far end holds its ACK
+       until its ``sb_tx`` has been high for 601 cycles, X - 10 cycles after
+       the HELLO arrives. In the link benches the frame is the far MAP of the
+       repair or the far RETRAIN sent when the reset end's lanes go dark one
+       channel delay after the reset, and X is at most 130 (up to 7,916
+       cycles from the end of the reset). Worked through the specification:
+       when the far end's ACK of the reset end's last message is on the wire
+       through the reset, the far ``SbRetrain`` waits for the slot boundary
+       and X reaches about 586, which would give about 8,370 cycles.
+     - low (repair met by a reset delayed by up to about 580 cycles)
+     - None. The reset end can take a start bit only after 592 high cycles
+       that follow the far frame, and the far end sent that frame before the
+       HELLO existed. The figure is listed in the README.
+     - ``hazard_reset_repair`` in both link benches (known issue); the
+       worked case has no test
+   * - 69
+     - End X is reset twice, and the far end Y is past PARAM. Y's ACK of
+       X's first HELLO waits for the quiet run after an own frame of Y, and
+       X's second reset comes before it. X's second HELLO has the same tag 0,
+       and the old ACK, with ``acked_hello`` set, reaches X once its receiver
+       is in step and ends the second HELLO, which Reliability rules out.
+     - low (rule broken, no loss shown)
+     - None. In the case worked Y still takes the second HELLO, and when it
+       is lost both ends still finish PARAM, because Y acted on the first
+       one. An ACK of a HELLO could be taken only when its start bit arrives
+       at least 592 cycles after the HELLO's start bit left, which is not
+       built.
+     - none, worked through the specification only
+   * - 70
+     - The text said that a REMOTE access on an idle sideband has its start
+       bit out from cycle a + 4, which the hold of own messages while a far
+       HELLO arrives contradicts. The new rule gave the link reset as its
+       reason, which does not hold in PARAM, and did not name the hold for a
+       HELLO without ``just_reset`` or with a bad CRC. Who meets whom had no
+       entry for it.
+     - low (text)
+     - Remote register access names the exception, the Reliability item
+       covers PARAM and bad frames, and Who meets whom has the entry.
+     - none, text only

@@ -813,15 +813,17 @@ Default configuration
        read ALIGN then); A's pins must go back to TRAIN before the next map of A to B, and RETRAINS at each
        end must equal the map epoch steps of both directions
      - CMD.retrain at a transmitter that waits in ALIGN, a case an earlier ``storm_reset`` met
-     - fails at seed 1: A's transmitter stays in ALIGN while B retrains on A's ALIGN rows, RETRAINS reads 2
-       at A and 3 at B for 3 epoch steps (see Known failures)
+     - passes at seed 1 in both benches; failed there before the fix of finding 45 of the design review:
+       A's transmitter stayed in ALIGN while B retrained on A's ALIGN rows, and RETRAINS read 2 at A and 3
+       at B for 3 epoch steps
    * - ``storm_align_rx_retrain``
      - saturated both ways; the lane carrying logical lane 2 of A to B cut (valid low), and CMD.retrain at B as
        soon as B's STATUS shows its receive direction in ALIGN on the repaired map; within 40,000 cycles both
        maps must be renewed and flits must flow both ways, and RETRAINS at each end must equal the map epoch
        steps of both directions
      - CMD.retrain at a receiver that waits in ALIGN, the deadlock of ``link_small`` ``storm_reset`` seed 1
-     - fails at seed 1: the link deadlocks with A's transmitter in TRAIN and B's in ALIGN (see Known failures)
+     - passes at seed 1 in both benches; failed there before the fix of finding 45 of the design review, when
+       the link deadlocked with A's transmitter in TRAIN and B's in ALIGN
    * - ``down_sideband_reset``
      - the sideband cut both ways from reset under traffic on every stack, AXI4 included; both ends must
        reach LINK_DOWN in both directions with cause 3 and ``link_down`` in IRQ_STATUS, send no flit, keep
@@ -873,12 +875,14 @@ Default configuration
        it returns 9 after 5,402 cycles
    * - ``plan_link_reset_cancel``
      - A's remote read of B's ID on the sideband when B is reset, so A sends it again every timeout; B is
-       released so that its HELLO reaches A while the third copy is on the wire; the first two copies must
-       be good frames, the third must not be (it ends with a stop bit of 1), no copy may follow, and the access
-       must end with PSLVERR before the remote timeout and without ``remote_timeout``
+       released so that the third copy starts about 26 cycles after B's HELLO reaches A's ``sb_rx``, before
+       A has read its type bits, and is on the wire when the HELLO arrives; the first two copies must be good
+       frames, the third must not be (it ends with a stop bit of 1), no copy may follow, and the access must
+       end with PSLVERR before the remote timeout and without ``remote_timeout``
      - own message cancelled by a link reset
-     - passes in both benches: the third copy carries a stop bit of 1 and the access ends one cycle after
-       B's HELLO is due at A, 4,710 cycles after its setup
+     - passes in both benches: the third copy starts 20 cycles after the HELLO's start bit reaches A and
+       carries a stop bit of 1, and the access ends one cycle after B's HELLO is due at A, 4,982 cycles
+       after its setup
    * - ``plan_param_mismatch``
      - both sideband wires rewrite bit 0 of one PARAM field in every frame (lane count, spare count, seq
        width, replay depth, receive buffer depth, in turn) or bit 1 of the HELLO version, with a good
@@ -1525,21 +1529,17 @@ pins and ports.
        figure, and the worst is printed as ``reset_repair_worst``; ``+round=N`` runs round N alone
      - a repair met by a reset of one end, far wire idle at the reset
      - fails at seed 1 in both benches on the repair figure alone (known issue), see the note below; at
-       seeds 1 to 32 no other check fails, and 54 of 512 rounds (49 in the small bench) exceed 7,844
-       cycles, the worst 8,395 (8,377), every one with the transmitting end of the cut direction reset.
-       With the receiving end reset the worst is 7,296 (7,291). On the RTL of ``5231532`` every run
-       fails: the 271 (272) rounds with a far frame in the first slot on the cycle of HELLO and on
-       ``out_of_step``, and 307 (304) rounds exceed 7,844, the worst 8,508 (8,483)
+       seeds 1 to 32 no other check fails, and 18 of 512 rounds (17 in the small bench) exceed 7,844
+       cycles, the worst 7,913 (7,888), every one a reset of the transmitting end of the cut direction
+       with a far frame in its first slot. With the receiving end reset the worst is 7,296 (7,291)
    * - ``hazard_reset_repair_any``
      - as ``hazard_reset_repair``, with the reset in the drawn cycle whatever the far wire carries, so
        that about a third of the rounds reset inside a far frame; the worst is printed as
        ``reset_repair_any_worst``
      - a repair met by a reset of one end, at any point of the far wire
-     - fails at seed 1 in both benches on the repair figure alone (known issue); at seeds 1 to 32 no
-       other check fails, and 41 of 512 rounds (39) exceed 7,844 cycles, the worst 8,391 (8,373), every
-       one with the transmitting end reset. A reset inside a far frame gives at most 7,796 (7,789). On
-       the RTL of ``5231532`` every run fails, 350 (347) rounds on the cycle of HELLO and on
-       ``out_of_step`` and 372 (370) over 7,844, the worst 8,511 (8,483)
+     - passes at seed 1 in both benches; at seeds 1 to 32 no other check fails, and 10 of 512 rounds (8)
+       exceed 7,844 cycles, the worst 7,916 (7,888), each in the position of ``hazard_reset_repair``. A
+       reset inside a far frame gives at most 7,796 (7,789)
    * - ``hazard_reset_far_resend``
      - traffic on every stack; lane 17 of A's transmit map (lane 5 in the small bench) is cut, B sends its
        RETRAIN for the repair, and A is reset for 4 cycles inside its ACK of that RETRAIN, before the stop
@@ -1564,28 +1564,28 @@ The ``hazard_*`` tests of this table are in ``agd_link_hazard_tests.cpp``,
 the three sideband ones above in ``agd_link_sideband_tests.cpp``, and the
 four reset and repair ones in ``agd_link_reset_repair_tests.cpp``.
 
-On the RTL with the first frame in cycle 602, a repair met by a reset of its
-receiving end takes at most 7,296 cycles from the rise of ``rst_n`` in these
-tests, and 7,780 when the reset falls inside a far frame. A reset of its
-transmitting end exceeds 7,844 cycles in two positions, and the
-specification's timing allows both:
+A repair met by a reset of its receiving end takes at most 7,296 cycles from
+the rise of ``rst_n`` in these tests, and 7,780 when the reset falls inside a
+far frame. A reset of its transmitting end takes 7,796 cycles (7,789 in the
+small bench) whenever no far frame reaches the reset end in its first slot,
+also inside a far frame. The far end's copy of a message whose ACK the reset
+cut never starts while the HELLO arrives (``hazard_reset_far_resend``).
 
-- The reset cuts the end's ACK of the far RETRAIN or MAP. The far end sends
-  that message again one sideband timeout later, and the copy is on its wire
-  when the HELLO arrives, so the ACK of the HELLO waits for the end of that
-  frame. In ``hazard_reset_repair`` seed 1 round 9, lane 11 of A is cut in
-  cycle 7,639, B's RETRAIN runs from 7,647 to 8,238 and A's ACK of it from
-  8,244 is cut by A's reset in 8,707. A's HELLO starts in 9,317 and arrives
-  in 9,913, B's copy of the RETRAIN has started in 9,849, and B's ACK of the
-  HELLO starts in 10,449. The repair takes 8,331 cycles.
-- A far frame falls in the first slot of the reset end (the far MAP of the
-  repair, or the far RETRAIN when the repair had ended and the far receiver
-  loses the reset end's lanes). The far end holds its ACK of the
-  out-of-step HELLO until its ``sb_tx`` has been high for 601 cycles, which
-  adds up to about 100 cycles to the 7,796 cycles of a reset of the
-  transmitting end on a quiet wire. In seed 1 round 15, B's RETRAIN reaches
-  A's ``sb_rx`` in A's cycle 109, and B's ACK of the HELLO starts 601 cycles
-  after that frame, 100 cycles after the HELLO arrived (7,895 cycles).
+A far frame whose start bit reaches the reset end's ``sb_rx`` in its cycle X
+of the first slot makes the HELLO carry ``out_of_step``. The far end then
+holds its ACK of the HELLO until its ``sb_tx`` has been high for 601 cycles,
+which adds X - 10 cycles, so a reset of the transmitting end exceeds 7,844
+cycles from X = 59 (66 in the small bench). The far frame is the far MAP of
+the repair, which goes out in a cycle that the reset does not move, or the far
+RETRAIN that follows when the far receiver loses the reset end's lanes one
+channel delay (100 cycles) after the reset. X was at most 130 in the runs at
+seeds 1 to 32, which we made through the test runner of ``make test``. In
+``hazard_reset_repair`` seed 1 round 15, B's RETRAIN reaches A's ``sb_rx`` in
+A's cycle 109, and B's ACK of the HELLO starts 601 cycles after that frame,
+101 cycles after the HELLO arrived (7,895 cycles). The specification's timing
+allows this position. The reset end takes no start bit until its ``sb_rx``
+has been high for 592 cycles after the far frame, and the far end started
+that frame before the HELLO.
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -1968,16 +1968,16 @@ target cannot be met there whatever the design does:
   cycles.
 
 The small bench runs into all three. We ran both storm tests of ``link_small`` at seeds 1 to 8
-through the test runner of ``make test``, on the sideband of design review 63. Each repair over the
+through the test runner of ``make test``. Each repair over the
 target is one of the cases above or a commit:
 
 - a lane cut during the bring-up after a reset, in ``storm_reset`` seeds 4 and 6 (7,027 and 7,154
   cycles from the cut, 7,279 and 7,251 from the end of the reset);
 - a lost ACK of a RETRAIN, sent again about 2,200 cycles later, in ``storm_reset`` seed 2 (5,450
   cycles);
-- a cut of the other direction while the repaired direction waits in ALIGN, in ``storm_reset`` seeds
-  2 (5,306) and 7 (5,314), and 10 cycles before the other direction's MAP in ``storm_reconfig`` seed 3
-  (5,372);
+- a cut of the other direction while the repaired direction waits in ALIGN, in ``storm_reset`` seed
+  2 (5,306), a retrain of the other direction on CMD.retrain there in ``storm_reset`` seed 7 (5,314),
+  and a cut 10 cycles before the other direction's MAP in ``storm_reconfig`` seed 3 (5,372);
 - a commit at both ends just before a cut, in ``storm_reset`` seed 6 (6,403 cycles). Its drain
   quiesced the only stack open in the repaired direction, so the first sequenced flit on the new map
   was the switch flit of the commit.
@@ -2277,7 +2277,8 @@ the pair of retrain rows of the far transmitter that reached it (the two spare
 marker words and the word after them). It passes now in both benches at seed 1.
 
 The ``plan_*`` tests were run at seed 1 only.
-``storm_align_retrain`` fails at seed 1 in both benches and is in the known-issues file. The default
+Before the fix of finding 45 of the design review, ``storm_align_retrain`` failed at seed 1 in both
+benches as follows, and so did ``storm_align_rx_retrain`` as described after it. The default
 bench's ``storm_reset`` ran into the same case at seed 1 in a bench version that drew another storm
 from the seed. A CMD.retrain at an end whose transmit direction waits in ALIGN for the far ready does
 not take that direction back through TRAIN. The far receiver, ACTIVE on the new map by then, takes the request for its receive direction,
@@ -2287,7 +2288,7 @@ row, the two ends of the direction do not move through the same states, and RETR
 commanding end reads one less than the epoch steps at the pins while the far end counts them all.
 With the command written 400 cycles later, once the transmitter is ACTIVE, both ends count 3.
 
-``storm_align_rx_retrain`` fails at seed 1 in both benches, and the link does not recover. B writes
+In ``storm_align_rx_retrain`` the link did not recover. B writes
 CMD.retrain while its receive direction waits in ALIGN on the map that replaces a cut lane. B's
 receive direction does not retrain and goes ACTIVE on that map, but B's request still takes A's
 transmitter from ALIGN back to TRAIN. A's transmitter then waits in TRAIN for a MAP that B, ACTIVE,

@@ -673,7 +673,8 @@ int test_stale_response(BenchOptions& options) {
 
 // MESSAGE CANCELLED BY A LINK RESET
 // A's remote read is on the sideband when B is reset, so A sends it again every timeout. B is let go
-// so that its HELLO reaches A while the third copy is on the wire. The link reset at A cancels the
+// so that the third copy starts about 26 cycles after B's HELLO reaches A's sb_rx, before A has read
+// its type bits, and is still on the wire when the HELLO arrives. The link reset at A cancels the
 // message: the copy on the wire ends with a stop bit of 1, so it is no good frame, no copy follows,
 // and the access ends with PSLVERR before the remote timeout, without remote_timeout.
 int test_link_reset_cancel(BenchOptions& options) {
@@ -706,7 +707,7 @@ int test_link_reset_cancel(BenchOptions& options) {
   if (sent.size() == 2) {
     uint64_t gap = sent[1].start - sent[0].finish;
     uint64_t third = sent[1].finish + gap;
-    cancel_target = third + 300;
+    cancel_target = third + kSbFrameClocks - 20;
     uint64_t release = cancel_target - (kSbSlot + kSbFrameClocks + 8);
     released = bench.run_until([&] { return bench.time() >= release; }, 10000);
   }
