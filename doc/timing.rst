@@ -880,9 +880,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-hier HIER_SYNTH=<units>`` (``c5d67ab``)
    * - ``agd_sideband``
      - default
-     - 1200.1
-     - 2,740
-     - ``make synth-unit UNIT=agd_sideband SYN_CORES=2`` (``424ab9e``)
+     - 1185.3
+     - 2,788
+     - ``make synth-unit UNIT=agd_sideband SYN_CORES=2`` (``a8d68ad``)
    * - ``agd_regs``
      - default
      - 1164.4
@@ -955,9 +955,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-unit UNIT=agd_link_mgr SYN_CFG=small`` (``043cabe``)
    * - ``agd_sideband``
      - small
-     - 1200.1
-     - 2,740
-     - ``make synth-unit UNIT=agd_sideband SYN_CFG=small SYN_CORES=2`` (``424ab9e``)
+     - 1185.3
+     - 2,788
+     - ``make synth-unit UNIT=agd_sideband SYN_CFG=small SYN_CORES=2`` (``a8d68ad``)
    * - ``agd_regs``
      - small
      - 1166.1
@@ -995,7 +995,7 @@ manager, the distributor, the replay engine, the register file, the remote and
 reconfiguration units and the linked default top come from the run of
 ``make synth-hier`` on commit ``c5d67ab`` (see Default top, unit by unit), and
 the sideband from ``make synth-unit UNIT=agd_sideband SYN_CORES=2`` on commit
-``424ab9e``. Register names are given without the cell suffix that
+``a8d68ad``. Register names are given without the cell suffix that
 synthesis adds.
 
 .. list-table::
@@ -1052,7 +1052,7 @@ synthesis adds.
    * - ``agd_sideband``
      - ``ctrl[74]`` (port)
      - ``own_retries[2]``
-     - 15
+     - 16
    * - ``agd_regs``
      - ``penable`` (port)
      - ``remote_req_write`` (port)
@@ -1746,13 +1746,13 @@ every count flop.
      - 251.0
      - ``c595b98``
    * - ``agd_sideband``
-     - 1214.7 / 1341.1
-     - 33.5 / 25.7
+     - 1215.9 / 1346.1
+     - 36.5 / 23.9
      - 0
      - 0
-     - 7,281
-     - 396.9
-     - ``424ab9e``
+     - 7,400
+     - 400.4
+     - ``a8d68ad``
    * - ``agd_link_mgr``
      - 605.3 / 1061.8
      - 32.9 / 27.4

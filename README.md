@@ -210,7 +210,7 @@ are the units that finished, each from the RTL of the commit named, and the timi
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `agd_reconfig` | 1376.7 / 1416.2 | 51.8 / 8.9 | 0 | 0 | 2,607 | 117.8 | `6fb5ff3` |
 | `agd_remote` | 1512.0 / 1794.3 | 11.8 / 28.5 | 0 | 0 | 4,377 | 251.0 | `c595b98` |
-| `agd_sideband` | 1214.7 / 1341.1 | 33.5 / 25.7 | 0 | 0 | 7,281 | 396.9 | `424ab9e` |
+| `agd_sideband` | 1215.9 / 1346.1 | 36.5 / 23.9 | 0 | 0 | 7,400 | 400.4 | `a8d68ad` |
 | `agd_link_mgr` | 605.3 / 1061.8 | 32.9 / 27.4 | 0 | 0 | 10,021 | 489.8 | `f7177ca` |
 | `agd_packer_queue` vc0 | 1205.0 / 1401.4 | 24.6 / 33.3 | 0 | 0 | 7,389 | 413.5 | `a7f762f` |
 | `agd_unpacker_asm` vc0 | 1663.3 / 1850.1 | 17.1 / 35.0 | 0 | 0 | 2,320 | 145.6 | `c595b98` |
@@ -234,9 +234,8 @@ are the units that finished, each from the RTL of the commit named, and the timi
 again, and `agd_status` (the register file, remote access and the event logic above them) for the
 first time, on the final RTL of each, with the inputs launched for hold at the earliest sink of the
 unit's own tree at each corner (see the timing note), and none of them needed a hold buffer.
-`agd_sideband` was laid out once more after its change to the first frame after reset (design
-review 63), with no hold buffer, and `agd_link_mgr`, which takes the HELLO type of that change,
-gave the same figures as before. No unit has had an ECO or a metal patch, so none is kept.
+Later commits change only the assertions of `agd_sideband`, which synthesis leaves out. No unit
+has had an ECO or a metal patch, so none is kept.
 `agd_packer_alloc` keeps 49.5 ps of setup at WC on its path from the `credit_avail` port to the
 `plan_ends` port, which sees both 500 ps port budgets. `agd_link_mgr` went from 1110.5 ps to
 605.3 ps at WC, because its lane counts are now held at 0 by a term decoded from the state
@@ -290,7 +289,7 @@ from `dv/mutants/draw.py --modules agd_status`, which found no control line in i
 ## Known issues
 
 Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI.
-Ten are listed at present, none of them a lost, duplicated or reordered message or a hang:
+Eight are listed at present, none of them a lost, duplicated or reordered message or a hang:
 
 - `link:review_spare_stuck_marker` and `link_small:review_spare_stuck_marker`: a spare held at
   one of its own spare marker words counts no error while ACTIVE, because the checker skips such
@@ -303,13 +302,14 @@ Ten are listed at present, none of them a lost, duplicated or reordered message 
 - `link:storm_reset:3` and `link_small:storm_reset:2`: a lost MAP and a lost ACK of a RETRAIN
   during a repair (5,471 and 5,450 cycles), and a cut of the other direction while the repaired
   one waits in ALIGN (5,306 cycles), miss the 5,000-cycle target by the specification's own
-  timings (see the storm repairs below). Both runs passed before the sideband change of design
-  review 63 moved their events after the first reset.
-- `hazard_reset_repair` and `hazard_reset_repair_any` in both benches: a repair met by a reset of
-  the transmitting end of the cut direction takes up to 8,395 cycles from the end of the reset,
-  over the 7,844 cycles listed for that case before (design review 67). The far end's copy of a
-  message whose ACK the reset cut is on the wire when the HELLO arrives, or the far end holds its
-  ACK of an out-of-step HELLO for the quiet run, and the specification's timing allows both.
+  timings (see the storm repairs below).
+- `hazard_reset_repair` in both benches: a repair met by a reset of the transmitting end of the cut
+  direction misses the 7,844 cycles listed for that case when a far frame reaches the reset end in
+  its first slot, up to 7,916 cycles from the end of the reset (design review 68). The HELLO then
+  carries `out_of_step`, and the far end holds its ACK until its `sb_tx` has been high for 601
+  cycles, which the specification's timing requires. The far frame is the far MAP of the repair or
+  the far RETRAIN sent when the reset end's lanes go dark, so its cost follows the 100-cycle channel
+  delay of the benches.
 
 Weaknesses known without a failing test:
 
@@ -338,9 +338,12 @@ Weaknesses known without a failing test:
   `hazard_reset_repair` and `hazard_reset_repair_any` at seeds 1 to 32 in both benches (2,048
   rounds, run through the test runner of `make test`), a reset of the receiving end of the cut
   direction gave at most 7,296 cycles from the end of the reset on an idle far wire and 7,780
-  inside a far frame, and a reset of the transmitting end at most 8,395, with 183 rounds over
-  7,844. On the RTL before design review 63 the same runs gave up to 8,511 cycles and 1,353
-  rounds over 7,844. The worst repair of the passing suite seeds of the default bench is 4,919 cycles
+  inside a far frame. A reset of the transmitting end gave 7,796 cycles (7,789 in the small bench)
+  with no far frame in its first slot, and up to 7,916 with one, in 53 rounds over 7,844. The far
+  copy of a message whose ACK the reset cut never delays the ACK of the HELLO, because own messages
+  wait while a far HELLO arrives (`hazard_reset_far_resend`). Worked through the specification, a
+  far ACK on the wire through the reset can hold the far RETRAIN to the next slot and put it in the
+  reset end's cycle 586, which would give about 8,370 cycles (design review 68, no test). The worst repair of the passing suite seeds of the default bench is 4,919 cycles
   (`storm_reconfig` seed 1). A width change or a lane disable restarts the clock even while the
   direction already trains, which the specification leaves open.
 - When the two ends leave reset 10 or more cycles apart (plus the wire delay), the earlier end's
@@ -348,6 +351,10 @@ Weaknesses known without a failing test:
   for the retransmission and for a second HELLO and PARAM of the later end, and finishes PARAM
   about 2,800 and 4,500 cycles later than after resets in the same cycle (design review 64, worked
   through the specification, no test).
+- An ACK of a HELLO that waits for the quiet run can reach its sender after a second reset and end
+  the new HELLO, which has the same tag (design review 69, worked through the specification, no
+  test). In the case worked the far end still takes the new HELLO, and PARAM still completes when
+  that HELLO is lost.
 - When both ends leave reset in the same cycle while frames are on both wires and the wire delay
   exceeds the reset length by more than 9 cycles, both HELLOs carry `out_of_step` and both ACKs
   wait for the quiet run, about 570 cycles more than needed (design review 66, worked through the
