@@ -33,6 +33,11 @@ constexpr int kQuietRun = kSlotClocks + 1;    // sb_tx high before a frame after
 constexpr int kLateClocks = kSlotClocks + 1;  // added to the timeout of a HELLO sent out of step
 constexpr int kFirstFrameCycle = 602;
 constexpr int kOutOfStepBit = 9;
+constexpr int kJustResetBit = 8;
+// A far HELLO holds own message frames whose start bit falls in s + 40 to s + 592, or only to
+// s + 79 when just_reset reads 0
+constexpr int kHelloHoldFrom = 40;
+constexpr int kHelloHoldShort = 79;
 // The receiver comes into step through its synchronizer, so a HELLO that starts less than this
 // many clocks after the receive model's in-step edge may carry either value of out_of_step.
 constexpr int kInStepBlur = 3;
@@ -62,6 +67,9 @@ bool AckedHelloOf(uint64_t msg) { return ((msg >> 12) & 1) != 0; }
 bool OutOfStepOf(uint64_t msg) { return ((msg >> kOutOfStepBit) & 1) != 0; }
 uint64_t WithOutOfStep(uint64_t msg, bool set) {
   return (msg & ~(1ULL << kOutOfStepBit)) | (set ? 1ULL << kOutOfStepBit : 0);
+}
+uint64_t WithJustReset(uint64_t msg, bool set) {
+  return (msg & ~(1ULL << kJustResetBit)) | (set ? 1ULL << kJustResetBit : 0);
 }
 uint64_t AckKey(int tag, bool hello) { return static_cast<uint64_t>(tag) | (hello ? 0x10ULL : 0); }
 
@@ -280,6 +288,15 @@ struct Direction {
   bool rx_start_pending = false;
   uint64_t rx_start_cycle = 0;    // first receiver edge that saw the start bit low
   uint64_t rx_in_step_cycle = 0;  // receiver edge at which the model came into step
+
+  // far HELLOs that hold the receiver's own messages, in cycles of the start bit on its sb_tx
+  struct HelloHold {
+    uint64_t start;  // s of the HELLO
+    uint64_t from;
+    uint64_t to;
+  };
+  std::deque<HelloHold> hello_holds;
+  bool rx_hello = false;
 };
 
 Direction g_dir[2];  // 0: A to B, 1: B to A
@@ -369,6 +386,20 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
       d.rx_bits.push_back(level);
       int bit = static_cast<int>(d.rx_bits.size()) - 1;
       if (bit == 0 && level == 1) d.rx_busy = false;
+      // type bits in
+      if (bit == 4) {
+        int type = 0;
+        for (int i = 0; i < 4; ++i) type |= d.rx_bits[1 + i] << i;
+        d.rx_hello = type == kTypeHello;
+        if (d.rx_hello) {
+          uint64_t s = d.rx_start_cycle;
+          while (!d.hello_holds.empty() && d.hello_holds.front().to + 2 * kSlotClocks < s)
+            d.hello_holds.pop_front();
+          d.hello_holds.push_back({s, s + kHelloHoldFrom, s + kFrameClocks});
+        }
+      }
+      if (bit == 1 + kJustResetBit && d.rx_hello && level == 0)
+        d.hello_holds.back().to = d.hello_holds.back().start + kHelloHoldShort;
       if (bit == kFrameBits - 1) {
         d.rx_busy = false;
         uint64_t msg = 0;
@@ -384,6 +415,8 @@ void ReceiveSample(Direction& d, const Direction::Timed& sample) {
 
 void ReceiverReset(Direction& d) {
   d.rx_enabled = false;
+  d.hello_holds.clear();
+  d.rx_hello = false;
   d.rx_start_pending = false;
   d.rx_busy = false;
   d.rx_in_step = false;
@@ -409,6 +442,8 @@ void ReceiverEdge(Direction& d) {
 void ReceiverRelease(Direction& d, uint64_t step) {
   d.rx_enabled = true;
   d.rx_enable_step = step + CycleSteps(2);
+  d.hello_holds.clear();
+  d.rx_hello = false;
   d.rx_prev = 1;
   d.rx_start_pending = false;
   d.rx_busy = false;
@@ -506,12 +541,21 @@ int ExpectedOutOfStep(const Side& s) {
   return 0;
 }
 
+// The far HELLO whose arrival holds an own message frame with its start bit on sb_tx in this
+// cycle. A frame whose level goes low at sender edge k has its start bit in cycle k + 1.
+const Direction::HelloHold* HelloHolding(const Side& s, uint64_t start_bit_cycle) {
+  for (const auto& hold : g_dir[1 - s.index].hello_holds)
+    if (start_bit_cycle >= hold.from && start_bit_cycle <= hold.to) return &hold;
+  return nullptr;
+}
+
 // Something the sender must start at this edge once it may: an owed ACK of a frame that has
-// arrived, or a new own message taken at an earlier edge
+// arrived, or a new own message taken at an earlier edge and not held by a far HELLO
 bool FrameDue(const Side& s) {
   for (const Event& e : s.owed)
     if (e.cycle <= s.cycle) return true;
-  return s.inflight.valid && s.inflight.sends == 0 && s.inflight.accept_cycle < s.cycle && !s.failed;
+  return s.inflight.valid && s.inflight.sends == 0 && s.inflight.accept_cycle < s.cycle && !s.failed &&
+         !HelloHolding(s, s.cycle + 1);
 }
 
 // ACK content: the tag and HELLO flag of a delivered data frame, and no newer one delivered well
@@ -624,12 +668,16 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
         if (!s.owed.empty() && s.owed.front().step + CycleSteps(8) <= d.frame_start_step)
           Fail("side %d sent a message while ACK(%llx) was owed", s.index,
                static_cast<unsigned long long>(s.owed.front().value));
+        if (const Direction::HelloHold* hold = HelloHolding(s, d.frame_start_cycle + 1))
+          Fail("side %d started a message frame in cycle s + %llu of a far HELLO, held to s + %llu",
+               s.index, static_cast<unsigned long long>(d.frame_start_cycle + 1 - hold->start),
+               static_cast<unsigned long long>(hold->to - hold->start));
       }
       d.own_copy = false;
       if (!d.inject && type != kTypeAck && d.frame_owner.valid && s.inflight.valid &&
                  d.frame_owner.msg == s.inflight.msg) {
-        // A resend starts when the timeout expires, or straight after the ACK frames that
-        // hold the line at that moment
+        // A resend starts when the timeout expires, straight after the ACK frames that hold
+        // the line at that moment, or in the first cycle after the window of a far HELLO
         if (s.inflight.sends > 0) {
           ++g_stats.retransmissions;
           uint64_t expiry = s.inflight.last_end_cycle + Timeout(s.inflight);
@@ -638,7 +686,11 @@ void SenderCycle(Direction& d, int level, uint64_t step) {
           bool behind_ack = d.prev_was_ack && start >= expiry &&
                             start <= d.prev_start_cycle + kSlotClocks + 3 &&
                             d.prev_start_cycle + kSlotClocks >= expiry;
-          CHECK(on_time || behind_ack,
+          bool behind_hello = false;
+          for (const auto& hold : g_dir[1 - s.index].hello_holds)
+            behind_hello = behind_hello || (expiry + 1 <= hold.to && expiry + 9 >= hold.from &&
+                                            start >= hold.to && start <= hold.to + 8);
+          CHECK(on_time || behind_ack || behind_hello,
                 "side %d resent %llu clocks after the previous frame, timeout %llu", s.index,
                 static_cast<unsigned long long>(start - s.inflight.last_end_cycle),
                 static_cast<unsigned long long>(Timeout(s.inflight)));
@@ -1939,7 +1991,8 @@ void TestHelloFixedCycle(uint64_t seed) {
 // set distances after the start of A's own frame. With the flag set, A's ACK starts once A's wire
 // has been high for 601 cycles, so after the end of a frame in progress at the arrival, and no
 // earlier. A frame whose start bit is on the wire in the arrival cycle is in progress. With the
-// flag clear, the ACK takes the next slot boundary.
+// flag clear, the ACK takes the next slot boundary. The HELLOs carry just_reset clear, so they
+// hold A's own frames only from s + 40 to s + 79, where no own frame of these cases starts.
 void TestOutOfStepHold(uint64_t seed) {
   StartTest("out_of_step_hold", seed, 1600, 8);
   BringUpAAlone();
@@ -1962,8 +2015,14 @@ void TestOutOfStepHold(uint64_t seed) {
       a.next_cycle[1] = own_start - 1;
     }
     uint64_t hello = WithTag(MakeMessage(kTypeHello), static_cast<int>(Rand(16)));
-    hello = WithOutOfStep(hello, c.out_of_step);
+    hello = WithJustReset(WithOutOfStep(hello, c.out_of_step), false);
     g_dir[1].inject_frames.push_back({arrival - kFrameClocks - lag, hello});
+
+    // A's frame level goes low at edge own_start, so its start bit is in s + 593 - gap
+    int own_offset = kFrameClocks + 1 - c.gap;
+    if (c.gap)
+      CHECK(own_offset < kHelloHoldFrom || own_offset > kHelloHoldShort,
+            "gap %d: A's frame planned in s + %d, inside the hold of the HELLO", c.gap, own_offset);
 
     while (a.cycle + 1 < arrival) Step();
     uint64_t last = g_dir[0].last_start_cycle;
@@ -1998,6 +2057,168 @@ void TestOutOfStepHold(uint64_t seed) {
     }
     RunCycles(3 * kSlotClocks);
     CHECK(a.done_count[1] == done_before + (c.gap ? 1 : 0), "gap %d: A's message not done", c.gap);
+  }
+  EndTest(false);
+}
+
+// FAR HELLO HOLD
+enum class FarFrame { kResetHello, kHello, kBadHello, kOther };
+
+struct HoldCase {
+  FarFrame far;
+  int due;  // cycle from s at which the message's start bit would be on sb_tx without a hold
+  bool resend = false;  // due is that of a copy sent again after the timeout
+};
+
+struct HoldFrame {
+  int64_t start;  // cycle of the start bit on A's sb_tx, from s
+  bool ack;
+  bool operator==(const HoldFrame& other) const { return start == other.start && ack == other.ack; }
+};
+
+const char* FarName(FarFrame far) {
+  switch (far) {
+    case FarFrame::kResetHello: return "HELLO just_reset 1";
+    case FarFrame::kHello: return "HELLO just_reset 0";
+    case FarFrame::kBadHello: return "HELLO just_reset 1, bad CRC";
+    default: return "PARAM to register response, bit 8 set";
+  }
+}
+
+std::string HoldFrameList(const std::vector<HoldFrame>& frames) {
+  std::string text;
+  for (const HoldFrame& frame : frames)
+    text += std::string(text.empty() ? "" : ", ") + (frame.ack ? "ACK" : "message") +
+            (frame.start < 0 ? " s - " : " s + ") + std::to_string(std::llabs(frame.start));
+  return text.empty() ? "none" : text;
+}
+
+// A's frames by the rule. A message held by a HELLO starts in the cycle after the hold. One whose
+// start bit is on the wire by s + 592 runs on, and the ACK owed from then takes the slot after
+// it. Otherwise that ACK starts in s + 593 and the message takes the slot after the ACK.
+std::vector<HoldFrame> ExpectedHoldFrames(const HoldCase& c) {
+  std::vector<HoldFrame> frames;
+  if (c.resend) frames.push_back({c.due - kSlotClocks - g_timeout, false});
+  int to = c.far == FarFrame::kHello ? kHelloHoldShort : kFrameClocks;
+  bool held = c.far != FarFrame::kOther && c.due >= kHelloHoldFrom && c.due <= to;
+  int64_t message = held ? to + 1 : c.due;
+  int64_t owed = kFrameClocks + 1;
+  if (c.far == FarFrame::kBadHello) {
+    frames.push_back({message, false});
+  } else if (message < owed) {
+    frames.push_back({message, false});
+    frames.push_back({std::max<int64_t>(owed, message + kSlotClocks), true});
+  } else {
+    frames.push_back({owed, true});
+    frames.push_back({std::max<int64_t>(message, owed + kSlotClocks), false});
+  }
+  return frames;
+}
+
+// The bench writes a far frame onto B's wire while A has a message due. A message due in cycle
+// s + n is handed over for cycle s + n - 2 and taken there, so on an idle sideband its start bit
+// would be on sb_tx in s + n, as for a REMOTE access offered in a + 2 with its start bit in a + 4.
+// Here s is the first cycle in which the far start bit is low at A's sb_rx. The HELLOs carry
+// out_of_step clear, so their ACK waits for no quiet run. In the resend cases the first copy goes
+// unacknowledged and the timeout brings the next one due in s + 300, give or take the 8 clocks
+// the bench allows a resend.
+void TestResetHelloHold(uint64_t seed) {
+  StartTest("reset_hello_hold", seed, 1600, 8);
+  BringUpAAlone();
+  uint64_t lag = InjectLag();
+  Side& a = g_side[0];
+
+  int early = 1 + static_cast<int>(Rand(kHelloHoldFrom - 2));
+  int inside = kHelloHoldFrom + 2 + static_cast<int>(Rand(kFrameClocks - kHelloHoldFrom - 3));
+  int after = kFrameClocks + 2 + static_cast<int>(Rand(kSlotClocks));
+  const HoldCase cases[] = {
+      {FarFrame::kResetHello, early}, {FarFrame::kResetHello, 39},     {FarFrame::kResetHello, 40},
+      {FarFrame::kResetHello, 41},    {FarFrame::kResetHello, inside}, {FarFrame::kResetHello, 591},
+      {FarFrame::kResetHello, 592},   {FarFrame::kResetHello, 593},    {FarFrame::kResetHello, after},
+      {FarFrame::kHello, 40},         {FarFrame::kHello, 79},          {FarFrame::kHello, 80},
+      {FarFrame::kBadHello, 40},      {FarFrame::kBadHello, inside},   {FarFrame::kBadHello, 592},
+      {FarFrame::kOther, 40},         {FarFrame::kOther, inside},      {FarFrame::kOther, 592},
+      {FarFrame::kResetHello, 300, true}, {FarFrame::kBadHello, 300, true}};
+
+  for (const HoldCase& c : cases) {
+    RunCycles(2 * kSlotClocks + Rand(100));
+    int first_due = c.resend ? c.due - kSlotClocks - g_timeout : c.due;
+    uint64_t s = a.cycle + lag + 100 + static_cast<uint64_t>(c.due - first_due);
+
+    // far frame
+    uint64_t far = 0;
+    if (c.far == FarFrame::kOther) {
+      far = WithJustReset(MakeMessage(kTypeParam + static_cast<int>(Rand(8))), true);
+    } else {
+      far = WithOutOfStep(MakeMessage(kTypeHello), false);
+      far = WithJustReset(far, c.far != FarFrame::kHello);
+    }
+    far = WithTag(far, static_cast<int>(Rand(16)));
+    if (c.far == FarFrame::kBadHello) {
+      int bit = 65 + static_cast<int>(Rand(8));
+      g_dir[1].policy = [bit](const FrameInfo& info) {
+        Fate fate;
+        if (info.type == kTypeHello) {
+          fate.kind = Fate::kFlip;
+          fate.bit = bit;
+        }
+        return fate;
+      };
+    }
+    g_dir[1].inject_frames.push_back({s - lag, far});
+
+    // own message
+    uint64_t message = RandomData();
+    int done_before = a.done_count[1];
+    uint64_t acks_before = g_stats.ack_frames;
+    Queue(a, 1, message);
+    uint64_t offer = static_cast<uint64_t>(static_cast<int64_t>(s) + first_due - 2);
+    a.next_cycle[1] = offer;
+
+    // A's frames up to the end of the slot after s + 1193
+    std::vector<HoldFrame> seen;
+    uint64_t last_start = g_dir[0].last_start_cycle;
+    uint64_t accept = 0;
+    uint64_t far_start = 0;
+    uint64_t end = s + kFrameClocks + 1 + 2 * kSlotClocks;
+    while (a.cycle < end) {
+      Step();
+      if (a.inflight.valid && IdOf(a.inflight.msg) == IdOf(message)) accept = a.inflight.accept_cycle;
+      if (!far_start && a.cycle == s + kFrameClocks) far_start = g_dir[1].rx_start_cycle;
+      Direction& out = g_dir[0];
+      if (!(out.in_frame && out.samples.size() == 9 * kBitClocks && out.frame_start_cycle != last_start))
+        continue;
+      last_start = out.frame_start_cycle;
+      int64_t offset = static_cast<int64_t>(out.frame_start_cycle + 1) - static_cast<int64_t>(s);
+      seen.push_back({offset, out.cur_was_ack});
+      // The bench acknowledges A's message once the far frame and an idle bit have passed
+      if (!out.cur_was_ack && a.inflight.valid && !(c.resend && a.inflight.sends == 1)) {
+        uint64_t ack = kTypeAck | (AckKey(TagOf(a.inflight.msg), false) << 8);
+        g_dir[1].inject_frames.push_back({std::max(g_side[1].cycle + 10, s - lag + kSlotClocks), ack});
+      }
+    }
+    g_dir[1].policy = nullptr;
+
+    std::vector<HoldFrame> expected = ExpectedHoldFrames(c);
+    std::printf("reset_hello_hold %s, %s s + %d: A's frames %s, expected %s\n", FarName(c.far),
+                c.resend ? "resend due" : "due", c.due, HoldFrameList(seen).c_str(),
+                HoldFrameList(expected).c_str());
+    CHECK(far_start == s, "%s, due s + %d: far start bit first low at A %lld cycles from the planned s",
+          FarName(c.far), c.due, static_cast<long long>(far_start) - static_cast<long long>(s));
+    CHECK(accept == offer,
+          "%s, due s + %d: message taken in s + %lld, expected s + %d", FarName(c.far), c.due,
+          static_cast<long long>(accept) - static_cast<long long>(s), first_due - 2);
+    CHECK(seen == expected, "%s, due s + %d: A's frames %s, expected %s", FarName(c.far), c.due,
+          HoldFrameList(seen).c_str(), HoldFrameList(expected).c_str());
+    bool taken = Received(a, far);
+    CHECK(taken == (c.far != FarFrame::kBadHello), "%s, due s + %d: far frame %s", FarName(c.far), c.due,
+          taken ? "taken" : "not taken");
+
+    RunCycles(2 * kSlotClocks);
+    CHECK(a.done_count[1] == done_before + 1, "%s, due s + %d: A's message not done", FarName(c.far), c.due);
+    if (c.far == FarFrame::kBadHello)
+      CHECK(g_stats.ack_frames == acks_before, "%s, due s + %d: A sent %llu ACKs", FarName(c.far), c.due,
+            static_cast<unsigned long long>(g_stats.ack_frames - acks_before));
   }
   EndTest(false);
 }
@@ -2313,6 +2534,7 @@ int main(int argc, char** argv) {
       {"in_step", TestInStep},
       {"hello_fixed_cycle", TestHelloFixedCycle},
       {"out_of_step_hold", TestOutOfStepHold},
+      {"reset_hello_hold", TestResetHelloHold},
       {"late_timeout", TestLateTimeout},
   };
   int run = 0;
