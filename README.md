@@ -90,9 +90,10 @@ started a make with a fixed job count per bench and concatenated the model into 
 units. Slow model files (constructors and coverage tables) are compiled at `-O0`, because the
 largest of them took more than 6 minutes at `-O1`. `make mutants` runs one mutant per core.
 
-A whole `.ci/run` in a fresh clone with an empty HOME took 1,771 s (30 minutes) at commit
-`57a05a0` on the 8-core machine with nothing else running, at the half hour that we aim at.
-`make test` ran 773 tests (763 passed, and the 10 failures are the listed known issues), then
+A whole `.ci/run` in a fresh clone with an empty HOME took 2,344 s (39 minutes) at commit
+`d8d9d6d` on the 8-core machine with nothing else running, inside the 120 minutes allowed and
+above the half hour that we aim at. `make test` ran 778 tests (770 passed, and the 8 failures are
+the listed known issues), then
 coverage and the mutants, with the proofs beside the rest.
 
 | path | contents |
@@ -142,7 +143,7 @@ All figures come from the link testbench (two adapters through the PHY model) an
 by `make test`, one `MEASURE` line each, at seed 1. The first rows are at the default
 configuration (bench `link`), the last rows at the 8-lane configuration that `make pnr` builds
 (bench `link_small`). Every row was read from one run of `make test` (run by `.ci/run`) on the
-RTL and benches of commit `57a05a0`.
+RTL and benches of commit `d8d9d6d`.
 
 | figure | target | measured | condition |
 | --- | --- | --- | --- |
@@ -256,7 +257,7 @@ counts 99.7% of the line points and 99.2% of the branch points of the RTL over t
 tests (Verilator puts line points on procedural blocks only), and every one of the 72 cover
 points of the test plan is hit, so CI runs it with `COVERAGE_STRICT=1`. The two arcs from RESET
 to LINK_DOWN and the arc from ACTIVE to ALIGN at the transmitter were dropped as unreachable,
-and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks (last run at commit `57a05a0`), among
+and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks (last run at commit `d8d9d6d`), among
 them an unbounded proof that every beat leaving the replay buffer is the one written for its
 seq, across the seq wrap. The Murphi models pass `make model` (last run at `b297bb0`; the models read no RTL), the
 reconfiguration model in 26 s with the proposer's wait before CFG propose. The mutant table has
