@@ -329,7 +329,8 @@ elaborates.
      - synthesis and floorplan of each unit, synthesis of the top, timing of the
        linked netlists
    * - ``make pnr``
-     - ``agd_adapter_small`` (``AgdSmallCfg``), or ``PNR_TOP=<module>``
+     - every entry of ``PNR_UNITS`` with ``AgdSmallCfg``, or one with
+       ``PNR_TOP=<module>``
      - full flow to a routed design, corners WC and BC
 
 ``SYN_CFG=small`` runs the synthesis targets with ``AgdSmallCfg``. A small
@@ -338,9 +339,9 @@ the wrapper ``syn/agd_adapter_small.sv``. Each run prints one line with the
 worst slack, the cell count, the logic depth and the two ends of the worst
 path. The full path is written to
 ``build/syn/reports/asap7/<top>/<configuration>/agd_synth_timing.rpt``. A run
-whose report is missing or cannot be parsed fails. ``make synth-units`` goes on
-past a unit that fails, lists it at the end and then fails. The flow runs on 4
-cores (``SYN_CORES``).
+whose report is missing or cannot be parsed fails, and so does one with
+negative setup slack. ``make synth-units`` goes on past a unit that fails,
+lists it at the end and then fails. The flow runs on 4 cores (``SYN_CORES``).
 
 ``SYNTH_HIERARCHICAL=1`` on the command line of a synthesis target is passed
 to the flow and keeps every module as its own level, so the synthesis report
@@ -1574,16 +1575,19 @@ at WC or BC, no unrouted net and no violation in the router DRC report. The
 check reads the extracted parasitics of the final design
 (``syn/pnr_check.tcl``) and writes the commit of the RTL into its report.
 
-The small top has 339,575 cells (``make synth SYN_CFG=small``). It cannot be
-laid out whole on our 24 GB machines, because a layout of 60,000 cells on
-ASAP7 already needs about 18 GB. We lay it out unit by unit instead, from the
-same configuration and constraints, with ``make pnr-units``. It runs ``make
-pnr`` on every entry of ``PNR_UNITS`` in turn, goes on past a unit that fails,
-and ends with ``syn/pnr_table.sh``, which reads the check report of every
-entry into one table. A missing or unparsable report fails the table, and so
-does a unit that fails its checks. ``make pnr-table`` prints the table of the
-runs already made, and with ``PNR_TABLE_FORMAT=rst`` (or ``md``) it prints the
-rows of the results table below (or of the one in the README).
+The small top has 339,575 cells (``make synth SYN_CFG=small``), far past the
+40,000 cells up to which a block is laid out whole, and a layout of 60,000
+cells on ASAP7 already needs about 18 GB. ``make pnr`` therefore lays it out
+unit by unit, from the same configuration and constraints. It runs the full
+flow and the check on every entry of ``PNR_UNITS``, ``PNR_JOBS`` entries at a
+time (2 by default, each on ``SYN_CORES`` cores) and the largest first, goes on
+past an entry that fails, and ends with ``syn/pnr_table.sh``, which reads the
+check report of every entry into one table. A missing or unparsable report
+fails the table, and so does an entry that fails its checks, so ``make pnr``
+passes only when every entry passes. ``make pnr PNR_TOP=<unit>`` (with
+``PNR_INSTANCE``) lays out one entry. ``make pnr-table`` prints the table of
+the runs already made, and with ``PNR_TABLE_FORMAT=rst`` (or ``md``) it prints
+the rows of the results table below (or of the one in the README).
 
 A unit whose size depends on more than ``Cfg`` is laid out at chosen
 instances of the small top, named by ``PNR_INSTANCE`` (``unit:instance`` in

@@ -2,7 +2,6 @@
 SYN_BUILD := $(abspath $(or $(BUILD),build)/syn)
 SYN_CORES ?= 4
 SYN_CFG ?= default
-PNR_TOP ?= agd_adapter
 SYN_UNITS ?= agd_crc_gen agd_crc_chk agd_packer agd_replay agd_lane_dist agd_deskew \
   agd_unpacker agd_credit agd_link_mgr agd_sideband agd_regs agd_reconfig agd_remote \
   agd_axi_sub agd_axi_mgr
@@ -51,15 +50,22 @@ synth-units: syn-flow-check
 	if [[ -n $$failed ]]; then echo "not measured:$$failed"; exit 1; fi
 
 # LAYOUT
-# Layout always uses the small configuration. PNR_INSTANCE picks an instance of a unit whose
-# size depends on more than Cfg (see syn/config.mk), and a PNR_UNITS entry names one as
-# unit:instance.
+# Layout always uses the small configuration. Its top is far past the 40,000 cells up to which a
+# block is laid out whole, so plain make pnr lays out every entry of PNR_UNITS on its own,
+# PNR_JOBS at a time and the largest first, and fails if any of them misses. PNR_TOP (with
+# PNR_INSTANCE) lays out one entry. PNR_INSTANCE picks an instance of a unit whose size depends
+# on more than Cfg (see syn/config.mk), and a PNR_UNITS entry names one as unit:instance.
+PNR_TOP ?=
 PNR_INSTANCE ?=
+PNR_JOBS ?= 2
 PNR_UNITS ?= agd_reconfig agd_remote agd_sideband agd_link_mgr agd_packer_queue:vc0 \
   agd_unpacker_asm:vc0 agd_packer_xbar agd_unpacker_asm:vc1 agd_unpacker_asm:vc2 agd_crc_gen \
   agd_crc_chk agd_unpacker_rxbuf:vc0 agd_packer_alloc agd_str_port agd_coh_port agd_credit \
   agd_lane_dist agd_unpacker_rxbuf:vc1 agd_regs agd_status agd_unpacker_route agd_packer_queue:vc1 \
   agd_replay agd_axi_mgr agd_axi_sub agd_deskew
+pnr_entries = $(if $(PNR_TOP),$(PNR_TOP)$(if $(PNR_INSTANCE),:$(PNR_INSTANCE)),$(PNR_UNITS))
+pnr_goal = pnr-layout.$(subst :,.,$(1))
+reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 # Commit of the RTL that is laid out
 PNR_COMMIT := $(shell git rev-parse --short HEAD 2>/dev/null)$(if $(shell git status \
   --porcelain -- rtl 2>/dev/null),-modified)
@@ -82,23 +88,18 @@ else \
 fi
 endef
 
-.PHONY: pnr-units pnr-table
+.PHONY: pnr-table
 
+# Every entry is run even after one fails, and the table then lists each entry with its result.
 pnr: syn-flow-check
-	@$(call pnr_run,$(PNR_TOP),$(PNR_INSTANCE))
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) --output-sync=target \
+	  $(foreach entry,$(call reverse,$(pnr_entries)),$(call pnr_goal,$(entry))) || status=1; \
+	syn/pnr_table.sh $(SYN_BUILD)/reports/asap7 $(pnr_entries) || status=1; \
+	exit $$status
 
-# Every unit is run even after one fails, and the table then lists what was laid out.
-pnr-units: syn-flow-check
-	@failed=""; \
-	for entry in $(PNR_UNITS); do \
-	  unit=$${entry%%:*}; \
-	  instance=$${entry#$$unit}; \
-	  instance=$${instance#:}; \
-	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit PNR_INSTANCE=$$instance || \
-	    failed="$$failed $$entry"; \
-	done; \
-	syn/pnr_table.sh $(SYN_BUILD)/reports/asap7 $(PNR_UNITS) || failed="$$failed table"; \
-	if [[ -n $$failed ]]; then echo "failed:$$failed"; exit 1; fi
+pnr-layout.%: syn-flow-check
+	@$(call pnr_run,$(firstword $(subst ., ,$*)),$(word 2,$(subst ., ,$*)))
 
 # PNR_TABLE_FORMAT=rst or md prints the rows of the timing note or of README.md.
 PNR_TABLE_FORMAT ?= text

@@ -43,6 +43,10 @@ case $kind in
     fi
     echo "$design: WC setup slack $slack ps, $cells cells, depth $depth, $start -> $end," \
       "$near endpoints under 250 ps"
+    if awk -v a="$slack" 'BEGIN { exit !(a < 0) }'; then
+      echo "$design: setup fails" >&2
+      exit 1
+    fi
     ;;
   pnr)
     setup_wc=$(number setup_WC)
