@@ -1603,11 +1603,23 @@ instances of the small top, named by ``PNR_INSTANCE`` (``unit:instance`` in
    * - ``agd_packer_queue``
      - ``vc0``
      - ``Vc`` 0
-     - the queue of a one-slot VC (0, 3, 4, 5)
+     - the queue of VC 0, a one-slot AXI VC
    * - ``agd_packer_queue``
      - ``vc1``
      - ``Vc`` 1
-     - the queue of a five-slot VC (1, 2, 6, 7)
+     - the queue of VC 1, a five-slot AXI VC
+   * - ``agd_packer_queue``
+     - ``vc2``
+     - ``Vc`` 2
+     - the queue of VC 2, a five-slot AXI VC of variable length
+   * - ``agd_packer_queue``
+     - ``vc3``
+     - ``Vc`` 3
+     - the queue of a one-slot VC outside the AXI stack (3, 4, 5)
+   * - ``agd_packer_queue``
+     - ``vc6``
+     - ``Vc`` 6
+     - the queue of a five-slot VC outside the AXI stack (6, 7)
    * - ``agd_unpacker_asm``
      - ``vc0``
      - ``Vc`` 0
@@ -1645,6 +1657,15 @@ small size, the largest being ``agd_deskew`` (37,116) and ``agd_axi_sub``
   one flop per VC.
   The assemblers get the routed beat as ports, where the top drives them from
   the rank registers through the beat select.
+
+Every instance of the small top is laid out by an entry with the same
+parameters, except the assemblers of VCs 3 to 7. Their ``Vc`` differs from
+that of entry vc0 (VCs 3, 4, 5) or vc1 (VCs 6, 7) and changes no logic, which
+we checked for each with a Yosys equivalence proof (``equiv_induct``) outside
+the flow. No entry contains the logic of ``agd_adapter`` itself (about 20
+gates and the two flops of the reset synchronizer), of ``agd_packer`` (about
+40 gates) and of ``agd_unpacker`` (about 20 gates and 8 flops), nor the wires
+and paths between units, which each layout replaces by its port constraints.
 
 Hold repair in the flow may insert buffers up to 60% of the cells
 (``syn/pnr_hold.tcl``), against a default of 20%. The rows laid out before

@@ -62,7 +62,8 @@ PNR_UNITS ?= agd_reconfig agd_remote agd_sideband agd_link_mgr agd_packer_queue:
   agd_unpacker_asm:vc0 agd_packer_xbar agd_unpacker_asm:vc1 agd_unpacker_asm:vc2 agd_crc_gen \
   agd_crc_chk agd_unpacker_rxbuf:vc0 agd_packer_alloc agd_str_port agd_coh_port agd_credit \
   agd_lane_dist agd_unpacker_rxbuf:vc1 agd_regs agd_status agd_unpacker_route agd_packer_queue:vc1 \
-  agd_replay agd_axi_mgr agd_axi_sub agd_deskew
+  agd_replay agd_axi_mgr agd_axi_sub agd_deskew agd_packer_queue:vc3 agd_packer_queue:vc2 \
+  agd_packer_queue:vc6
 pnr_entries = $(if $(PNR_TOP),$(PNR_TOP)$(if $(PNR_INSTANCE),:$(PNR_INSTANCE)),$(PNR_UNITS))
 pnr_goal = pnr-layout.$(subst :,.,$(1))
 reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
