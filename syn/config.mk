@@ -131,7 +131,12 @@ else
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+# Macros keep 2 um around them, and tapcell cuts the rows 2 um from each macro, so neighbouring
+# macros end up 4 um apart with no row between them. The AXI subordinate packs 25 register-file
+# macros that way, and detailed placement in CTS found no legal site within reach for the hold
+# buffers of the pins inside the array. With 5 um, 6 um of rows lie between neighbours.
+macro_halo.agd_axi_sub = 5 5
+export MACRO_PLACE_HALO = $(or $(macro_halo.$(unit_key)),2 2)
 
 # TIMING REPAIR
 # Hold buffers allowed, in percent of the cells. The coherence port reached 60% with 108.8 ps
