@@ -6,7 +6,9 @@ SYN_UNITS ?= agd_crc_gen agd_crc_chk agd_packer agd_replay agd_lane_dist agd_des
   agd_unpacker agd_credit agd_link_mgr agd_sideband agd_regs agd_reconfig agd_remote \
   agd_axi_sub agd_axi_mgr
 
-SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's own make is not safe in parallel, so it runs on one job slot and stops at its first
+# error, also under the parallel make of the layouts.
+SYN_FLOW = $(MAKE) --no-print-directory -j1 --no-keep-going -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES) \
   TMPDIR=/tmp
 SYN_REPORTS = $(SYN_BUILD)/reports/asap7/$(1)/$(2)
