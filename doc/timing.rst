@@ -1571,9 +1571,16 @@ Layout
 ------
 
 ``make pnr`` passes when the routed design has no negative setup or hold slack
-at WC or BC, no unrouted net and no violation in the router DRC report. The
-check reads the extracted parasitics of the final design
-(``syn/pnr_check.tcl``) and writes the commit of the RTL into its report.
+at WC or BC, no unrouted net, no violation in the router DRC report and no
+constraint issue. The check (``syn/pnr_check.tcl``) reads the extracted
+parasitics of the final design and fails without them. Slack is rounded down
+to 0.1 ps, so a miss of a few hundredths still reads as negative. A
+constraint issue is an unclocked register, an unconstrained endpoint, a
+combinational loop (all from ``check_setup``) or a data port without a
+minimum or a maximum delay of its own, read back from the constraints as the
+tools hold them. The report is written under a temporary name and renamed
+when it is whole, and it names the commit of the RTL and flow settings
+(``-modified`` when either differs from it).
 
 The small top has 339,575 cells (``make synth SYN_CFG=small``), far past the
 40,000 cells up to which a block is laid out whole, and a layout of 60,000

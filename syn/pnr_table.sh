@@ -12,7 +12,7 @@ esac
 reports=$1
 shift
 
-fields=(setup_WC setup_BC hold_WC hold_BC unrouted drc cells area)
+fields=(setup_WC setup_BC hold_WC hold_BC unrouted drc constraint_issues cells area)
 number='^-?[0-9]+(\.[0-9]+)?$'
 failed=0
 
@@ -71,7 +71,7 @@ for entry in "$@"; do
   result=pass
   if awk -v a="${value[setup_WC]}" -v b="${value[setup_BC]}" -v c="${value[hold_WC]}" \
     -v d="${value[hold_BC]}" 'BEGIN { exit !(a < 0 || b < 0 || c < 0 || d < 0) }' ||
-    ((value[unrouted] > 0 || value[drc] > 0)); then
+    ((value[unrouted] > 0 || value[drc] > 0 || value[constraint_issues] > 0)); then
     result=fail
     failed=1
   fi

@@ -69,9 +69,9 @@ PNR_UNITS ?= agd_reconfig agd_remote agd_sideband agd_link_mgr agd_packer_queue:
 pnr_entries = $(if $(PNR_TOP),$(PNR_TOP)$(if $(PNR_INSTANCE),:$(PNR_INSTANCE)),$(PNR_UNITS))
 pnr_goal = pnr-layout.$(subst :,.,$(1))
 reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
-# Commit of the RTL that is laid out
+# Commit of the RTL and flow settings that are laid out
 PNR_COMMIT := $(shell git rev-parse --short HEAD 2>/dev/null)$(if $(shell git status \
-  --porcelain -- rtl 2>/dev/null),-modified)
+  --porcelain -- rtl syn 2>/dev/null),-modified)
 pnr_variant = small$(if $(2),_$(2))
 
 # Full flow and check of one unit. $(1) top module, $(2) instance or empty

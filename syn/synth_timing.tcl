@@ -45,7 +45,8 @@ set report [open $::env(REPORTS_DIR)/agd_synth_timing.rpt w]
 puts $report "design $::env(DESIGN_NAME)"
 puts $report "corner WC"
 puts $report "cells [llength [get_cells *]]"
-puts $report "slack [format %.1f $worst_slack]"
+# Rounded down, so that a miss of less than 0.05 ps still reads as negative
+puts $report "slack [format %.1f [expr { floor($worst_slack * 10) / 10.0 }]]"
 puts $report "startpoint $start_name"
 puts $report "endpoint $end_name"
 puts $report "depth $depth"

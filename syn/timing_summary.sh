@@ -56,10 +56,11 @@ case $kind in
     unrouted=$(number unrouted)
     drc=$(number drc)
     cells=$(number cells)
+    issues=$(number constraint_issues)
     echo "$design: setup $setup_wc/$setup_bc ps, hold $hold_wc/$hold_bc ps (WC/BC)," \
-      "$unrouted unrouted nets, $drc DRC violations, $cells cells"
+      "$unrouted unrouted nets, $drc DRC violations, $cells cells, $issues constraint issues"
     if awk -v a="$setup_wc" -v b="$setup_bc" -v c="$hold_wc" -v d="$hold_bc" \
-      'BEGIN { exit !(a < 0 || b < 0 || c < 0 || d < 0) }' || ((unrouted > 0 || drc > 0)); then
+      'BEGIN { exit !(a < 0 || b < 0 || c < 0 || d < 0) }' || ((unrouted > 0 || drc > 0 || issues > 0)); then
       echo "$design: layout fails" >&2
       exit 1
     fi
