@@ -1573,7 +1573,9 @@ Layout
 ``make pnr`` passes when the routed design has no negative setup or hold slack
 at WC or BC, no unrouted net, no violation in the router DRC report and no
 constraint issue. The check (``syn/pnr_check.tcl``) reads the extracted
-parasitics of the final design and fails without them. Slack is rounded down
+parasitics of the final design and fails without them. A net counts as
+unrouted when it has no wire, or when its extracted net does not reach all
+its loads. Slack is rounded down
 to 0.1 ps, so a miss of a few hundredths still reads as negative. A
 constraint issue is an unclocked register, an unconstrained endpoint, a
 combinational loop (all from ``check_setup``) or a data port without a

@@ -86,6 +86,15 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
+# A driver whose extracted net does not reach all its loads is counted as well. A driver with no
+# extracted net is not, because the dummy loads of the clock tree leave their outputs open.
+sta::redirect_string_begin
+report_parasitic_annotation
+set annotation [sta::redirect_string_end]
+if { ![regexp {Found (\d+) partially unannotated drivers} $annotation -> partial] } {
+  error "no parasitic annotation count"
+}
+incr unrouted $partial
 puts $report "unrouted $unrouted"
 
 set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
