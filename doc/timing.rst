@@ -1589,7 +1589,7 @@ The small top has 339,575 cells (``make synth SYN_CFG=small``), far past the
 cells on ASAP7 already needs about 18 GB. ``make pnr`` therefore lays it out
 unit by unit, from the same configuration and constraints. It runs the full
 flow and the check on every entry of ``PNR_UNITS``, ``PNR_JOBS`` entries at a
-time (2 by default, each on ``SYN_CORES`` cores) and the largest first, goes on
+time (1 by default, each on ``SYN_CORES`` cores) and the largest first, goes on
 past an entry that fails, and ends with ``syn/pnr_table.sh``, which reads the
 check report of every entry into one table. A missing or unparsable report
 fails the table, and so does an entry that fails its checks, so ``make pnr``
@@ -1686,7 +1686,7 @@ earliest sink of the unit's own tree (see Constraints). The fake RAM macros
 still ask for 50 ps of hold on every pin. We kept the limit, because the
 stream port took buffers for half its cells with the fixed 45 ps and has not
 been laid out with the new constraint. The coherence port may
-insert up to 150%, because at 60% it stopped with 108.8 ps of hold still
+insert up to 100%, the most that ``repair_timing`` accepts, because at 60% it stopped with 108.8 ps of hold still
 missing at WC. The limit and the settings below are kept per unit in
 ``syn/config.mk``.
 
