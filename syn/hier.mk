@@ -1,7 +1,7 @@
 # HIERARCHICAL SYNTHESIS OF THE DEFAULT TOP
-# A flat run of the default top does not finish on a 24 GB machine. Each unit is synthesized
-# as its own top, the adapter is synthesized with the units emptied to black boxes, and the
-# netlists are linked and timed together. HIER_SYNTH names the units to synthesize again,
+# A flat run of the default top did not finish beside layouts on a 24 GB machine. Each unit is
+# synthesized as its own top, the adapter is synthesized with the units emptied to black boxes,
+# and the netlists are linked and timed together. HIER_SYNTH names the units to synthesize again,
 # and the others are taken from the netlists of an earlier run.
 HIER_SYNTH ?= $(SYN_UNITS)
 HIER_VARIANT := hier

@@ -188,7 +188,8 @@ left, except the default `agd_packer` in its latest run (see the known issues). 
 SYN_CORES=2`). The small top has 507.1 ps and 342,433 cells, with no endpoint under 250 ps
 (`make synth SYN_CFG=small` on main at commit `d52988b`, before the fixes of design review 47,
 50 and 53). `make synth` of the default top did
-not finish flat in two attempts, so `make synth-hier` synthesizes it unit by unit and times the
+not finish flat in two of our attempts on a machine shared with layouts, and it has not been run
+since it fails on negative setup slack. `make synth-hier` synthesizes it unit by unit and times the
 linked netlists in OpenROAD (751,883 cells; the first full run took 1 hour 34 minutes and
 4.4 GB at most). At commit `c5d67ab`, with the lane distributor's mode and map compare made a
 cycle early, it meets 2,500 ps at WC with 52.9 ps left, and 2,064 endpoints of the replay
