@@ -105,13 +105,8 @@ ifneq ($(port_pins.$(AGD_TOP)),)
   export DIE_AREA = 0 0 $(die_side) $(die_side)
   export CORE_AREA = 2 2 $(core_side) $(core_side)
   export PLACE_PINS_ARGS = -min_distance $(pin_tracks.$(AGD_TOP)) -min_distance_in_tracks
-  # With pins on every track the clock wire met the message pins beside it at the die edge (two
-  # M5 spacing violations in the coherence port), so the clock pin is placed first, in the middle
-  # of the bottom edge, and the other pins keep 1 um away from it.
   ifeq ($(pin_tracks.$(AGD_TOP)),1)
-    export AGD_CLOCK_PIN_X := $(shell awk 'BEGIN { printf "%.3f", $(die_side) / 2 }')
-    export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/clock_pin.tcl
-    PLACE_PINS_ARGS += -exclude bottom:$(shell awk 'BEGIN { printf "%.3f-%.3f", $(die_side) / 2 - 1, $(die_side) / 2 + 1 }')
+    clock_pin_alone.$(AGD_TOP) = 1
   endif
 else
   # The five-slot receive buffer is mostly RAM macros, and at 40% detailed placement found no
@@ -129,6 +124,13 @@ else
   # Pins go on every track, because the crossbar and the wide ports of other units bring more
   # pins than a die at this utilization has room for at the default spacing of two tracks.
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+  clock_pin_alone.agd_axi_sub = 1
+endif
+# With pins on every track the clock wire met the message pins beside it at the die edge (two M5
+# spacing violations in the coherence port, and again in the AXI subordinate), so there the clock
+# pin is placed first, in the middle of the bottom edge, and the other pins keep 1 um away from it.
+ifneq ($(clock_pin_alone.$(AGD_TOP)),)
+  export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/clock_pin.tcl
 endif
 export PLACE_DENSITY = 0.60
 # Macros keep 2 um around them, and tapcell cuts the rows 2 um from each macro, so neighbouring
