@@ -1728,29 +1728,28 @@ below is mostly filler cells.
 Results
 ~~~~~~~
 
-The table below is the output of ``make pnr-table PNR_TABLE_FORMAT=rst`` for
-the runs that finished, one unit of ``PNR_UNITS`` per row. The commit is that
-of the RTL the unit was laid out from. Slack is in ps at the slow (WC) and
-fast (BC) corners, and the cell count includes tap, filler and hold buffer
-cells.
+The table below is the output of ``make pnr-table PNR_TABLE_FORMAT=rst``, one
+entry of ``PNR_UNITS`` per row. The commit is that of the RTL and flow
+settings the entry was laid out from. Slack is in ps at the slow (WC) and fast
+(BC) corners, and the cell count includes tap, filler and hold buffer cells.
 
-The rows of ``agd_packer_alloc``, ``agd_link_mgr``, ``agd_regs``,
-``agd_status``, ``agd_sideband`` and ``agd_reconfig`` were laid out on the
-final RTL of each unit, with the inputs launched for hold at the earliest sink
-of the unit (see Constraints) and hold repaired with the 10 ps margin, and
-none of them took a hold buffer. ``agd_status`` contains ``agd_regs`` and
-``agd_remote``, which have rows of their own, and its row covers the event
-logic above them. The rows of ``agd_packer_queue`` (vc0), ``agd_coh_port`` and
-``agd_unpacker_rxbuf`` (vc1) have the same hold launch. The row of
-``agd_str_port`` was laid out with the I/O clocks and the 45 ps launch, on the
-RTL of the main line at ``36fee1e`` (its commit ``d68130b`` adds only flow
-changes). Every other row was laid out before the I/O clocks, with the port
-delays referred to ``core_clock`` and no latency, and has not been run again.
-
-``agd_link_mgr`` keeps 605.3 ps of setup at WC, down from 1110.5 ps on the RTL
-of ``a7f762f``. Its lane error counts are now held at 0 outside the PRBS test
-and ACTIVE by one term decoded from the state registers, which fans out to
-every count flop.
+Rows of ``345f114`` come from our latest round. Each was laid out with
+``make pnr PNR_TOP=<unit>`` on the final RTL of the unit, with the
+constraints, hold launch and hold margin described above and pins on every
+track, and its report was written again by the check of the final commit,
+which moved no figure by more than the rounding of slack down to 0.1 ps. The
+row of ``agd_packer_queue`` (vc3) comes from ``5078ac1``, which has the same
+RTL. The runs shared one 8-core, 24 GB machine, several at a time, and a
+detailed routing was held back while memory was short, so no run times are
+given. Rows of older commits were not laid out again, for lack of time, and
+the RTL of each, or the package that it reads, has changed since. Of these,
+the rows of ``agd_packer_alloc``, ``agd_regs``, ``agd_status`` and
+``agd_coh_port`` have the current hold launch and that of ``agd_str_port``
+the I/O clocks with the 45 ps launch. The rows of ``agd_packer_xbar``,
+``agd_unpacker_asm`` (vc2), ``agd_crc_gen``, ``agd_crc_chk``, ``agd_credit``,
+``agd_lane_dist`` and ``agd_unpacker_route`` predate the I/O clocks and have
+their port delays referred to ``core_clock``. None of the older rows was
+checked for constraint issues.
 
 .. list-table::
    :header-rows: 1
@@ -1765,68 +1764,76 @@ every count flop.
      - RTL commit
    * - ``agd_reconfig``
      - 1376.7 / 1416.2
-     - 51.8 / 8.9
+     - 51.8 / 8.8
      - 0
      - 0
      - 2,607
      - 117.8
-     - ``6fb5ff3``
+     - ``345f114``
    * - ``agd_remote``
-     - 1512.0 / 1794.3
-     - 11.8 / 28.5
+     - 982.7 / 1247.9
+     - 43.0 / 17.7
      - 0
      - 0
-     - 4,377
-     - 251.0
-     - ``c595b98``
+     - 4,431
+     - 231.6
+     - ``345f114``
    * - ``agd_sideband``
-     - 1215.9 / 1346.1
-     - 36.5 / 23.9
+     - 1215.8 / 1346.1
+     - 36.5 / 23.8
      - 0
      - 0
      - 7,400
      - 400.4
-     - ``a8d68ad``
+     - ``345f114``
    * - ``agd_link_mgr``
-     - 605.3 / 1061.8
-     - 32.9 / 27.4
+     - 605.3 / 1061.7
+     - 32.8 / 27.3
      - 0
      - 0
      - 10,021
      - 489.8
-     - ``f7177ca``
+     - ``345f114``
    * - ``agd_packer_queue`` (vc0)
-     - 1205.0 / 1401.4
-     - 24.6 / 33.3
+     - 1205.0 / 1401.3
+     - 24.6 / 33.2
      - 0
      - 0
      - 7,389
      - 413.5
-     - ``a7f762f``
+     - ``345f114``
    * - ``agd_unpacker_asm`` (vc0)
-     - 1663.3 / 1850.1
-     - 17.1 / 35.0
+     - 1588.5 / 1745.2
+     - 17.6 / 10.1
      - 0
      - 0
-     - 2,320
-     - 145.6
-     - ``c595b98``
-   * - ``agd_unpacker_rxbuf`` (vc0)
-     - 1341.9 / 1428.8
-     - 19.1 / 12.0
+     - 2,174
+     - 127.0
+     - ``345f114``
+   * - ``agd_packer_xbar``
+     - 728.4 / 1386.5
+     - 7.7 / 29.9
      - 0
      - 0
-     - 8,597
-     - 890.9
-     - ``c595b98``
-   * - ``agd_unpacker_route``
-     - 977.8 / 1336.6
-     - 33.5 / 26.3
+     - 16,295
+     - 737.3
+     - ``76efb1e``
+   * - ``agd_unpacker_asm`` (vc1)
+     - 1062.0 / 1522.8
+     - 27.9 / 28.7
      - 0
      - 0
-     - 32,152
-     - 1,886.0
-     - ``a83a630``
+     - 14,457
+     - 889.8
+     - ``345f114``
+   * - ``agd_unpacker_asm`` (vc2)
+     - 1233.0 / 1625.6
+     - 21.5 / 22.7
+     - 0
+     - 0
+     - 15,335
+     - 942.8
+     - ``76efb1e``
    * - ``agd_crc_gen``
      - 1246.5 / 1372.2
      - 16.3 / 21.2
@@ -1843,22 +1850,14 @@ every count flop.
      - 15,590
      - 908.7
      - ``09bf656``
-   * - ``agd_credit``
-     - 704.4 / 1410.4
-     - 16.1 / 16.0
+   * - ``agd_unpacker_rxbuf`` (vc0)
+     - 1323.9 / 1397.1
+     - 35.2 / 13.6
      - 0
      - 0
-     - 18,286
-     - 901.2
-     - ``76efb1e``
-   * - ``agd_packer_xbar``
-     - 728.4 / 1386.5
-     - 7.7 / 29.9
-     - 0
-     - 0
-     - 16,295
-     - 737.3
-     - ``76efb1e``
+     - 7,943
+     - 834.1
+     - ``345f114``
    * - ``agd_packer_alloc``
      - 49.5 / 803.8
      - 30.1 / 35.1
@@ -1867,21 +1866,29 @@ every count flop.
      - 20,415
      - 972.1
      - ``75af8f1``
-   * - ``agd_unpacker_asm`` (vc1)
-     - 1056.2 / 1551.3
-     - 23.5 / 22.2
+   * - ``agd_str_port``
+     - 1131.5 / 1333.5
+     - 32.1 / 45.1
      - 0
      - 0
-     - 14,961
-     - 935.9
-     - ``09bf656``
-   * - ``agd_unpacker_asm`` (vc2)
-     - 1233.0 / 1625.6
-     - 21.5 / 22.7
+     - 35,015
+     - 1,641.8
+     - ``d68130b``
+   * - ``agd_coh_port``
+     - 1218.0 / 1324.3
+     - 27.7 / 31.0
      - 0
      - 0
-     - 15,335
-     - 942.8
+     - 61,582
+     - 2,403.3
+     - ``7809db8``
+   * - ``agd_credit``
+     - 704.4 / 1410.4
+     - 16.1 / 16.0
+     - 0
+     - 0
+     - 18,286
+     - 901.2
      - ``76efb1e``
    * - ``agd_lane_dist``
      - 879.7 / 1217.3
@@ -1891,14 +1898,14 @@ every count flop.
      - 24,741
      - 1,435.1
      - ``e6a0725``
-   * - ``agd_str_port``
-     - 1131.5 / 1333.5
-     - 32.1 / 45.1
+   * - ``agd_unpacker_rxbuf`` (vc1)
+     - 1202.1 / 1397.4
+     - 32.9 / 3.0
      - 0
      - 0
-     - 35,015
-     - 1,641.8
-     - ``d68130b``
+     - 45,788
+     - 4,045.1
+     - ``345f114``
    * - ``agd_regs``
      - 975.9 / 1234.5
      - 29.5 / 31.8
@@ -1915,22 +1922,93 @@ every count flop.
      - 31,715
      - 1,863.9
      - ``b297bb0``
-   * - ``agd_unpacker_rxbuf`` (vc1)
-     - 1202.2 / 1397.4
-     - 32.9 / 3.0
+   * - ``agd_unpacker_route``
+     - 977.8 / 1336.6
+     - 33.5 / 26.3
      - 0
      - 0
-     - 45,788
-     - 4,045.1
-     - ``4b9b434``
-   * - ``agd_coh_port``
-     - 1218.0 / 1324.3
-     - 27.7 / 31.0
+     - 32,152
+     - 1,886.0
+     - ``a83a630``
+   * - ``agd_packer_queue`` (vc1)
+     - 364.1 / 885.0
+     - 22.2 / 27.7
      - 0
      - 0
-     - 61,582
-     - 2,403.3
-     - ``7809db8``
+     - 49,806
+     - 2,604.3
+     - ``345f114``
+   * - ``agd_replay``
+     - 220.0 / 1091.3
+     - 6.1 / 28.0
+     - 0
+     - 0
+     - 99,449
+     - 13,828.5
+     - ``345f114``
+   * - ``agd_axi_mgr``
+     - 800.7 / 1266.7
+     - 48.9 / 32.7
+     - 0
+     - 0
+     - 69,888
+     - 4,003.1
+     - ``345f114``
+   * - ``agd_deskew``
+     - 854.3 / 1535.7
+     - 23.0 / 30.4
+     - 0
+     - 0
+     - 107,816
+     - 5,448.2
+     - ``345f114``
+   * - ``agd_packer_queue`` (vc3)
+     - 1177.4 / 1396.5
+     - 25.8 / 33.2
+     - 0
+     - 0
+     - 7,293
+     - 410.2
+     - ``5078ac1``
+
+The five entries that had no clean layout before this round were laid out
+again with the current hold launch:
+
+- ``agd_deskew`` at 30% utilization took 44 hold buffers (3,879 with the
+  45 ps launch). Its detailed routing converged in five passes (7,402, 622,
+  226, 2 and 0 violations) and peaked at 13.3 GB. The stall at 40% was not
+  run again.
+- ``agd_packer_queue`` (vc1) took no hold buffer and routed clean, with a
+  peak of 6.8 GB in detailed routing.
+- ``agd_axi_mgr`` took no hold buffer (8,164 with the 45 ps launch), and
+  its detailed routing converged in six passes (3,897, 512, 282, 4, 1 and 0
+  violations) with a peak of 9.5 GB.
+- ``agd_replay`` took 1,285 hold buffers at CTS and 580 in global routing,
+  and its detailed routing converged in five passes (4,508, 852, 476, 12
+  and 0 violations) with a peak of 11.7 GB. It keeps 220.0 ps of setup and
+  6.1 ps of hold at WC, the latter on the path from the ``ctrl`` port into
+  the failure count of the replay receiver. Its earlier run missed hold at
+  WC by 4.8 ps before the flow repaired hold with the 10 ps margin.
+- ``agd_axi_sub`` at 30% failed in CTS again with DPL-0036, as 29 of its
+  3,647 hold buffers found no legal site. The macro placer had packed its 25
+  register-file macros 4 um apart, and tapcell cuts the rows 2 um from each
+  macro, so no row lay between neighbours and the hold buffers of the pins
+  inside the array had no site within reach. With a macro halo of 5 um, which
+  leaves 6 um of rows between neighbours, it took 5,627 hold buffers, passed
+  CTS and routed every net with 659.4 / 1173.1 ps of setup and 11.7 / 19.2 ps
+  of hold. It kept 2 DRC violations, M5 spacing between the clock net and the
+  message pins ``rx_rsp_msg[60]`` and ``rx_rsp_msg[61]`` next to the clock
+  pin at the bottom edge, as in the first routed run of the coherence port.
+  Its detailed routing peaked at 14.9 GB. Its clock pin is now placed alone
+  (``syn/clock_pin.tcl``), and it has not been laid out since, so it has no
+  row and ``make pnr`` fails on it.
+
+``agd_packer_queue`` (vc2 and vc6) joined ``PNR_UNITS`` in this round and
+have not been laid out. Their detailed routing was held back for memory and
+then left for time. ``agd_unpacker_rxbuf`` (vc1) gave the same figures as its
+earlier run on the same RTL. ``agd_status`` contains ``agd_regs`` and
+``agd_remote``, which have rows of their own, and its row covers the event
+logic above them.
 
 ``agd_packer_alloc`` missed setup at WC by 15.3 ps after routing on the RTL of
 ``e6a0725``. With the small build's requests selected from registers (see the
@@ -1972,51 +2050,6 @@ their last runs, after a first run of each that missed narrowly.
   (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and the run from CTS on
   inserted 998 buffers and gave the row above.
 
-Five entries of ``PNR_UNITS`` have no clean layout. Each has been started at
-least twice, and the best figure of each is given below. Figures after global
-routing come from the flow's own report of that stage (``5_global_route.rpt``
-of ``make pnr``, setup at WC), except where a script outside the flow is
-named, and figures after routing from ``agd_pnr_check.rpt``. Cell counts are
-before filler unless said. The runs of ``agd_deskew``, ``agd_packer_queue``
-vc1, ``agd_axi_mgr`` and ``agd_axi_sub`` used the hold launch at 45 ps that
-the constraints had before the change described in Constraints, so most of
-their hold buffers would no longer be inserted.
-
-- ``agd_deskew`` was started three times on the same deskew RTL (``b8eba3c``
-  and ``a7f762f`` differ only elsewhere). At 40% utilization detailed routing
-  stalled twice at 10% of its first pass. The second time it made no progress
-  for 62 minutes while its memory grew from 4.5 to 9.3 GB, although global
-  routing had left no overflow and used 13% of the routing resources, and we
-  stopped it. At 30% utilization CTS inserted 3,879 hold buffers and global
-  routing left 374.6 ps of setup at WC. That run was stopped as detailed
-  routing began, to leave memory to the layouts closer to the end. Best
-  figure: after global routing at 40%, 482.4 / 1265.9 ps of setup and
-  70.9 / 34.7 ps of hold (WC / BC, read by a script outside the flow), with
-  42,260 cells.
-- ``agd_packer_queue`` (vc1) took up detailed routing from its earlier global
-  routing (same RTL) and was killed by the kernel for lack of memory at 80%
-  of the first pass (4,565 violations, 6.7 GB), when a gate-level compile
-  started beside three layouts. Best figure: after global routing, 365.2 /
-  867.5 ps of setup and 22.7 / 32.5 ps of hold, with 22,802 cells.
-- ``agd_axi_mgr`` went through CTS again (3,155 endpoints in hold violation,
-  8,164 buffers), kept 728.2 ps of setup at WC after global routing, and was
-  stopped in the second pass of detailed routing at 50% with 4,708
-  violations (9.0 GB), because it could not finish in the time left.
-- ``agd_axi_sub`` at 40% utilization inserted 21,694 hold buffers at CTS
-  within the 60% limit, and detailed placement in CTS then found no legal
-  site for them (DPL-0036). It is set to 30% in ``syn/config.mk`` for its
-  next run. No figure after CTS.
-- ``agd_replay``, with the new hold launch, routed with no DRC violation
-  and every net routed, and meets setup at both corners (250.7 / 1091.5 ps)
-  but misses hold at WC by 4.8 ps (-4.8 / 9.3 ps, 98,738 cells with filler),
-  on the path from the ``pk_data`` port into the write queue of the replay
-  buffer. Its global routing took 51 minutes and its detailed routing
-  2 hours 4 minutes at up to 11.1 GB on the shared machine, so it was not
-  run again with the hold margin.
-- The 11 rows laid out before the I/O clocks were not run again, and the rows
-  of ``agd_lane_dist``, ``agd_remote`` and ``agd_packer_xbar`` predate the
-  last RTL changes of those units.
-
 Five units stopped in earlier runs, and the flow settings above came from
 them:
 
@@ -2029,8 +2062,3 @@ them:
   die at two tracks per pin, and ``agd_coh_port`` (7,207 pins) not even at
   one track per pin. ``agd_str_port`` did not finish
   global routing for congestion next to its pins.
-
-The rows of ``agd_reconfig``, ``agd_remote``, ``agd_link_mgr``,
-``agd_unpacker_asm`` (vc0) and ``agd_unpacker_rxbuf`` (vc0) were laid out
-with pins on every second track, before the change to every track. None of
-them was short of pin positions.

@@ -59,7 +59,7 @@ synth-units: syn-flow-check
 # on more than Cfg (see syn/config.mk), and a PNR_UNITS entry names one as unit:instance.
 PNR_TOP ?=
 PNR_INSTANCE ?=
-# Detailed routing of the largest units peaks at 13 to 14 GB, so two of them at once do not fit
+# Detailed routing of the largest units peaks at 13 to 15 GB, so two of them at once do not fit
 # a 24 GB machine. Raise PNR_JOBS only with more memory.
 PNR_JOBS ?= 1
 PNR_UNITS ?= agd_reconfig agd_remote agd_sideband agd_link_mgr agd_packer_queue:vc0 \

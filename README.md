@@ -202,56 +202,61 @@ them by a script outside the flow, the linked top keeps 183.1 ps (166.7 ps at `0
 distributor's applied width through the CRC generator into the replay engine's read planning.
 The timing note in `doc/` has every unit and which runs predate the last RTL changes.
 
-`make pnr-units` lays out the 8-lane configuration unit by unit, the packer and the unpacker by
-their sub-blocks, and prints one table from the check reports (`make pnr-table` prints it
-again). Each unit is routed and checked at the slow (WC) and fast (BC) corners. The rows below
-are the units that finished, each from the RTL of the commit named, and the timing note in
-`doc/` says how the units are cut and which were not laid out.
+`make pnr` lays out the 8-lane configuration unit by unit, because its top (339,575 cells) is
+far past the 40,000 cells up to which a block is laid out whole. The packer is laid out by its
+queues, crossbar and allocator, the unpacker by its route, assemblers and receive buffers, and
+every other unit whole, all from one configuration and one constraint file. It runs every entry
+of `PNR_UNITS` in `syn/synth.mk` one at a time (`PNR_JOBS`, because detailed routing of the
+largest units peaks at 13 to 15 GB), goes on past an entry that fails, and ends with one table of
+the check reports. It passes only when every entry is routed with no unrouted net, no router DRC
+violation, no constraint issue (an unclocked register, an unconstrained endpoint, a loop, or a
+data port without a minimum and a maximum delay of its own) and no negative setup or hold slack
+at the slow (WC) and fast (BC) corners. `make pnr PNR_TOP=<unit>` (with `PNR_INSTANCE`) lays out
+one entry, and `make pnr-table` prints the table again. The timing note in `doc/` says how the
+units are cut, which instances each entry stands for, and what lies outside every entry (a few
+gates and flops of the adapter, packer and unpacker levels, and the wires between units).
+
+The rows of commit `345f114` were laid out in our latest round, each with `make pnr
+PNR_TOP=<unit>` on the final RTL of the unit (later commits change only flow scripts, settings of
+other units and documents), and their reports were written again by the check of the final
+commit. The row of `agd_packer_queue` vc3 comes from `5078ac1`, which has the same RTL. The rows
+of older commits were not laid out again, for lack of time: their RTL, or the package it reads, has
+changed since, and they predate the constraint check. No unit has had an ECO or a metal patch.
 
 | unit | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | DRC violations | cells | area (µm²) | RTL commit |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `agd_reconfig` | 1376.7 / 1416.2 | 51.8 / 8.9 | 0 | 0 | 2,607 | 117.8 | `6fb5ff3` |
-| `agd_remote` | 1512.0 / 1794.3 | 11.8 / 28.5 | 0 | 0 | 4,377 | 251.0 | `c595b98` |
-| `agd_sideband` | 1215.9 / 1346.1 | 36.5 / 23.9 | 0 | 0 | 7,400 | 400.4 | `a8d68ad` |
-| `agd_link_mgr` | 605.3 / 1061.8 | 32.9 / 27.4 | 0 | 0 | 10,021 | 489.8 | `f7177ca` |
-| `agd_packer_queue` vc0 | 1205.0 / 1401.4 | 24.6 / 33.3 | 0 | 0 | 7,389 | 413.5 | `a7f762f` |
-| `agd_unpacker_asm` vc0 | 1663.3 / 1850.1 | 17.1 / 35.0 | 0 | 0 | 2,320 | 145.6 | `c595b98` |
-| `agd_unpacker_rxbuf` vc0 | 1341.9 / 1428.8 | 19.1 / 12.0 | 0 | 0 | 8,597 | 890.9 | `c595b98` |
-| `agd_unpacker_route` | 977.8 / 1336.6 | 33.5 / 26.3 | 0 | 0 | 32,152 | 1,886.0 | `a83a630` |
+| `agd_reconfig` | 1376.7 / 1416.2 | 51.8 / 8.8 | 0 | 0 | 2,607 | 117.8 | `345f114` |
+| `agd_remote` | 982.7 / 1247.9 | 43.0 / 17.7 | 0 | 0 | 4,431 | 231.6 | `345f114` |
+| `agd_sideband` | 1215.8 / 1346.1 | 36.5 / 23.8 | 0 | 0 | 7,400 | 400.4 | `345f114` |
+| `agd_link_mgr` | 605.3 / 1061.7 | 32.8 / 27.3 | 0 | 0 | 10,021 | 489.8 | `345f114` |
+| `agd_packer_queue` vc0 | 1205.0 / 1401.3 | 24.6 / 33.2 | 0 | 0 | 7,389 | 413.5 | `345f114` |
+| `agd_unpacker_asm` vc0 | 1588.5 / 1745.2 | 17.6 / 10.1 | 0 | 0 | 2,174 | 127.0 | `345f114` |
+| `agd_packer_xbar` | 728.4 / 1386.5 | 7.7 / 29.9 | 0 | 0 | 16,295 | 737.3 | `76efb1e` |
+| `agd_unpacker_asm` vc1 | 1062.0 / 1522.8 | 27.9 / 28.7 | 0 | 0 | 14,457 | 889.8 | `345f114` |
+| `agd_unpacker_asm` vc2 | 1233.0 / 1625.6 | 21.5 / 22.7 | 0 | 0 | 15,335 | 942.8 | `76efb1e` |
 | `agd_crc_gen` | 1246.5 / 1372.2 | 16.3 / 21.2 | 0 | 0 | 14,386 | 858.0 | `e6a0725` |
 | `agd_crc_chk` | 1373.9 / 1721.1 | 24.0 / 23.2 | 0 | 0 | 15,590 | 908.7 | `09bf656` |
-| `agd_credit` | 704.4 / 1410.4 | 16.1 / 16.0 | 0 | 0 | 18,286 | 901.2 | `76efb1e` |
-| `agd_packer_xbar` | 728.4 / 1386.5 | 7.7 / 29.9 | 0 | 0 | 16,295 | 737.3 | `76efb1e` |
+| `agd_unpacker_rxbuf` vc0 | 1323.9 / 1397.1 | 35.2 / 13.6 | 0 | 0 | 7,943 | 834.1 | `345f114` |
 | `agd_packer_alloc` | 49.5 / 803.8 | 30.1 / 35.1 | 0 | 0 | 20,415 | 972.1 | `75af8f1` |
-| `agd_unpacker_asm` vc1 | 1056.2 / 1551.3 | 23.5 / 22.2 | 0 | 0 | 14,961 | 935.9 | `09bf656` |
-| `agd_unpacker_asm` vc2 | 1233.0 / 1625.6 | 21.5 / 22.7 | 0 | 0 | 15,335 | 942.8 | `76efb1e` |
-| `agd_lane_dist` | 879.7 / 1217.3 | 13.5 / 15.5 | 0 | 0 | 24,741 | 1,435.1 | `e6a0725` |
 | `agd_str_port` | 1131.5 / 1333.5 | 32.1 / 45.1 | 0 | 0 | 35,015 | 1,641.8 | `d68130b` |
+| `agd_coh_port` | 1218.0 / 1324.3 | 27.7 / 31.0 | 0 | 0 | 61,582 | 2,403.3 | `7809db8` |
+| `agd_credit` | 704.4 / 1410.4 | 16.1 / 16.0 | 0 | 0 | 18,286 | 901.2 | `76efb1e` |
+| `agd_lane_dist` | 879.7 / 1217.3 | 13.5 / 15.5 | 0 | 0 | 24,741 | 1,435.1 | `e6a0725` |
+| `agd_unpacker_rxbuf` vc1 | 1202.1 / 1397.4 | 32.9 / 3.0 | 0 | 0 | 45,788 | 4,045.1 | `345f114` |
 | `agd_regs` | 975.9 / 1234.5 | 29.5 / 31.8 | 0 | 0 | 28,690 | 1,688.7 | `2fa2de4` |
 | `agd_status` | 997.2 / 1253.9 | 24.9 / 27.5 | 0 | 0 | 31,715 | 1,863.9 | `b297bb0` |
-| `agd_unpacker_rxbuf` vc1 | 1202.2 / 1397.4 | 32.9 / 3.0 | 0 | 0 | 45,788 | 4,045.1 | `4b9b434` |
-| `agd_coh_port` | 1218.0 / 1324.3 | 27.7 / 31.0 | 0 | 0 | 61,582 | 2,403.3 | `7809db8` |
+| `agd_unpacker_route` | 977.8 / 1336.6 | 33.5 / 26.3 | 0 | 0 | 32,152 | 1,886.0 | `a83a630` |
+| `agd_packer_queue` vc1 | 364.1 / 885.0 | 22.2 / 27.7 | 0 | 0 | 49,806 | 2,604.3 | `345f114` |
+| `agd_replay` | 220.0 / 1091.3 | 6.1 / 28.0 | 0 | 0 | 99,449 | 13,828.5 | `345f114` |
+| `agd_axi_mgr` | 800.7 / 1266.7 | 48.9 / 32.7 | 0 | 0 | 69,888 | 4,003.1 | `345f114` |
+| `agd_deskew` | 854.3 / 1535.7 | 23.0 / 30.4 | 0 | 0 | 107,816 | 5,448.2 | `345f114` |
+| `agd_packer_queue` vc3 | 1177.4 / 1396.5 | 25.8 / 33.2 | 0 | 0 | 7,293 | 410.2 | `5078ac1` |
 
-`agd_packer_alloc`, `agd_link_mgr`, `agd_regs`, `agd_sideband` and `agd_reconfig` were laid out
-again, and `agd_status` (the register file, remote access and the event logic above them) for the
-first time, on the final RTL of each, with the inputs launched for hold at the earliest sink of the
-unit's own tree at each corner (see the timing note), and none of them needed a hold buffer.
-Later commits change only the assertions of `agd_sideband`, which synthesis leaves out. No unit
-has had an ECO or a metal patch, so none is kept.
-`agd_packer_alloc` keeps 49.5 ps of setup at WC on its path from the `credit_avail` port to the
-`plan_ends` port, which sees both 500 ps port budgets. `agd_link_mgr` went from 1110.5 ps to
-605.3 ps at WC, because its lane counts are now held at 0 by a term decoded from the state
-registers, which drives every count flop. `agd_coh_port` was laid out with its clock pin placed
-alone (its first run kept 2 DRC violations next to the clock pin), and `agd_unpacker_rxbuf` vc1
-with hold repaired to a 10 ps margin (its first run missed hold at BC by 1.9 ps). Five entries of
-the unit list have no clean layout. `agd_replay` was routed to the end with no DRC violation and
-misses hold at WC by 4.8 ps, and it was not run again with the margin. `agd_deskew`,
-`agd_packer_queue` vc1, `agd_axi_mgr` and `agd_axi_sub` stopped earlier, with the old hold
-launch. The timing note gives how far each got and its best figure. The rows of `agd_lane_dist`,
-`agd_remote` and `agd_packer_xbar` predate the last RTL changes of those units. Eleven rows
-predate the I/O clocks, all but those of `agd_str_port`, `agd_packer_alloc`, `agd_reconfig`,
-`agd_sideband`, `agd_packer_queue` vc0, `agd_link_mgr`, `agd_regs`, `agd_status`,
-`agd_unpacker_rxbuf` vc1 and `agd_coh_port`.
+`make pnr` as a whole has not passed. `agd_axi_sub` was routed with every net routed and no
+negative slack but keeps 2 DRC violations next to its clock pin (see the known issues), the new
+entries `agd_packer_queue` vc2 and vc6 have no layout, and the twelve rows of older commits have
+not been laid out on the final RTL. `agd_replay`, `agd_axi_mgr`, `agd_deskew` and `agd_packer_queue` vc1, which had no clean
+layout before, now route clean with the inputs launched for hold at the earliest sink. The timing note gives the history of each.
 
 The payload figures vary with the seed (90.8% to 91.8% at 1e-7 over seeds 1 to 3). `make coverage`
 counts 99.7% of the line points and 99.2% of the branch points of the RTL over the passing
@@ -275,16 +280,17 @@ from `dv/mutants/draw.py --modules agd_status`, which found no control line in i
 
 ## Not yet built
 
-- A clean layout of five entries of the unit list. `agd_replay` was routed to the end and misses
-  hold at WC by 4.8 ps. `agd_deskew`, `agd_packer_queue` vc1, `agd_axi_mgr` and `agd_axi_sub`
-  were each started at least twice and stopped for memory, for time or for a placement failure.
-  The timing note gives how far each got. Eleven older rows have not been laid out again with
-  the I/O clocks.
+- A passing `make pnr`. `agd_packer_queue` vc2 and vc6 have not been laid out, and the twelve
+  entries whose rows come from older commits have not been laid out on the final RTL, because
+  only two of the largest detailed routings fit in 24 GB at a time. `agd_axi_sub` misses (see the
+  known issues).
 - Placed and routed timing of the whole top. The units are laid out one by one, and the default
   top is timed before placement only (`make synth-hier`).
 - `make synth SYN_CFG=small`, `make gate-x` and `make gate-link` on the final RTL. The small top
   was last synthesized, and passed `make gate-x`, at `d52988b`, before the fixes of design review
   47, 50, 53, 56 to 61 and 63, and `make gate-link` last passed on the netlist of `dc9ea48`.
+- `make synth` of the default top on the final RTL, and with its check of negative setup slack.
+  Our latest round left it out, because the layouts took the machine's memory.
 - `make synth-hier` on the final RTL. Its last full run is at `c5d67ab`, and a run at `d52988b`
   was stopped after two of its fifteen units, when memory ran short beside three layouts.
 
@@ -312,6 +318,15 @@ Eight are listed at present, none of them a lost, duplicated or reordered messag
   cycles, which the specification's timing requires. The far frame is the far MAP of the repair or
   the far RETRAIN sent when the reset end's lanes go dark, so its cost follows the 100-cycle channel
   delay of the benches.
+
+Layout misses, on which `make pnr` fails:
+
+- `agd_axi_sub` keeps 2 router DRC violations, M5 spacing between the clock net and the two
+  message pins next to its clock pin, at the bottom edge of a die with pins on every track. Its
+  best run routed every net with 659.4 / 1173.1 ps of setup and 11.7 / 19.2 ps of hold at WC / BC
+  (`make pnr PNR_TOP=agd_axi_sub` at `5078ac1`). Its clock pin is now placed alone in the middle
+  of the edge, which cleared the same fault in the coherence port, and it has not been laid out
+  since.
 
 Weaknesses known without a failing test:
 
