@@ -1738,8 +1738,8 @@ Rows of ``345f114`` come from our latest round. Each was laid out with
 constraints, hold launch and hold margin described above and pins on every
 track, and its report was written again by the check of the final commit,
 which moved no figure by more than the rounding of slack down to 0.1 ps. The
-row of ``agd_packer_queue`` (vc3) comes from ``5078ac1``, which has the same
-RTL. The runs shared one 8-core, 24 GB machine, several at a time, and a
+rows of ``agd_packer_queue`` (vc3 and vc6) come from ``5078ac1``, which has
+the same RTL. The runs shared one 8-core, 24 GB machine, several at a time, and a
 detailed routing was held back while memory was short, so no run times are
 given. Rows of older commits were not laid out again, for lack of time, and
 the RTL of each, or the package that it reads, has changed since. Of these,
@@ -1970,6 +1970,14 @@ checked for constraint issues.
      - 7,293
      - 410.2
      - ``5078ac1``
+   * - ``agd_packer_queue`` (vc6)
+     - 434.4 / 908.1
+     - 29.0 / 33.0
+     - 0
+     - 0
+     - 48,728
+     - 2,570.3
+     - ``5078ac1``
 
 The five entries that had no clean layout before this round were laid out
 again with the current hold launch:
@@ -2003,9 +2011,9 @@ again with the current hold launch:
   (``syn/clock_pin.tcl``), and it has not been laid out since, so it has no
   row and ``make pnr`` fails on it.
 
-``agd_packer_queue`` (vc2 and vc6) joined ``PNR_UNITS`` in this round and
-have not been laid out. Their detailed routing was held back for memory and
-then left for time. ``agd_unpacker_rxbuf`` (vc1) gave the same figures as its
+``agd_packer_queue`` (vc2, vc3 and vc6) joined ``PNR_UNITS`` in this round.
+vc3 and vc6 routed clean with no hold buffer. vc2 has not been laid out, as its
+detailed routing was held back for memory and then left for time. ``agd_unpacker_rxbuf`` (vc1) gave the same figures as its
 earlier run on the same RTL. ``agd_status`` contains ``agd_regs`` and
 ``agd_remote``, which have rows of their own, and its row covers the event
 logic above them.

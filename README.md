@@ -219,7 +219,7 @@ gates and flops of the adapter, packer and unpacker levels, and the wires betwee
 The rows of commit `345f114` were laid out in our latest round, each with `make pnr
 PNR_TOP=<unit>` on the final RTL of the unit (later commits change only flow scripts, settings of
 other units and documents), and their reports were written again by the check of the final
-commit. The row of `agd_packer_queue` vc3 comes from `5078ac1`, which has the same RTL. The rows
+commit. The rows of `agd_packer_queue` vc3 and vc6 come from `5078ac1`, which has the same RTL. The rows
 of older commits were not laid out again, for lack of time: their RTL, or the package it reads, has
 changed since, and they predate the constraint check. No unit has had an ECO or a metal patch.
 
@@ -251,10 +251,11 @@ changed since, and they predate the constraint check. No unit has had an ECO or 
 | `agd_axi_mgr` | 800.7 / 1266.7 | 48.9 / 32.7 | 0 | 0 | 69,888 | 4,003.1 | `345f114` |
 | `agd_deskew` | 854.3 / 1535.7 | 23.0 / 30.4 | 0 | 0 | 107,816 | 5,448.2 | `345f114` |
 | `agd_packer_queue` vc3 | 1177.4 / 1396.5 | 25.8 / 33.2 | 0 | 0 | 7,293 | 410.2 | `5078ac1` |
+| `agd_packer_queue` vc6 | 434.4 / 908.1 | 29.0 / 33.0 | 0 | 0 | 48,728 | 2,570.3 | `5078ac1` |
 
 `make pnr` as a whole has not passed. `agd_axi_sub` was routed with every net routed and no
 negative slack but keeps 2 DRC violations next to its clock pin (see the known issues), the new
-entries `agd_packer_queue` vc2 and vc6 have no layout, and the twelve rows of older commits have
+entry `agd_packer_queue` vc2 has no layout, and the twelve rows of older commits have
 not been laid out on the final RTL. `agd_replay`, `agd_axi_mgr`, `agd_deskew` and `agd_packer_queue` vc1, which had no clean
 layout before, now route clean with the inputs launched for hold at the earliest sink. The timing note gives the history of each.
 
@@ -280,7 +281,7 @@ from `dv/mutants/draw.py --modules agd_status`, which found no control line in i
 
 ## Not yet built
 
-- A passing `make pnr`. `agd_packer_queue` vc2 and vc6 have not been laid out, and the twelve
+- A passing `make pnr`. `agd_packer_queue` vc2 has not been laid out, and the twelve
   entries whose rows come from older commits have not been laid out on the final RTL, because
   only two of the largest detailed routings fit in 24 GB at a time. `agd_axi_sub` misses (see the
   known issues).
