@@ -90,11 +90,11 @@ started a make with a fixed job count per bench and concatenated the model into 
 units. Slow model files (constructors and coverage tables) are compiled at `-O0`, because the
 largest of them took more than 6 minutes at `-O1`. `make mutants` runs one mutant per core.
 
-A whole `.ci/run` in a fresh clone with an empty HOME took 2,344 s (39 minutes) at commit
-`d8d9d6d` on the 8-core machine with nothing else running, inside the 120 minutes allowed and
-above the half hour that we aim at. `make test` ran 778 tests (770 passed, and the 8 failures are
-the listed known issues), then
-coverage and the mutants, with the proofs beside the rest.
+A whole `.ci/run` in a fresh clone with an empty HOME took 2,345 s (39 minutes) at commit
+`404fa85` on the 8-core machine, with one layout running beside it, inside the 120 minutes
+allowed and above the half hour that we aim at. `make test` ran 778 tests (770 passed, and the 8
+failures are the listed known issues), then coverage and the mutants, with the proofs beside the
+rest.
 
 | path | contents |
 | --- | --- |
@@ -264,7 +264,7 @@ counts 99.7% of the line points and 99.2% of the branch points of the RTL over t
 tests (Verilator puts line points on procedural blocks only), and every one of the 72 cover
 points of the test plan is hit, so CI runs it with `COVERAGE_STRICT=1`. The two arcs from RESET
 to LINK_DOWN and the arc from ACTIVE to ALIGN at the transmitter were dropped as unreachable,
-and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks (last run at commit `d8d9d6d`), among
+and the coverage note gives the reasons. `make formal` passes its 31 SymbiYosys tasks (last run at commit `404fa85`), among
 them an unbounded proof that every beat leaving the replay buffer is the one written for its
 seq, across the seq wrap. The Murphi models pass `make model` (last run at `b297bb0`; the models read no RTL), the
 reconfiguration model in 26 s with the proposer's wait before CFG propose. The mutant table has
