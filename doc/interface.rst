@@ -729,11 +729,20 @@ Bring-up
    LINK_DOWN with cause 1.
 2. Both directions enter TRAIN and every enabled lane carries PRBS. The
    receiver waits until every candidate lane has locked (at least 16 clocks),
-   or for the PRBS test time (512 clocks by default, plus the sideband timeout
-   at bring-up), then counts PRBS errors per lane from 0 for the PRBS test
-   time. A lane is usable when its checker has locked, its error count is at
-   most the threshold, it is not disabled by software and it has not been
-   marked failed.
+   or for the PRBS test time (512 clocks by default), then counts PRBS errors
+   per lane from 0 for the PRBS test time. A lane is usable when its checker
+   has locked, its error count is at most the threshold, it is not disabled
+   by software and it has not been marked failed.
+
+   At bring-up the far transmitter can enter TRAIN up to a sideband exchange
+   later, so the wait is longer. It ends the PRBS test time after the first
+   clock, from clock 16 of TRAIN on, in which a candidate lane has locked,
+   and at the latest the PRBS test time plus the sideband timeout after TRAIN
+   was entered. Counting the clocks of the wait from 0, a lock first seen in
+   clock t (t at least 16) ends it in clock t plus the PRBS test time, unless
+   every candidate lane has locked before. The same long wait applies to
+   every TRAIN attempt after a failed one and to a receive direction leaving
+   LINK_DOWN.
 3. The receiving end computes its map and sends MAP. The width is the largest
    of x32, x16 and x8 that fits the usable lanes, the maximum width and the
    lane count, and the mask holds exactly the lowest W usable lanes. The epoch
@@ -898,9 +907,9 @@ cause 1 or 3 is left only by reset and CMD ``retrain`` has no effect on it.
 A LINK_DOWN of cause 2 is left by CMD ``retrain`` at the end whose receive
 direction is down:
 
-- The receive direction goes straight to TRAIN. It waits for lock as long as
-  at bring-up (the PRBS test time plus the sideband timeout) and again has 4
-  attempts before it returns to LINK_DOWN with cause 2.
+- The receive direction goes straight to TRAIN. It waits for lock as at
+  bring-up and again has 4 attempts before it returns to LINK_DOWN with
+  cause 2.
 - This counts as one retrain in ``retrain_count`` and raises the retrain
   event. No ``SbRetrain`` is sent and the transmit direction of the same end
   is not retrained.

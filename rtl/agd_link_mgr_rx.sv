@@ -43,7 +43,7 @@ module agd_link_mgr_rx
     output logic lanes_down  // pulse, too few usable lanes
 );
 
-  localparam int unsigned TimerBits = 17;
+  localparam int unsigned TimerBits = 18;  // a lock late in the long wait, plus the test time
   localparam int unsigned LockSettle = 16;  // clocks before an early end of the lock wait
   localparam int unsigned TrainAttempts = 4;
   localparam int unsigned OverflowLimit = 4;
@@ -61,6 +61,8 @@ module agd_link_mgr_rx
   logic [TimerBits-1:0] timer;
   logic [TimerBits-1:0] lock_limit;
   logic long_lock;
+  logic [TimerBits-1:0] lock_base;  // timer at the first lock of a long wait
+  logic first_lock;
   logic [$clog2(TrainAttempts)-1:0] attempts;
   logic [PhysLanes-1:0] usable;
   logic [IndexBits-1:0] scan_index;
@@ -97,9 +99,14 @@ module agd_link_mgr_rx
   agd_link_state_e state_next;
 
   // PRBS TEST
-  assign lock_limit = long_lock ? TimerBits'(sb_timeout) + TimerBits'(prbs_test_clocks) :
-                                  TimerBits'(prbs_test_clocks);
+  // The long wait of a bring-up covers a far transmitter that enters TRAIN later. Once one
+  // candidate lane has locked, that transmitter is sending PRBS on every lane, so a lane still
+  // unlocked then gets the PRBS test time of a retrain and no more.
+  assign lock_limit = (long_lock ? TimerBits'(sb_timeout) : lock_base) +
+                      TimerBits'(prbs_test_clocks);
   assign all_locked = (prbs_locked & candidates) == candidates && |candidates;
+  assign first_lock = phase == TrainLock && long_lock && timer >= TimerBits'(LockSettle) &&
+                      |(prbs_locked & candidates);
   assign lock_end = phase == TrainLock &&
                     ((all_locked && timer >= TimerBits'(LockSettle)) || timer >= lock_limit);
   assign test_end = phase == TrainTest && timer >= TimerBits'(prbs_test_clocks);
@@ -191,6 +198,7 @@ module agd_link_mgr_rx
       phase <= TrainLock;
       timer <= '0;
       long_lock <= 1'b0;
+      lock_base <= '0;
       attempts <= '0;
       usable <= '0;
       scan_index <= '0;
@@ -228,6 +236,9 @@ module agd_link_mgr_rx
             if (lock_end) begin
               phase <= TrainTest;
               timer <= '0;
+            end else if (first_lock) begin
+              long_lock <= 1'b0;
+              lock_base <= timer;
             end
           end
           TrainTest: begin
@@ -257,6 +268,7 @@ module agd_link_mgr_rx
               phase <= TrainLock;
               timer <= '0;
               long_lock <= 1'b1;
+              lock_base <= '0;
             end
           end
           default: phase <= TrainLock;
@@ -268,6 +280,7 @@ module agd_link_mgr_rx
         phase <= TrainLock;
         timer <= '0;
         long_lock <= rx_state inside {LinkParam, LinkDown};
+        lock_base <= '0;
         attempts <= '0;
       end
       if (rx_state == LinkDown && state_next == LinkTrain) begin
@@ -377,6 +390,10 @@ module agd_link_mgr_rx
       rx_map.width
   ));
   assert property (!(retrain_req && retrain_sw_req));
+
+  // A lock ends the long wait, and the wait then runs from that lock
+  assert property (first_lock && !lock_end |=> !long_lock && lock_base == $past(timer));
+  assert property (rx_state == LinkTrain && phase == TrainLock && !long_lock |-> lock_base <= timer);
 
   // A far request on the map being aligned on ends ALIGN at once
   assert property (rx_state == LinkAlign && far_retrain && !force_down && !link_reset |=>
