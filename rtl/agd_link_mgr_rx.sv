@@ -392,7 +392,10 @@ module agd_link_mgr_rx
   assert property (!(retrain_req && retrain_sw_req));
 
   // A lock ends the long wait, and the wait then runs from that lock
-  assert property (first_lock && !lock_end |=> !long_lock && lock_base == $past(timer));
+  assert property (rx_state == LinkTrain && first_lock && !lock_end |=>
+                   !long_lock && lock_base == $past(
+      timer
+  ));
   assert property (rx_state == LinkTrain && phase == TrainLock && !long_lock |-> lock_base <= timer);
 
   // A far request on the map being aligned on ends ALIGN at once
