@@ -876,9 +876,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-hier``
    * - ``agd_link_mgr``
      - default
-     - 871.3
-     - 9,093
-     - ``make synth-hier HIER_SYNTH=<units>`` (``c5d67ab``)
+     - 863.5
+     - 9,285
+     - ``make synth-unit UNIT=agd_link_mgr SYN_CORES=2`` (``4ecc4ac``)
    * - ``agd_sideband``
      - default
      - 1185.3
@@ -951,9 +951,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-units SYN_CFG=small``
    * - ``agd_link_mgr``
      - small
-     - 1167.1
-     - 3,670
-     - ``make synth-unit UNIT=agd_link_mgr SYN_CFG=small`` (``043cabe``)
+     - 815.4
+     - 3,799
+     - ``make synth-unit UNIT=agd_link_mgr SYN_CFG=small SYN_CORES=2`` (``4ecc4ac``)
    * - ``agd_sideband``
      - small
      - 1185.3
@@ -1787,13 +1787,13 @@ checked for constraint issues.
      - 400.4
      - ``345f114``
    * - ``agd_link_mgr``
-     - 605.3 / 1061.7
-     - 32.8 / 27.3
+     - 575.9 / 1057.0
+     - 27.5 / 29.8
      - 0
      - 0
-     - 10,021
-     - 489.8
-     - ``345f114``
+     - 10,126
+     - 502.7
+     - ``4ecc4ac``
    * - ``agd_packer_queue`` (vc0)
      - 1205.0 / 1401.3
      - 24.6 / 33.2
