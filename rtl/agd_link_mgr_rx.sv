@@ -43,7 +43,7 @@ module agd_link_mgr_rx
     output logic lanes_down  // pulse, too few usable lanes
 );
 
-  localparam int unsigned TimerBits = 18;  // a lock late in the long wait, plus the test time
+  localparam int unsigned TimerBits = 17;
   localparam int unsigned LockSettle = 16;  // clocks before an early end of the lock wait
   localparam int unsigned TrainAttempts = 4;
   localparam int unsigned OverflowLimit = 4;
@@ -61,7 +61,9 @@ module agd_link_mgr_rx
   logic [TimerBits-1:0] timer;
   logic [TimerBits-1:0] lock_limit;
   logic long_lock;
+  logic lock_seen;
   logic [TimerBits-1:0] lock_base;  // timer at the first lock of a long wait
+  logic [TimerBits-1:0] since_lock;
   logic first_lock;
   logic [$clog2(TrainAttempts)-1:0] attempts;
   logic [PhysLanes-1:0] usable;
@@ -101,14 +103,15 @@ module agd_link_mgr_rx
   // PRBS TEST
   // The long wait of a bring-up covers a far transmitter that enters TRAIN later. Once one
   // candidate lane has locked, that transmitter is sending PRBS on every lane, so a lane still
-  // unlocked then gets the PRBS test time of a retrain and no more.
-  assign lock_limit = (long_lock ? TimerBits'(sb_timeout) : lock_base) +
-                      TimerBits'(prbs_test_clocks);
+  // unlocked then gets the PRBS test time of a retrain and no more, within the same limit.
+  assign lock_limit = (long_lock ? TimerBits'(sb_timeout) : '0) + TimerBits'(prbs_test_clocks);
+  assign since_lock = timer - lock_base;
   assign all_locked = (prbs_locked & candidates) == candidates && |candidates;
-  assign first_lock = phase == TrainLock && long_lock && timer >= TimerBits'(LockSettle) &&
-                      |(prbs_locked & candidates);
+  assign first_lock = phase == TrainLock && long_lock && !lock_seen &&
+                      timer >= TimerBits'(LockSettle) && |(prbs_locked & candidates);
   assign lock_end = phase == TrainLock &&
-                    ((all_locked && timer >= TimerBits'(LockSettle)) || timer >= lock_limit);
+                    ((all_locked && timer >= TimerBits'(LockSettle)) || timer >= lock_limit ||
+                     (lock_seen && since_lock >= TimerBits'(prbs_test_clocks)));
   assign test_end = phase == TrainTest && timer >= TimerBits'(prbs_test_clocks);
   assign scan_end = phase == TrainScan && scan_index == IndexBits'(PhysLanes - 1);
 
@@ -198,6 +201,7 @@ module agd_link_mgr_rx
       phase <= TrainLock;
       timer <= '0;
       long_lock <= 1'b0;
+      lock_seen <= 1'b0;
       lock_base <= '0;
       attempts <= '0;
       usable <= '0;
@@ -237,7 +241,7 @@ module agd_link_mgr_rx
               phase <= TrainTest;
               timer <= '0;
             end else if (first_lock) begin
-              long_lock <= 1'b0;
+              lock_seen <= 1'b1;
               lock_base <= timer;
             end
           end
@@ -268,7 +272,7 @@ module agd_link_mgr_rx
               phase <= TrainLock;
               timer <= '0;
               long_lock <= 1'b1;
-              lock_base <= '0;
+              lock_seen <= 1'b0;
             end
           end
           default: phase <= TrainLock;
@@ -280,7 +284,7 @@ module agd_link_mgr_rx
         phase <= TrainLock;
         timer <= '0;
         long_lock <= rx_state inside {LinkParam, LinkDown};
-        lock_base <= '0;
+        lock_seen <= 1'b0;
         attempts <= '0;
       end
       if (rx_state == LinkDown && state_next == LinkTrain) begin
@@ -391,12 +395,13 @@ module agd_link_mgr_rx
   ));
   assert property (!(retrain_req && retrain_sw_req));
 
-  // A lock ends the long wait, and the wait then runs from that lock
+  // The first lock of a long wait is kept
   assert property (rx_state == LinkTrain && first_lock && !lock_end |=>
-                   !long_lock && lock_base == $past(
+                   lock_seen && lock_base == $past(
       timer
   ));
-  assert property (rx_state == LinkTrain && phase == TrainLock && !long_lock |-> lock_base <= timer);
+  assert property (rx_state == LinkTrain && phase == TrainLock && lock_seen |-> lock_base <= timer);
+  assert property (lock_seen |-> long_lock);
 
   // A far request on the map being aligned on ends ALIGN at once
   assert property (rx_state == LinkAlign && far_retrain && !force_down && !link_reset |=>
