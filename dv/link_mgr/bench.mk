@@ -7,7 +7,9 @@ LINK_MGR_TESTS := bringup bringup_skewed spare degrade_cut degrade_max_width lan
   retrain_crc retrain_replay retrain_both_ends retrain_same_direction sw_retrain sw_retrain_rx_align sw_retrain_tx_align \
   sw_retrain_tx_train sw_retrain_far_align sw_retrain_cross_lost lane_fail overflow_fail \
   crc_marker_req cut_active misaligned stale_status far_reset_map far_reset_retrain far_reset_map_queued \
-  hello_twice reset_maps prbs_count_active down_each down_both
+  hello_twice reset_maps prbs_count_active down_each down_both \
+  lock_wait_first_lock lock_wait_early_lock lock_wait_no_lock lock_wait_retry lock_wait_link_down \
+  lock_wait_retrain
 TESTS += $(foreach test,$(LINK_MGR_TESTS),link_mgr:$(test):1)
 TESTS += $(foreach test,bringup spare reset_random retrain_both_ends,link_mgr:$(test):2)
 

@@ -7,6 +7,7 @@
 #include <cstring>
 #include <deque>
 #include <functional>
+#include <limits>
 #include <random>
 #include <string>
 #include <type_traits>
@@ -33,6 +34,8 @@ constexpr int kLockWords = 8;
 constexpr int kAlignDelay = 48;
 constexpr int kMarkerPeriod = 32;
 constexpr int kBringUpLimit = 30000;
+constexpr int kPrbsTestClocks = 512;
+constexpr int kSbTimeout = 1600;
 
 enum LinkState { kReset = 0, kParam, kTrain, kAlign, kActive, kRetrain, kDown };
 enum TxMode { kTxOff = 0, kTxPrbs, kTxAlign, kTxActive };
@@ -219,6 +222,8 @@ struct Inject {
   uint64_t prbs_err = 0;
   bool stale_status = false;
   int stale_epoch = 0;
+  bool force_lock = false;  // lock_lanes and prbs_err replace the lane model
+  uint64_t lock_lanes = 0;
 };
 
 struct Counters {
@@ -253,6 +258,7 @@ int g_max_width[2] = {kWidth32, kWidth32};
 std::vector<SbEvent> g_handed[2];    // messages the link manager handed to its sideband
 std::vector<SbEvent> g_received[2];  // messages the sideband passed up, kept across resets
 uint64_t g_failed_expected[2] = {};  // receive lanes the test expects marked failed
+uint64_t g_test_fail_expected[2] = {};  // receive lanes the test expects to fail their PRBS test
 std::vector<DownEvent> g_down_events[2];
 
 uint64_t Rand(uint64_t n) { return n ? g_rng() % n : 0; }
@@ -431,6 +437,10 @@ void StepChannel(int from) {
   if (g_inject[to].hold_flits || g_inject[to].crc_error) flit = false;
 
   Inject& inj = g_inject[to];
+  if (inj.force_lock) {
+    locked = inj.lock_lanes;
+    prbs_err = 0;
+  }
   Set(g_top->prbs_locked, kMaxLanes * to, kMaxLanes, locked);
   if (rx_live) prbs_err |= inj.prbs_err;
   Set(g_top->lane_prbs_err, kMaxLanes * to, kMaxLanes, prbs_err);
@@ -516,9 +526,77 @@ void PushSnapshot(int from) {
   ch.line.push_back(now);
 }
 
+// LANE DRIVE
+// A test can drive the lock and PRBS error inputs of end 1's receiver itself, with lock spans given
+// in cycles. The expected PRBS test runs test_clocks from test_start and is probed with errors. The
+// guard lane errs in every clock of TRAIN outside the test while it is locked, and it passes only
+// if none of those errors is counted. The counted lane errs in the first and the last clock of the
+// test and must fail.
+constexpr uint64_t kNone = ~0ULL;
+constexpr uint64_t kCutLane = 1ULL << 2;
+constexpr uint64_t kGuardLane = 1ULL << 5;
+constexpr uint64_t kCountedLane = kNumLanes > 8 ? 1ULL << 9 : 0;  // the small build has no lane to lose
+
+struct LaneDrive {
+  bool on = false;
+  int last_state = -1;
+  std::function<void(uint64_t)> on_train;  // once, in the first clock of the next TRAIN
+  std::vector<std::pair<uint64_t, uint64_t>> locked[kMaxLanes];  // [from, until)
+  uint64_t test_start = kNone;
+  uint64_t test_clocks = 0;
+  uint64_t guard_from = 0;
+  uint64_t errors_at = kNone;
+  uint64_t error_lanes = 0;
+  uint64_t entry = kNone;  // first clock of the TRAIN under test
+  uint64_t leave = kNone;  // first clock after it
+};
+
+LaneDrive g_drive;
+
+void LockFrom(int lane, uint64_t from, uint64_t until = kNone) { g_drive.locked[lane].push_back({from, until}); }
+
+// Runs in every cycle on the outputs of that cycle, ahead of the lane model
+void DriveLanes() {
+  LaneDrive& d = g_drive;
+  if (!d.on) return;
+  const int state = g_out[1].rx_state;
+  if (state == kTrain && d.last_state != kTrain && d.on_train) {
+    std::function<void(uint64_t)> setup = std::move(d.on_train);
+    d.on_train = nullptr;
+    d.entry = g_cycle;
+    setup(g_cycle);
+  }
+  d.last_state = state;
+  Inject& inj = g_inject[1];
+
+  // The receiver left the TRAIN under test: hand the lanes back to the model
+  if (d.entry != kNone && d.test_start != kNone && state != kTrain) {
+    d.leave = g_cycle;
+    d.on = false;
+    inj.force_lock = false;
+    Set(g_top->lane_err_threshold, 16, 16, 64);
+    return;
+  }
+
+  uint64_t locked = 0;
+  for (int p = 0; p < kPhysLanes; ++p)
+    for (const auto& span : d.locked[p])
+      if (g_cycle >= span.first && g_cycle < span.second) locked |= 1ULL << p;
+  inj.force_lock = true;
+  inj.lock_lanes = locked;
+  if (g_cycle == d.errors_at) inj.prbs_err |= d.error_lanes & locked;
+  if (d.test_start == kNone) return;
+
+  const uint64_t test_end = d.test_start + d.test_clocks;
+  const bool in_test = g_cycle >= d.test_start && g_cycle < test_end;
+  if (state == kTrain && !in_test && g_cycle >= d.guard_from) inj.prbs_err |= kGuardLane & locked;
+  if (g_cycle == d.test_start || g_cycle == test_end - 1) inj.prbs_err |= kCountedLane & locked;
+}
+
 // Outputs are sampled just before the rising edge, where the next stage samples them.
 void Cycle() {
   ReadOutputs();
+  DriveLanes();
   for (int e = 0; e < 2; ++e) StepChannel(e);
   for (int e = 0; e < 2; ++e) {
     Set(g_top->lane_disable, kMaxLanes * e, kMaxLanes, g_disable[e]);
@@ -562,7 +640,8 @@ Map ExpectedMap(int from) {
   for (int p = 0; p < kPhysLanes; ++p) {
     uint64_t bit = 1ULL << p;
     bool ok = !(g_ch[from].cut & bit) && !(g_disable[from] & bit) && !(g_disable[to] & bit) &&
-              g_ch[from].noise[p] < 0.01 && !(g_failed_expected[to] & bit);
+              g_ch[from].noise[p] < 0.01 && !(g_failed_expected[to] & bit) &&
+              !(g_test_fail_expected[to] & bit);
     if (ok) {
       usable |= bit;
       ++count;
@@ -627,12 +706,14 @@ void StartTest(const std::string& name, uint64_t seed) {
     g_train_run[e] = 0;
     g_max_width[e] = kNumLanes >= 32 ? kWidth32 : kWidth8;
     g_failed_expected[e] = 0;
+    g_test_fail_expected[e] = 0;
     g_down_events[e].clear();
     Set(g_top->lane_err_threshold, 16 * e, 16, 64);
-    Set(g_top->prbs_test_clocks, 16 * e, 16, 512);
-    Set(g_top->sb_timeout, 16 * e, 16, 1600);
+    Set(g_top->prbs_test_clocks, 16 * e, 16, kPrbsTestClocks);
+    Set(g_top->sb_timeout, 16 * e, 16, kSbTimeout);
     Set(g_top->die_id, 4 * e, 4, static_cast<uint64_t>(e + 1));
   }
+  g_drive = LaneDrive();
   g_top->corrupt_param = 0;
   g_top->clear_failed = 0;
   g_top->reg_valid = 0;
@@ -1958,6 +2039,281 @@ void TestDownBoth(uint64_t seed) {
   EndTest();
 }
 
+// LOCK WAIT
+// Lock times of the lanes into end 1, in clocks of TRAIN counted from 0. A lane at kAtEntry is
+// locked before TRAIN starts.
+constexpr int kAtEntry = -1;
+constexpr int kNever = std::numeric_limits<int>::max();
+using LockPlan = std::vector<int>;
+
+// The lead lane, picked at random, locks in clock `lead`, the others in `rest` to `rest + spread`
+LockPlan MakePlan(int lead, int rest, int spread, uint64_t never) {
+  LockPlan plan(kPhysLanes, kNever);
+  std::vector<int> lanes;
+  for (int p = 0; p < kPhysLanes; ++p)
+    if (!(never >> p & 1)) lanes.push_back(p);
+  const int first = lanes[Rand(lanes.size())];
+  for (int p : lanes) plan[p] = p == first ? lead : rest < 0 ? rest : rest + static_cast<int>(Rand(spread + 1));
+  return plan;
+}
+
+// Clock in which the wait ends, counted from the first clock of TRAIN, for lanes that stay locked
+// once locked. Every lane is a candidate.
+int WaitEnd(const LockPlan& plan, bool long_wait, int prbs_clocks, int sb_timeout) {
+  int first = kNever;
+  int all = 0;
+  for (int lock : plan) {
+    first = std::min(first, std::max(lock, 0));
+    all = std::max(all, std::max(lock, 0));
+  }
+  int end = long_wait ? prbs_clocks + sb_timeout : prbs_clocks;
+  if (all != kNever) end = std::min(end, std::max(16, all));
+  if (long_wait && first != kNever) end = std::min(end, std::max(16, first) + prbs_clocks);
+  return end;
+}
+
+// Drives the lanes by `plan` from the next TRAIN of end 1's receiver, whose wait ends in clock
+// `wait_end`. That clock is the last of the wait, and the test counts the next PRBS test time.
+void StartDrive(const LockPlan& plan, int wait_end, int prbs_clocks) {
+  g_drive = LaneDrive();
+  g_drive.on = true;
+  g_drive.test_clocks = prbs_clocks;
+  for (int p = 0; p < kPhysLanes; ++p)
+    if (plan[p] == kAtEntry) LockFrom(p, 0);
+  g_drive.on_train = [plan, wait_end](uint64_t entry) {
+    for (int p = 0; p < kPhysLanes; ++p)
+      if (plan[p] >= 0 && plan[p] != kNever) LockFrom(p, entry + plan[p]);
+    g_drive.test_start = entry + wait_end + 1;
+  };
+}
+
+long long SinceEntry(uint64_t cycle) {
+  return cycle == kNone || g_drive.entry == kNone ? -1 : static_cast<long long>(cycle - g_drive.entry);
+}
+
+// The receiver trains until its test has ended, and the probe lanes pass and fail as that test
+// decides
+void CheckTestWindow(const char* when) {
+  const LaneDrive& d = g_drive;
+  std::printf("  %s: TRAIN from cycle %lld, test expected in clocks %lld to %lld, left TRAIN in clock %lld\n", when,
+              d.entry == kNone ? -1LL : static_cast<long long>(d.entry), SinceEntry(d.test_start),
+              SinceEntry(d.test_start) + static_cast<long long>(d.test_clocks) - 1, SinceEntry(d.leave));
+  CHECK(d.entry != kNone && d.test_start != kNone, "%s: end 1 receiver never in the TRAIN under test", when);
+  if (d.entry == kNone || d.test_start == kNone) return;
+  CHECK(d.leave != kNone && d.leave >= d.test_start + d.test_clocks,
+        "%s: end 1 receiver left TRAIN in clock %lld, before its test ends in clock %lld", when, SinceEntry(d.leave),
+        SinceEntry(d.test_start + d.test_clocks - 1));
+  const Map& map = g_out[1].rx_map;
+  CHECK(map.mask & kGuardLane, "%s: guard lane left out of map %llx, so an error outside clocks %lld to %lld counted",
+        when, static_cast<unsigned long long>(map.mask), SinceEntry(d.test_start),
+        SinceEntry(d.test_start + d.test_clocks - 1));
+  CHECK(!(map.mask & kCountedLane), "%s: counted lane in map %llx, so clock %lld or %lld was not counted", when,
+        static_cast<unsigned long long>(map.mask), SinceEntry(d.test_start),
+        SinceEntry(d.test_start + d.test_clocks - 1));
+}
+
+void SetTimes(int prbs_clocks, int sb_timeout) {
+  for (int e = 0; e < 2; ++e) {
+    Set(g_top->prbs_test_clocks, 16 * e, 16, static_cast<uint64_t>(prbs_clocks));
+    Set(g_top->sb_timeout, 16 * e, 16, static_cast<uint64_t>(sb_timeout));
+  }
+}
+
+// A threshold of 0 fails a lane on one counted error. It holds at end 1 until the drive ends.
+void ProbeLanes(bool cut) {
+  Set(g_top->lane_err_threshold, 16, 16, 0);
+  g_ch[0].cut = cut ? kCutLane : 0;
+  g_test_fail_expected[1] = kCountedLane;
+}
+
+struct BringUpCase {
+  const char* label;
+  int lead;    // clock in which the first lane locks
+  int rest;    // the other lanes lock from this clock
+  int spread;  // up to this many clocks later
+  bool cut;    // the cut lane never locks
+  int prbs_clocks;
+  int sb_timeout;
+};
+
+void RunBringUpCase(const std::string& name, uint64_t seed, const BringUpCase& c) {
+  StartTest(name + " " + c.label, seed);
+  SetTimes(c.prbs_clocks, c.sb_timeout);
+  ProbeLanes(c.cut);
+  const LockPlan plan = MakePlan(c.lead, c.rest, c.spread, c.cut ? kCutLane : 0);
+  StartDrive(plan, WaitEnd(plan, true, c.prbs_clocks, c.sb_timeout), c.prbs_clocks);
+  Release(0);
+  Release(1);
+  BringUp();
+  CheckTestWindow("bring-up");
+  CheckMaps("bring-up");
+  CHECK(g_out[1].rx_map.epoch == 1, "end 1 epoch %d after bring-up", g_out[1].rx_map.epoch);
+  EndTest();
+}
+
+// The far transmitter starts late at bring-up and the cut lane never locks, so the first lock
+// ends the wait
+void TestLockWaitFirstLock(uint64_t seed) {
+  const BringUpCase cases[] = {
+      {"t=16", 16, 17, 40, true, kPrbsTestClocks, kSbTimeout},
+      {"t=17", 17, 18, 40, true, kPrbsTestClocks, kSbTimeout},
+      {"t=300", 300, 301, 40, true, kPrbsTestClocks, kSbTimeout},
+      {"t=1500", 1500, 1501, 40, true, kPrbsTestClocks, kSbTimeout},
+      {"t=1599", 1599, 1600, 40, true, kPrbsTestClocks, kSbTimeout},
+      {"t=1601", 1601, 1602, 40, true, kPrbsTestClocks, kSbTimeout},
+      {"t=2000", 2000, 2001, 40, true, kPrbsTestClocks, kSbTimeout},
+      {"t=700 prbs=256 timeout=1300", 700, 701, 40, true, 256, 1300},
+      {"t=300/all", 300, 301, 40, false, kPrbsTestClocks, kSbTimeout},
+  };
+  for (const BringUpCase& c : cases) RunBringUpCase("lock_wait_first_lock", seed++, c);
+}
+
+// A lane locked before clock 16 counts as a lock in clock 16
+void TestLockWaitEarlyLock(uint64_t seed) {
+  const BringUpCase cases[] = {
+      {"at entry", kAtEntry, kAtEntry, 0, true, kPrbsTestClocks, kSbTimeout},
+      {"t=5", 5, 200, 40, true, kPrbsTestClocks, kSbTimeout},
+  };
+  for (const BringUpCase& c : cases) RunBringUpCase("lock_wait_early_lock", seed++, c);
+}
+
+// No lane into end 1 ever locks. Every one of the 4 attempts waits to the limit and then tests.
+// The time an attempt takes to decide is not specified, so 64 clocks are allowed for it.
+void TestLockWaitNoLock(uint64_t seed) {
+  StartTest("lock_wait_no_lock", seed);
+  constexpr int kAttempts = 4;
+  constexpr int kDecideClocks = 64;
+  StartDrive(LockPlan(kPhysLanes, kNever), 0, kPrbsTestClocks);
+  g_drive.on_train = [](uint64_t) {};  // only notes the entry
+  Release(0);
+  Release(1);
+  const bool down = RunUntil([] { return g_out[1].rx_state == kDown; }, 4 * kBringUpLimit);
+  const long long took = SinceEntry(g_cycle - 1);
+  const long long attempt = 2 * kPrbsTestClocks + kSbTimeout + 1;
+  Run(100);
+  std::printf("  TRAIN from cycle %lld, LINK_DOWN in clock %lld of it\n", static_cast<long long>(g_drive.entry), took);
+  CHECK(down && g_out[1].down_cause == 2 && g_out[1].link_down, "end 1 receiver %s, cause %d",
+        StateName(g_out[1].rx_state), g_out[1].down_cause);
+  CHECK(took >= kAttempts * attempt && took <= kAttempts * (attempt + kDecideClocks),
+        "end 1 receiver down in clock %lld of TRAIN, expected %lld to %lld", took, kAttempts * attempt,
+        kAttempts * (attempt + kDecideClocks));
+  CHECK(CountHanded(1, kSbMap, 0) == 0, "end 1 sent %d MAPs", CountHanded(1, kSbMap, 0));
+  CHECK(!g_out[0].link_up && !g_out[1].link_up, "link up without a lane");
+  CHECK(g_out[0].tx_state == kTrain, "end 0 transmitter in %s", StateName(g_out[0].tx_state));
+  EndTest();
+}
+
+// The first attempt of a bring-up fails on errors in its test and every lane loses its lock. In
+// the second attempt the lanes lock 300 clocks after the first test ended. That is at least 16
+// clocks into the attempt as long as it starts within 284 clocks, so its wait ends one PRBS test
+// time after the lock.
+void TestLockWaitRetry(uint64_t seed) {
+  StartTest("lock_wait_retry", seed);
+  constexpr int kRelock = 300;
+  ProbeLanes(true);
+  const LockPlan first = MakePlan(300, 301, 40, kCutLane);
+  const int first_test = WaitEnd(first, true, kPrbsTestClocks, kSbTimeout) + 1;
+  const int relock = first_test + kPrbsTestClocks + kRelock;
+  const LockPlan second = MakePlan(relock, relock + 1, 40, kCutLane);
+  StartDrive(LockPlan(kPhysLanes, kNever), 0, kPrbsTestClocks);
+  g_drive.on_train = [first, second, first_test, relock](uint64_t entry) {
+    for (int p = 0; p < kPhysLanes; ++p) {
+      if (first[p] == kNever) continue;
+      LockFrom(p, entry + first[p], entry + first_test + 100);
+      LockFrom(p, entry + second[p]);
+    }
+
+    // Every lane errs in the first test
+    g_drive.errors_at = entry + first_test + 50;
+    g_drive.error_lanes = Mask(kPhysLanes);
+
+    // Probes of the second
+    g_drive.guard_from = entry + relock;
+    g_drive.test_start = entry + relock + kPrbsTestClocks + 1;
+  };
+  Release(0);
+  Release(1);
+  BringUp();
+  CheckTestWindow("second attempt");
+  CheckMaps("bring-up");
+  CHECK(CountHanded(1, kSbMap, 0) == 1, "end 1 sent %d MAPs", CountHanded(1, kSbMap, 0));
+  EndTest();
+}
+
+// End 1's receive direction goes down with no lane locked and comes back on CMD retrain
+void TestLockWaitLinkDown(uint64_t seed) {
+  StartTest("lock_wait_link_down", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  CheckMaps("bring-up");
+  const int epoch = g_out[1].rx_map.epoch;
+  StartDrive(LockPlan(kPhysLanes, kNever), 0, kPrbsTestClocks);
+  g_drive.on_train = nullptr;  // no TRAIN under test yet
+  g_inject[1].retrain = true;
+  g_inject[1].cause = kCauseCrc;
+  const bool down = RunUntil([] { return g_out[1].rx_state == kDown; }, 4 * kBringUpLimit);
+  Run(200);
+  CHECK(down && g_out[1].down_cause == 2, "end 1 receiver %s, cause %d", StateName(g_out[1].rx_state),
+        g_out[1].down_cause);
+
+  // Lanes lock from clock 400 of the TRAIN the command starts, and the cut lane never
+  ProbeLanes(true);
+  const LockPlan plan = MakePlan(400, 401, 40, kCutLane);
+  StartDrive(plan, WaitEnd(plan, true, kPrbsTestClocks, kSbTimeout), kPrbsTestClocks);
+  Set(g_top->sw_retrain, 1, 1, 1);
+  Set(g_top->clear_failed, 1, 1, 1);
+  const bool settled = RunUntil(Settled, kBringUpLimit);
+  Run(3000);
+  CHECK(settled, "link not settled after CMD retrain: end 1 rx %s, end 0 tx %s", StateName(g_out[1].rx_state),
+        StateName(g_out[0].tx_state));
+  CheckTestWindow("out of LINK_DOWN");
+  CheckMaps("out of LINK_DOWN");
+  CHECK(g_out[1].down_cause == 0 && !g_out[1].link_down, "end 1 cause %d", g_out[1].down_cause);
+  CHECK(g_out[1].rx_map.epoch == ((epoch + 1) & 0xF), "end 1 receive epoch %d after %d", g_out[1].rx_map.epoch,
+        epoch);
+  EndTest();
+}
+
+// CRC retrains of end 1's receive direction keep the plain wait whatever the lanes do
+void TestLockWaitRetrain(uint64_t seed) {
+  StartTest("lock_wait_retrain", seed);
+  Release(0);
+  Release(1);
+  BringUp();
+  CheckMaps("bring-up");
+  struct RetrainCase {
+    const char* label;
+    int lead;
+    int rest;
+    int spread;
+    bool cut;
+  };
+  const RetrainCase cases[] = {
+      {"locked at entry, lane cut", kAtEntry, kAtEntry, 0, true},
+      {"t=300, lane cut", 300, 301, 40, true},
+      {"all locked by t=240", 200, 201, 40, false},
+      {"all locked at entry", kAtEntry, kAtEntry, 0, false},
+  };
+  for (const RetrainCase& c : cases) {
+    const int epoch = g_out[1].rx_map.epoch;
+    ProbeLanes(c.cut);
+    const LockPlan plan = MakePlan(c.lead, c.rest, c.spread, c.cut ? kCutLane : 0);
+    StartDrive(plan, WaitEnd(plan, false, kPrbsTestClocks, kSbTimeout), kPrbsTestClocks);
+    g_inject[1].retrain = true;
+    g_inject[1].cause = kCauseCrc;
+    Run(5);
+    const bool settled = RunUntil(Settled, kBringUpLimit);
+    Run(3000);
+    CHECK(settled, "%s: link not settled", c.label);
+    CheckTestWindow(c.label);
+    CheckMaps(c.label);
+    CHECK(g_out[1].rx_map.epoch == ((epoch + 1) & 0xF), "%s: end 1 receive epoch %d after %d", c.label,
+          g_out[1].rx_map.epoch, epoch);
+  }
+  EndTest();
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::randReset(2);
@@ -2013,6 +2369,12 @@ int main(int argc, char** argv) {
       {"far_reset_map_queued", [](uint64_t s) { TestFarResetOutstanding(s, kMapQueued); }},
       {"hello_twice", TestHelloTwice},
       {"reset_maps", TestResetMaps},
+      {"lock_wait_first_lock", TestLockWaitFirstLock},
+      {"lock_wait_early_lock", TestLockWaitEarlyLock},
+      {"lock_wait_no_lock", TestLockWaitNoLock},
+      {"lock_wait_retry", TestLockWaitRetry},
+      {"lock_wait_link_down", TestLockWaitLinkDown},
+      {"lock_wait_retrain", TestLockWaitRetrain},
   };
   int run = 0;
   for (const Entry& test : tests) {
