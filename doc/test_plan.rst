@@ -2614,7 +2614,7 @@ small builds of their benches.
      - ``agd_link_mgr`` with ``agd_sideband``, two ends
      - a model of the distributor, lanes and deskew of each direction, the map rule of the
        specification and invariants that join both ends
-     - 40 tests (1), and ``bringup``, ``spare``, ``reset_random``, ``retrain_both_ends`` (2,
+     - 46 tests (1), and ``bringup``, ``spare``, ``reset_random``, ``retrain_both_ends`` (2,
        default build only)
    * - ``regs``
      - ``agd_regs`` and its counter and log modules
@@ -2685,6 +2685,72 @@ s + n - 2, so on an idle sideband its start bit would be on ``sb_tx`` in s + n.
        s + 592 starts as due, also after a bad HELLO, so the one due in s + 40 goes out in s + 40 and
        the ACK of the HELLO in s + 640; with ``just_reset`` clear the message due in s + 40 or s + 79
        starts then; the copy due in s + 300 starts in s + 302 and the ACK of the HELLO in s + 902)
+
+The link manager bench checks the lock wait of TRAIN with six directed tests,
+each in both builds. Each test drives the lock and PRBS error inputs of end 1's
+receiver in place of the lane model. Clock 0 is the first clock in which
+``rx_state`` shows TRAIN. The wait ends in clock W, and the PRBS test counts
+the P clocks from W + 1 on, where P is the PRBS test time (512) and T the
+sideband timeout (1,600) unless the table gives others. The Interface
+specification (Link states, Bring-up) does not say whether the clock in which
+the wait ends is itself counted. We take it as the last clock of the wait,
+because the plain waits of 16 clocks and of the PRBS test time count from
+clocks 17 and P + 1 on the RTL both before and after the first-lock rule.
+
+The test window is probed with the lane error threshold at 0. A guard lane errs
+in every clock of TRAIN outside the window while it is locked and must stay
+usable. In the default build a second lane errs in the first and the last clock
+of the window and must fail. The map must follow the map rule with both
+outcomes, and the receiver must stay in TRAIN until the window has ended. Lane
+2 is the cut lane, which never locks. Where other lanes lock after a first one,
+they do so within 41 clocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 18 18
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+     - Status
+   * - ``lock_wait_first_lock``
+     - bring-up with lane 2 cut and the first lock in clock t, for t = 16, 17, 300, 1,500, 1,599,
+       1,601 and 2,000, and for t = 700 with P = 256 and T = 1,300. W is the smaller of t + P and
+       P + T. One more bring-up has no cut lane and the first lock in clock 300, and W is the clock in
+       which the last lane locks.
+     - Bring-up
+     - fails at t = 1,601 and 2,000 in both builds, where the window runs from t + P + 1 (2,114 and
+       2,513) and not from P + T + 1 (2,113); passes in the other cases. On the RTL before the rule
+       it fails in every case with lane 2 cut and t below T, where the wait runs to P + T
+   * - ``lock_wait_early_lock``
+     - bring-up with lane 2 cut and the other lanes locked before TRAIN, or one lane locked from
+       clock 5 and the others from clock 200. W is 16 + P
+     - Bring-up
+     - passes; fails on the RTL before the rule, where the window starts at 2,113
+   * - ``lock_wait_no_lock``
+     - bring-up with no lane into end 1 ever locked. The receive direction must reach LINK_DOWN
+       with cause 2 no earlier than 4 attempts of 2P + T + 1 clocks, allowing 64 clocks per attempt
+       to decide, and send no MAP
+     - Bring-up
+     - passes, also on the RTL before the rule
+   * - ``lock_wait_retry``
+     - bring-up with lane 2 cut. In the first attempt every lane errs in the test and then loses its
+       lock. In the second the lanes lock 300 clocks after the first test ended, and W is that clock
+       plus P. One MAP only
+     - Bring-up
+     - passes; fails on the RTL before the rule, where the first attempt waits to P + T
+   * - ``lock_wait_link_down``
+     - end 1's receive direction goes to LINK_DOWN with cause 2 after a CRC retrain with no lane
+       locked, and CMD ``retrain`` with ``clear_failed`` brings it back. Lane 2 is cut and the
+       others lock from clock 400, so W is 400 + P. Cause 0 and the next epoch afterwards
+     - Leaving LINK_DOWN
+     - passes; fails on the RTL before the rule, where the window starts at 2,113
+   * - ``lock_wait_retrain``
+     - four CRC retrains of end 1's receive direction. With lane 2 cut and the others locked at
+       entry or from clock 300, W is P. With every lane locked by clock 241, W is the clock of the
+       last lock, and with every lane locked at entry, W is 16
+     - Map change, repair and retrain
+     - passes, also on the RTL before the rule
 
 Coverage
 --------
