@@ -5,16 +5,13 @@
 #include <string>
 #include <vector>
 
-#include "agd_link_axi.h"
-#include "agd_link_bench.h"
-#include "agd_link_sideband_log.h"
+#include "agd_link_reset_repair.h"
 
 namespace agd {
 
 namespace {
 
 constexpr uint64_t kBringUpCycles = 60000;
-constexpr uint64_t kWarmCycles = 3000;
 constexpr uint64_t kOffsetMax = 3500;
 constexpr uint64_t kReleaseCycles = 2;  // rst_n high while the adapter is still in reset
 constexpr uint64_t kSyncFlops = 2;      // sb_rx synchronizer
@@ -25,7 +22,6 @@ constexpr uint64_t kHoldRun = 601;
 constexpr uint64_t kTimeout = 1600;  // SB_CFG.timeout at reset
 constexpr uint64_t kHelloTimeout = kTimeout + kSbHoldTimeout;  // HELLO sent out of step
 constexpr uint64_t kTypeSampled = 40;  // from the far start bit at sb_rx to the type bits taken
-constexpr uint64_t kRepairBound = 7844;
 constexpr uint64_t kResumeLimit = 30000;
 constexpr uint64_t kTailCycles = 3000;
 constexpr uint64_t kProbeCycles = kOffsetMax + 1400;
@@ -67,75 +63,6 @@ struct RoundResult {
   uint64_t repair = 0;  // 0 when traffic never resumed
 };
 
-struct Interval {
-  uint64_t first = 0;
-  uint64_t last = 0;
-};
-
-// Cycles in which frames are on the far sb_rx
-std::vector<Interval> pin_intervals(const std::vector<SbFrame>& frames, uint64_t delay) {
-  std::vector<Interval> busy;
-  for (const SbFrame& frame : frames) busy.push_back({frame.start + delay, frame.finish + delay});
-  return busy;
-}
-
-bool overlaps(const std::vector<Interval>& busy, uint64_t first, uint64_t last) {
-  for (const Interval& interval : busy) {
-    if (interval.first <= last && interval.last >= first) return true;
-  }
-  return false;
-}
-
-// Bring-up under traffic on every stack, then the cut. A probe and the run it plans take the same
-// steps from the same seed, so they agree cycle for cycle until the reset.
-struct Session {
-  explicit Session(const BenchOptions& options) : bench(options), log(bench) {
-    for (int end = 0; end < kEnds; end++) {
-      for (int port = 0; port < kPortVcs; port++) bench.source(end, port).gap = 0.3;
-      bench.backpressure(end, 0.85, 0.0002);
-      bench.axi().driver(end).gap = 0.4;
-    }
-    bench.axi().enable(true);
-    bench.on_cycle.push_back([this] {
-      if (!recording) return;
-      for (int end = 0; end < kEnds; end++) rx[end].push_back(bench.sideband_rx(end));
-    });
-  }
-  Session(const Session&) = delete;
-  Session& operator=(const Session&) = delete;
-
-  bool start(const Round& round) {
-    bench.reset_both(20);
-    if (!bench.wait_link_up(kBringUpCycles)) return false;
-    up = bench.time();
-    bench.run(kWarmCycles);
-    lane = bench.monitor(round.transmitter).map().phys[round.logical];
-    bench.channel(round.transmitter).lane(lane).set_fault(LaneFault::kCutLow);
-    cut = bench.time();
-    recording = true;
-    return true;
-  }
-
-  // sb_rx of an end as driven in that cycle, recorded from the cut
-  uint8_t rx_pin(int end, uint64_t cycle) const {
-    uint64_t index = cycle - cut;
-    return cycle >= cut && index < rx[end].size() ? rx[end][index] : 1;
-  }
-
-  // Cycles in which frames of an end are on the other end's sb_rx
-  std::vector<Interval> on_far_pin(int end) const {
-    return pin_intervals(log.frames[end], static_cast<uint64_t>(bench.options().sideband_delay));
-  }
-
-  Bench bench;
-  SidebandLog log;
-  bool recording = false;
-  std::array<std::vector<uint8_t>, kEnds> rx;
-  uint64_t up = 0;
-  uint64_t cut = 0;
-  int lane = -1;
-};
-
 // PLANNING
 struct Plan {
   bool probed = false;
@@ -151,8 +78,8 @@ struct Plan {
 
 Plan probe_round(const BenchOptions& options, const Round& round) {
   Plan plan;
-  Session probe(options);
-  if (!probe.start(round)) return plan;
+  RepairSession probe(options);
+  if (!probe.start(round.transmitter, round.logical)) return plan;
   probe.bench.run(kProbeCycles);
   plan.probed = true;
   plan.up = probe.up;
@@ -214,18 +141,8 @@ Plan plan_resend(const BenchOptions& options, const Round& round) {
   return plan;
 }
 
-bool same_frames(const std::vector<SbFrame>& probe, const std::vector<SbFrame>& run, uint64_t before) {
-  size_t count = 0;
-  for (const SbFrame& frame : probe) {
-    if (frame.finish >= before) break;
-    if (count >= run.size() || run[count].start != frame.start || run[count].message != frame.message) return false;
-    count++;
-  }
-  return count == run.size() || run[count].finish >= before;
-}
-
 // The far end's first frame after the cut, followed on the wire
-bool after_far_frame(Session& session, int far, uint64_t& at) {
+bool after_far_frame(RepairSession& session, int far, uint64_t& at) {
   Bench& bench = session.bench;
   const std::vector<SbFrame>& frames = session.log.frames[far];
   auto seen = [&] { return !frames.empty() && frames.back().start >= session.cut; };
@@ -245,28 +162,9 @@ bool after_far_frame(Session& session, int far, uint64_t& at) {
 }
 
 // CHECKS OF ONE ROUND
-uint64_t longest_high(const Session& session, int end, uint64_t first, uint64_t last) {
-  uint64_t longest = 0;
-  uint64_t run = 0;
-  for (uint64_t cycle = first; cycle <= last; cycle++) {
-    run = session.rx_pin(end, cycle) ? run + 1 : 0;
-    longest = std::max(longest, run);
-  }
-  return longest;
-}
-
-bool first_from(const std::vector<SbFrame>& frames, uint64_t from, SbFrame& found) {
-  for (const SbFrame& frame : frames) {
-    if (frame.start < from) continue;
-    found = frame;
-    return true;
-  }
-  return false;
-}
-
 // The far end waits with its own messages while the HELLO arrives, and its ACK of the HELLO goes
 // out in the cycle after the arrival. The RETRAIN is cancelled by the link reset, never sent again.
-void check_far_resend(Session& session, const Round& round, const Plan& plan, const SbFrame& hello, bool step_due,
+void check_far_resend(RepairSession& session, const Round& round, const Plan& plan, const SbFrame& hello, bool step_due,
                       uint64_t reset_at, uint64_t repair) {
   Bench& bench = session.bench;
   Report& report = bench.report();
@@ -395,32 +293,20 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
     }
   }
 
-  uint64_t resumed = 0;
-  uint64_t stray = 0;
-  LaneMap resumed_map;
   uint64_t reset_at = 0;
-  Session session(options);
+  RepairSession session(options);
   Bench& bench = session.bench;
   Report& report = bench.report();
   const int transmitter = round.transmitter;
-  bench.checker().sequenced_listeners.push_back([&](const FlitSeen& seen, bool) {
-    if (seen.end != transmitter || !reset_at || seen.time < reset_at) return;
-    if (seen.map.contains(session.lane)) {
-      if (!stray) stray = seen.time;
-      return;
-    }
-    if (!resumed) {
-      resumed = seen.time + static_cast<uint64_t>(bench.options().delay[transmitter]);
-      resumed_map = seen.map;
-    }
-  });
-  if (!session.start(round)) return {bench.finish(label.c_str()), 0};
+  RepairWatch watch(session, transmitter);
+  if (!session.start(round.transmitter, round.logical)) return {bench.finish(label.c_str()), 0};
 
   uint64_t at = planned ? plan.at : session.cut + round.offset;
   if (round.placement == Placement::kAfterFarFrame && !after_far_frame(session, far, at)) {
     return {bench.finish(label.c_str()), 0};
   }
   reset_at = at;
+  watch.arm(reset_at);
   if (planned && (session.up != plan.up || session.cut != plan.cut)) {
     report.error(bench.time(), "setup: link up in cycle %llu and cut in %llu, the probe had %llu and %llu",
                  static_cast<unsigned long long>(session.up), static_cast<unsigned long long>(session.cut),
@@ -438,8 +324,8 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   }
 
   // Traffic back, and every retransmission of HELLO due by then
-  bench.run_until([&] { return resumed != 0; }, kResumeLimit);
-  if (resumed) bench.wait_link_up(kBringUpCycles);
+  bench.run_until([&] { return watch.resumed != 0; }, kResumeLimit);
+  if (watch.resumed) bench.wait_link_up(kBringUpCycles);
   SbFrame first;
   bool sent = first_from(session.log.frames[round.reset_end], released, first);
   uint64_t horizon = (sent ? first.start : cycle_one) + kSbSlot + kHelloTimeout + 2 * kSbSlot;
@@ -474,7 +360,7 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   // First frame: HELLO with just_reset, start bit in cycle 602. The receiver counts synchronized
   // sb_rx from cycle 1, which shows the pin two cycles late.
   uint64_t due = cycle_one + kFirstStart - 1;
-  uint64_t longest = longest_high(session, round.reset_end, cycle_one - kSyncFlops, due - 1 - kSyncFlops);
+  uint64_t longest = session.longest_high(round.reset_end, cycle_one - kSyncFlops, due - 1 - kSyncFlops);
   bool step_due = longest < kInStepRun;
   if (!hello) {
     report.error(bench.time(), "end %d sent no frame after its reset", round.reset_end);
@@ -530,18 +416,18 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   }
 
   // Traffic back on a map without the cut lane
-  if (stray) {
-    report.error(stray, "end %d sent a sequenced flit of the new session on a map with the cut lane %d",
+  if (watch.stray) {
+    report.error(watch.stray, "end %d sent a sequenced flit of the new session on a map with the cut lane %d",
                  transmitter, session.lane);
   }
-  if (!resumed) {
+  if (!watch.resumed) {
     report.error(bench.time(), "no sequenced flit of end %d without lane %d within %llu cycles of the reset",
                  transmitter, session.lane, static_cast<unsigned long long>(kResumeLimit));
   } else {
-    result.repair = resumed - released;
-    if (result.repair > kRepairBound) {
-      report.error(resumed, "repair %llu cycles from the end of the reset, over %llu",
-                   static_cast<unsigned long long>(result.repair), static_cast<unsigned long long>(kRepairBound));
+    result.repair = watch.resumed - released;
+    if (result.repair > kResetRepairBound) {
+      report.error(watch.resumed, "repair %llu cycles from the end of the reset, over %llu",
+                   static_cast<unsigned long long>(result.repair), static_cast<unsigned long long>(kResetRepairBound));
     }
   }
 
@@ -558,8 +444,8 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
               static_cast<unsigned long long>(reset_at - session.cut), far_on_wire ? ", in a far frame" : "",
               far_text.c_str(), hello ? static_cast<long long>(hello->start - cycle_one + 1) : -1ll,
               hello ? out_of_step(*hello) : -1, step_due, static_cast<unsigned long long>(longest), hellos,
-              hold_text.c_str(), static_cast<unsigned long long>(result.repair), resumed_map.epoch,
-              static_cast<unsigned long long>(resumed_map.mask));
+              hold_text.c_str(), static_cast<unsigned long long>(result.repair), watch.map.epoch,
+              static_cast<unsigned long long>(watch.map.mask));
   if (round.placement == Placement::kInNearAck && hello) {
     check_far_resend(session, round, plan, *hello, step_due, reset_at, result.repair);
   }
@@ -642,13 +528,13 @@ int repair_rounds(BenchOptions& options, const char* name, Placement placement) 
     ran++;
     failed += result.code != 0;
     worst = std::max(worst, result.repair);
-    over += result.repair > kRepairBound;
+    over += result.repair > kResetRepairBound;
   }
   std::printf("%s: %d rounds, %d failed, worst repair %llu cycles from the end of the reset, %d over %llu\n", name,
-              ran, failed, static_cast<unsigned long long>(worst), over, static_cast<unsigned long long>(kRepairBound));
+              ran, failed, static_cast<unsigned long long>(worst), over, static_cast<unsigned long long>(kResetRepairBound));
   Report summary;
   std::string figure = std::string(name).substr(std::string("hazard_").size()) + "_worst";
-  summary.measure(figure.c_str(), static_cast<double>(worst), "cycles", "<= 7844", ran && worst <= kRepairBound);
+  summary.measure(figure.c_str(), static_cast<double>(worst), "cycles", "<= 7844", ran && worst <= kResetRepairBound);
   return failed || summary.errors() ? 1 : 0;
 }
 

@@ -1,0 +1,155 @@
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "agd_link_axi.h"
+#include "agd_link_bench.h"
+#include "agd_link_sideband_log.h"
+
+namespace agd {
+
+// Listed bound of a repair met by a reset of one end, from the end of the reset
+constexpr uint64_t kResetRepairBound = 7844;
+
+// FRAMES ON THE WIRE
+struct Interval {
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
+// Cycles in which frames are on the far sb_rx
+inline std::vector<Interval> pin_intervals(const std::vector<SbFrame>& frames, uint64_t delay) {
+  std::vector<Interval> busy;
+  for (const SbFrame& frame : frames) busy.push_back({frame.start + delay, frame.finish + delay});
+  return busy;
+}
+
+inline bool overlaps(const std::vector<Interval>& busy, uint64_t first, uint64_t last) {
+  for (const Interval& interval : busy) {
+    if (interval.first <= last && interval.last >= first) return true;
+  }
+  return false;
+}
+
+inline bool first_from(const std::vector<SbFrame>& frames, uint64_t from, SbFrame& found) {
+  for (const SbFrame& frame : frames) {
+    if (frame.start < from) continue;
+    found = frame;
+    return true;
+  }
+  return false;
+}
+
+// The run shows the probe's frames up to the cycle before
+inline bool same_frames(const std::vector<SbFrame>& probe, const std::vector<SbFrame>& run, uint64_t before) {
+  size_t count = 0;
+  for (const SbFrame& frame : probe) {
+    if (frame.finish >= before) break;
+    if (count >= run.size() || run[count].start != frame.start || run[count].message != frame.message) return false;
+    count++;
+  }
+  return count == run.size() || run[count].finish >= before;
+}
+
+// SESSION
+// Bring-up under traffic on every stack, then the cut. A probe and the run it plans take the same
+// steps from the same seed, so they agree cycle for cycle until the reset.
+struct RepairSession {
+  static constexpr uint64_t kBringUpCycles = 60000;
+  static constexpr uint64_t kWarmCycles = 3000;
+
+  explicit RepairSession(const BenchOptions& options) : bench(options), log(bench) {
+    for (int end = 0; end < kEnds; end++) {
+      for (int port = 0; port < kPortVcs; port++) bench.source(end, port).gap = 0.3;
+      bench.backpressure(end, 0.85, 0.0002);
+      bench.axi().driver(end).gap = 0.4;
+    }
+    bench.axi().enable(true);
+    bench.on_cycle.push_back([this] {
+      if (!recording) return;
+      for (int end = 0; end < kEnds; end++) rx[end].push_back(bench.sideband_rx(end));
+    });
+  }
+  RepairSession(const RepairSession&) = delete;
+  RepairSession& operator=(const RepairSession&) = delete;
+
+  bool start(int transmitter, int logical) {
+    bench.reset_both(20);
+    if (!bench.wait_link_up(kBringUpCycles)) return false;
+    up = bench.time();
+    bench.run(kWarmCycles);
+    lane = bench.monitor(transmitter).map().phys[logical];
+    bench.channel(transmitter).lane(lane).set_fault(LaneFault::kCutLow);
+    cut = bench.time();
+    recording = true;
+    return true;
+  }
+
+  // sb_rx of an end as driven in that cycle, recorded from the cut
+  uint8_t rx_pin(int end, uint64_t cycle) const {
+    uint64_t index = cycle - cut;
+    return cycle >= cut && index < rx[end].size() ? rx[end][index] : 1;
+  }
+
+  // Cycles in which frames of an end are on the other end's sb_rx
+  std::vector<Interval> on_far_pin(int end) const {
+    return pin_intervals(log.frames[end], static_cast<uint64_t>(bench.options().sideband_delay));
+  }
+
+  uint64_t longest_high(int end, uint64_t first, uint64_t last) const {
+    uint64_t longest = 0;
+    uint64_t run = 0;
+    for (uint64_t cycle = first; cycle <= last; cycle++) {
+      run = rx_pin(end, cycle) ? run + 1 : 0;
+      longest = std::max(longest, run);
+    }
+    return longest;
+  }
+
+  Bench bench;
+  SidebandLog log;
+  bool recording = false;
+  std::array<std::vector<uint8_t>, kEnds> rx;
+  uint64_t up = 0;
+  uint64_t cut = 0;
+  int lane = -1;
+};
+
+// RESUMED TRAFFIC
+// First sequenced flit of the cut direction from the reset on, on a map without the cut lane, timed
+// at the far receive pins. A flit of the new session on a map with the cut lane is a stray.
+class RepairWatch {
+ public:
+  RepairWatch(RepairSession& session, int transmitter) : session_(session), transmitter_(transmitter) {
+    session.bench.checker().sequenced_listeners.push_back([this](const FlitSeen& seen, bool) { flit(seen); });
+  }
+  RepairWatch(const RepairWatch&) = delete;
+  RepairWatch& operator=(const RepairWatch&) = delete;
+
+  void arm(uint64_t reset_at) { from_ = reset_at; }
+
+  uint64_t resumed = 0;
+  uint64_t stray = 0;
+  LaneMap map;
+
+ private:
+  void flit(const FlitSeen& seen) {
+    if (seen.end != transmitter_ || !from_ || seen.time < from_) return;
+    if (seen.map.contains(session_.lane)) {
+      if (!stray) stray = seen.time;
+      return;
+    }
+    if (resumed) return;
+    resumed = seen.time + static_cast<uint64_t>(session_.bench.options().delay[transmitter_]);
+    map = seen.map;
+  }
+
+  RepairSession& session_;
+  int transmitter_;
+  uint64_t from_ = 0;
+};
+
+}  // namespace agd
