@@ -1559,10 +1559,32 @@ pins and ports.
        both on the RTL before own messages waited for an arriving HELLO (``c54ce00``): B starts the RETRAIN
        again in s + 433, the ACK of the HELLO follows that frame in s + 1,033, and the repair takes 8,236
        (8,229) cycles
+   * - ``hazard_reset_first_slot``
+     - traffic on every stack; lane 5 of B's transmit map is cut, and B is reset so that a frame of A
+       has its start bit on B's ``sb_rx`` in B's first slot, in three rounds from their own bring-ups.
+       In the first, A's MAP of the repair reaches B in B's cycle 105, with ``rst_n`` low for 12
+       cycles placed by a probe run of the same seed. In the second, B is reset for 12 cycles once the
+       repaired map is in use and both wires have been idle for a slot, and A's RETRAIN follows when
+       B's lanes go dark at A. In the third, A reads B's ID through its REMOTE window and B is reset
+       for 4 cycles inside A's ACK of the response, so that the RETRAIN waits for the slot boundary
+       and reaches B in its cycle 586. Each round must show the planned frame with a falling edge on
+       B's ``sb_rx`` in cycles 1 to 600, counted from the first cycle after B leaves reset. B must
+       send one HELLO, with ``just_reset`` and ``out_of_step`` set, in cycle 602, and A's next frame
+       must be the ACK of it after at least 601 cycles of ``sb_tx`` high. No flit of the new session
+       may use the cut lane, the first sequenced flit of B on a map without it must reach A's pins at
+       most 7,844 cycles after B's ``rst_n`` rises, and the scoreboard checks delivery. The worst
+       round is printed as ``reset_first_slot_worst``
+     - Sideband, Framing and timing, Bring-up, a far frame in the first slot after a reset of the
+       transmitting end during a repair
+     - passes in both benches: A's ACK of the HELLO starts 96, 91 and 577 cycles after the HELLO
+       arrived, and the repair takes 6,307, 6,302 and 6,788 cycles (6,300, 6,295 and 6,781 in the
+       small bench); fails in both on the RTL of ``56a27ff``, before a lock ended the long wait of a
+       bring-up, with 7,891, 7,886 and 8,372 cycles (7,884, 7,879 and 8,365)
 
 The ``hazard_*`` tests of this table are in ``agd_link_hazard_tests.cpp``,
-the three sideband ones above in ``agd_link_sideband_tests.cpp``, and the
-four reset and repair ones in ``agd_link_reset_repair_tests.cpp``.
+the three sideband ones above in ``agd_link_sideband_tests.cpp``, the four
+reset and repair ones in ``agd_link_reset_repair_tests.cpp``, and
+``hazard_reset_first_slot`` in ``agd_link_reset_slot_tests.cpp``.
 
 A repair met by a reset of its receiving end takes at most 7,296 cycles from
 the rise of ``rst_n`` in these tests, and 7,780 when the reset falls inside a
