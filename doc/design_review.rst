@@ -27,7 +27,9 @@ only, and finding 54 is left open. Findings 56 to 61 came from tests at the
 top of two adapters back to back and finding 62 from a lint run of the 8-lane
 top. Finding 63 came from tests at the top of a repair met by a reset,
 findings 64 to 66 from a review of its fix and finding 67 from the tests of
-the fix.
+the fix. Finding 68 came from a review of the rule of finding 67, and
+findings 71 and 72 from a review and the unit tests of the shorter lock wait
+that mends it.
 The last column names the test or run that covers each finding.
 
 .. list-table::
@@ -1207,19 +1209,27 @@ The last column names the test or run that covers each finding.
        its cycle X of the first slot, before its receiver is in step. The
        HELLO then carries ``out_of_step``, and the far end holds its ACK
        until its ``sb_tx`` has been high for 601 cycles, X - 10 cycles after
-       the HELLO arrives. In the link benches the frame is the far MAP of the
-       repair or the far RETRAIN sent when the reset end's lanes go dark one
-       channel delay after the reset, and X is at most 130 (up to 7,916
-       cycles from the end of the reset). Worked through the specification:
-       when the far end's ACK of the reset end's last message is on the wire
-       through the reset, the far ``SbRetrain`` waits for the slot boundary
-       and X reaches about 586, which would give about 8,370 cycles.
+       the HELLO arrives. The frame is the far MAP of the repair, the far
+       RETRAIN sent when the reset end's lanes go dark one channel delay
+       after the reset, or a far frame that waits for the slot boundary
+       behind the far ACK of the reset end's last message, which puts X near
+       590. The bring-up had less than 50 cycles to spare below the 7,844
+       cycles listed for a repair met by a reset, because its lock wait ran
+       512 + 1,600 clocks for the cut lane, so the repair took up to 8,374
+       cycles.
      - low (repair met by a reset delayed by up to about 580 cycles)
-     - None. The reset end can take a start bit only after 592 high cycles
-       that follow the far frame, and the far end sent that frame before the
-       HELLO existed. The figure is listed in the README.
-     - ``hazard_reset_repair`` in both link benches (known issue); the
-       worked case has no test
+     - The hold stays, because the reset end takes a start bit only after
+       592 high cycles that follow the far frame. The long lock wait of a
+       bring-up now ends 512 clocks after the first lock of any candidate
+       lane (Bring-up, step 2), which takes 1,584 cycles off a bring-up with
+       a cut lane when the far transmitter is already sending PRBS. A reset
+       of the transmitting end takes 6,212 cycles, 6,790 with X at 588, and
+       a reset of the receiving end up to 7,479.
+     - ``hazard_reset_first_slot`` and ``hazard_reset_late_far_frame`` in
+       both link benches (fail on the earlier RTL) and ``link_mgr``
+       ``lock_wait_*``; ``hazard_reset_repair`` and
+       ``hazard_reset_repair_any`` at seeds 1 to 32 in both benches, none
+       over 7,844 cycles
    * - 69
      - End X is reset twice, and the far end Y is past PARAM. Y's ACK of
        X's first HELLO waits for the quiet run after an own frame of Y, and
@@ -1244,3 +1254,26 @@ The last column names the test or run that covers each finding.
      - Remote register access names the exception, the Reliability item
        covers PARAM and bad frames, and Who meets whom has the entry.
      - none, text only
+   * - 71
+     - A first lock of the long wait after clock 1,600 of TRAIN. The text
+       gave two ends for the wait, the PRBS test time after the lock and the
+       PRBS test time plus the sideband timeout, and the first version of the
+       rule took the later one. With the two ends leaving reset apart
+       (finding 64) and the cut lane toward the earlier end, its MAP then
+       missed its slot, about 890 cycles later than under the old wait.
+     - medium (bring-up longer than before the rule)
+     - The PRBS test time plus the sideband timeout bounds every long wait,
+       and a lock only ends it earlier (Bring-up, step 2). The timer keeps
+       its 17 bits.
+     - ``link_mgr:lock_wait_first_lock`` with the first lock in clocks 1,601
+       and 2,000 (failed on the first version of the rule)
+   * - 72
+     - A retrain in which 27 of 34 lanes die fails its first attempt, and
+       the text counted the long wait of the next attempt from the clocks of
+       TRAIN, which the direction entered 1,024 clocks earlier. A model of
+       the text could then end the wait at once, up to 1,584 clocks before
+       the design.
+     - low (text)
+     - Each attempt counts the clocks of its wait from 0, in TRAIN as in
+       RETRAIN (Bring-up, step 2).
+     - ``link_mgr:lock_wait_retry``

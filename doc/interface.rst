@@ -735,13 +735,13 @@ Bring-up
    by software and it has not been marked failed.
 
    At bring-up the far transmitter can enter TRAIN up to a sideband exchange
-   later, so the wait is longer. It ends the PRBS test time after the first
-   clock, from clock 16 of TRAIN on, in which a candidate lane has locked,
-   and at the latest the PRBS test time plus the sideband timeout after TRAIN
-   was entered. Counting the clocks of the wait from 0, a lock first seen in
-   clock t (t at least 16) ends it in clock t plus the PRBS test time, unless
-   every candidate lane has locked before. The same long wait applies to
-   every TRAIN attempt after a failed one and to a receive direction leaving
+   later, so the wait is longer. Each attempt counts the clocks of its wait
+   from 0, in TRAIN as in RETRAIN. The wait ends once every candidate lane
+   has locked, but not before clock 16. Otherwise it ends in clock t plus the
+   PRBS test time, where t is the first clock from clock 16 on in which a
+   candidate lane is locked, and at the latest in clock PRBS test time plus
+   sideband timeout (2,112 by default). The long wait applies at bring-up,
+   to every attempt after a failed one and to a receive direction leaving
    LINK_DOWN.
 3. The receiving end computes its map and sends MAP. The width is the largest
    of x32, x16 and x8 that fits the usable lanes, the maximum width and the

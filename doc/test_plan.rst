@@ -1517,7 +1517,7 @@ pins and ports.
        use the cut lane; the scoreboard checks delivery
      - Sideband, Framing and timing, a far frame in the first slot after a reset during a repair
      - passes in both benches: B's HELLO has ``out_of_step`` set, A's ACK follows 601 idle cycles, and the
-       repair takes 7,295 cycles (7,290 in the small bench); fails in both on the RTL of ``5231532``, where
+       repair takes 6,994 cycles (6,989 in the small bench); fails in both on the RTL of ``5231532``, where
        B's HELLO starts in cycle 1,296 without ``out_of_step`` and the repair takes 7,890 (7,885) cycles
    * - ``hazard_reset_repair``
      - the input of ``hazard_reset_quiet_wire`` drawn again in each of 16 rounds, each from its own
@@ -1528,18 +1528,18 @@ pins and ports.
        there. Each round has the checks of ``hazard_reset_quiet_wire`` and prints a line with its repair
        figure, and the worst is printed as ``reset_repair_worst``; ``+round=N`` runs round N alone
      - a repair met by a reset of one end, far wire idle at the reset
-     - fails at seed 1 in both benches on the repair figure alone (known issue), see the note below; at
-       seeds 1 to 32 no other check fails, and 18 of 512 rounds (17 in the small bench) exceed 7,844
-       cycles, the worst 7,913 (7,888), every one a reset of the transmitting end of the cut direction
-       with a far frame in its first slot. With the receiving end reset the worst is 7,296 (7,291)
+     - passes at seeds 1 to 32 in both benches, 512 rounds each. A reset of the transmitting end of the
+       cut direction takes 6,212 cycles (6,205 in the small bench), and up to 6,329 (6,304) with a far
+       frame in its first slot. A reset of the receiving end takes up to 6,995 (6,990). At seed 1 it
+       failed on the RTL of ``56a27ff`` with 7,895 (7,888)
    * - ``hazard_reset_repair_any``
      - as ``hazard_reset_repair``, with the reset in the drawn cycle whatever the far wire carries, so
        that about a third of the rounds reset inside a far frame; the worst is printed as
        ``reset_repair_any_worst``
      - a repair met by a reset of one end, at any point of the far wire
-     - passes at seed 1 in both benches; at seeds 1 to 32 no other check fails, and 10 of 512 rounds (8)
-       exceed 7,844 cycles, the worst 7,916 (7,888), each in the position of ``hazard_reset_repair``. A
-       reset inside a far frame gives at most 7,796 (7,789)
+     - passes at seeds 1 to 32 in both benches, 512 rounds each. The worst is 7,479 cycles (7,474 in
+       the small bench), a reset of the receiving end inside a far frame. A reset of the transmitting end
+       takes at most 6,332 (6,304)
    * - ``hazard_reset_far_resend``
      - traffic on every stack; lane 17 of A's transmit map (lane 5 in the small bench) is cut, B sends its
        RETRAIN for the repair, and A is reset for 4 cycles inside its ACK of that RETRAIN, before the stop
@@ -1555,7 +1555,7 @@ pins and ports.
        rises; the scoreboard checks delivery
      - Sideband, Reliability, a repair met by a reset of one end
      - passes in both benches: s is cycle 9,416 (9,397 in the small bench), B's RETRAIN falls due in
-       s + 430, B's ACK of the HELLO starts in s + 593, and the repair takes 7,796 (7,789) cycles; fails in
+       s + 430, B's ACK of the HELLO starts in s + 593, and the repair takes 6,212 (6,205) cycles; fails in
        both on the RTL before own messages waited for an arriving HELLO (``c54ce00``): B starts the RETRAIN
        again in s + 433, the ACK of the HELLO follows that frame in s + 1,033, and the repair takes 8,236
        (8,229) cycles
@@ -1586,28 +1586,25 @@ the three sideband ones above in ``agd_link_sideband_tests.cpp``, the four
 reset and repair ones in ``agd_link_reset_repair_tests.cpp``, and
 ``hazard_reset_first_slot`` in ``agd_link_reset_slot_tests.cpp``.
 
-A repair met by a reset of its receiving end takes at most 7,296 cycles from
-the rise of ``rst_n`` in these tests, and 7,780 when the reset falls inside a
-far frame. A reset of its transmitting end takes 7,796 cycles (7,789 in the
-small bench) whenever no far frame reaches the reset end in its first slot,
-also inside a far frame. The far end's copy of a message whose ACK the reset
-cut never starts while the HELLO arrives (``hazard_reset_far_resend``).
-
 A far frame whose start bit reaches the reset end's ``sb_rx`` in its cycle X
 of the first slot makes the HELLO carry ``out_of_step``. The far end then
 holds its ACK of the HELLO until its ``sb_tx`` has been high for 601 cycles,
-which adds X - 10 cycles, so a reset of the transmitting end exceeds 7,844
-cycles from X = 59 (66 in the small bench). The far frame is the far MAP of
-the repair, which goes out in a cycle that the reset does not move, or the far
-RETRAIN that follows when the far receiver loses the reset end's lanes one
-channel delay (100 cycles) after the reset. X was at most 130 in the runs at
-seeds 1 to 32, which we made through the test runner of ``make test``. In
-``hazard_reset_repair`` seed 1 round 15, B's RETRAIN reaches A's ``sb_rx`` in
-A's cycle 109, and B's ACK of the HELLO starts 601 cycles after that frame,
-101 cycles after the HELLO arrived (7,895 cycles). The specification's timing
-allows this position. The reset end takes no start bit until its ``sb_rx``
-has been high for 592 cycles after the far frame, and the far end started
-that frame before the HELLO.
+which adds X - 10 cycles to the repair. The far frame is the far MAP of the
+repair, the far RETRAIN that follows when the far receiver loses the reset
+end's lanes one channel delay (100 cycles) after the reset, or a far frame
+that waits for the slot boundary behind the far ACK of the reset end's last
+message, which puts X near 590 (``hazard_reset_first_slot`` third round,
+``hazard_reset_late_far_frame``).
+
+In the bring-up that follows, the cut lane never locks, and the long lock
+wait ends 512 clocks after the first lock of the other lanes (Bring-up, step
+2). A reset of the transmitting end of the cut direction then takes
+6,212 cycles (6,205 in the small bench) from the rise of ``rst_n``, and 6,790
+(6,783) with X at 588. A reset of the receiving end takes 6,995 (6,990),
+because its MAP waits one slot behind its ACK of the far MAP, and up to 7,479
+(7,474) with a far frame late in its first slot. The runs at seeds 1 to 32 were made through the test
+runner of ``make test`` on the RTL of ``d423382``, which ends the wait as
+``f7fb9c6`` does whenever the first lock comes before clock 1,600.
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -1965,10 +1962,12 @@ target cannot be met there whatever the design does:
 - A reset of one end while a lane is cut. After the reset the wire idles for 601 cycles, and the
   reset end's HELLO and PARAM each take a 592-cycle frame and a 592-cycle ACK with one message in
   flight, so PARAM completes no earlier than 2,969 cycles after the reset ends. In TRAIN the
-  receiver of the cut direction then waits the PRBS test time plus the sideband timeout for a lock
-  that a cut lane never reaches (512 + 1,600 cycles), counts for 512 cycles and sends MAP (592),
-  which is at least 6,185 cycles before ALIGN. The far end's own HELLO and PARAM after its link
-  reset add to this in practice. In ``storm_reset`` seed 5 round 17, B was reset in
+  receiver of the cut direction then waits for a lock that a cut lane never reaches, until 512
+  cycles after the first lock of the other lanes (at least 528 cycles), counts for 512 cycles and
+  sends MAP (592), which is at least 4,601 cycles before ALIGN. The far end's own HELLO and PARAM
+  after its link reset add to this in practice, and every such repair in the reset tests takes
+  at least 6,205 cycles from the end of the reset. In ``storm_reset`` seed 5 round 17, on the RTL
+  before the lock ended the long wait, B was reset in
   cycle 150,705, the last ACK of PARAM went out near cycle 154,854, A's MAP for B to A followed near
   158,118 and the traffic resumed in cycle 158,549. A lane cut during the bring-up that follows a
   reset is in the same position, and it is still timed from the cut.
@@ -1989,27 +1988,55 @@ target cannot be met there whatever the design does:
   the repaired map of B to A, the ready reached B about 1,700 cycles late and the repair took 4,829
   cycles.
 
-The small bench runs into all three. We ran both storm tests of ``link_small`` at seeds 1 to 8
-through the test runner of ``make test``. Each repair over the
-target is one of the cases above or a commit:
+Both storm tests of both benches at seeds 1 to 8 were run through the test runner of ``make
+test`` on the RTL of ``d423382``, whose long lock wait moves the events after every reset. Each
+repair over the target is one of the cases above:
 
-- a lane cut during the bring-up after a reset, in ``storm_reset`` seeds 4 and 6 (7,027 and 7,154
-  cycles from the cut, 7,279 and 7,251 from the end of the reset);
-- a lost ACK of a RETRAIN, sent again about 2,200 cycles later, in ``storm_reset`` seed 2 (5,450
-  cycles);
-- a cut of the other direction while the repaired direction waits in ALIGN, in ``storm_reset`` seed
-  2 (5,306), a retrain of the other direction on CMD.retrain there in ``storm_reset`` seed 7 (5,314),
-  and a cut 10 cycles before the other direction's MAP in ``storm_reconfig`` seed 3 (5,372);
-- a commit at both ends just before a cut, in ``storm_reset`` seed 6 (6,403 cycles). Its drain
-  quiesced the only stack open in the repaired direction, so the first sequenced flit on the new map
-  was the switch flit of the commit.
+.. list-table::
+   :header-rows: 1
 
-In the default bench at seeds 1 to 8 the misses are two lost MAP frames (``storm_reset`` seed 3,
-5,471 cycles, and ``storm_reconfig`` seed 8, 5,404), cuts of the other direction (``storm_reset``
-seeds 4, 5 and 7, 6,555, 5,811 and 5,386) and one reset during a repair (``storm_reset`` seed 4,
-7,810 cycles from the end of the reset). ``storm_reset`` seed 2 failed on a reset during a repair
-under the earlier sideband rule (9,157 cycles from the reset). It passes now, but its storm no
-longer reaches that case, because the earlier HELLO moves every later event.
+   * - Run
+     - Repair
+     - Event
+   * - ``link`` ``storm_reset`` 1
+     - 7,009 and 6,176
+     - a reset of end 1 as lane 15 of end 0 was cut, with end 0's RETRAIN in end 1's first slot and
+       an owed ACK ahead of end 1's MAP (round 5), and lane 12 of end 0 cut during a reset of end 0
+       (round 12)
+   * - ``link`` ``storm_reset`` 4
+     - 6,555 and 6,226
+     - a cut of the other direction (round 8), and a reset of end 0 during a repair, timed from the
+       end of the reset (round 15)
+   * - ``link`` ``storm_reset`` 5
+     - 5,811
+     - a cut of the other direction (round 7)
+   * - ``link`` ``storm_reset`` 7
+     - 7,256
+     - a reset of the receiving end during a repair, with a far frame near cycle 320 of its first
+       slot (round 18)
+   * - ``link`` ``storm_reconfig`` 8
+     - 5,404
+     - a lost MAP (round 7)
+   * - ``link_small`` ``storm_reset`` 1
+     - 6,206
+     - a reset of end 0 during a repair, with end 1's RETRAIN in its first slot (round 17)
+   * - ``link_small`` ``storm_reset`` 2
+     - 6,197 and 5,371
+     - a lane cut 343 cycles after a reset (round 4), and a cut of the other direction (round 13)
+   * - ``link_small`` ``storm_reset`` 4
+     - 6,726
+     - a lane cut during the bring-up after a reset (round 1)
+   * - ``link_small`` ``storm_reset`` 6
+     - 6,853
+     - a lane cut during the bring-up after a reset, with CMD.retrain at end 0 (round 2)
+   * - ``link_small`` ``storm_reconfig`` 3
+     - 5,372
+     - a cut of the other direction 10 cycles before its MAP (round 6)
+
+The other 22 runs pass, and ``storm_align_retrain`` and ``storm_align_rx_retrain`` pass at seed 1
+in both benches. The suite runs seeds 1 to 3 of the default bench and 1 and 2 of the small one, so
+``link:storm_reset:1``, ``link_small:storm_reset:1`` and ``link_small:storm_reset:2`` are listed
+known issues.
 
 We do not check LANE_ERR of unharmed lanes in a window in which their direction retrained, and print
 their sum instead. Over seeds 1 to 10 it was 69 to 2,565 per run in the default bench and at most 61
