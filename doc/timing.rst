@@ -876,9 +876,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-hier``
    * - ``agd_link_mgr``
      - default
-     - 863.5
-     - 9,285
-     - ``make synth-unit UNIT=agd_link_mgr SYN_CORES=2`` (``4ecc4ac``)
+     - 898.9
+     - 9,467
+     - ``make synth-unit UNIT=agd_link_mgr SYN_CORES=2`` (``f7fb9c6``)
    * - ``agd_sideband``
      - default
      - 1185.3
@@ -951,9 +951,9 @@ answers each ID in order). The promises of the specification are unchanged.
      - ``make synth-units SYN_CFG=small``
    * - ``agd_link_mgr``
      - small
-     - 815.4
-     - 3,799
-     - ``make synth-unit UNIT=agd_link_mgr SYN_CFG=small SYN_CORES=2`` (``4ecc4ac``)
+     - 857.6
+     - 4,137
+     - ``make synth-unit UNIT=agd_link_mgr SYN_CFG=small SYN_CORES=2`` (``f7fb9c6``)
    * - ``agd_sideband``
      - small
      - 1185.3
@@ -1787,13 +1787,13 @@ checked for constraint issues.
      - 400.4
      - ``345f114``
    * - ``agd_link_mgr``
-     - 575.9 / 1057.0
-     - 27.5 / 29.8
+     - 587.0 / 1075.5
+     - 29.4 / 27.6
      - 0
      - 0
-     - 10,126
-     - 502.7
-     - ``4ecc4ac``
+     - 10,939
+     - 533.8
+     - ``f7fb9c6``
    * - ``agd_packer_queue`` (vc0)
      - 1205.0 / 1401.3
      - 24.6 / 33.2

@@ -216,7 +216,8 @@ one entry, and `make pnr-table` prints the table again. The timing note in `doc/
 units are cut, which instances each entry stands for, and what lies outside every entry (a few
 gates and flops of the adapter, packer and unpacker levels, and the wires between units).
 
-The rows of commit `345f114` were laid out in our latest round, each with `make pnr
+`agd_link_mgr` was laid out again at `f7fb9c6`, the final RTL of its lock wait, with `make pnr
+PNR_TOP=agd_link_mgr`. The rows of commit `345f114` were laid out in an earlier round, each with `make pnr
 PNR_TOP=<unit>` on the final RTL of the unit (later commits change only flow scripts, settings of
 other units and documents), and their reports were written again by the check of the final
 commit. The rows of `agd_packer_queue` vc3 and vc6 come from `5078ac1`, which has the same RTL. The rows
@@ -228,7 +229,7 @@ changed since, and they predate the constraint check. No unit has had an ECO or 
 | `agd_reconfig` | 1376.7 / 1416.2 | 51.8 / 8.8 | 0 | 0 | 2,607 | 117.8 | `345f114` |
 | `agd_remote` | 982.7 / 1247.9 | 43.0 / 17.7 | 0 | 0 | 4,431 | 231.6 | `345f114` |
 | `agd_sideband` | 1215.8 / 1346.1 | 36.5 / 23.8 | 0 | 0 | 7,400 | 400.4 | `345f114` |
-| `agd_link_mgr` | 575.9 / 1057.0 | 27.5 / 29.8 | 0 | 0 | 10,126 | 502.7 | `4ecc4ac` |
+| `agd_link_mgr` | 587.0 / 1075.5 | 29.4 / 27.6 | 0 | 0 | 10,939 | 533.8 | `f7fb9c6` |
 | `agd_packer_queue` vc0 | 1205.0 / 1401.3 | 24.6 / 33.2 | 0 | 0 | 7,389 | 413.5 | `345f114` |
 | `agd_unpacker_asm` vc0 | 1588.5 / 1745.2 | 17.6 / 10.1 | 0 | 0 | 2,174 | 127.0 | `345f114` |
 | `agd_packer_xbar` | 728.4 / 1386.5 | 7.7 / 29.9 | 0 | 0 | 16,295 | 737.3 | `76efb1e` |
@@ -298,7 +299,7 @@ from `dv/mutants/draw.py --modules agd_status`, which found no control line in i
 ## Known issues
 
 Each failing test is listed in `dv/known_issues.txt` with its traced cause and does not fail CI.
-Eight are listed at present, none of them a lost, duplicated or reordered message or a hang:
+Seven are listed at present, none of them a lost, duplicated or reordered message or a hang:
 
 - `link:review_spare_stuck_marker` and `link_small:review_spare_stuck_marker`: a spare held at
   one of its own spare marker words counts no error while ACTIVE, because the checker skips such
@@ -308,17 +309,11 @@ Eight are listed at present, none of them a lost, duplicated or reordered messag
   that meets a repair with a queued COMMIT delays the MAP behind the register response, and the
   repair takes up to 6,181 cycles against the 5,000-cycle target (design review 54, not fixed,
   because the sideband has one message in flight).
-- `link:storm_reset:3` and `link_small:storm_reset:2`: a lost MAP and a lost ACK of a RETRAIN
-  during a repair (5,471 and 5,450 cycles), and a cut of the other direction while the repaired
-  one waits in ALIGN (5,306 cycles), miss the 5,000-cycle target by the specification's own
-  timings (see the storm repairs below).
-- `hazard_reset_repair` in both benches: a repair met by a reset of the transmitting end of the cut
-  direction misses the 7,844 cycles listed for that case when a far frame reaches the reset end in
-  its first slot, up to 7,916 cycles from the end of the reset (design review 68). The HELLO then
-  carries `out_of_step`, and the far end holds its ACK until its `sb_tx` has been high for 601
-  cycles, which the specification's timing requires. The far frame is the far MAP of the repair or
-  the far RETRAIN sent when the reset end's lanes go dark, so its cost follows the 100-cycle channel
-  delay of the benches.
+- `link:storm_reset:1`, `link_small:storm_reset:1` and `link_small:storm_reset:2`: a reset of
+  one end that meets a repair (up to 7,009 cycles from the end of the reset, within the 7,844
+  listed for that case), a lane cut during the bring-up after a reset (6,197 cycles) and a cut of
+  the other direction while the repaired one waits in ALIGN (5,371 cycles) miss the 5,000-cycle
+  target by the specification's own timings (see the storm repairs below).
 
 Layout misses, on which `make pnr` fails:
 
@@ -344,24 +339,22 @@ Weaknesses known without a failing test:
   specification says starts the training of its direction again (a reset, a second lane of the
   direction cut or disabled, a new max_width at the receiving end, CMD.retrain in ALIGN), and from
   the cut otherwise. By the specification's own figures three kinds of event keep a repair above
-  5,000 cycles. A reset of one end while a lane is cut needs at least 6,185 cycles of bring-up after
+  5,000 cycles. A reset of one end while a lane is cut needs at least 4,601 cycles of bring-up after
   the reset ends, a lost RETRAIN, ACK or MAP frame gives at least 5,008 cycles, and a retrain of the
   other direction that starts as the repaired receiver aligns gives about 5,650. A lane cut during
   the bring-up after a reset is in the same position as a reset. Of the 32 runs of both storm tests
   at seeds 1 to 8 in both benches, 10 miss the target on these cases (the test plan's Storms section
-  lists them), among them the two listed above. One of them, `link_small:storm_reset:6`, also
-  misses it on a commit at both ends whose drain quiesced the only stack open in the repaired
-  direction (6,403 cycles). The one
-  repair met by a reset of one end in those runs took 7,810 cycles from the end of the reset. In
-  `hazard_reset_repair` and `hazard_reset_repair_any` at seeds 1 to 32 in both benches (2,048
-  rounds, run through the test runner of `make test`), a reset of the receiving end of the cut
-  direction gave at most 7,296 cycles from the end of the reset on an idle far wire and 7,780
-  inside a far frame. A reset of the transmitting end gave 7,796 cycles (7,789 in the small bench)
-  with no far frame in its first slot, and up to 7,916 with one, in 53 rounds over 7,844. The far
-  copy of a message whose ACK the reset cut never delays the ACK of the HELLO, because own messages
-  wait while a far HELLO arrives (`hazard_reset_far_resend`). Worked through the specification, a
-  far ACK on the wire through the reset can hold the far RETRAIN to the next slot and put it in the
-  reset end's cycle 586, which would give about 8,370 cycles (design review 68, no test). The worst repair of the passing suite seeds of the default bench is 4,919 cycles
+  lists them), among them the three listed above. The repairs met by a reset of one end in those
+  runs took at most 7,256 cycles from the end of the reset. In `hazard_reset_repair` and
+  `hazard_reset_repair_any` at seeds 1 to 32 in both benches (2,048 rounds, run through the test
+  runner of `make test` on the RTL of `d423382`), a reset of the transmitting end of the cut
+  direction gave 6,212 cycles (6,205 in the small bench) and up to 6,332 with a far frame in its
+  first slot, and a reset of the receiving end up to 6,995 on an idle far wire and 7,479 inside a
+  far frame, none over 7,844. A far frame late in the reset end's first slot, held behind the far
+  ACK of the reset end's last message, gives 6,790 and 7,473 cycles (`hazard_reset_first_slot`,
+  `hazard_reset_late_far_frame`, design review 68). The far copy of a message whose ACK the reset
+  cut never delays the ACK of the HELLO, because own messages wait while a far HELLO arrives
+  (`hazard_reset_far_resend`). The worst repair of the passing suite seeds of the default bench is 4,919 cycles
   (`storm_reconfig` seed 1). A width change or a lane disable restarts the clock even while the
   direction already trains, which the specification leaves open.
 - When the two ends leave reset 10 or more cycles apart (plus the wire delay), the earlier end's
