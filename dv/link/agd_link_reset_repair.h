@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <array>
 #include <cstdint>
+#include <functional>
+#include <random>
 #include <vector>
 
 #include "agd_link_axi.h"
@@ -151,5 +153,94 @@ class RepairWatch {
   int transmitter_;
   uint64_t from_ = 0;
 };
+
+// ROUNDS OF THE RESET AND REPAIR TESTS
+namespace reset_repair {
+
+constexpr uint64_t kOffsetMax = 3500;
+constexpr uint64_t kReleaseCycles = 2;  // rst_n high while the adapter is still in reset
+constexpr uint64_t kSyncFlops = 2;      // sb_rx synchronizer
+constexpr uint64_t kFirstStart = 602;   // cycle of the first start bit, counted from 1
+constexpr uint64_t kFirstSlot = 600;
+constexpr uint64_t kInStepRun = 592;
+constexpr uint64_t kHoldRun = 601;
+constexpr uint64_t kTimeout = 1600;  // SB_CFG.timeout at reset
+constexpr uint64_t kHelloTimeout = kTimeout + kSbHoldTimeout;  // HELLO sent out of step
+constexpr uint64_t kTypeSampled = 40;  // from the far start bit at sb_rx to the type bits taken
+constexpr uint64_t kResumeLimit = 30000;
+constexpr uint64_t kTailCycles = 3000;
+constexpr uint64_t kProbeCycles = kOffsetMax + 1400;
+constexpr int kResetMin = 2;
+constexpr int kResetMax = 21;
+
+inline bool just_reset(const SbFrame& frame) { return frame.bits(0, 0) != 0; }
+inline bool out_of_step(const SbFrame& frame) { return frame.bits(1, 1) != 0; }
+inline bool acked_hello(const SbFrame& frame) { return frame.bits(4, 4) != 0; }
+
+enum class Placement {
+  kAfterFarFrame,  // a fixed gap after the far end's first frame past the cut
+  kQuietWire,      // any cycle of the window whose reset finds the far wire idle
+  kAnyCycle,       // the drawn cycle, inside a far frame or not
+  kInNearAck,      // inside the reset end's ACK of the far RETRAIN, so the RETRAIN falls due again
+  kPlanned,        // a cycle that the test plans from a probe run of its own
+};
+
+struct Round {
+  uint64_t seed = 1;
+  int transmitter = 0;  // end whose transmit direction loses a lane
+  int logical = 0;      // lane of that map, by its logical number
+  int reset_end = 1;
+  uint64_t offset = 0;  // kAnyCycle only, cycles after the cut
+  uint64_t cycles = 4;  // rst_n low
+  Placement placement = Placement::kQuietWire;
+};
+
+struct RoundResult {
+  int code = 1;
+  uint64_t repair = 0;  // 0 when traffic never resumed
+};
+
+// PLANNING
+struct Plan {
+  bool probed = false;
+  bool found = false;
+  uint64_t at = 0;
+  uint64_t up = 0;
+  uint64_t cut = 0;
+  std::array<std::vector<SbFrame>, kEnds> frames;
+  SbFrame retrain;  // kInNearAck: the far RETRAIN
+  SbFrame ack;      // the ACK that the reset cuts, or for kPlanned the far ACK that it meets
+  uint64_t due = 0;  // the far retransmission
+};
+
+Plan probe_round(const BenchOptions& options, const Round& round,
+                 const std::function<void(RepairSession&)>& watch = nullptr);
+
+// CHECKS OF ONE ROUND
+// What a round saw, handed to the check of a planned placement
+struct RoundOutcome {
+  const SbFrame* hello = nullptr;  // first frame of the reset end after its reset
+  uint64_t reset_at = 0;
+  uint64_t released = 0;
+  uint64_t cycle_one = 0;
+  bool step_due = false;
+  uint64_t repair = 0;
+};
+
+// A placement of a test's own: its plan gives the reset cycle, and its check follows those of
+// every round
+struct RoundHooks {
+  std::function<void(RepairSession&)> watch;  // before the bring-up of the planned run
+  std::function<Plan(const BenchOptions&, const Round&)> plan;
+  std::function<void(RepairSession&, const Round&, const Plan&, const RoundOutcome&)> check;
+};
+
+RoundResult run_round(const BenchOptions& base, const Round& round, int index, const char* name,
+                      std::mt19937_64& rng, const RoundHooks* hooks = nullptr);
+
+// Lane 17 of A's transmit map cut (lane 5 in the small bench), B reset for 3 cycles
+Round example_round(uint64_t seed);
+
+}  // namespace reset_repair
 
 }  // namespace agd

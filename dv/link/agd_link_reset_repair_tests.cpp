@@ -11,34 +11,7 @@ namespace agd {
 
 namespace {
 
-constexpr uint64_t kBringUpCycles = 60000;
-constexpr uint64_t kOffsetMax = 3500;
-constexpr uint64_t kReleaseCycles = 2;  // rst_n high while the adapter is still in reset
-constexpr uint64_t kSyncFlops = 2;      // sb_rx synchronizer
-constexpr uint64_t kFirstStart = 602;   // cycle of the first start bit, counted from 1
-constexpr uint64_t kFirstSlot = 600;
-constexpr uint64_t kInStepRun = 592;
-constexpr uint64_t kHoldRun = 601;
-constexpr uint64_t kTimeout = 1600;  // SB_CFG.timeout at reset
-constexpr uint64_t kHelloTimeout = kTimeout + kSbHoldTimeout;  // HELLO sent out of step
-constexpr uint64_t kTypeSampled = 40;  // from the far start bit at sb_rx to the type bits taken
-constexpr uint64_t kResumeLimit = 30000;
-constexpr uint64_t kTailCycles = 3000;
-constexpr uint64_t kProbeCycles = kOffsetMax + 1400;
-constexpr int kResetMin = 2;
-constexpr int kResetMax = 21;
-
-bool just_reset(const SbFrame& frame) { return frame.bits(0, 0) != 0; }
-bool out_of_step(const SbFrame& frame) { return frame.bits(1, 1) != 0; }
-bool acked_hello(const SbFrame& frame) { return frame.bits(4, 4) != 0; }
-
-// ROUNDS
-enum class Placement {
-  kAfterFarFrame,  // a fixed gap after the far end's first frame past the cut
-  kQuietWire,      // any cycle of the window whose reset finds the far wire idle
-  kAnyCycle,       // the drawn cycle, inside a far frame or not
-  kInNearAck,      // inside the reset end's ACK of the far RETRAIN, so the RETRAIN falls due again
-};
+using namespace reset_repair;
 
 // Cycles from the end of the far frame at the reset end's sb_rx to the reset, as in the case that
 // the directed test reproduces
@@ -48,46 +21,7 @@ constexpr uint64_t kAfterFarGap = 38;
 // cannot put it less than about 370 cycles in.
 constexpr uint64_t kResendInWindow = 390;
 
-struct Round {
-  uint64_t seed = 1;
-  int transmitter = 0;  // end whose transmit direction loses a lane
-  int logical = 0;      // lane of that map, by its logical number
-  int reset_end = 1;
-  uint64_t offset = 0;  // kAnyCycle only, cycles after the cut
-  uint64_t cycles = 4;  // rst_n low
-  Placement placement = Placement::kQuietWire;
-};
-
-struct RoundResult {
-  int code = 1;
-  uint64_t repair = 0;  // 0 when traffic never resumed
-};
-
 // PLANNING
-struct Plan {
-  bool probed = false;
-  bool found = false;
-  uint64_t at = 0;
-  uint64_t up = 0;
-  uint64_t cut = 0;
-  std::array<std::vector<SbFrame>, kEnds> frames;
-  SbFrame retrain;  // kInNearAck: the far RETRAIN and the ACK that the reset cuts
-  SbFrame ack;
-  uint64_t due = 0;  // the far retransmission
-};
-
-Plan probe_round(const BenchOptions& options, const Round& round) {
-  Plan plan;
-  RepairSession probe(options);
-  if (!probe.start(round.transmitter, round.logical)) return plan;
-  probe.bench.run(kProbeCycles);
-  plan.probed = true;
-  plan.up = probe.up;
-  plan.cut = probe.cut;
-  for (int end = 0; end < kEnds; end++) plan.frames[end] = probe.log.frames[end];
-  return plan;
-}
-
 // rst_n is low from cycle at for the round's cycles and high in the two cycles before cycle 1. No
 // far frame may be on the wire in any of them.
 Plan plan_round(const BenchOptions& options, const Round& round, std::mt19937_64& rng) {
@@ -164,8 +98,8 @@ bool after_far_frame(RepairSession& session, int far, uint64_t& at) {
 // CHECKS OF ONE ROUND
 // The far end waits with its own messages while the HELLO arrives, and its ACK of the HELLO goes
 // out in the cycle after the arrival. The RETRAIN is cancelled by the link reset, never sent again.
-void check_far_resend(RepairSession& session, const Round& round, const Plan& plan, const SbFrame& hello, bool step_due,
-                      uint64_t reset_at, uint64_t repair) {
+void check_far_resend(RepairSession& session, const Round& round, const Plan& plan, const SbFrame& hello,
+                      bool step_due, uint64_t reset_at, uint64_t repair) {
   Bench& bench = session.bench;
   Report& report = bench.report();
   int near = round.reset_end;
@@ -260,8 +194,25 @@ void check_far_resend(RepairSession& session, const Round& round, const Plan& pl
               static_cast<unsigned long long>(repair));
 }
 
+}  // namespace
+
+namespace reset_repair {
+
+Plan probe_round(const BenchOptions& options, const Round& round, const std::function<void(RepairSession&)>& watch) {
+  Plan plan;
+  RepairSession probe(options);
+  if (watch) watch(probe);
+  if (!probe.start(round.transmitter, round.logical)) return plan;
+  probe.bench.run(kProbeCycles);
+  plan.probed = true;
+  plan.up = probe.up;
+  plan.cut = probe.cut;
+  for (int end = 0; end < kEnds; end++) plan.frames[end] = probe.log.frames[end];
+  return plan;
+}
+
 RoundResult run_round(const BenchOptions& base, const Round& round, int index, const char* name,
-                      std::mt19937_64& rng) {
+                      std::mt19937_64& rng, const RoundHooks* hooks) {
   BenchOptions options = base;
   options.seed = round.seed;
   RoundResult result;
@@ -269,13 +220,23 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   std::string label = std::string(name) + " round " + std::to_string(index);
 
   Plan plan;
-  bool planned = round.placement == Placement::kQuietWire || round.placement == Placement::kInNearAck;
+  bool planned = round.placement == Placement::kQuietWire || round.placement == Placement::kInNearAck ||
+                 round.placement == Placement::kPlanned;
   if (round.placement == Placement::kQuietWire) {
     plan = plan_round(options, round, rng);
     if (!plan.found) {
       std::printf("round %d: ERROR setup: the probe run found no reset cycle of the plan within %llu cycles of the "
                   "cut (link up in cycle %llu, cut in %llu)\n", index, static_cast<unsigned long long>(kOffsetMax),
                   static_cast<unsigned long long>(plan.up), static_cast<unsigned long long>(plan.cut));
+      return result;
+    }
+  }
+  if (round.placement == Placement::kPlanned) {
+    if (hooks && hooks->plan) plan = hooks->plan(options, round);
+    if (!plan.found) {
+      std::printf("round %d: ERROR setup: the probe run (link up in cycle %llu, cut in %llu) gave no reset cycle "
+                  "of the test's plan\n", index, static_cast<unsigned long long>(plan.up),
+                  static_cast<unsigned long long>(plan.cut));
       return result;
     }
   }
@@ -299,6 +260,7 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   Report& report = bench.report();
   const int transmitter = round.transmitter;
   RepairWatch watch(session, transmitter);
+  if (round.placement == Placement::kPlanned && hooks && hooks->watch) hooks->watch(session);
   if (!session.start(round.transmitter, round.logical)) return {bench.finish(label.c_str()), 0};
 
   uint64_t at = planned ? plan.at : session.cut + round.offset;
@@ -325,7 +287,7 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
 
   // Traffic back, and every retransmission of HELLO due by then
   bench.run_until([&] { return watch.resumed != 0; }, kResumeLimit);
-  if (watch.resumed) bench.wait_link_up(kBringUpCycles);
+  if (watch.resumed) bench.wait_link_up(RepairSession::kBringUpCycles);
   SbFrame first;
   bool sent = first_from(session.log.frames[round.reset_end], released, first);
   uint64_t horizon = (sent ? first.start : cycle_one) + kSbSlot + kHelloTimeout + 2 * kSbSlot;
@@ -347,7 +309,7 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
       }
     }
   }
-  if (round.placement != Placement::kAnyCycle && far_on_wire) {
+  if (round.placement != Placement::kAnyCycle && round.placement != Placement::kPlanned && far_on_wire) {
     report.error(bench.time(), "setup: a frame of end %d on end %d's sb_rx between the reset in cycle %llu and "
                  "cycle 0 (%llu)", far, round.reset_end, static_cast<unsigned long long>(reset_at),
                  static_cast<unsigned long long>(cycle_one - 1));
@@ -449,6 +411,20 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   if (round.placement == Placement::kInNearAck && hello) {
     check_far_resend(session, round, plan, *hello, step_due, reset_at, result.repair);
   }
+  if (round.placement == Placement::kPlanned) {
+    RoundOutcome outcome;
+    outcome.hello = hello;
+    outcome.reset_at = reset_at;
+    outcome.released = released;
+    outcome.cycle_one = cycle_one;
+    outcome.step_due = step_due;
+    outcome.repair = result.repair;
+    if (hooks && hooks->check) {
+      hooks->check(session, round, plan, outcome);
+    } else {
+      report.error(bench.time(), "setup: a planned round without a check of its own");
+    }
+  }
   if (report.errors()) {
     for (int end = 0; end < kEnds; end++) {
       size_t from = 0;
@@ -462,7 +438,6 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   return result;
 }
 
-// TESTS
 Round example_round(uint64_t seed) {
   Round round;
   round.seed = seed;
@@ -474,6 +449,13 @@ Round example_round(uint64_t seed) {
   return round;
 }
 
+}  // namespace reset_repair
+
+namespace {
+
+using namespace reset_repair;
+
+// TESTS
 // B is reset on an idle wire shortly after A's first frame of the repair. A's receiver loses B's
 // lanes a channel delay later and A's RETRAIN then starts in B's first slot, so B's receiver is
 // still out of step when its HELLO goes out.
@@ -531,7 +513,8 @@ int repair_rounds(BenchOptions& options, const char* name, Placement placement) 
     over += result.repair > kResetRepairBound;
   }
   std::printf("%s: %d rounds, %d failed, worst repair %llu cycles from the end of the reset, %d over %llu\n", name,
-              ran, failed, static_cast<unsigned long long>(worst), over, static_cast<unsigned long long>(kResetRepairBound));
+              ran, failed, static_cast<unsigned long long>(worst), over,
+              static_cast<unsigned long long>(kResetRepairBound));
   Report summary;
   std::string figure = std::string(name).substr(std::string("hazard_").size()) + "_worst";
   summary.measure(figure.c_str(), static_cast<double>(worst), "cycles", "<= 7844", ran && worst <= kResetRepairBound);
