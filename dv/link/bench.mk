@@ -36,6 +36,7 @@ LINK_TESTS += hazard_fast_cap_zero hazard_axi_disable_read hazard_axi_disable_wr
 LINK_TESTS += hazard_sideband_reset_cut hazard_sideband_reset_map hazard_reset_far_frame
 LINK_TESTS += hazard_reset_quiet_wire hazard_reset_repair hazard_reset_repair_any hazard_reset_far_resend \
   hazard_reset_first_slot
+LINK_TESTS += hazard_reset_late_far_frame
 TESTS += $(foreach test,$(LINK_TESTS),link:$(test):1)
 TESTS += link:reg_map:2 link:reg_map:3 link:axi_random:3
 TESTS += link:bringup:5
@@ -75,6 +76,7 @@ LINK_SMALL_TESTS += hazard_fast_cap_zero hazard_axi_disable_read hazard_axi_disa
 LINK_SMALL_TESTS += hazard_sideband_reset_cut hazard_sideband_reset_map hazard_reset_far_frame
 LINK_SMALL_TESTS += hazard_reset_quiet_wire hazard_reset_repair hazard_reset_repair_any hazard_reset_far_resend \
   hazard_reset_first_slot
+LINK_SMALL_TESTS += hazard_reset_late_far_frame
 TESTS += $(foreach test,$(LINK_SMALL_TESTS),link_small:$(test):1)
 TESTS += link_small:reg_map:2 link_small:reg_map:3 link_small:remote_access:3
 TESTS += $(foreach seed,2 3 4 5 6 7 8,link_small:latency_x8:$(seed))
@@ -101,6 +103,7 @@ LINK_CPP += dv/link/agd_link_budget_tests.cpp
 LINK_CPP += dv/link/agd_link_sideband_tests.cpp
 LINK_CPP += dv/link/agd_link_reset_repair_tests.cpp
 LINK_CPP += dv/link/agd_link_reset_slot_tests.cpp
+LINK_CPP += dv/link/agd_link_reset_late_tests.cpp
 LINK_HEADERS := $(wildcard dv/link/*.h) sw/agd_regs.h
 LINK_PKG_LIBS := build/link/pkg/Vagd_link_pkg_vectors__ALL.a build/link_small/pkg/Vagd_link_pkg_vectors__ALL.a
 LINK_SMALL_FLAGS := -GSmall=1 -CFLAGS -DAGD_LINK_SMALL
