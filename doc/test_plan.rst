@@ -1580,11 +1580,32 @@ pins and ports.
        arrived, and the repair takes 6,307, 6,302 and 6,788 cycles (6,300, 6,295 and 6,781 in the
        small bench); fails in both on the RTL of ``56a27ff``, before a lock ended the long wait of a
        bring-up, with 7,891, 7,886 and 8,372 cycles (7,884, 7,879 and 8,365)
+   * - ``hazard_reset_late_far_frame``
+     - traffic on every stack; lane 17 of A's transmit map (lane 5 in the small bench) is cut, and in each of
+       two rounds, each from its own bring-up, one end of that direction is reset for 3 cycles from 8 cycles
+       after the far end's ACK of its last own message has reached its ``sb_rx``. B is reset inside A's ACK
+       of B's RETRAIN for the repair. A sends no message of its own in a repair, so it starts a REMOTE read of
+       B's ID register as its ACK of that RETRAIN goes out, and it is reset inside B's ACK of the read. A
+       probe run of the same seed gives the ACK. The run must show the probe's frames up to the reset, no flit
+       of A on a map without the cut lane before the reset, the own message as the reset end's last, the ACK
+       on its ``sb_rx`` from before the reset to cycle 0, the far end's next frame reaching that ``sb_rx`` in
+       cycle X of the first slot with X from 501 to 600, and a HELLO with ``out_of_step``. The checks of
+       ``hazard_reset_quiet_wire`` follow, the repair within 7,844 cycles of the rise of ``rst_n`` among them.
+       Each round prints X and its figure as ``reset_late_far_frame_rx`` or ``reset_late_far_frame_tx``
+     - Sideband, Framing and timing, and Bring-up step 2, a far frame late in the first slot after a reset
+       during a repair
+     - passes in both benches: the far frame (A's RETRAIN once B's lanes go dark, B's register response)
+       starts 600 cycles after the ACK and reaches the reset end in its cycle 588, the ACK of the HELLO
+       follows 601 idle cycles, and the repair takes 7,473 cycles with B reset and 6,790 with A reset (7,468
+       and 6,783 in the small bench); fails in both on the RTL before a lock ended the long wait of a bring-up
+       (``56a27ff``), where the same positions give 7,774 and 8,374 cycles (7,769 and 8,367), the reset of A
+       over 7,844
 
 The ``hazard_*`` tests of this table are in ``agd_link_hazard_tests.cpp``,
 the three sideband ones above in ``agd_link_sideband_tests.cpp``, the four
-reset and repair ones in ``agd_link_reset_repair_tests.cpp``, and
-``hazard_reset_first_slot`` in ``agd_link_reset_slot_tests.cpp``.
+reset and repair ones before the last two in ``agd_link_reset_repair_tests.cpp``,
+``hazard_reset_first_slot`` in ``agd_link_reset_slot_tests.cpp`` and
+``hazard_reset_late_far_frame`` in ``agd_link_reset_late_tests.cpp``.
 
 A far frame whose start bit reaches the reset end's ``sb_rx`` in its cycle X
 of the first slot makes the HELLO carry ``out_of_step``. The far end then
@@ -1593,8 +1614,8 @@ which adds X - 10 cycles to the repair. The far frame is the far MAP of the
 repair, the far RETRAIN that follows when the far receiver loses the reset
 end's lanes one channel delay (100 cycles) after the reset, or a far frame
 that waits for the slot boundary behind the far ACK of the reset end's last
-message, which puts X near 590 (``hazard_reset_first_slot`` third round,
-``hazard_reset_late_far_frame``).
+message. X is 586 in the third round of ``hazard_reset_first_slot`` and 588
+in ``hazard_reset_late_far_frame``.
 
 In the bring-up that follows, the cut lane never locks, and the long lock
 wait ends 512 clocks after the first lock of the other lanes (Bring-up, step
@@ -1602,9 +1623,10 @@ wait ends 512 clocks after the first lock of the other lanes (Bring-up, step
 6,212 cycles (6,205 in the small bench) from the rise of ``rst_n``, and 6,790
 (6,783) with X at 588. A reset of the receiving end takes 6,995 (6,990),
 because its MAP waits one slot behind its ACK of the far MAP, and up to 7,479
-(7,474) with a far frame late in its first slot. The runs at seeds 1 to 32 were made through the test
-runner of ``make test`` on the RTL of ``d423382``, which ends the wait as
-``f7fb9c6`` does whenever the first lock comes before clock 1,600.
+(7,474) with a far frame late in its first slot. The runs at seeds 1 to 32
+were made through the test runner of ``make test`` on the RTL of
+``d423382``, which ends the wait as ``f7fb9c6`` does whenever the first lock
+comes before clock 1,600.
 
 Marginal lane
 ~~~~~~~~~~~~~
@@ -2768,9 +2790,10 @@ they do so within 41 clocks.
        P + T. One more bring-up has no cut lane and the first lock in clock 300, and W is the clock in
        which the last lane locks.
      - Bring-up
-     - fails at t = 1,601 and 2,000 in both builds, where the window runs from t + P + 1 (2,114 and
-       2,513) and not from P + T + 1 (2,113); passes in the other cases. On the RTL before the rule
-       it fails in every case with lane 2 cut and t below T, where the wait runs to P + T
+     - passes in both builds. It failed at t = 1,601 and 2,000 on the first version of the rule
+       (``d423382``), where the window ran from t + P + 1 (2,114 and 2,513) and not from P + T + 1
+       (2,113). On the RTL before the rule it fails in every case with lane 2 cut and t below T,
+       where the wait runs to P + T
    * - ``lock_wait_early_lock``
      - bring-up with lane 2 cut and the other lanes locked before TRAIN, or one lane locked from
        clock 5 and the others from clock 200. W is 16 + P
