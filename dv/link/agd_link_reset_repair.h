@@ -154,6 +154,36 @@ class RepairWatch {
   uint64_t from_ = 0;
 };
 
+// Sideband frames of both ends from the cut on
+inline void print_frames_since_cut(RepairSession& session) {
+  for (int end = 0; end < kEnds; end++) {
+    size_t from = 0;
+    while (from < session.log.frames[end].size() && session.log.frames[end][from].finish < session.cut) from++;
+    session.log.print(end, from, "trace");
+  }
+}
+
+// Traffic back on a map without the cut lane, within the listed bound. Returns the repair figure,
+// 0 when no flit resumed.
+inline uint64_t check_resumed(Report& report, const RepairWatch& watch, int transmitter, int lane,
+                              uint64_t released, uint64_t now, uint64_t limit) {
+  if (watch.stray) {
+    report.error(watch.stray, "end %d sent a sequenced flit of the new session on a map with the cut lane %d",
+                 transmitter, lane);
+  }
+  if (!watch.resumed) {
+    report.error(now, "no sequenced flit of end %d without lane %d within %llu cycles of the reset", transmitter,
+                 lane, static_cast<unsigned long long>(limit));
+    return 0;
+  }
+  uint64_t repair = watch.resumed - released;
+  if (repair > kResetRepairBound) {
+    report.error(watch.resumed, "repair %llu cycles from the end of the reset, over %llu",
+                 static_cast<unsigned long long>(repair), static_cast<unsigned long long>(kResetRepairBound));
+  }
+  return repair;
+}
+
 // ROUNDS OF THE RESET AND REPAIR TESTS
 namespace reset_repair {
 

@@ -378,20 +378,7 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
   }
 
   // Traffic back on a map without the cut lane
-  if (watch.stray) {
-    report.error(watch.stray, "end %d sent a sequenced flit of the new session on a map with the cut lane %d",
-                 transmitter, session.lane);
-  }
-  if (!watch.resumed) {
-    report.error(bench.time(), "no sequenced flit of end %d without lane %d within %llu cycles of the reset",
-                 transmitter, session.lane, static_cast<unsigned long long>(kResumeLimit));
-  } else {
-    result.repair = watch.resumed - released;
-    if (result.repair > kResetRepairBound) {
-      report.error(watch.resumed, "repair %llu cycles from the end of the reset, over %llu",
-                   static_cast<unsigned long long>(result.repair), static_cast<unsigned long long>(kResetRepairBound));
-    }
-  }
+  result.repair = check_resumed(report, watch, transmitter, session.lane, released, bench.time(), kResumeLimit);
 
   std::string far_text = first_slot ? "far frame from cycle " + std::to_string(first_slot->first - cycle_one + 1)
                                     : "no far frame in the first slot";
@@ -425,13 +412,7 @@ RoundResult run_round(const BenchOptions& base, const Round& round, int index, c
       report.error(bench.time(), "setup: a planned round without a check of its own");
     }
   }
-  if (report.errors()) {
-    for (int end = 0; end < kEnds; end++) {
-      size_t from = 0;
-      while (from < session.log.frames[end].size() && session.log.frames[end][from].finish < session.cut) from++;
-      session.log.print(end, from, "trace");
-    }
-  }
+  if (report.errors()) print_frames_since_cut(session);
 
   if (bench.link_up()) bench.run(kTailCycles);
   result.code = bench.finish(label.c_str());

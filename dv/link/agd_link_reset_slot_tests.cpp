@@ -283,20 +283,7 @@ RoundResult run_round(const BenchOptions& options, const SlotRound& round, int i
   }
 
   // Traffic back on a map without the cut lane
-  if (watch.stray) {
-    report.error(watch.stray, "end %d sent a sequenced flit of the new session on a map with the cut lane %d",
-                 kTransmitter, session.lane);
-  }
-  if (!watch.resumed) {
-    report.error(bench.time(), "no sequenced flit of end %d without lane %d within %llu cycles of the reset",
-                 kTransmitter, session.lane, static_cast<unsigned long long>(kResumeLimit));
-  } else {
-    result.repair = watch.resumed - released;
-    if (result.repair > kResetRepairBound) {
-      report.error(watch.resumed, "repair %llu cycles from the end of the reset, over %llu",
-                   static_cast<unsigned long long>(result.repair), static_cast<unsigned long long>(kResetRepairBound));
-    }
-  }
+  result.repair = check_resumed(report, watch, kTransmitter, session.lane, released, bench.time(), kResumeLimit);
 
   std::printf("round %d (%s): lane %d of end %d cut in cycle %llu, end %d rst_n low in cycles %llu to %llu (cycle 1 "
               "is %llu); end %d %s from cycle %llu, start bit at sb_rx in cycle %llu of the first slot; HELLO from "
@@ -310,13 +297,7 @@ RoundResult run_round(const BenchOptions& options, const SlotRound& round, int i
               hold.found ? static_cast<long long>(hold.start) - static_cast<long long>(arrival) : -1ll,
               static_cast<unsigned long long>(hold.run), static_cast<unsigned long long>(result.repair),
               watch.map.epoch, static_cast<unsigned long long>(watch.map.mask));
-  if (report.errors()) {
-    for (int end = 0; end < kEnds; end++) {
-      size_t from = 0;
-      while (from < session.log.frames[end].size() && session.log.frames[end][from].finish < session.cut) from++;
-      session.log.print(end, from, "trace");
-    }
-  }
+  if (report.errors()) print_frames_since_cut(session);
 
   if (bench.link_up()) bench.run(kTailCycles);
   result.code = bench.finish(label.c_str());
