@@ -803,10 +803,11 @@ Default configuration
    * - ``storm_reset``
      - ``storm_reconfig`` with a reset of one adapter for 20 to 60 cycles among the events
      - the same across link resets
-     - in ``make test`` passes at seeds 1 and 2 and fails at seed 3 on a lost MAP of a repair (5,471
-       cycles, in the known-issues file); of seeds 4 to 8 it passes at 6 and 8, and fails at 4 on a cut
-       of the other direction (6,555 cycles) and on a reset during a repair (7,810 cycles from the end
-       of the reset), and at 5 and 7 on cuts of the other direction (5,811 and 5,386 cycles)
+     - in ``make test`` passes at seeds 2 and 3 and fails at seed 1 on repairs met by a reset (7,009
+       cycles from the end of the reset, in the known-issues file); of seeds 4 to 8 it passes at 6 and
+       8, and fails at 4 on a cut of the other direction (6,555 cycles) and on a reset during a repair
+       (6,226 cycles from the end of the reset), at 5 on a cut of the other direction (5,811 cycles) and
+       at 7 on a reset of the receiving end during a repair (7,256 cycles), see Storms
    * - ``storm_align_retrain``
      - saturated both ways; the lane carrying logical lane 2 of A to B cut (valid low), and CMD.retrain at A
        20 cycles after A's pins show the repaired map in ALIGN, before B's ready reaches A (A's STATUS must
