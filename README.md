@@ -151,7 +151,7 @@ RTL and benches of commit `d8d9d6d`.
 | payload, bit-error rate 1e-7 per lane, AXI included | at least 88% | 91.5% and 91.8% | `payload_ber`, 200-cycle round trip |
 | stream latency, x32 | at most 40 cycles | 22 (21 to 22 over seeds 1 to 8) | `latency_x32`, zero delay, zero skew |
 | stream latency, x16 | at most 40 cycles | 25 (24 to 26 over seeds 1 to 8) | `latency_x16`, zero delay, zero skew |
-| stream latency, x8 | at most 40 cycles | 38 (35 to 38 over seeds 1 to 8) | `latency_x8`, zero delay, zero skew |
+| stream latency, x8 | at most 40 cycles | 37 (35 to 38 over seeds 1 to 8) | `latency_x8`, zero delay, zero skew |
 | stream rate sending alone, x32 | 1 message per cycle (port rate) | 1.000 | `lone_stream_x32` |
 | first stream beat after link up or a reset | at most 40 cycles | 20 | `credit_start`, ports open once their credits are known |
 | repair, one lane cut | at most 5,000 cycles | 3,199 | `lane_cut`, from the cut to the first flit without the cut lane at the far pins |
@@ -161,6 +161,7 @@ RTL and benches of commit `d8d9d6d`.
 | repair, lane cut during remote register reads | at most 5,000 cycles | 3,935 | `repair_remote_burst` |
 | repair, lane cut as the receiving end's COMMIT is queued | at most 5,000 cycles | 4,391 | `repair_commit_queued` |
 | repair, lane cut under a poisoned flit | at most 5,000 cycles | 3,196 | `poison_lane_cut` |
+| repair, lane cut met by a reset of one end | at most 5,000 cycles (7,844 listed, see the known issues) | 6,995 (7,479 over seeds 1 to 32 of both reset tests) | `hazard_reset_repair`, from the end of the reset |
 | stack reconfiguration stall of the other stacks | at most 64 cycles | 0 | `reconfig_stall`, coherence and stream saturated, no AXI traffic |
 | stack reconfiguration stall, AXI saturated too | at most 64 cycles | 0 | `reconfig_stall_axi` |
 | worst repair in the soak test | at most 5,000 cycles | 3,276 | `soak_mixed`, events under full load and 1e-7 |
@@ -339,8 +340,8 @@ Weaknesses known without a failing test:
   specification says starts the training of its direction again (a reset, a second lane of the
   direction cut or disabled, a new max_width at the receiving end, CMD.retrain in ALIGN), and from
   the cut otherwise. By the specification's own figures three kinds of event keep a repair above
-  5,000 cycles. A reset of one end while a lane is cut needs at least 4,601 cycles of bring-up after
-  the reset ends, a lost RETRAIN, ACK or MAP frame gives at least 5,008 cycles, and a retrain of the
+  5,000 cycles. A reset of one end while a lane is cut needs about 6,200 cycles after the reset
+  ends, because both ends send HELLO and PARAM one message at a time before they train, a lost RETRAIN, ACK or MAP frame gives at least 5,008 cycles, and a retrain of the
   other direction that starts as the repaired receiver aligns gives about 5,650. A lane cut during
   the bring-up after a reset is in the same position as a reset. Of the 32 runs of both storm tests
   at seeds 1 to 8 in both benches, 10 miss the target on these cases (the test plan's Storms section
